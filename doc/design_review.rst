@@ -1,0 +1,202 @@
+Design review
+=============
+
+The architecture was checked before design work against concrete cases:
+operations that meet on the same state, full queues, errors and resets in
+mid-operation, and recomputed budgets. Each row below is a fault that was
+shown with a failing case, and the plan and the interface specification
+carry every fix. Rows DR-1 to DR-13 come from the first pass over the plan,
+and rows RC-1 to RC-6 from a second pass over the plan and the requirements.
+The last column names the test or run that shows the case, once it has run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 32 8 40 14
+
+   * - ID
+     - failing case
+     - severity
+     - fix, or reason for none
+     - covered by
+   * - DR-1
+     - Depth-2 states such as "Ex" are reached from every state ending in
+       E. Sixteen keywords "EA" to "EP" plus 240 keywords ending in E need
+       about 4,600 stored transitions against 4,096 ways, and one hash
+       with 4-way buckets overflows near 1,500. Keeping only goto edges
+       misses "BC" in "ABC" for the set {AB, BC}.
+     - critical
+     - A depth-2 map per image (successor mask and base per first symbol)
+       gives every transition into depth two. Buckets keep only
+       transitions into depth three or more, in two banks of 512 with
+       separate seeded hashes read together. The builder rejects a set
+       over the stored-transition limit or one it cannot place
+       (interface specification, Automaton image).
+     - not yet run
+   * - DR-2
+     - Both engines of a table copy read every cycle, but one single-port
+       macro per image serves only one of them. Steps stretch to four
+       cycles and orders leave about 60 cycles late.
+     - critical
+     - Each copy has one single-port macro set per engine for each image
+       and bank, written together. Writes go only to the image nobody
+       reads.
+     - not yet run
+   * - DR-3
+     - Short headlines about 13 cycles apart let a context start a new
+       window while its previous window's results still wait for release.
+       The new written flags hide the late hit, and a keyword fires on the
+       wrong story.
+     - critical
+     - Each engine owns four result buffers. A window needs a free context
+       and a free buffer of the same engine, and a buffer is freed only
+       after its last position has been released.
+     - not yet run
+   * - DR-4
+     - With stories every 18 cycles that fire two 16-beat orders each, or
+       two feeds on two lines every 22 cycles, every further order is cut
+       by the next first order and the queue grows without bound.
+     - critical
+     - The queue is bounded at 32 orders and drops on overflow with a
+       record, and the sustained stream budget is stated. The rule that a
+       replay is never cut was later replaced by RC-3, and an expiry of
+       1,024 cycles after the due cycle now bounds how long a further
+       order can be cut and replayed (interface specification, Order
+       scheduling).
+     - not yet run
+   * - DR-5
+     - Two first orders due less than one order length apart (a keyword at
+       the end of one story and at the start of the next, or in the same
+       cycle on both lines) cannot both leave at N on one 64-bit stream.
+     - conflict in the requirements
+     - None is possible on one stream. The later order follows at once,
+       is flagged late with its delay and is counted. The acceptance test
+       reports exact-N orders and collisions apart. A second order port or
+       shorter templates would settle it, and that choice is left to the
+       customer.
+     - not yet run
+   * - DR-6
+     - An order whose last beat went out before the bad-FCS verdict is
+       complete, yet the sequence was returned to missing and a later copy
+       fired again. The duplicate dropped at its header had no way back.
+     - critical
+     - The order unit decides at the verdict (complete means last beat
+       presented) and tells the arbiter to revert or close. A revert is
+       reported like a gap, so a gap fill can recover the story. A standby
+       scan of the duplicate was not adopted, because it doubles the scan
+       load and the requirements drop duplicates at the header.
+     - not yet run
+   * - DR-7
+     - A commit sent by handshake overtakes table writes still in the FIFO
+       and activates a half-loaded image. A template write to the version
+       being streamed changes the later beats of an order.
+     - high
+     - The commit is a record in the table-write stream, applied after
+       every earlier write, with a count the host can read. Every
+       double-buffered table holds writes to a version in use.
+     - not yet run
+   * - DR-8
+     - At 13 M reads a second a freed tag index is reissued every 2.4 us,
+       so after eight reuses (about 19 us) a late completion matches a
+       live tag of another channel.
+     - high
+     - A timed-out index is quarantined for four timeout periods by
+       default, and the remaining limit is stated (interface
+       specification, DMA channels).
+     - not yet run
+   * - DR-9
+     - A line reset in mid-order leaves the order packet open, and the
+       order-entry engine joins it to the next order. After the reset the
+       receiver may take a mid-frame beat for a header.
+     - high
+     - After a line reset the order port presents one beat with tlast and
+       the error flag before any order, and each rx port discards through
+       the next tlast.
+     - not yet run
+   * - DR-10
+     - Windows 0 and 1 of a headline become ready on the same beat, so up
+       to four windows start on two lanes in one cycle and window 1 waits
+       past its budget. The scan row is 59 cycles, not 58.
+     - high
+     - One window starts per lane per cycle, window 1 before window 0,
+       which has about 28 cycles of slack. The budget totals 78 of 80.
+     - not yet run
+   * - DR-11
+     - A keyword ending in a two-byte character split across beats was
+       stamped with the beat of the lead byte, one cycle early.
+     - medium
+     - A symbol's stamp is the beat of its last byte, continuation bytes
+       included.
+     - not yet run
+   * - DR-12
+     - If the armed flags are read early in the rule pipeline, both lanes
+       can fire one one-shot rule one or two cycles apart.
+     - medium
+     - The flags are read and cleared for both lanes in one stage, lane A
+       first.
+     - not yet run
+   * - DR-13
+     - 85% of 8 GB/s in each direction at once is close to the raw rate of
+       a Gen4 x4 link.
+     - note
+     - No change. The target is measured at the transaction interface with
+       the controller model, and the README says so.
+     - not yet run
+   * - RC-1
+     - A bit error turns sequence 1,001 into 1,001 + 2^40. The IP checksum
+       does not cover it, the window jumps there, and every good message
+       that follows on both lines is dropped as stale until a line reset.
+     - critical
+     - A header above the next-expected sequence wins into a provisional
+       entry of its line, and the window moves only when its frame ends
+       with a good FCS. A bad FCS frees the entry, or keeps just that
+       number closed if an order completed (interface specification,
+       Sequence arbitration).
+     - not yet run
+   * - RC-2
+     - A story latches the old rule bank, a commit of new rules and a new
+       template lands before its order is due, and the order goes out with
+       the new template, selling where the headline said buy.
+     - high
+     - The template version is latched at the header with the image, map
+       and rule versions, and stories in flight and queued orders count
+       as users of it.
+     - not yet run
+   * - RC-3
+     - With 64-byte headlines, story 1's cut further order is replayed
+       just as story 3's first order falls due. A replay could not be cut,
+       so story 3 left 12 cycles late although its first order was 20
+       cycles after story 2's. A full queue of further orders could also
+       drop a first order.
+     - high
+     - A due first order may cut a replay, which is replayed again. Eight
+       of the 32 queue entries are kept for first orders.
+     - not yet run
+   * - RC-4
+     - A copy with a bad FCS fires a one-shot rule, its order is dropped
+       and the sequence reverts, but the rule stays disarmed, so the good
+       copy from the other line, 300 cycles behind, sends nothing.
+     - high
+     - A one-shot rule whose order is cut or dropped for a bad FCS is
+       re-armed within three cycles of the retraction, before any gap fill
+       of that sequence can fire.
+     - not yet run
+   * - RC-5
+     - With 16-byte headlines the 4-bit story slot wraps in 228 cycles
+       while a story's 20 orders are still queued. A bad FCS on the story
+       that reuses the slot drops the earlier story's good orders, and the
+       per-story cap count is shared the same way.
+     - high
+     - Each queued order carries its 8-bit story number and whether its
+       verdict has arrived, and a verdict acts only on orders of its story
+       that still await one. The cap count lives until the story's last
+       order has left.
+     - not yet run
+   * - RC-6
+     - A line reset during a table load flushes the crossing. The host goes
+       on streaming, and the commit queued before the reset activates an
+       image whose lost bucket entries still hold an older image.
+     - critical
+     - After any reset the loader discards table and commit records until
+       the host writes RESUME, which it does after stopping and draining
+       its table channel.
+     - not yet run

@@ -1,0 +1,2633 @@
+Walleye-T2T interface specification
+===================================
+
+Walleye-T2T takes two 25GBASE-R news lines, keeps the first copy of every
+message, scans each headline against up to 256 keywords and sends pre-armed
+orders on one 64-bit order stream. An order triggered by a keyword leaves
+exactly 80 line cycles after the beat that carried the keyword's last byte.
+The host reaches the block through the transaction interfaces of a PCIe Gen4
+x4 endpoint controller.
+
+This document gives what is seen at the ports and registers of ``wt_top``. A
+verifier who never opens the RTL should be able to write the transaction-level
+reference model from it. Where two requests can meet on one address or
+resource, the outcome is given in the section "Where requests meet". Record
+layouts, table addresses, the bucket hash, the default symbol map, the BAR0
+base addresses and the counter numbering are shared with the RTL through the
+package ``wt_pkg``, and the layouts below are those of the package.
+
+Conventions
+-----------
+
+- A packed struct is listed with its first field at the most significant
+  bits. Bit ranges are given as ``high:low``.
+- Byte ``i`` of a 64-bit AXI4-Stream beat is ``tdata[8i+7:8i]`` and is
+  qualified by ``tkeep[i]``. Byte 0 is the first byte on the wire.
+- Multi-byte fields of frames and of the message header are big-endian.
+  Records in host memory are little-endian 64-bit words.
+- "Cycle ``t``" is the clock period in which a registered output is visible.
+  A beat is accepted in cycle ``t`` when ``tvalid`` and ``tready`` are both
+  high in that cycle.
+- The line cycle counter is 16 bits wide. It is 0 in the first cycle after
+  the line domain leaves reset and counts every ``clk_line`` cycle. The
+  stamp of a beat is the counter value in the cycle the beat is accepted at
+  its rx port. The model counts cycles without wrapping, and every
+  comparison of stamps in this document is made on the unwrapped count.
+- "The ToD of cycle ``t``" is the value of ``tod`` sampled by the clock edge
+  that ends cycle ``t``, which is the edge that accepts a beat of cycle
+  ``t``.
+- ``N`` is 80. Sizes are those of the full configuration (``WT_CFG_FULL``):
+  2 lines, 4 feeds, 1,024 states, 256 keywords, 256 rules, 256 templates of
+  128 bytes, 16 filter entries and a 32-entry order queue.
+
+Clocks, resets and ports
+------------------------
+
+The line domain runs on ``clk_line`` at 390.625 MHz and holds the whole line
+path. The host domain runs on ``clk_host`` at 250 MHz and holds the PCIe
+side, the BAR0 registers and the DMA engine. Each domain has its own
+active-low asynchronous reset. The reset is asserted at once and released
+through a two-stage synchronizer, so a domain leaves reset at the second
+rising edge of its clock after its reset pin rises. No port accepts a
+transfer while the logic behind it is in reset.
+
+Top-level ports
+~~~~~~~~~~~~~~~
+
+Widths of struct ports are the packed widths of the ``wt_pkg`` types.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 6 18 8 52
+
+   * - port
+     - dir
+     - width or type
+     - domain
+     - function and reset behaviour
+   * - ``clk_line``
+     - in
+     - 1
+     - line
+     - Line clock, 390.625 MHz.
+   * - ``rst_line_n``
+     - in
+     - 1
+     - async
+     - Line reset, active low.
+   * - ``clk_host``
+     - in
+     - 1
+     - host
+     - Host clock, 250 MHz.
+   * - ``rst_host_n``
+     - in
+     - 1
+     - async
+     - Host reset, active low.
+   * - ``rx0_tdata``, ``rx1_tdata``
+     - in
+     - 64
+     - line
+     - Receive data from the MAC of line 0 and line 1.
+   * - ``rx0_tkeep``, ``rx1_tkeep``
+     - in
+     - 8
+     - line
+     - Byte enables.
+   * - ``rx0_tvalid``, ``rx1_tvalid``
+     - in
+     - 1
+     - line
+     - Beat valid.
+   * - ``rx0_tlast``, ``rx1_tlast``
+     - in
+     - 1
+     - line
+     - Last beat of a frame.
+   * - ``rx0_tuser``, ``rx1_tuser``
+     - in
+     - 1
+     - line
+     - FCS bad, valid with ``tlast``, ignored on other beats.
+   * - ``rx0_tready``, ``rx1_tready``
+     - out
+     - 1
+     - line
+     - High whenever the line domain is out of reset, low in reset.
+   * - ``ord_tdata``
+     - out
+     - 64
+     - line
+     - Order stream data to the order-entry engine.
+   * - ``ord_tkeep``
+     - out
+     - 8
+     - line
+     - Byte enables, all ones except on an order's last beat.
+   * - ``ord_tvalid``
+     - out
+     - 1
+     - line
+     - Beat valid. Low in reset.
+   * - ``ord_tlast``
+     - out
+     - 1
+     - line
+     - Last beat of an order or of a cut order.
+   * - ``ord_tuser``
+     - out
+     - 1
+     - line
+     - Error flag, set only on the last beat of a cut order and on the
+       error beat after a line reset.
+   * - ``ord_tready``
+     - in
+     - 1
+     - line
+     - Order stream ready. It should stay high (see "Order scheduling").
+   * - ``tod``
+     - in
+     - 64
+     - line
+     - Time of day, seconds in bits 63:32 and nanoseconds in bits 31:0,
+       synchronous to ``clk_line``.
+   * - ``kill``
+     - in
+     - 1
+     - async
+     - Kill switch, active high, synchronized inside.
+   * - ``cq``
+     - in
+     - ``wt_req_beat_t`` (381)
+     - host
+     - Completer requests from the host (BAR0 reads and writes).
+   * - ``cq_ready``
+     - out
+     - 1
+     - host
+     - Low in host reset and while a request cannot be taken.
+   * - ``cc``
+     - out
+     - ``wt_cpl_beat_t`` (342)
+     - host
+     - Completions of BAR0 reads. ``cc.valid`` is low in host reset.
+   * - ``cc_ready``
+     - in
+     - 1
+     - host
+     - Completion ready.
+   * - ``rq``
+     - out
+     - ``wt_req_beat_t`` (381)
+     - host
+     - Requester requests (DMA reads and writes, MSI-X writes).
+       ``rq.valid`` is low in host reset.
+   * - ``rq_ready``
+     - in
+     - 1
+     - host
+     - Request ready.
+   * - ``rc``
+     - in
+     - ``wt_cpl_beat_t`` (342)
+     - host
+     - Completions for our reads.
+   * - ``rc_ready``
+     - out
+     - 1
+     - host
+     - Completion ready, low in host reset.
+   * - ``credit``
+     - in
+     - ``wt_credit_t`` (28)
+     - host
+     - Flow-control credits available at the controller.
+   * - ``link``
+     - in
+     - ``wt_link_t`` (26)
+     - host
+     - Link and configuration sideband.
+   * - ``h2c1``, ``h2c2``, ``h2c3``
+     - out
+     - ``wt_stream_t`` (75)
+     - host
+     - Host-to-card FIFO data ports of channels H2C1 to H2C3. ``valid`` is
+       low in host reset.
+   * - ``h2c1_ready``, ``h2c2_ready``, ``h2c3_ready``
+     - in
+     - 1
+     - host
+     - Ready of the H2C ports.
+   * - ``c2h2``, ``c2h3``
+     - in
+     - ``wt_stream_t`` (75)
+     - host
+     - Card-to-host FIFO data ports of channels C2H2 and C2H3.
+   * - ``c2h2_ready``, ``c2h3_ready``
+     - out
+     - 1
+     - host
+     - Ready of the C2H ports, low in host reset.
+
+Line 0 is lane A and line 1 is lane B throughout. A handshake on a struct
+port uses the struct's ``valid`` field with the matching ``_ready`` port,
+and a beat transfers in a cycle where both are high. A source holds a beat
+stable until it is accepted.
+
+Current build
+~~~~~~~~~~~~~
+
+The DMA engine ``wt_dma`` is not built yet. RQ and RC, the H2C and C2H ports,
+the descriptor rings, the DMA channel registers and MSI-X are specified here
+for it, and in the current build they are idle:
+
+- ``rq.valid`` is low,
+- ``rc_ready`` is high out of host reset and every completion is dropped,
+- ``h2c1`` to ``h2c3`` have ``valid`` low,
+- ``c2h2_ready`` and ``c2h3_ready`` are low,
+- the DMA and MSI-X register ranges read as zero and ignore writes,
+- table writes come only from the BAR0 window, and events are read only
+  from the BAR0 event window.
+
+Line input
+----------
+
+Frames
+~~~~~~
+
+The MAC presents each frame from the destination address to the end of the
+payload. The preamble and the FCS are not on the stream, and the MAC gives
+its FCS verdict on ``tuser`` with ``tlast``. Every beat but the last has
+``tkeep`` all ones, and the last beat has 1 to 8 ones from bit 0 up. We do
+not check this, and other ``tkeep`` patterns are outside this specification.
+``tvalid`` may drop between beats of a frame.
+
+A frame carries one message in one UDP datagram:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 15 60
+
+   * - part
+     - bytes
+     - content
+   * - Ethernet II header
+     - 14 or 18
+     - destination, source, then either the EtherType or the TPID 0x8100,
+       a 2-byte tag and the EtherType
+   * - IPv4 header
+     - IHL x 4
+     - options are skipped
+   * - UDP header
+     - 8
+     - source port, destination port, length, checksum
+   * - message
+     - UDP length - 8
+     - 32-byte message header, then the rest of the message
+
+The UDP checksum is not checked, because the payload is passed on before the
+datagram ends. Bytes after the UDP payload (Ethernet padding) are ignored.
+The destination MAC address is not checked.
+
+Frame checks
+~~~~~~~~~~~~
+
+Each frame is checked in the order below. The first check that fails
+decides the outcome, the frame is dropped at that point, and the counter of
+the line is incremented. A frame that ends before the bytes of a check have
+arrived, with no earlier check failed, is a runt.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 64 30
+
+   * - step
+     - check
+     - on failure
+   * - 1
+     - EtherType, after at most one 802.1Q tag, is 0x0800
+     - dropped, ``DROP_FILTER``
+   * - 2
+     - IPv4 version is 4 and IHL is at least 5
+     - dropped, ``DROP_HEADER``
+   * - 3
+     - IPv4 protocol is 17 (UDP)
+     - dropped, ``DROP_FILTER``
+   * - 4
+     - IPv4 header checksum is good, the MF flag and the fragment offset
+       are zero, and total length is at least IHL x 4 + 40
+     - dropped, ``DROP_HEADER``
+   * - 5
+     - a filter entry matches (see "Multicast filter")
+     - dropped, ``DROP_FILTER``
+   * - 6
+     - UDP length is at least 40 and at most total length - IHL x 4
+     - dropped, ``DROP_HEADER``
+   * - 7
+     - message header checks (see "Message header")
+     - dropped, ``DROP_HEADER``
+   * - any
+     - frame ends before the 32nd byte of the message header
+     - dropped, ``DROP_RUNT``
+
+A frame that passes every check is a message. Its header goes to sequence
+arbitration (see "Sequence arbitration"). Every frame whose ``tlast`` is
+accepted counts in ``RX_FRAMES`` of its line, and every frame with ``tuser``
+set at ``tlast`` counts in ``FCS_BAD`` of its line, whatever else happens to
+it. Frames discarded after a line reset (see "Errors and resets") count in
+neither.
+
+Multicast filter
+~~~~~~~~~~~~~~~~
+
+The filter has 16 entries of type ``wt_filter_t``. Entry ``i`` matches a
+frame on line ``l`` when ``valid`` is set, ``lines[l]`` is set, ``group``
+equals the IPv4 destination address and ``udp_port`` equals the UDP
+destination port. When several entries match, the lowest index wins. The
+entry gives the frame's feed.
+
+.. list-table:: ``wt_filter_t`` (53 bits)
+   :header-rows: 1
+   :widths: 20 15 65
+
+   * - field
+     - bits
+     - meaning
+   * - ``valid``
+     - 52
+     - entry in use
+   * - ``lines``
+     - 51:50
+     - bit 0 enables line 0, bit 1 enables line 1
+   * - ``feed``
+     - 49:48
+     - feed number 0 to 3
+   * - ``udp_port``
+     - 47:32
+     - UDP destination port
+   * - ``group``
+     - 31:0
+     - IPv4 destination address, first octet in bits 31:24
+
+The filter in use is the active settings copy. It changes only at a commit
+with the settings flag (see "Commits"). The filter step of a frame uses the
+active copy of the cycle in which the UDP destination port is complete.
+
+Message header
+~~~~~~~~~~~~~~
+
+The message header is the first 32 bytes of the UDP payload. Offsets are
+from the start of the message.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 8 22 60
+
+   * - offset
+     - bytes
+     - field
+     - rule
+   * - 0
+     - 1
+     - version
+     - must equal 1
+   * - 1
+     - 1
+     - feed
+     - must equal the feed of the matching filter entry (all 8 bits
+       compared)
+   * - 2
+     - 1
+     - category
+     - bits 5:0 are the category, bits 7:6 are ignored
+   * - 3
+     - 1
+     - flags
+     - ignored
+   * - 4
+     - 8
+     - sequence
+     - 64-bit message sequence number of the feed
+   * - 12
+     - 8
+     - story ID
+     - 64-bit story ID, patched into orders
+   * - 20
+     - 2
+     - headline offset
+     - from the start of the message, at least 32
+   * - 22
+     - 2
+     - headline length
+     - 1 to 256 bytes
+   * - 24
+     - 8
+     - send time
+     - ignored
+
+The headline must lie within the UDP payload, so headline offset plus
+headline length must not exceed UDP length - 8. A header that breaks any of
+these rules drops the frame with ``DROP_HEADER``. The headline is the bytes
+at message offsets headline offset to headline offset + headline length - 1.
+The bytes of the message after the header and outside the headline are not
+scanned.
+
+Truncated frames
+~~~~~~~~~~~~~~~~
+
+A message whose frame ends before the headline's last byte is truncated. If
+its header won arbitration, its story ends at the frame's last beat, a
+``TRUNC`` event and counter are produced, rules are tested on the bytes
+received, and at-end rules are not tested. The sequence state follows the
+FCS verdict as for any other frame.
+
+Sequence arbitration
+--------------------
+
+Both lines carry the same feeds. Per feed we keep the first copy of every
+sequence number and drop the other copies at their headers. A header is
+decided in the cycle its last byte (message byte 31) is at the arbiter,
+which is a fixed 2 cycles after the beat was accepted at the rx port. We
+call the stamp of that beat the header's stamp.
+
+Sequence states
+~~~~~~~~~~~~~~~
+
+Each feed has a next-expected sequence ``E`` and a window of 64 entries for
+the sequences ``E-64`` to ``E-1``, each in one of four states:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - state
+     - meaning
+   * - missing
+     - the sequence has not been received, a gap was reported for it
+   * - in progress
+     - a copy won and its frame has not ended yet
+   * - received
+     - a copy won and its frame ended with a good FCS
+   * - closed
+     - a copy won, its FCS failed, and one of its orders was already
+       complete, so the sequence must not fire again
+
+After a line reset every feed is unsynchronized and has no window.
+
+Each line also has one provisional entry, which holds a winning header whose
+sequence lies above ``E`` until its frame ends. It has a feed, a sequence
+and a state (in progress or closed) and is compared with headers like a
+window entry. A line carries one frame at a time and the verdict of a frame
+is applied before the next header on the same line is decided, so a line's
+provisional entry is never in progress when its line presents a new header.
+
+Header outcomes
+~~~~~~~~~~~~~~~
+
+A header with sequence ``S`` of feed ``f`` on line ``l`` is first compared
+with the provisional entries of both lines. The rows are tried in order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 42 58
+
+   * - condition
+     - outcome
+   * - a provisional entry of feed ``f`` holds ``S``
+     - dropped, ``DUPLICATE``
+   * - feed ``f`` is unsynchronized
+     - wins, line ``l``'s provisional entry becomes (``f``, ``S``, in
+       progress)
+   * - ``S < E-64``
+     - dropped, ``STALE``
+   * - ``E-64 <= S < E``, entry missing
+     - wins (a gap fill), entry becomes in progress
+   * - ``E-64 <= S < E``, entry in progress, received or closed
+     - dropped, ``DUPLICATE``
+   * - ``S = E``
+     - wins, ``E`` becomes ``S+1``, the entry of ``S`` is in progress and
+       the entry of the old ``E-64`` leaves the window
+   * - ``S > E``
+     - wins, line ``l``'s provisional entry becomes (``f``, ``S``, in
+       progress), the window does not move
+
+A header that wins starts a story and counts in ``STORIES``. Note that a
+duplicate whose header arrives while the winner is in progress is dropped,
+even if the winner later fails its FCS. An entry that leaves the window
+while missing is not reported again.
+
+FCS verdicts
+~~~~~~~~~~~~
+
+When the frame of a winning story ends, its FCS verdict is applied to the
+entry that holds its sequence. A good FCS needs nothing more. A bad FCS
+goes to the order unit, which decides whether the sequence returns to
+missing (revert) or stays closed (close). It decides close exactly when at
+least one order of the story is complete (see "FCS retraction"). A
+truncated frame is treated by its FCS verdict alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - entry
+     - FCS good
+     - FCS bad, revert
+     - FCS bad, close
+   * - window entry, in progress
+     - received
+     - missing, ``REVERT`` event and counter
+     - closed
+   * - provisional entry
+     - the window moves to it (below)
+     - the provisional entry is freed, no event
+     - the provisional entry stays, state closed
+   * - none (the sequence left the window)
+     - no change
+     - no change
+     - no change
+
+A ``REVERT`` event is the gap report of the reverted sequence, so that a
+gap fill from the other line can recover the story.
+
+A closed provisional entry keeps protecting its sequence until the window
+moves over it or its line presents its next header with a sequence above
+``E``, which replaces it.
+
+Window moves
+~~~~~~~~~~~~
+
+A good FCS on a provisional entry (``f``, ``S``) moves the window of feed
+``f``. The entry always holds ``S >= E`` at that point, because ``E`` only
+grows by the rows above and a header equal to a provisional sequence is
+dropped.
+
+- If feed ``f`` is unsynchronized, ``E`` becomes ``S+1``, the entries of
+  ``S-63`` to ``S-1`` become closed and ``S`` becomes received. No gap is
+  reported.
+- Otherwise ``E`` becomes ``S+1`` and ``S`` becomes received. Entries of the
+  old window that stay in the new window keep their states. Every sequence
+  from the old ``E`` to ``S-1`` that lies in the new window becomes missing
+  and is reported by one ``GAP`` event. If ``S-64`` is at least the old
+  ``E``, the sequences from the old ``E`` to ``S-64`` never enter the window
+  and are reported together by one ``GAP`` event whose ``seq`` is the old
+  ``E`` and whose ``delay`` field holds their number, saturated at 65,535.
+  Each ``GAP`` event counts once in ``GAP``.
+- In both cases, if the other line's provisional entry holds feed ``f`` and
+  a sequence inside the new window, that sequence takes the provisional
+  entry's state (in progress or closed) instead of missing or closed, no gap
+  is reported for it, and the provisional entry is freed. Its verdict then
+  acts on the window entry. If its sequence lies below the new window, the
+  provisional entry is freed and its later verdict changes nothing. If it
+  lies above ``S``, it stays provisional.
+- The provisional entry of ``S`` is freed.
+
+All ``GAP`` events of one move carry the cycle of the move.
+
+Ordering of decisions
+~~~~~~~~~~~~~~~~~~~~~
+
+- Headers are decided in the order of their stamps. Two headers with the
+  same stamp are decided lane A first, and lane B sees lane A's result. Two
+  copies of one sequence can therefore never both win, whether they arrive
+  in the same cycle or in adjacent cycles.
+- A verdict of a frame whose last beat has stamp ``t``, and the window move
+  or revert it causes, is seen by every header with stamp ``t+3`` or later
+  and by no header with an earlier stamp.
+- The story number is a single 8-bit counter for both lanes, 0 after a line
+  reset, incremented for each winning header in the order above. Story
+  numbers wrap after 256 stories.
+
+Symbol maps
+-----------
+
+Each feed has a map of 256 entries of type ``wt_map_entry_t``, indexed by
+the byte value. A headline is mapped byte by byte into a stream of 6-bit
+symbols. Eight bytes a cycle are mapped, so the mapping never limits the
+line rate.
+
+.. list-table:: ``wt_map_entry_t`` (8 bits)
+   :header-rows: 1
+   :widths: 20 15 65
+
+   * - field
+     - bits
+     - meaning
+   * - ``action``
+     - 7:6
+     - ``wt_map_act_e`` below
+   * - ``symbol``
+     - 5:0
+     - symbol emitted by ``EMIT`` and ``BLANK``
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 10 75
+
+   * - action
+     - code
+     - effect
+   * - ``EMIT``
+     - 0
+     - emits the entry's symbol
+   * - ``DROP``
+     - 1
+     - emits nothing
+   * - ``BLANK``
+     - 2
+     - emits the entry's symbol unless the last symbol emitted in this
+       headline came from a ``BLANK`` entry, so a run of blanks keeps its
+       first
+   * - ``CONT``
+     - 3
+     - emits nothing, and the byte belongs to the last symbol emitted in
+       this headline (if there is none, the byte is simply dropped)
+
+Dropped bytes and continuation bytes do not end a run of blanks, and a
+leading blank of a headline is emitted. Each symbol carries the stamp of the
+beat that holds the last byte belonging to it, which is its own byte or its
+last continuation byte. A continuation byte can lie in a later beat than
+the symbol's own byte, and the symbol then takes the later stamp. Positions
+number the symbols of a headline from 0. A headline has at most 256 symbols.
+
+Default map
+~~~~~~~~~~~
+
+After a line reset every map of both copies holds the default map
+(``wt_default_map`` in the package):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - bytes
+     - action
+     - symbol
+   * - 0x61 to 0x7A (a to z)
+     - ``EMIT``
+     - 1 to 26
+   * - 0x41 to 0x5A (A to Z)
+     - ``EMIT``
+     - 1 to 26
+   * - 0x30 to 0x39 (digits)
+     - ``EMIT``
+     - 27 to 36
+   * - 0x20, 0x09, 0x0A, 0x0D
+     - ``BLANK``
+     - 0
+   * - other bytes below 0x20, and 0x7F
+     - ``DROP``
+     - 63
+   * - 0x21 to 0x2F
+     - ``EMIT``
+     - 37 to 51 (byte - 0x21 + 37)
+   * - 0x3A to 0x40
+     - ``EMIT``
+     - 52 to 58 (byte - 0x3A + 52)
+   * - 0x5B to 0x60
+     - ``EMIT``
+     - 59 + (byte bits 1:0), so 0x5C and 0x60 give 59, 0x5D gives 60,
+       0x5E gives 61, 0x5B and 0x5F give 62
+   * - 0x7B to 0x7E
+     - ``EMIT``
+     - 63
+   * - 0x80 to 0xBF (UTF-8 continuation)
+     - ``CONT``
+     - 63
+   * - 0xC0 to 0xFF
+     - ``EMIT``
+     - 63
+
+Maps have an active and a shadow copy. All four feed maps share one version
+bit. A story uses the map copy latched at its header.
+
+Automaton image
+---------------
+
+An image is a complete transition function over up to 1,024 states. Each
+state stands for a string of symbols that is a prefix of some keyword, and
+its depth is the length of that string. State 0 is the root (the empty
+string). For a state ``s`` and a symbol ``x``, the next state is the state
+of the longest suffix of ``s`` followed by ``x`` that is a keyword prefix.
+Keywords are 1 to 16 symbols long and have IDs 0 to 255. The image is
+stored in four tables, each in an active and a shadow copy that share the
+image version bit.
+
+- **Root row.** 64 entries of 10 bits. Entry ``x`` is the next state of the
+  root on symbol ``x``, either a depth-1 state or 0.
+- **Depth-2 map.** For each symbol ``p``, a 64-bit mask ``mask[p]`` and a
+  10-bit base ``base[p]``. Bit ``x`` of ``mask[p]`` is set when the
+  two-symbol string ``p x`` is a keyword prefix, and that state is
+  numbered ``base[p] + popcount(mask[p] & ((1 << x) - 1))`` (a 10-bit
+  sum, modulo 1,024). The image builder numbers depth-2 states this way.
+- **Buckets.** Two banks of 512 buckets of 4 ways. Each way is a
+  ``wt_way_t`` and holds one stored transition ``(state, symbol) -> next``.
+  The buckets hold exactly the transitions whose next state has depth three
+  or more. A transition into bank ``b`` must sit in bucket
+  ``hash_b(state, symbol)`` of that bank.
+- **Output lists.** For each state, up to four keyword IDs (``wt_out_list_t``).
+  The list of a state holds every keyword that is a suffix of the state's
+  string, its own keyword included.
+
+.. list-table:: ``wt_way_t`` (27 bits)
+   :header-rows: 1
+   :widths: 20 15 65
+
+   * - field
+     - bits
+     - meaning
+   * - ``valid``
+     - 26
+     - way in use
+   * - ``state``
+     - 25:16
+     - from state
+   * - ``symbol``
+     - 15:10
+     - symbol
+   * - ``next``
+     - 9:0
+     - next state
+
+``wt_out_list_t`` is four ``wt_out_t`` of 9 bits (``valid`` in bit 8,
+``id`` in bits 7:0), with entry 3 in bits 35:27, entry 2 in 26:18, entry 1
+in 17:9 and entry 0 in 8:0.
+
+Bucket hash
+~~~~~~~~~~~
+
+Each bank has its own H3 hash. The key is the 16-bit value
+``{state[9:0], symbol[5:0]}`` (state in bits 15:6). Bit ``i`` (0 to 8) of
+the bucket number in bank ``b`` is the parity of ``key & mask_b[i]``.
+``mask_b[i]`` is the 16-bit function ``xorshift16`` applied ``i+1`` times
+to the seed of bank ``b``. The seeds are 0x5A17 for bank 0 and 0xC3E1 for
+bank 1. All arithmetic is on 16 bits:
+
+.. code-block:: c
+
+   uint16_t xorshift16(uint16_t x)
+   {
+       x ^= (uint16_t)(x << 7);
+       x ^= (uint16_t)(x >> 9);
+       x ^= (uint16_t)(x << 8);
+       return x;
+   }
+
+The masks this gives, for checking a model:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 10 10 10 10 10 10 10 10 10
+
+   * - bank
+     - 0
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+     - 8
+   * - 0
+     - 0xEEBF
+     - 0xD667
+     - 0x7095
+     - 0x3208
+     - 0x2513
+     - 0x69C5
+     - 0x8B00
+     - 0x0E05
+     - 0x8F83
+   * - 1
+     - 0x4B78
+     - 0xF403
+     - 0x0CF9
+     - 0x3141
+     - 0x1889
+     - 0x7B27
+     - 0x3BD3
+     - 0xE83A
+     - 0xB540
+
+For example (state 5, symbol 3) hashes to bucket 502 in bank 0 and 184 in
+bank 1, and (state 1023, symbol 63) to 133 and 26.
+
+Step rule
+~~~~~~~~~
+
+One step takes the current state ``s``, the symbol ``x`` and the previous
+symbol ``p`` of the headline. The next state is:
+
+1. the ``next`` of a valid way with ``state = s`` and ``symbol = x`` in
+   bucket ``hash_0(s, x)`` of bank 0 or bucket ``hash_1(s, x)`` of bank 1
+   (if the image holds more than one such way, bank 0 before bank 1 and the
+   lower way first);
+2. else, when this is not the first step of the window and bit ``x`` of
+   ``mask[p]`` is set, ``base[p] + popcount(mask[p] & ((1 << x) - 1))``;
+3. else root row entry ``x``.
+
+Every step takes the same time, hit or miss.
+
+Acceptance limits
+~~~~~~~~~~~~~~~~~
+
+The image builder accepts a keyword set only if all of these hold, and
+rejects it otherwise:
+
+- at most 1,024 states, the root included;
+- at most 4 keywords in the output list of any state;
+- at most 4,096 stored transitions (transitions into states of depth three
+  or more);
+- a placement of the stored transitions into the two banks exists in which
+  no bucket holds more than 4.
+
+The last two are separate limits, because a set with many keywords ending
+in one pair of symbols can fail placement below 4,096.
+
+Windows
+~~~~~~~
+
+The symbols of a headline are scanned in windows of 16 reported positions.
+Window 0 covers positions 0 to 15 and starts at position 0 from the root,
+with no warm-up. Window ``k > 0`` starts from the root at position
+``16k-15``, steps through position ``16k+15`` (or the headline's last
+symbol) and reports positions ``16k`` to ``16k+15``. The first 15 steps of
+window ``k > 0`` are its warm-up. Because a keyword is at most 16 symbols,
+each reported position reaches the same output list as one automaton run
+over the whole headline would.
+
+The result of a position is the output list of the state entered at that
+position. A headline is scanned wholly by the image latched at its header.
+
+Release and seen vector
+-----------------------
+
+Results are released per lane at a fixed time. For every headline beat with
+stamp ``s`` that is the stamp of at least one symbol, or that is the
+headline's last beat, there is one release in cycle ``s + 74``. It carries:
+
+- the released set, the union of the valid IDs in the results of the
+  positions whose symbol stamp is ``s``;
+- the seen vector, the union of the released sets of the story up to and
+  including this release (256 bits, restarted at the story's first
+  release);
+- whether the beat is the headline's last beat, and whether the headline
+  was truncated.
+
+A position whose result is not ready at its release is a late hit. It adds
+nothing to the released set and produces a ``LATE_HIT`` event and counter.
+A window other than window 0 that cannot get a scan context in time
+produces ``NO_CONTEXT``. The latency budget rules both out, so they mark a
+design fault.
+
+Rules
+-----
+
+There are 256 rules of type ``wt_rule_t``, in an active and a shadow bank.
+A story is evaluated under the rule bank latched at its header.
+
+.. list-table:: ``wt_rule_t`` (129 bits)
+   :header-rows: 1
+   :widths: 22 15 63
+
+   * - field
+     - bits
+     - meaning
+   * - ``enable``
+     - 128
+     - rule in use
+   * - ``at_end``
+     - 127
+     - 1 tests the rule once at headline end, 0 on match
+   * - ``rearm``
+     - 126
+     - 1 re-arming, 0 one-shot
+   * - ``required[3]`` to ``required[0]``
+     - 125:90
+     - four ``wt_kw_ref_t`` of 9 bits (``valid`` in the top bit, ``id``
+       below), ``required[3]`` in 125:117 down to ``required[0]`` in 98:90
+   * - ``excluded[1]``, ``excluded[0]``
+     - 89:72
+     - two ``wt_kw_ref_t``, ``excluded[1]`` in 89:81, ``excluded[0]`` in
+       80:72
+   * - ``category_mask``
+     - 71:8
+     - bit ``c`` enables category ``c``
+   * - ``template_index``
+     - 7:0
+     - template of the rule's order
+
+A rule is written as three 64-bit words (``WT_TBL_RULE``). Word ``w`` holds
+bits ``64w+63`` to ``64w`` of the struct, with bits 191:129 zero. So word 0
+holds ``category_mask[55:0]`` in bits 63:8 and ``template_index`` in bits
+7:0, word 1 holds ``at_end`` (bit 63), ``rearm`` (62), the required IDs
+(61:26), the excluded IDs (25:8) and ``category_mask[63:56]`` (7:0), and
+word 2 holds ``enable`` in bit 0.
+
+Fire semantics
+~~~~~~~~~~~~~~
+
+Let ``R`` be the released set and ``V`` the seen vector of a release of a
+story with category ``c``. Rule ``j`` fires at that release when all of
+these hold:
+
+- ``enable`` is set and rules are enabled (a commit has been applied since
+  the last line reset);
+- ``category_mask[c]`` is set;
+- the rule is armed, or it is re-arming;
+- the pair (story, rule ``j``) has not fired before;
+- no valid excluded ID is in ``V`` (``V`` includes this release);
+- for an on-match rule: it has at least one valid required ID, every valid
+  required ID is in ``V``, and at least one valid required ID is in ``R``;
+- for an at-end rule: this is the release of the headline's last beat, the
+  headline is not truncated, and every valid required ID is in ``V``.
+
+An on-match rule with no valid required ID never fires, and an at-end rule
+with none fires on category alone. The trigger beat of a fire is the beat
+of the release, which for an on-match rule is the beat that holds the last
+byte of the keyword that completed it (continuation bytes included).
+
+Armed flags
+~~~~~~~~~~~
+
+Each rule number has one armed flag, shared by both lanes and both banks.
+
+- A one-shot rule clears its flag when it fires. A re-arming rule never
+  changes its flag.
+- The flags are cleared by a line reset. A write of 1 to a bit of the
+  ARM register sets that flag.
+- A one-shot rule whose order is retracted for a bad FCS is re-armed
+  automatically (see "FCS retraction").
+- When lane A and lane B could fire the same one-shot rule in the same
+  cycle, lane A fires and lane B does not. A fire in cycle ``f`` is seen as
+  a clear by every fire from cycle ``f+1`` on. The cycle of a fire here is
+  the cycle its fire record reaches the order unit (``T + 77``).
+- A set (ARM write or automatic re-arm) that meets a clear in the same
+  cycle leaves the flag set. The fire of that cycle still fires.
+
+The fires of one release of one lane form one fire record, and each fired
+rule gives one order, in ascending rule number. ``FIRES`` counts fire
+records. The caps and the kill switch are not part of the rule test. They
+act in the order unit when an order would start.
+
+Templates and orders
+--------------------
+
+There are 256 templates of up to 128 bytes, each with a descriptor of type
+``wt_tmpl_desc_t``, in an active and a shadow version that share one
+version bit. Template data is written as 16 words per template, and byte
+``8w+i`` of the template is bits ``63-8i`` to ``56-8i`` of word ``w``
+(byte 0 in bits 63:56).
+
+.. list-table:: ``wt_tmpl_desc_t`` (32 bits)
+   :header-rows: 1
+   :widths: 24 12 64
+
+   * - field
+     - bits
+     - meaning
+   * - ``length``
+     - 31:24
+     - order length in bytes, 1 to 128
+   * - ``order_id_en``
+     - 23
+     - patch the client order ID
+   * - ``order_id_offset``
+     - 22:16
+     - its byte offset
+   * - ``story_id_en``
+     - 15
+     - patch the story ID
+   * - ``story_id_offset``
+     - 14:8
+     - its byte offset
+   * - ``trigger_en``
+     - 7
+     - patch the trigger time
+   * - ``trigger_offset``
+     - 6:0
+     - its byte offset
+
+Lengths 0 and above 128 are reserved. The host should keep every enabled
+field inside the order (offset + 8 at most the length). Patched bytes that
+fall past the length are not sent.
+
+An order is the template's first ``length`` bytes with these fields
+written over them, each 8 bytes big-endian (most significant byte at the
+offset):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - field
+     - value
+   * - client order ID
+     - a 64-bit counter, loaded from the ORDER_ID register by a commit with
+       the settings flag and incremented by one for every order that
+       starts (a replay keeps the ID of its first start)
+   * - story ID
+     - the story ID of the message header
+   * - trigger time
+     - the keyword-end stamp, the ToD of the trigger beat's cycle
+
+When fields overlap, trigger time is written over story ID, which is
+written over the client order ID.
+
+An order is sent as ``ceil(length/8)`` beats. Byte ``8b+i``
+of the order is byte ``i`` of beat ``b`` (``ord_tdata[8i+7:8i]``). The last
+beat has ``tlast`` and ``(length-1) mod 8 + 1`` ones in ``tkeep`` from bit
+0, the others have ``tkeep`` all ones, and ``tuser`` is 0 on every beat of
+an order that is not cut.
+
+The template version of a story is latched at its header, together with the
+image, map and rule versions. Every order of the story, replays included,
+uses that template version and the template index from that rule bank. The
+version is in use while the story is in flight or has an order that has not
+left the queue (see "Versions in use").
+
+Order scheduling
+----------------
+
+Orders and due cycles
+~~~~~~~~~~~~~~~~~~~~~
+
+A fire record with trigger beat stamp ``T`` reaches the order unit in cycle
+``T + 77``. Each of its orders is due in cycle ``d = T + 80``. The first
+order of a story is the order of the lowest-numbered rule in the story's
+first fire record. Every other order is a further order, and a cut order
+waiting to be sent again is a replay.
+
+A first order keeps its role when it is not created or is dropped, and
+no other order of the story takes its place.
+
+An order starts in the cycle its first beat is presented on the stream.
+Its next beats follow in the cycles after each accepted beat. The stream is
+free in cycle ``c`` when no beat is presented at ``c`` other than the first
+beat of a starting order, that is when the last beat presented before was
+accepted before ``c``.
+
+Queue
+~~~~~
+
+The order queue holds 32 orders. An order occupies an entry from its
+creation until its last beat is accepted, it is dropped, or it is cut
+without a replay. A cut order keeps its entry for its replay. When a fire
+record arrives, its orders are created in rule order, lane A's record
+before lane B's in the same cycle:
+
+- a further order is created only if fewer than 24 entries hold further
+  orders and replays and fewer than 32 entries are used;
+- a first order is created if fewer than 32 entries are used, so 8 entries
+  are kept for first orders;
+- an order that is not created is logged as ``QUEUE_FULL`` in cycle
+  ``T + 77``.
+
+A further order or replay that has not started by cycle ``d + 1024`` is
+dropped in that cycle and logged as ``QUEUE_FULL``.
+
+Start rules
+~~~~~~~~~~~
+
+In every cycle ``c`` in which the stream is free, one order is picked, in
+this priority:
+
+1. the first order with the earliest due cycle among those with
+   ``d <= c``, lane A before lane B for equal due cycles;
+2. the replay;
+3. the oldest further order (in creation order) with ``d <= c``.
+
+Neither a replay nor a further order is picked in cycle ``c`` when a first
+order is due in cycle ``c + 1``.
+
+The picked order is then checked, in this order, against the kill switch,
+the per-story cap and the per-second cap (a replay only against the kill
+switch). If a check fails, the order is dropped and logged (``KILLED``,
+``CAP_STORY`` or ``CAP_SECOND``) in cycle ``c``, nothing is presented in
+cycle ``c``, and the next pick is made in cycle ``c+1``. Otherwise its
+first beat is presented in cycle ``c``.
+
+It follows that a first order whose stream is free leaves exactly at its
+due cycle, and further orders of one fire leave back to back in rule
+order, each no earlier than its due cycle.
+
+Cut and replay
+~~~~~~~~~~~~~~
+
+When a first order is due in cycle ``d`` and a further order or a replay is
+on the stream in cycle ``d-1`` with more beats to come, that order is cut:
+
+- the beat it presents in cycle ``d-1`` is its last, with ``tlast`` and
+  ``tuser`` set and its own data and ``tkeep`` all ones;
+- if the beat presented in ``d-1`` is a held beat (it was not accepted in
+  ``d-2``), the cut falls on its next newly presented beat instead, and the
+  first order starts after it and is late;
+- the cut order becomes the replay and is sent again whole, after the
+  first orders that are due, with the same template version and the same
+  client order ID;
+- a ``CUT`` event and counter are produced in the cycle of the cut beat.
+
+A first order is never cut by another first order. When a first order is on
+the stream at the due cycle of another, the later one waits and is late. A
+replay can be cut again by a later first order, and a further order can be
+cut any number of times, each with a ``CUT`` event, until it completes or
+expires.
+
+Late orders
+~~~~~~~~~~~
+
+An order whose first beat is accepted in cycle ``a`` has a delay of
+``a - d``. With a delay above zero it is logged as ``ORDER_LATE`` with the
+delay and counts in ``ORDERS_LATE``, otherwise it is logged as ``ORDER``.
+``ORDERS`` counts every order that starts, replays excluded. Every start of
+a replay is logged as ``ORDER_LATE``.
+
+Caps
+~~~~
+
+- The per-story cap (``story_cap``) limits the orders of one story that
+  start. The count covers every order of the story, whatever the lane, and
+  lives until the story's last order has left the queue. A replay does not
+  count again.
+- The per-second cap (``second_cap``) limits orders that start in one
+  second of the ToD. The count restarts when the seconds field of ``tod``
+  changes: if ``tod[63:32]`` of cycle ``t`` differs from that of cycle
+  ``t-1``, orders presented in cycle ``t+3`` or later count in the new
+  second.
+- A cap of 0 lets no order start. Both caps are active settings and change
+  only at a commit with the settings flag. Both are 0 after a line reset.
+
+Kill
+~~~~
+
+The kill state is sticky. It is set by the ``kill`` pin and by a KILL
+register write, and cleared only by a KILL register write while the pin is
+low. Let ``k`` be the first cycle at whose closing edge the synchronizer
+captures the pin high. Then:
+
+- kill is active from cycle ``k+3`` (visible in the KILL register);
+- no first beat of an order is presented in cycle ``k+4`` or later while it
+  stays active, and every order picked for those cycles is dropped and
+  logged as ``KILLED``;
+- an order on the stream whose last beat has not been presented by cycle
+  ``k+3`` presents its next new beat, in cycle ``k+4`` when ``tready`` is
+  high, with ``tlast`` and ``tuser`` and is logged as ``KILLED``. It is not
+  replayed.
+
+A KILL register set acts the same way with ``k+3`` replaced by the cycle
+the set reaches the line domain.
+
+FCS retraction
+~~~~~~~~~~~~~~
+
+The FCS verdict of a story whose frame's last beat has stamp ``t`` reaches
+the order unit in cycle ``v = t + 3``. With a good FCS the story's orders
+go on. With a bad FCS:
+
+- an order of the story is complete when its own last beat (not a cut
+  beat) was presented in cycle ``v`` or earlier. If any order of the story
+  is complete, the decision is close, else revert. One ``UNRETRACTABLE``
+  event is logged per such story, and it counts once;
+- an order of the story on the stream that is not complete presents its
+  next new beat (in cycle ``v+1`` when its previous beat was accepted) with
+  ``tlast`` and ``tuser``, and is not replayed;
+- the story's queued orders and its replay are dropped;
+- every fire of the story that arrives after ``v`` gives no order;
+- each order cut or dropped this way is logged as ``RETRACTED`` and counts
+  once, in cycle ``v`` or, for a later fire, its arrival cycle ``r``. If
+  its rule is one-shot, its armed flag is set again for every fire from
+  cycle ``r + 3`` on (``r = v`` for orders that existed at ``v``).
+
+Each queued order carries its 8-bit story number and whether its story's
+verdict has arrived. A verdict acts only on orders of its own story that
+still await one, so a story number or slot that is reused cannot take a
+verdict meant for another story. When a kill cut and an FCS cut fall on the
+same beat, the order is logged as ``RETRACTED``.
+
+Stream stalls
+~~~~~~~~~~~~~
+
+``ord_tready`` should stay high. When it is low, the presented beat is held
+and no beat is lost. Orders delayed by it are late by the rules above, and
+the scheduling rules still apply cycle by cycle (a held beat is never
+changed, a cut lands on the next new beat).
+
+Line reset
+~~~~~~~~~~
+
+``ord_tvalid`` is low during a line reset. In the first cycle after it, the
+order unit presents one beat with ``tdata`` zero, ``tkeep`` all ones,
+``tlast`` and ``tuser`` set, held until accepted. It closes any order the
+reset cut, as an error downstream. Orders follow only after it.
+
+Timing summary
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - step
+     - cycle
+   * - trigger beat accepted at the rx port
+     - ``T``
+   * - header decided (for the header beat)
+     - stamp + 2
+   * - release of the beat
+     - ``T + 74``
+   * - fire record at the order unit
+     - ``T + 77``
+   * - first beat of the order, stream free
+     - ``T + 80``
+   * - verdict at the order unit, last frame beat at ``t``
+     - ``t + 3``
+   * - verdict seen by headers
+     - stamp ``t + 3`` and later
+
+Time and stamps
+---------------
+
+Every event and order carries stamps that are exact to the line cycle. The
+time unit keeps the ToD of the last 128 cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - stamp
+     - value
+   * - frame start
+     - ToD of the cycle the frame's first beat was accepted
+   * - keyword end
+     - ToD of the trigger beat's cycle (for an at-end rule, the headline's
+       last beat), patched into orders as the trigger time
+   * - fire
+     - ToD of the cycle the order's first beat was accepted
+
+Events
+------
+
+Every unit that logs produces at most one record a cycle and queues records
+internally. Records cross to the host domain and wait in a 256-record event
+FIFO that the host reads through BAR0 (see "Event window"). A record that
+finds a queue or the crossing full, or that is produced while the host
+domain is in reset, is dropped whole and counted in ``EVENTS_DROPPED``. The
+line path never waits for the log. The order of records in the FIFO is
+not specified, and the ``cycle`` field of each record places it.
+
+.. list-table:: ``wt_event_t`` (384 bits)
+   :header-rows: 1
+   :widths: 16 14 70
+
+   * - field
+     - bits
+     - meaning
+   * - ``kind``
+     - 383:379
+     - ``wt_event_e``
+   * - ``lane``
+     - 378
+     - lane (line) of the story, or of the header or frame
+   * - ``feed``
+     - 377:376
+     - feed
+   * - ``story``
+     - 375:368
+     - story number
+   * - ``rule``
+     - 367:360
+     - rule of the order
+   * - ``tmpl``
+     - 359:352
+     - template of the order
+   * - ``delay``
+     - 351:336
+     - by kind (below)
+   * - ``cycle``
+     - 335:320
+     - line cycle of the event, by kind (below)
+   * - ``seq``
+     - 319:256
+     - sequence
+   * - ``story_id``
+     - 255:192
+     - story ID
+   * - ``tod_frame``
+     - 191:128
+     - frame-start stamp
+   * - ``tod_trigger``
+     - 127:64
+     - keyword-end stamp
+   * - ``tod_fire``
+     - 63:0
+     - fire stamp
+
+Fields a kind does not use are zero. Order events carry ``lane``, ``feed``,
+``story``, ``rule``, ``tmpl``, ``seq``, ``story_id``, ``tod_frame`` and
+``tod_trigger`` of their order, and ``delay`` is the event's cycle minus the
+due cycle (0 if the event comes before the due cycle).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 6 44 30
+
+   * - kind
+     - code
+     - produced
+     - ``cycle`` and special fields
+   * - ``ORDER``
+     - 0
+     - order first beat accepted at its due cycle
+     - acceptance cycle, ``tod_fire``
+   * - ``ORDER_LATE``
+     - 1
+     - order or replay first beat accepted after its due cycle
+     - acceptance cycle, ``tod_fire``
+   * - ``CUT``
+     - 2
+     - further order or replay cut for a first order
+     - cycle of the cut beat
+   * - ``CAP_STORY``
+     - 3
+     - order dropped by the per-story cap
+     - pick cycle
+   * - ``CAP_SECOND``
+     - 4
+     - order dropped by the per-second cap
+     - pick cycle
+   * - ``KILLED``
+     - 5
+     - order dropped or cut by the kill switch
+     - pick cycle or cycle of the cut beat
+   * - ``QUEUE_FULL``
+     - 6
+     - order not created, or expired
+     - ``T + 77`` or ``d + 1024``
+   * - ``RETRACTED``
+     - 7
+     - order cut or dropped for a bad FCS
+     - ``v`` or the fire's arrival cycle
+   * - ``UNRETRACTABLE``
+     - 8
+     - story with a bad FCS and a complete order
+     - ``v``, ``rule`` and ``tmpl`` of its first complete order, ``delay``
+       = number of complete orders
+   * - ``GAP``
+     - 9
+     - sequence reported missing by a window move
+     - cycle of the verdict that moved the window (``t + 3``), ``seq``,
+       ``delay`` = number of sequences (1, or the range count)
+   * - ``REVERT``
+     - 10
+     - sequence back to missing after a bad FCS
+     - ``t + 3``, ``lane``, ``feed``, ``story``, ``seq``, ``story_id``,
+       ``tod_frame``
+   * - ``TRUNC``
+     - 11
+     - winning story's frame ended before its headline
+     - stamp of the frame's last beat
+   * - ``LATE_HIT``
+     - 12
+     - result not ready at release
+     - release cycle
+   * - ``NO_CONTEXT``
+     - 13
+     - window other than window 0 found no context in time
+     - cycle of its first symbol
+   * - ``LINE_RESET``
+     - 14
+     - the host domain saw the line domain leave reset
+     - 0
+
+Host layout
+~~~~~~~~~~~
+
+An event record is 64 bytes in host memory and in the event window, as
+eight little-endian 64-bit words:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - word
+     - content
+   * - 0
+     - bits 383:320 of the record: ``kind`` 63:59, ``lane`` 58, ``feed``
+       57:56, ``story`` 55:48, ``rule`` 47:40, ``tmpl`` 39:32, ``delay``
+       31:16, ``cycle`` 15:0
+   * - 1
+     - ``seq``
+   * - 2
+     - ``story_id``
+   * - 3
+     - ``tod_frame``
+   * - 4
+     - ``tod_trigger``
+   * - 5
+     - ``tod_fire``
+   * - 6
+     - record number, counting records written to the event FIFO since
+       the last host reset, from 0
+   * - 7
+     - zero
+
+Headline capture
+~~~~~~~~~~~~~~~~
+
+Channel C2H1 will carry a capture record for every winning story, written
+when the story's frame ends. Capture is not built yet. A record is a
+32-byte header followed by the headline bytes in arrival order, padded
+with zeros to a multiple of 32 bytes. The header is four little-endian
+64-bit words:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - word
+     - content
+   * - 0
+     - bits 8:0 headline length, bits 13:9 record length in 32-byte units
+       (header included), bit 16 lane, bits 18:17 feed, bit 19 truncated,
+       bit 20 FCS bad, bits 29:24 category, bits 47:40 story number, other
+       bits zero
+   * - 1
+     - sequence
+   * - 2
+     - story ID
+   * - 3
+     - frame-start stamp
+
+For a truncated headline only the received bytes are stored and the length
+field gives their number. A record that finds the capture path full is
+dropped whole and counted in ``CAPTURE_DROPPED``.
+
+Tables and commits
+------------------
+
+Every line table is double-buffered. Table-write records from the loader
+always write the shadow copy, and a commit record makes shadow copies
+active. There are four version bits (``wt_ver_t``):
+
+.. list-table:: ``wt_ver_t`` (4 bits)
+   :header-rows: 1
+   :widths: 20 10 70
+
+   * - field
+     - bit
+     - tables
+   * - ``image``
+     - 3
+     - root row, depth-2 map, buckets, output lists
+   * - ``map``
+     - 2
+     - the four symbol maps
+   * - ``rules``
+     - 1
+     - rule bank
+   * - ``tmpl``
+     - 0
+     - template descriptors and data
+
+Version bit value ``v`` names the active copy, and the shadow copy is
+``1-v``. A story latches all four bits at its header.
+
+Table-write records
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table:: ``wt_twr_t`` (85 bits)
+   :header-rows: 1
+   :widths: 20 15 65
+
+   * - field
+     - bits
+     - meaning
+   * - ``valid``
+     - 84
+     - record present
+   * - ``table_id``
+     - 83:80
+     - ``wt_table_e``
+   * - ``addr``
+     - 79:64
+     - address in the table
+   * - ``data``
+     - 63:0
+     - data, right-aligned
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 6 38 40
+
+   * - table
+     - id
+     - address
+     - data
+   * - ``MAP``
+     - 0
+     - feed x 32 + word (0 to 127)
+     - eight ``wt_map_entry_t``, entry for byte value ``8 x word + i`` in
+       bits ``8i+7`` to ``8i``
+   * - ``ROOT``
+     - 1
+     - symbol (0 to 63)
+     - next state in bits 9:0
+   * - ``D2``
+     - 2
+     - symbol x 2 (mask) or symbol x 2 + 1 (base)
+     - 64-bit mask, or base in bits 9:0
+   * - ``BUCKET``
+     - 3
+     - bank x 2048 + bucket x 4 + way (bucket 0 to 511)
+     - ``wt_way_t`` in bits 26:0
+   * - ``OUTPUT``
+     - 4
+     - state (0 to 1023)
+     - ``wt_out_list_t`` in bits 35:0
+   * - ``RULE``
+     - 5
+     - rule x 4 + word (word 0 to 2)
+     - rule word (see "Rules")
+   * - ``TDESC``
+     - 6
+     - template (0 to 255)
+     - ``wt_tmpl_desc_t`` in bits 31:0
+   * - ``TDATA``
+     - 7
+     - template x 16 + word
+     - template word, byte 0 in bits 63:56
+   * - ``COMMIT``
+     - 15
+     - ignored
+     - ``wt_commit_t`` in bits 4:0
+
+Data bits above a table's width are ignored. A record with an address
+outside its table, or with table id 8 to 14, is ignored. Records are
+applied in the order they were issued, from both sources together.
+
+The 16-byte record in host memory (channel H2C0) is two little-endian
+64-bit words. Word 0 is ``data``. Word 1 has ``addr`` in bits 15:0,
+``table_id`` in bits 19:16, zeros in bits 62:20, and bit 63 set for a
+record. A record with bit 63 clear is padding and is skipped.
+
+Commits
+~~~~~~~
+
+.. list-table:: ``wt_commit_t`` (5 bits)
+   :header-rows: 1
+   :widths: 20 10 70
+
+   * - field
+     - bit
+     - meaning
+   * - ``settings``
+     - 4
+     - apply the settings registers (filter, caps, order ID base)
+   * - ``flip.image``
+     - 3
+     - flip the image version
+   * - ``flip.map``
+     - 2
+     - flip the map version
+   * - ``flip.rules``
+     - 1
+     - flip the rule version
+   * - ``flip.tmpl``
+     - 0
+     - flip the template version
+
+A commit record travels in the table-write stream, so it is applied only
+after every record issued before it has been written. When it is applied,
+in one line cycle:
+
+- each version bit with its flip bit set is inverted;
+- with ``settings`` set, the settings captured when the record was issued
+  (the 16 FILTER registers, CAPS and ORDER_ID) become active, and the
+  client order ID counter is loaded from ORDER_ID;
+- rules are enabled (they are disabled by a line reset);
+- COMMIT_COUNT is incremented.
+
+Stories whose header is decided in that cycle or later use the new
+versions. A commit with no bits set only enables rules and counts.
+
+At most one commit is pending at a time. A commit is pending from its
+issue until COMMIT_COUNT has counted it or a line reset has discarded it.
+A COMMIT register write while a commit is pending is ignored and sets
+COMMIT_OVERRUN in STATUS. A commit record from H2C0 while a commit is
+pending waits, and H2C0 waits behind it.
+
+Versions in use
+~~~~~~~~~~~~~~~
+
+A version of a table is in use while any work in flight uses it: for
+images, maps and rule banks, a story from its header until its last
+release has been evaluated; for templates, a story from its header until its last order has
+left the queue. A table-write record aimed at a shadow copy in use waits
+until the copy is free, and every later record waits behind it. The loader
+therefore never changes a copy that a story or an order reads.
+
+Loader
+~~~~~~
+
+Records come from channel H2C0 and from the BAR0 table window. They are
+merged in the host domain in the order they were accepted and cross to the
+line domain through a 64-record FIFO. When the FIFO is full, H2C0 waits and
+a TW_DATA or COMMIT write holds ``cq_ready`` low until there is room.
+
+After any reset the loader discards every table-write and commit record,
+from both sources, until the host writes RESUME in the LOADER register.
+The host stops and drains H2C0, writes RESUME, and then reloads every
+shadow table before committing, because records in flight at the reset are
+lost. Discarded records are counted in the LOADER register.
+
+BAR0 registers
+--------------
+
+Accesses
+~~~~~~~~
+
+BAR0 is 16 KB. A CQ request addresses register offset ``addr[13:0]``. Only
+these are supported:
+
+- a memory read or write of one dword with ``first_be`` 0xF and
+  ``last_be`` 0, at a 4-byte aligned offset;
+- a memory read or write of two dwords with ``first_be`` 0xF and
+  ``last_be`` 0xF, at an 8-byte aligned offset;
+- ``bar`` 0 and ``poisoned`` clear.
+
+A read of anything else completes with status UR and no data. A write of
+anything else is discarded and sets BAD_ACCESS in STATUS. Requests of other
+kinds are discarded. Reads of unmapped offsets return zero and writes to
+them are ignored. A 4-byte access touches only its half of a 64-bit
+register, except where a register says otherwise. 8-byte reads return both
+halves from one moment. 4-byte reads of the two halves are not atomic.
+
+Requests are served in arrival order and completions leave in the same
+order. A read completes with one CC beat: ``sop`` and ``eop`` set,
+``dw_keep`` with one or two ones, the data in dword 0 (bits 31:0, low half
+for an 8-byte read) and dword 1, status SC, ``byte_count`` 4 or 8,
+``lower_addr`` = ``addr[6:0]``, ``dwords`` 1 or 2, ``requester_id`` and
+``tag`` of the request, ``completer_id`` from ``link.requester_id``. A UR
+completion has ``dwords`` 0, ``dw_keep`` 0 and ``byte_count`` of the
+request's dwords times 4.
+
+Registers of the line domain (ACTIVE, COMMIT_COUNT, ARM reads, KILL reads,
+counters) are read through the clock crossing. A read returns a value the
+line domain held at some cycle between the request's arrival and its
+completion. While the line domain is in reset they read their line reset
+values, and writes that act in the line domain (ARM, KILL) are discarded.
+
+Register map
+~~~~~~~~~~~~
+
+Reset "host" means the value after a host reset. Values marked "line" follow
+the line domain and are set by a line reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 16 8 16 50
+
+   * - offset
+     - name
+     - access
+     - reset
+     - content
+   * - 0x0000
+     - ID
+     - RO
+     - 0x5754325400010000
+     - block ID and version
+   * - 0x0008
+     - CONTROL
+     - RW
+     - 0 (host)
+     - bit 0 EVENT_DMA, bit 1 CAPTURE
+   * - 0x0010
+     - STATUS
+     - RO, W1C
+     - see below
+     - status bits
+   * - 0x0018
+     - COMMIT
+     - RW
+     - 0 (host)
+     - bits 4:0 ``wt_commit_t``, a write issues a commit
+   * - 0x0020
+     - COMMIT_COUNT
+     - RO
+     - 0 (line)
+     - bits 31:0 commits applied since the line reset
+   * - 0x0028
+     - ACTIVE
+     - RO
+     - 0 (line)
+     - bits 3:0 active ``wt_ver_t``
+   * - 0x0030
+     - ORDER_ID
+     - RW
+     - 0 (host)
+     - 64-bit client order ID base
+   * - 0x0038
+     - CAPS
+     - RW
+     - 0 (host)
+     - bits 7:0 ``story_cap``, bits 31:16 ``second_cap``
+   * - 0x0040
+     - KILL
+     - RW
+     - see below
+     - kill set, clear and state
+   * - 0x0048
+     - LOADER
+     - RW
+     - see below
+     - loader discard and resume
+   * - 0x0080 to 0x0098
+     - ARM[0..3]
+     - RW
+     - 0 (line)
+     - armed flags, rule ``64w+i`` in bit ``i`` of ARM[w]
+   * - 0x0100 to 0x0178
+     - FILTER[0..15]
+     - RW
+     - 0 (host)
+     - ``wt_filter_t`` in bits 52:0 of FILTER[i] at 0x0100 + 8i
+   * - 0x0200 to 0x03F8
+     - COUNTER[0..63]
+     - RO
+     - 0
+     - 64-bit counter ``i`` at 0x0200 + 8i (``wt_counter_e``)
+   * - 0x0400
+     - TW_ADDR
+     - RW
+     - 0 (host)
+     - bits 15:0 address, bits 19:16 table id
+   * - 0x0408
+     - TW_DATA
+     - WO
+     - none
+     - table-write data, reads zero
+   * - 0x0500
+     - EVENT_STATUS
+     - RO
+     - 0 (host)
+     - bits 8:0 records waiting in the event FIFO (0 to 256)
+   * - 0x0508 to 0x0538
+     - EVENT_DATA[0..6]
+     - RO
+     - 0
+     - words 0 to 6 of the oldest event record
+   * - 0x1000 to 0x10F8
+     - H2C channel registers
+     - RW
+     - see "DMA registers"
+     - channels H2C0 to H2C3, 0x40 bytes each
+   * - 0x1100 to 0x11F8
+     - C2H channel registers
+     - RW
+     - see "DMA registers"
+     - channels C2H0 to C2H3, 0x40 bytes each
+   * - 0x1200 to 0x1240
+     - DMA global registers
+     - RW
+     - see "DMA registers"
+     - timeout, quarantine, tick, quota, error vector
+   * - 0x2000 to 0x208F
+     - MSI-X table
+     - RW
+     - see "MSI-X"
+     - 9 entries of 16 bytes
+   * - 0x2800
+     - MSI-X PBA
+     - RO
+     - 0
+     - bits 8:0 pending vectors
+
+Bits not listed read as zero and ignore writes.
+
+STATUS
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 12 56
+
+   * - bit
+     - name
+     - access
+     - meaning
+   * - 0
+     - LINE_READY
+     - RO
+     - the line domain is out of reset
+   * - 1
+     - RULES_ENABLED
+     - RO
+     - a commit has been applied since the last line reset
+   * - 2
+     - COMMIT_PENDING
+     - RO
+     - a commit has been issued and not yet applied
+   * - 3
+     - COMMIT_OVERRUN
+     - W1C
+     - a COMMIT write was ignored because a commit was pending
+   * - 4
+     - BAD_ACCESS
+     - W1C
+     - an unsupported BAR0 write was discarded
+
+A W1C bit that is set by hardware in the cycle the host clears it stays
+set. All bits are 0 after a host reset, and bit 2 is cleared by a line
+reset.
+
+CONTROL
+~~~~~~~
+
+``EVENT_DMA`` sends event records to the C2H0 ring instead of the event
+window, and ``CAPTURE`` enables headline capture on C2H1. Both need
+``wt_dma``. In the current build they read as zero and events always go to
+the event window.
+
+COMMIT
+~~~~~~
+
+A write (of either size, as the bits lie in the low half) issues a commit
+record with bits 4:0 of the written value, unless the loader is
+discarding or a commit is pending. A read returns the last value written.
+
+KILL
+~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 16 12 62
+
+   * - bit
+     - name
+     - access
+     - meaning
+   * - 0
+     - SET / ACTIVE
+     - W1, RO
+     - a write of 1 sets the kill state, a read gives the line domain's
+       kill state
+   * - 1
+     - CLEAR
+     - W1
+     - a write of 1 clears the kill state unless the pin is high, reads 0
+   * - 2
+     - PIN
+     - RO
+     - the ``kill`` pin level, synchronized to the host clock
+
+A write with both bits 0 and 1 set clears and then sets, so kill stays
+active. The kill state is cleared by a line reset only.
+
+LOADER
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 16 12 62
+
+   * - bits
+     - name
+     - access
+     - meaning
+   * - 0
+     - DISCARD
+     - RO
+     - the loader discards records, set by any reset of either domain
+   * - 1
+     - RESUME
+     - W1
+     - a write of 1 clears DISCARD and the count, reads 0
+   * - 63:32
+     - DISCARDED
+     - RO
+     - records discarded since DISCARD was last set
+
+DISCARD is 1 after a host reset and is set again when the line domain
+enters reset. If a line reset and a RESUME write meet, DISCARD ends set.
+
+ARM
+~~~
+
+A write of 1 to a bit sets that rule's armed flag, and a write of 0 leaves
+it. A read gives the armed flags. A 4-byte write arms the 32 rules of its
+half.
+
+Table window
+~~~~~~~~~~~~
+
+TW_ADDR names the table and address of the next table write. A write to
+TW_DATA issues one table-write record with that table id, address and
+data, then increments the address by one (wrapping at 16 bits). An 8-byte
+write at 0x0408 issues at once. A 4-byte write at 0x0408 stores bits 31:0
+in a holding register, and a 4-byte write at 0x040C supplies bits 63:32
+and issues the record with the held low half.
+
+Event window
+~~~~~~~~~~~~
+
+EVENT_DATA[i] at 0x0508 + 8i is word ``i`` of the oldest record in the
+event FIFO (see "Host layout"). A read that covers bits 63:32 of
+EVENT_DATA[6] (an 8-byte read at 0x0538 or a 4-byte read at 0x053C) pops
+the record, after returning its data. Reads of an empty FIFO return zero
+and pop nothing. The host reads EVENT_STATUS, then for each waiting record
+reads words 0 to 5 and last word 6.
+
+Counters
+~~~~~~~~
+
+Counters are 64 bits, read only and never wrap in practice. Counters 0 to
+29 are kept in the line domain and cleared by a line reset. Counter 30 is
+kept in the host domain and cleared by a host reset. Counters 31 to 63
+read as zero. A read and an increment in the same cycle give either the
+old or the new value, never a torn one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 24 70
+
+   * - index
+     - name
+     - counts
+   * - 0, 1
+     - ``RX_FRAMES0``, ``RX_FRAMES1``
+     - frames received on line 0, line 1
+   * - 2, 3
+     - ``DROP_FILTER0``, ``DROP_FILTER1``
+     - frames dropped by frame check 1, 3 or 5
+   * - 4, 5
+     - ``DROP_HEADER0``, ``DROP_HEADER1``
+     - frames dropped by frame check 2, 4, 6 or 7
+   * - 6, 7
+     - ``DROP_RUNT0``, ``DROP_RUNT1``
+     - runt frames
+   * - 8, 9
+     - ``FCS_BAD0``, ``FCS_BAD1``
+     - frames with the FCS bad
+   * - 10
+     - ``DUPLICATE``
+     - headers dropped as duplicates
+   * - 11
+     - ``STALE``
+     - headers dropped below the window
+   * - 12
+     - ``GAP``
+     - ``GAP`` events
+   * - 13
+     - ``REVERT``
+     - sequences reverted to missing
+   * - 14
+     - ``STORIES``
+     - winning headers
+   * - 15
+     - ``TRUNC``
+     - truncated winning stories
+   * - 16
+     - ``FIRES``
+     - fire records
+   * - 17
+     - ``ORDERS``
+     - orders started, replays excluded
+   * - 18
+     - ``ORDERS_LATE``
+     - late orders, replays excluded
+   * - 19
+     - ``CUT``
+     - cuts for first orders
+   * - 20
+     - ``CAP_STORY``
+     - orders dropped by the per-story cap
+   * - 21
+     - ``CAP_SECOND``
+     - orders dropped by the per-second cap
+   * - 22
+     - ``KILLED``
+     - orders dropped or cut by kill
+   * - 23
+     - ``QUEUE_FULL``
+     - orders not created or expired
+   * - 24
+     - ``RETRACTED``
+     - orders cut or dropped for a bad FCS
+   * - 25
+     - ``UNRETRACTABLE``
+     - stories with a bad FCS and a complete order
+   * - 26
+     - ``LATE_HIT``
+     - late hits
+   * - 27
+     - ``NO_CONTEXT``
+     - windows without a context in time
+   * - 28
+     - ``EVENTS_DROPPED``
+     - event records dropped
+   * - 29
+     - ``CAPTURE_DROPPED``
+     - capture records dropped
+   * - 30
+     - ``TRESET``
+     - line resets seen by the host domain
+
+PCIe transaction interfaces
+---------------------------
+
+Each interface carries 256-bit beats. The TLP header travels as a struct
+beside the first data beat (``sop``), so a 256-byte write is 8 beats and a
+read request or a completion without data is one beat. Payload dword ``k``
+of a beat is ``data[32k+31:32k]`` and is qualified by ``dw_keep[k]``. The
+payload starts at dword 0 of the first beat whatever the address, and
+bytes within a dword are in address order from bit 0.
+
+.. list-table:: ``wt_req_beat_t`` (381 bits) and ``wt_cpl_beat_t`` (342 bits)
+   :header-rows: 1
+   :widths: 16 22 22 40
+
+   * - field
+     - bits, request
+     - bits, completion
+     - meaning
+   * - ``valid``
+     - 380
+     - 341
+     - beat present
+   * - ``sop``
+     - 379
+     - 340
+     - first beat of a TLP, ``hdr`` valid
+   * - ``eop``
+     - 378
+     - 339
+     - last beat of a TLP
+   * - ``dw_keep``
+     - 377:370
+     - 338:331
+     - valid payload dwords
+   * - ``data``
+     - 369:114
+     - 330:75
+     - payload
+   * - ``hdr``
+     - 113:0
+     - 74:0
+     - ``wt_req_hdr_t`` or ``wt_cpl_hdr_t``
+
+.. list-table:: ``wt_req_hdr_t`` (114 bits)
+   :header-rows: 1
+   :widths: 18 14 68
+
+   * - field
+     - bits
+     - meaning
+   * - ``kind``
+     - 113:111
+     - ``wt_tlp_kind_e``: 0 MRd, 1 MWr, 2 Cpl, 3 CplD, 4 Msg
+   * - ``addr``
+     - 110:47
+     - byte address
+   * - ``dwords``
+     - 46:36
+     - payload length in dwords (requested length for a read)
+   * - ``first_be``
+     - 35:32
+     - byte enables of the first dword
+   * - ``last_be``
+     - 31:28
+     - byte enables of the last dword, 0 for one dword
+   * - ``requester_id``
+     - 27:12
+     - requester ID
+   * - ``tag``
+     - 11:4
+     - tag
+   * - ``bar``
+     - 3:1
+     - BAR hit (CQ only)
+   * - ``poisoned``
+     - 0
+     - poisoned
+
+.. list-table:: ``wt_cpl_hdr_t`` (75 bits)
+   :header-rows: 1
+   :widths: 18 14 68
+
+   * - field
+     - bits
+     - meaning
+   * - ``status``
+     - 74:72
+     - ``wt_cpl_status_e``: 0 SC, 1 UR, 4 CA
+   * - ``byte_count``
+     - 71:59
+     - bytes left in the request, this completion included
+   * - ``lower_addr``
+     - 58:52
+     - low address bits of the first byte
+   * - ``dwords``
+     - 51:41
+     - payload length in dwords
+   * - ``requester_id``
+     - 40:25
+     - requester ID
+   * - ``completer_id``
+     - 24:9
+     - completer ID
+   * - ``tag``
+     - 8:1
+     - tag
+   * - ``poisoned``
+     - 0
+     - poisoned
+
+Credits and link
+~~~~~~~~~~~~~~~~
+
+.. list-table:: ``wt_credit_t`` (28 bits)
+   :header-rows: 1
+   :widths: 20 14 66
+
+   * - field
+     - bits
+     - meaning
+   * - ``posted_hdr``
+     - 27:20
+     - posted header credits available
+   * - ``posted_data``
+     - 19:8
+     - posted data credits available, in 16-byte units
+   * - ``nonposted_hdr``
+     - 7:0
+     - non-posted header credits available
+
+The credit counts are the controller's current levels. The controller
+lowers them in the cycle after it accepts a TLP on RQ. The requester sends a
+TLP only if the levels, less what it sent in the previous cycle, cover it
+(one header credit, and ``ceil(bytes/16)`` data credits for a write).
+
+.. list-table:: ``wt_link_t`` (26 bits)
+   :header-rows: 1
+   :widths: 20 14 66
+
+   * - field
+     - bits
+     - meaning
+   * - ``link_up``
+     - 25
+     - link up, no request is issued while low
+   * - ``requester_id``
+     - 24:9
+     - our requester and completer ID
+   * - ``max_payload``
+     - 8:6
+     - max payload, 128 << value bytes
+   * - ``max_read``
+     - 5:3
+     - max read request, 128 << value bytes
+   * - ``bus_master``
+     - 2
+     - bus master enable, no request is issued while low
+   * - ``msix_enable``
+     - 1
+     - MSI-X enable
+   * - ``msix_mask``
+     - 0
+     - MSI-X function mask
+
+.. list-table:: ``wt_stream_t`` (75 bits)
+   :header-rows: 1
+   :widths: 20 14 66
+
+   * - field
+     - bits
+     - meaning
+   * - ``valid``
+     - 74
+     - beat present
+   * - ``data``
+     - 73:10
+     - data, byte 0 in bits 7:0 of the field
+   * - ``keep``
+     - 9:2
+     - byte enables
+   * - ``last``
+     - 1
+     - last beat of a packet
+   * - ``user``
+     - 0
+     - user flag
+
+DMA channels
+------------
+
+Four host-to-card (H2C) and four card-to-host (C2H) channels run at once.
+H2C0 feeds the table loader, C2H0 carries the event log and C2H1 the
+headline capture. H2C1 to H2C3 and C2H2 to C2H3 are the FIFO data ports.
+
+Descriptor rings
+~~~~~~~~~~~~~~~~
+
+Each channel has a ring of ``2^RING_SIZE`` descriptors of 16 bytes at
+RING_BASE. The host fills descriptors and writes their index plus one
+(modulo the ring size) to TAIL. We consume descriptors from HEAD up to
+TAIL and advance HEAD. The ring is empty when HEAD equals TAIL, so the host
+keeps one descriptor unused.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - bytes
+     - content (little-endian)
+   * - 0 to 7
+     - buffer address
+   * - 8 to 11
+     - buffer length in bytes, 1 to 2^24
+   * - 12 to 15
+     - flags: bit 0 IRQ (count this descriptor for the channel's
+       interrupt), bit 1 EOP (H2C: end of packet), other bits zero
+
+- **H2C.** The buffer is read in address order and sent on the channel's
+  port, 8 bytes a beat, byte 0 in bits 7:0. Each descriptor starts a new
+  beat. The last beat of a descriptor with EOP has ``last`` set, and
+  ``keep`` marks the valid bytes. ``user`` is 0. For H2C0 the buffer holds
+  16-byte table-write records, so its length must be a multiple of 16.
+- **C2H.** Data fills buffers in order. A buffer ends when it is full, when
+  the port presents ``last`` (C2H2, C2H3), or when the next record does not
+  fit (C2H0, C2H1, whose records never span buffers). We then write back
+  bytes 8 to 15 of the descriptor: bits 31:0 bytes written, bit 32 DONE,
+  bit 33 EOP (ended by ``last``), bit 34 USER (``user`` seen on the last
+  beat), other bits zero.
+- **Head write-back.** With WB_EN set, after each descriptor is done we
+  write 8 bytes at WB_ADDR: HEAD in bits 15:0, zeros above. It follows the
+  descriptor's data and write-back, which are posted writes in order.
+
+Requests
+~~~~~~~~
+
+- Requests come from channel data, descriptor fetches, status write-backs
+  and MSI-X. A source is masked unless it has the credits, a free tag, room
+  reserved in the reorder buffer and its channel FIFO (reads) or its data
+  (writes), and is under its channel's tag quota. A round-robin arbiter
+  picks among the unmasked sources.
+- A read is at most the smaller of 512 bytes and ``128 << max_read``. A
+  write is at most ``128 << max_payload``. Neither crosses a 4 KB boundary.
+- The tag is 8 bits: a 3-bit generation in bits 7:5 and a 5-bit index in
+  bits 4:0. The index names the tag's 512-byte slot of the 16 KB reorder
+  buffer. Each issue of an index advances its generation by one.
+
+Completions
+~~~~~~~~~~~
+
+- A completion whose tag index is not live, or whose generation is not the
+  live one, is dropped and counted in CPL_DROPPED.
+- Completions of one tag arrive in address order and are written into the
+  tag's slot at ``lower_addr`` and ``byte_count``. A tag retires when its
+  byte count is complete.
+- Poisoned data, status UR or CA, a length that does not fit the request, or
+  a timeout retire the tag with an error and halt its channel with that
+  cause.
+- Each channel delivers its tags' data in issue order, so a slow channel
+  never blocks another.
+- A tag times out TIMEOUT microseconds after its issue (on the tick from
+  TICK). A timed-out index is quarantined, not issued, for QUARANTINE
+  timeout periods. A late completion of a timed-out tag is dropped unless
+  its index has been issued eight more times since the timeout, so it can
+  be taken as data of a later request only if it arrives more than one
+  quarantine period after the timeout and after eight reissues of its
+  index. That is the residual limit of the tag scheme.
+
+Abort and error
+~~~~~~~~~~~~~~~
+
+A channel in abort or error issues nothing more. Every tag it owns retires
+by completion or timeout, and their data is discarded. Only then does the
+channel report its state in STATUS and raise its interrupt. Other channels
+run on. A completion of an aborting channel's live tag retires the tag as
+usual and its data is discarded.
+
+DMA registers
+~~~~~~~~~~~~~
+
+H2C channel ``c`` is at 0x1000 + 0x40c and C2H channel ``c`` at
+0x1100 + 0x40c. All reset by a host reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 14 10 10 58
+
+   * - offset
+     - name
+     - access
+     - reset
+     - content
+   * - +0x00
+     - RING_BASE
+     - RW
+     - 0
+     - ring address, bits 5:0 read as zero
+   * - +0x08
+     - RING_SIZE
+     - RW
+     - 4
+     - bits 3:0, log2 of the descriptor count, 4 to 15 (values below 4
+       are stored as 4)
+   * - +0x10
+     - TAIL
+     - RW
+     - 0
+     - bits 15:0, host producer index, a write is the doorbell
+   * - +0x18
+     - HEAD
+     - RW when idle, RO otherwise
+     - 0
+     - bits 15:0, our consumer index
+   * - +0x20
+     - CONTROL
+     - RW
+     - 0
+     - bit 0 RUN, bit 1 ABORT (W1, reads 0), bit 2 IRQ_EN, bit 3 WB_EN,
+       bit 4 CLEAR (W1, reads 0)
+   * - +0x28
+     - STATUS
+     - RO
+     - 0
+     - bits 1:0 state (0 idle, 1 running, 2 draining, 3 halted), bits 11:8
+       cause, bits 21:16 tags in flight
+   * - +0x30
+     - WB_ADDR
+     - RW
+     - 0
+     - head write-back address, bits 2:0 read as zero
+   * - +0x38
+     - IRQ
+     - RW
+     - 1
+     - bits 15:0 count threshold (0 acts as 1), bits 31:16 time threshold
+       in microseconds (0 disables it)
+
+Clearing RUN stops fetching descriptors. Tags in flight complete as usual
+and the channel goes idle when drained. ABORT discards (above) and ends in
+halted with cause 1. CLEAR returns a halted channel to idle with cause 0.
+The causes are 0 none, 1 abort, 2 timeout, 3 poisoned, 4 UR, 5 CA, 6
+malformed completion and 7 descriptor error (length 0 or above 2^24).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 16 10 10 54
+
+   * - offset
+     - name
+     - access
+     - reset
+     - content
+   * - 0x1200
+     - TIMEOUT
+     - RW
+     - 50
+     - bits 15:0, completion timeout in microseconds
+   * - 0x1208
+     - QUARANTINE
+     - RW
+     - 4
+     - bits 7:0, quarantine in timeout periods
+   * - 0x1210
+     - TICK
+     - RW
+     - 250
+     - bits 9:0, host cycles per microsecond
+   * - 0x1218
+     - QUOTA
+     - RW
+     - 16
+     - bits 5:0, tags per channel, 1 to 32
+   * - 0x1220
+     - ERR_IRQ
+     - RW
+     - 1
+     - as IRQ, for vector 8, plus bit 32 enable
+   * - 0x1228
+     - TAGS
+     - RO
+     - 0
+     - bits 5:0 live tags, bits 13:8 quarantined indexes
+   * - 0x1230
+     - CPL_DROPPED
+     - RO
+     - 0
+     - bits 31:0, completions dropped (stale or unexpected)
+   * - 0x1238
+     - TIMEOUTS
+     - RO
+     - 0
+     - bits 31:0, tag timeouts
+   * - 0x1240
+     - POISONED
+     - RO
+     - 0
+     - bits 31:0, poisoned, UR or CA completions
+
+MSI-X
+~~~~~
+
+There are 9 vectors: 0 to 3 for H2C0 to H2C3, 4 to 7 for C2H0 to C2H3, and
+8 for errors and gaps. The table is at 0x2000 with one 16-byte entry per
+vector and the PBA at 0x2800, in the standard MSI-X layout:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 12 54
+
+   * - offset
+     - field
+     - reset
+     - content
+   * - +0x0
+     - message address low
+     - 0
+     - bits 1:0 read as zero
+   * - +0x4
+     - message address high
+     - 0
+     -
+   * - +0x8
+     - message data
+     - 0
+     -
+   * - +0xC
+     - vector control
+     - 1
+     - bit 0 mask
+
+The controller's MSI-X capability must point the table at BAR0 offset
+0x2000 and the PBA at 0x2800.
+
+A channel counts an event for each done descriptor with IRQ set and for
+entering halted. Vector 8 counts event records of kinds ``GAP``,
+``REVERT``, ``TRUNC``, ``QUEUE_FULL``, ``LATE_HIT``, ``NO_CONTEXT`` and
+``LINE_RESET``. A vector with its channel's IRQ_EN set (ERR_IRQ bit 32 for
+vector 8) becomes pending when its count reaches the count threshold, or
+when the oldest counted event is older than the time threshold. A pending
+vector is sent as a one-dword memory write of the message data to the
+message address when ``msix_enable`` is set, ``msix_mask`` is clear and the
+entry is not masked, and the send clears the count. Until then its PBA bit
+is set.
+
+DMA tag protocol
+----------------
+
+The tag lifecycle and the completion pipeline, with the results of their
+model checking, are specified in the document "DMA tag protocol".
+
+Errors and resets
+-----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - condition
+     - outcome
+   * - non-IPv4, non-UDP or unmatched frame
+     - dropped at its header, ``DROP_FILTER``
+   * - bad IPv4 header, checksum or length, fragment, bad message header
+     - dropped at its header, ``DROP_HEADER``
+   * - frame ends before the message header does
+     - dropped, ``DROP_RUNT``
+   * - frame ends before the headline does
+     - story ends there, ``TRUNC`` event and counter, at-end rules not
+       tested
+   * - FCS bad
+     - sequence verdict (see "FCS verdicts") and order retraction (see
+       "FCS retraction")
+   * - duplicate or stale sequence
+     - dropped at its header, ``DUPLICATE`` or ``STALE``
+   * - event or capture path full
+     - records dropped whole, ``EVENTS_DROPPED`` or ``CAPTURE_DROPPED``
+   * - late hit, no context in time
+     - event and counter, cannot happen within the latency budget
+   * - order queue full, order expired
+     - order dropped, ``QUEUE_FULL``
+   * - order late by a collision or ``tready``
+     - sent late, ``ORDER_LATE`` with the delay
+   * - unsupported BAR0 access
+     - UR completion for a read, discarded write and BAD_ACCESS
+   * - completion error or timeout
+     - tag retired with an error, channel drained and halted
+
+Line reset alone
+~~~~~~~~~~~~~~~~
+
+- Every line unit returns to reset: maps of both copies to the default map,
+  images, rules and templates of both copies to zero, version bits to 0,
+  active settings to zero (no filter entry valid, both caps 0, order ID 0),
+  armed flags to zero, kill inactive, every feed unsynchronized, the order
+  queue empty, counters 0 to 29 and the line cycle counter to zero.
+- Rules stay disabled until a commit is applied, so nothing fires before.
+- ``rx0_tready``, ``rx1_tready`` and ``ord_tvalid`` are low in reset.
+- After the reset each rx port discards beats up to and including the next
+  ``tlast``, because the first beat it sees may be mid-frame. The order
+  port presents the error beat (see "Order scheduling") before any order.
+- Both halves of every crossing are flushed, so table records, a pending
+  commit and event records in flight are lost. The host domain runs on. It
+  sets LOADER.DISCARD, clears COMMIT_PENDING, counts ``TRESET`` and logs a
+  ``LINE_RESET`` event when the line domain leaves reset.
+
+Host reset alone
+~~~~~~~~~~~~~~~~
+
+- The DMA engine, the BAR0 registers of the host domain, the event FIFO
+  and the crossings return to reset. LOADER.DISCARD is set.
+- ``cq_ready``, ``rc_ready`` and the C2H readies are low, and ``cc``,
+  ``rq`` and the H2C ports present no beat, during the reset. Requests
+  issued before the reset get no completions here (the controller drops
+  them).
+- The line path keeps firing under its active settings, versions, armed
+  flags and kill state. Event and capture records produced meanwhile are
+  dropped and counted in the line domain. Shadow tables keep what reached
+  them, which may be part of a load, so the host reloads them before its
+  next commit.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - meeting
+     - outcome
+   * - two headers of one sequence in one cycle
+     - lane A wins, lane B is dropped as ``DUPLICATE``
+   * - two headers of one sequence in adjacent cycles
+     - the earlier wins, the later sees it in progress and is dropped
+   * - a header and the verdict of the same sequence
+     - the verdict acts for headers with stamp ``t+3`` or later
+   * - headers of one feed on both lines, both above ``E``
+     - each takes its own line's provisional entry, and the window moves at
+       each good verdict as given in "Window moves"
+   * - both lanes fire one one-shot rule in one cycle
+     - lane A fires, lane B does not
+   * - a fire clears an armed flag while an ARM write or an automatic
+       re-arm sets it
+     - the fire fires and the flag ends set
+   * - ARM read against a fire
+     - the read gives the flags before or after the fire
+   * - two fire records in one cycle
+     - lane A's orders are created first
+   * - two first orders due in one cycle
+     - lane A's leaves, lane B's follows and is late
+   * - a first order due while a further order or replay is on the stream
+     - the other order is cut at ``d-1`` and replayed
+   * - a first order due while another first order is on the stream
+     - it waits and is late
+   * - a verdict and a fire of one story in one cycle
+     - the verdict acts first, the fire gives no order if the FCS is bad
+   * - an FCS cut and a kill cut on one beat
+     - one cut beat, logged ``RETRACTED`` with the re-arm
+   * - a verdict for a story number held by an older story's queued orders
+     - acts only on orders still awaiting a verdict, never on the older
+       story's orders
+   * - a table write to a shadow copy in use
+     - waits until the copy is free, later records wait behind it
+   * - a commit behind queued table writes
+     - applied after every earlier write has landed
+   * - a commit while a story or order uses either copy
+     - free, each story and order keeps its latched versions
+   * - a COMMIT write while a commit is pending
+     - ignored, COMMIT_OVERRUN set
+   * - TW_DATA or COMMIT write while the record FIFO is full
+     - ``cq_ready`` stays low until there is room
+   * - records arriving from H2C0 and the BAR0 window together
+     - applied in the order the host domain accepted them
+   * - a settings commit against FILTER, CAPS or ORDER_ID writes after it
+     - the commit applies the values captured at its issue
+   * - a KILL set and clear in one write
+     - kill stays active
+   * - a KILL clear while the pin is high
+     - kill stays active
+   * - a counter read against an increment
+     - old or new value, never torn
+   * - COMMIT_COUNT or ACTIVE read against a commit
+     - the value before or after the commit
+   * - an event pop and a push in one cycle
+     - both take place, a push into a full FIFO with a pop is kept
+   * - a W1C write against a hardware set of the same bit
+     - the bit stays set
+   * - RESUME against a line reset
+     - DISCARD ends set
+   * - two completions of one tag
+     - handled one after the other in arrival order
+   * - a completion in the cycle its tag times out
+     - the timeout wins, the completion is dropped as stale
+   * - a completion for a tag of an aborting channel
+     - retires the tag, the data is discarded
+   * - a late completion for a quarantined or reissued index
+     - dropped by its generation, within the residual limit
+   * - a TAIL doorbell against a HEAD advance
+     - free, both indexes are read as they stand
