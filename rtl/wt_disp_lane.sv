@@ -1,0 +1,770 @@
+// One lane of the dispatcher: symbol numbering, window starts and writes, beat map.
+module wt_disp_lane
+  import wt_pkg::*;
+#(
+    parameter type sym_group_t = wt_sym_group_t,
+    parameter type win_write_t = wt_win_write_t,
+    parameter type beat_map_t = wt_beat_map_t,
+    parameter int unsigned STAGE_DEPTH = 16,
+    parameter int unsigned W0_WAIT_MAX = 8,
+    localparam int unsigned WRITE_PORTS = 3,
+    localparam int unsigned GROUP_SYMS = 8,
+    localparam int unsigned WINDOWS = 16,
+    localparam int unsigned WAIT_W = $clog2(W0_WAIT_MAX + 1)
+) (
+    input logic clk,
+    // The assertions sample rst_n in disable iff, which lint reads as a synchronous reset.
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+
+    input sym_group_t group,
+    input logic       story_image, // image of the lane's latest story record
+
+    // depth-2 lookups
+    output logic                       lookup_image,
+    output wt_sym_t   [GROUP_SYMS-1:0] lookup_prev,
+    output logic      [GROUP_SYMS-1:0] lookup_prev_valid,
+    output wt_sym_t   [GROUP_SYMS-1:0] lookup_symbol,
+    input  logic      [GROUP_SYMS-1:0] d2_hit,
+    input  wt_state_t [GROUP_SYMS-1:0] d2_state,
+
+    // context pick
+    output logic                 request,
+    output logic                 request_warm,
+    output logic                 request_image,
+    input  logic                 grant,
+    input  logic [ WT_CTX_W-1:0] grant_ctx,
+    input  logic [WT_RBUF_W-1:0] grant_rbuf,
+
+    // no-context report and early buffer release
+    output logic                     fail,
+    output wt_stamp_t                fail_stamp,
+    output logic      [        15:0] fail_delay,
+    output wt_story_t                fail_story,
+    output logic                     warm_only,
+    output logic      [WT_CTX_W-1:0] warm_only_ctx,
+
+    output logic headline_active,
+    output logic headline_image,
+
+    output win_write_t [WRITE_PORTS-1:0] win_write,
+    output beat_map_t beat_map
+);
+
+  localparam int unsigned POS_W = WT_POS_W + 1;  // counts to 256
+  localparam int unsigned NUM_W = $clog2(GROUP_SYMS + 1);
+  localparam int unsigned OFFSET_W = $clog2(WT_WIN_BUF);
+  localparam int unsigned STAGE_W = $clog2(STAGE_DEPTH);
+  localparam int unsigned MAX_PUSH = 4;
+  localparam int unsigned PUSH_W = $clog2(MAX_PUSH + 1);
+  localparam int unsigned ENTRY_COUNT_W = 5;  // symbols of one stamp, at most 16
+  localparam logic [POS_W-1:0] LAST_COLD_POS = POS_W'(WT_WIN_SYMS - 1);
+
+  typedef enum logic [1:0] {
+    WIN_NONE,
+    WIN_PENDING,
+    WIN_ACTIVE,
+    WIN_LOST
+  } win_state_e;
+
+  typedef struct packed {
+    wt_sym_t symbol;
+    logic d2_valid;
+    wt_state_t d2_state;
+  } held_sym_t;
+
+  typedef struct packed {
+    wt_stamp_t stamp;
+    wt_story_t story;
+    logic tag;
+    logic start;
+    logic last;
+    logic trunc;
+    logic has_end;
+    wt_pos_t first;
+    logic [ENTRY_COUNT_W-1:0] count;
+  } stage_entry_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [WT_CTX_W-1:0] ctx;
+    logic [OFFSET_W-1:0] first;
+    wt_win_sym_t [GROUP_SYMS-1:0] sym;
+  } write_t;
+
+  function automatic logic [WT_WIN_SYMS-1:0] position_range(input logic [3:0] low,
+                                                            input logic [3:0] high);
+    logic [WT_WIN_SYMS-1:0] bits;
+    for (int unsigned i = 0; i < WT_WIN_SYMS; i++) begin
+      bits[i] = (4'(i) >= low) && (4'(i) <= high);
+    end
+    return bits;
+  endfunction
+
+  // HEADLINE STATE
+  logic                          tag;
+  logic                          image;
+  wt_story_t                     story_number;
+  logic         [     POS_W-1:0] next_pos;
+  wt_sym_t                       prev_symbol;
+  logic                          ended;
+  logic         [     POS_W-1:0] end_pos;
+  logic                          first_pending;
+
+  // window table, two headlines deep
+  win_state_e                    win_state     [          2] [WINDOWS];
+  logic         [  WT_CTX_W-1:0] win_ctx       [          2] [WINDOWS];
+  logic         [ WT_RBUF_W-1:0] win_rbuf      [          2] [WINDOWS];
+
+  // window 0
+  logic                          w0_pending;
+  logic         [    WAIT_W-1:0] w0_wait;
+  wt_stamp_t                     w0_stamp;
+  logic         [  OFFSET_W-1:0] w0_next;
+  logic                          w0_done;
+  held_sym_t                     head_store    [WT_WIN_SYMS];
+
+  // open beat map entry
+  logic                          open_valid;
+  stage_entry_t                  open_entry;
+
+  // GROUP DECODE
+  logic                          start_now;
+  logic                          accept;
+  logic         [     NUM_W-1:0] sym_count;
+  logic         [     POS_W-1:0] base;
+  logic         [     POS_W-1:0] received;
+  logic         [     POS_W-1:0] group_end;
+  logic                          tag_now;
+  wt_story_t                     story_now;
+  logic                          last_now;
+  logic                          has_symbols;
+  logic                          ended_now;
+  logic         [     POS_W-1:0] end_now;
+  held_sym_t    [GROUP_SYMS-1:0] incoming;
+
+  assign start_now = group.start;
+  assign accept = start_now || headline_active;
+  assign base = start_now ? '0 : next_pos;
+  assign tag_now = start_now ? !tag : tag;
+  assign story_now = start_now ? group.story : story_number;
+  assign last_now = accept && group.last;
+
+  always_comb begin
+    sym_count = '0;
+    for (int unsigned i = 0; i < GROUP_SYMS; i++) begin
+      sym_count = sym_count + NUM_W'(group.valid[i]);
+    end
+    if (!accept) begin
+      sym_count = '0;
+    end
+  end
+
+  assign received = base + POS_W'(sym_count);
+  assign group_end = received - 1'b1;
+  assign has_symbols = received != '0;
+  assign ended_now = last_now || (ended && !start_now);
+  assign end_now = last_now ? group_end : end_pos;
+
+  // DEPTH-2 LOOKUP
+  assign lookup_image = start_now ? story_image : image;
+
+  always_comb begin
+    for (int unsigned i = 0; i < GROUP_SYMS; i++) begin
+      lookup_symbol[i] = group.symbol[i];
+      if (i == 0) begin
+        lookup_prev[i] = prev_symbol;
+        lookup_prev_valid[i] = base != '0;
+      end else begin
+        lookup_prev[i] = group.symbol[i-1];
+        lookup_prev_valid[i] = 1'b1;
+      end
+      incoming[i] = '{symbol: group.symbol[i], d2_valid: d2_hit[i], d2_state: d2_state[i]};
+    end
+  end
+
+  // WINDOW STARTS
+  // Window k > 0 starts at position 16k-15, so at most one of them begins in a group.
+  logic [POS_W-1:0] warm_first;
+  logic [4:0] warm_index;
+  logic warm_in_group;
+  logic warm_ready;
+  logic w0_ready;
+  logic w0_abandon;
+  logic w0_want;
+  logic start_warm;
+  logic start_w0;
+
+  assign warm_first = (base[3:0] <= 4'd1) ? {base[POS_W-1:4], 4'd1} :
+      {base[POS_W-1:4] + 1'b1, 4'd1};
+  assign warm_index = 5'(warm_first[POS_W-1:4]) + 5'd1;
+  assign warm_in_group = (sym_count != '0) && (warm_first < received);
+
+  // a window whose reported positions never arrive is not started
+  assign warm_ready = warm_in_group && (warm_index < 5'(WINDOWS)) &&
+      !(last_now && (group_end < warm_first + POS_W'(WT_WARM_SYMS)));
+
+  assign w0_ready = (sym_count != '0) && (base == '0);
+  assign w0_abandon = w0_pending && !warm_ready && (32'(w0_wait) >= W0_WAIT_MAX);
+  assign w0_want = (w0_pending || w0_ready) && !w0_abandon;
+
+  assign request = warm_ready || w0_want;
+  assign request_warm = warm_ready;
+  assign request_image = lookup_image;
+  assign start_warm = warm_ready && grant;
+  assign start_w0 = !warm_ready && w0_want && grant;
+
+  // no-context report
+  always_comb begin
+    fail = (warm_ready && !grant) || w0_abandon;
+    fail_stamp = w0_stamp;
+    fail_delay = 16'(w0_wait);
+    for (int unsigned i = 0; i < GROUP_SYMS; i++) begin
+      if (warm_ready && (base + POS_W'(i) == warm_first)) begin
+        fail_stamp = group.stamp[i];
+        fail_delay = '0;
+      end
+    end
+  end
+  assign fail_story = story_now;
+
+  // WINDOW 0 WRITES
+  // Window 0 reads from the head store so that it can catch up after a late start.
+  logic w0_active;
+  logic [WT_CTX_W-1:0] w0_ctx;
+  logic [OFFSET_W-1:0] w0_from;
+  logic w0_finished;
+  logic [POS_W-1:0] w0_avail;
+  logic w0_fill;
+  logic w0_dummy;
+  logic [NUM_W-1:0] w0_count;
+  write_t w0_write;
+
+  assign w0_active = start_w0 || (!start_now && (win_state[tag][0] == WIN_ACTIVE));
+  assign w0_ctx = start_w0 ? grant_ctx : win_ctx[tag][0];
+  assign w0_from = start_now ? '0 : w0_next;
+  assign w0_finished = !start_now && w0_done;
+  assign w0_avail = (received > POS_W'(WT_WIN_SYMS)) ? POS_W'(WT_WIN_SYMS) : received;
+  assign w0_fill = w0_active && !w0_finished && (POS_W'(w0_from) < w0_avail);
+  assign w0_dummy = w0_active && !w0_finished && !w0_fill && ended_now && has_symbols &&
+      (POS_W'(w0_from) == end_now + 1'b1) && (end_now < LAST_COLD_POS);
+  assign w0_count = ((w0_avail - POS_W'(w0_from)) > POS_W'(GROUP_SYMS)) ? NUM_W'(GROUP_SYMS) :
+      NUM_W'(w0_avail - POS_W'(w0_from));
+
+  always_comb begin
+    w0_write = '0;
+    w0_write.valid = w0_fill || w0_dummy;
+    w0_write.ctx = w0_ctx;
+    w0_write.first = w0_from;
+    for (int unsigned j = 0; j < GROUP_SYMS; j++) begin
+      logic [POS_W-1:0] pos;
+      held_sym_t entry;
+      pos   = POS_W'(w0_from) + POS_W'(j);
+      entry = head_store[pos[3:0]];
+      if ((pos >= base) && (pos < received)) begin
+        entry = incoming[3'(pos-base)];
+      end
+      if (w0_fill) begin
+        w0_write.sym[j].valid = NUM_W'(j) < w0_count;
+        w0_write.sym[j].symbol = entry.symbol;
+        w0_write.sym[j].d2_valid = entry.d2_valid;
+        w0_write.sym[j].d2_state = entry.d2_state;
+        w0_write.sym[j].last = (pos == LAST_COLD_POS) || (ended_now && (pos == end_now));
+      end else if (j == 0) begin
+        w0_write.sym[j].valid  = w0_dummy;
+        w0_write.sym[j].symbol = WT_SYM_BLANK;
+        w0_write.sym[j].last   = 1'b1;
+      end
+    end
+  end
+
+  // WARM WINDOW WRITES
+  // A group touches at most three windows k > 0, and window k always uses port k mod 3.
+  write_t [WRITE_PORTS-1:0] warm_write;
+  logic   [WRITE_PORTS-1:0] port_used;
+
+  always_comb begin
+    warm_write = '0;
+    port_used  = '0;
+    for (int unsigned j = 0; j < WRITE_PORTS; j++) begin
+      logic [4:0] index;
+      logic [POS_W-1:0] window_first;
+      logic [POS_W-1:0] window_last;
+      logic starting;
+      logic active;
+      logic [POS_W-1:0] low;
+      logic [POS_W-1:0] high;
+      logic fill;
+      logic dummy;
+      logic [1:0] port;
+      write_t write;
+
+      index = 5'(base[POS_W-1:4]) + 5'(j);
+      window_first = {index[POS_W-5:0], 4'd0} - POS_W'(WT_WARM_SYMS);
+      window_last = {index[POS_W-5:0], 4'd0} + POS_W'(WT_WARM_SYMS);
+      starting = start_warm && (warm_index == index);
+      active = starting ||
+          (!start_now && (index < 5'(WINDOWS)) && (win_state[tag][index[3:0]] == WIN_ACTIVE));
+      low = (base > window_first) ? base : window_first;
+      high = (group_end < window_last) ? group_end : window_last;
+      fill = (index != '0) && (index < 5'(WINDOWS)) && active && (sym_count != '0) && (low <= high);
+      dummy = (index != '0) && (index < 5'(WINDOWS)) && active && (sym_count == '0) &&
+          last_now && has_symbols && (window_first <= end_now) && (end_now < window_last);
+      port = 2'(index % 5'(WRITE_PORTS));
+
+      write = '0;
+      write.valid = fill || dummy;
+      write.ctx = starting ? grant_ctx : win_ctx[tag][index[3:0]];
+      write.first = fill ? OFFSET_W'(low - window_first) : OFFSET_W'(base - window_first);
+      for (int unsigned s = 0; s < GROUP_SYMS; s++) begin
+        logic [POS_W-1:0] pos;
+        held_sym_t entry;
+        pos   = low + POS_W'(s);
+        entry = incoming[3'(pos-base)];
+        if (fill) begin
+          write.sym[s].valid = pos <= high;
+          write.sym[s].symbol = entry.symbol;
+          write.sym[s].d2_valid = entry.d2_valid;
+          write.sym[s].d2_state = entry.d2_state;
+          write.sym[s].last = (pos == window_last) || (last_now && (pos == group_end));
+        end else if (s == 0) begin
+          write.sym[s].valid  = dummy;
+          write.sym[s].symbol = WT_SYM_BLANK;
+          write.sym[s].last   = 1'b1;
+        end
+      end
+
+      if (write.valid) begin
+        warm_write[port] = write;
+        port_used[port]  = 1'b1;
+      end
+    end
+  end
+
+  // PORT CHOICE
+  logic w0_port_found;
+  logic [1:0] w0_port;
+  logic w0_written;
+
+  always_comb begin
+    w0_port_found = 1'b0;
+    w0_port = '0;
+    for (int unsigned p = 0; p < WRITE_PORTS; p++) begin
+      if (!port_used[p] && !w0_port_found) begin
+        w0_port_found = 1'b1;
+        w0_port = 2'(p);
+      end
+    end
+  end
+
+  assign w0_written = w0_write.valid && w0_port_found;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      win_write <= '0;
+    end else begin
+      for (int unsigned p = 0; p < WRITE_PORTS; p++) begin
+        win_write[p] <= warm_write[p];
+        if (w0_written && (w0_port == 2'(p))) begin
+          win_write[p] <= w0_write;
+        end
+      end
+    end
+  end
+
+  // WARM-UP-ONLY WINDOW
+  // A window k > 0 still running when the headline ends before 16k reports nothing.
+  logic [4:0] spare_index;
+
+  assign spare_index = 5'(end_now[POS_W-1:4]) + 5'd1;
+
+  always_comb begin
+    warm_only = last_now && has_symbols && (end_now[3:0] != '0) &&
+        (spare_index < 5'(WINDOWS)) && !start_now &&
+        (win_state[tag][spare_index[3:0]] == WIN_ACTIVE);
+    warm_only_ctx = win_ctx[tag][spare_index[3:0]];
+  end
+
+  // HEADLINE REGISTERS
+  logic w0_last_written;
+
+  always_comb begin
+    w0_last_written = 1'b0;
+    for (int unsigned j = 0; j < GROUP_SYMS; j++) begin
+      w0_last_written = w0_last_written || (w0_write.sym[j].valid && w0_write.sym[j].last);
+    end
+    w0_last_written = w0_last_written && w0_written;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      headline_active <= 1'b0;
+      tag <= 1'b0;
+      image <= 1'b0;
+      story_number <= '0;
+      next_pos <= '0;
+      prev_symbol <= '0;
+      ended <= 1'b0;
+      end_pos <= '0;
+      w0_pending <= 1'b0;
+      w0_wait <= '0;
+      w0_stamp <= '0;
+      w0_next <= '0;
+      w0_done <= 1'b0;
+    end else begin
+      if (start_now) begin
+        headline_active <= !last_now;
+        tag <= tag_now;
+        image <= story_image;
+        story_number <= group.story;
+      end else if (last_now) begin
+        headline_active <= 1'b0;
+      end
+
+      if (accept) begin
+        next_pos <= received;
+        ended <= ended_now;
+        end_pos <= end_now;
+      end
+
+      for (int unsigned i = 0; i < GROUP_SYMS; i++) begin
+        if (NUM_W'(i) < sym_count) begin
+          prev_symbol <= group.symbol[i];
+        end
+      end
+
+      // cycles since window 0 became ready, saturated at the limit
+      w0_pending <= w0_want && !start_w0;
+      if (!(w0_want && !start_w0)) begin
+        w0_wait <= '0;
+      end else if (32'(w0_wait) < W0_WAIT_MAX) begin
+        w0_wait <= w0_wait + 1'b1;
+      end
+      if (w0_ready) begin
+        w0_stamp <= group.stamp[0];
+      end
+
+      w0_next <= w0_from;
+      w0_done <= w0_finished;
+      if (w0_written) begin
+        w0_next <= w0_from + OFFSET_W'(w0_fill ? w0_count : NUM_W'(1));
+        w0_done <= w0_finished || w0_last_written;
+      end
+    end
+  end
+
+  // head store
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned p = 0; p < WT_WIN_SYMS; p++) begin
+        head_store[p] <= '0;
+      end
+    end else begin
+      for (int unsigned i = 0; i < GROUP_SYMS; i++) begin
+        logic [POS_W-1:0] pos;
+        pos = base + POS_W'(i);
+        if ((NUM_W'(i) < sym_count) && (pos < POS_W'(WT_WIN_SYMS))) begin
+          head_store[pos[3:0]] <= incoming[i];
+        end
+      end
+    end
+  end
+
+  // window table
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned t = 0; t < 2; t++) begin
+        for (int unsigned k = 0; k < WINDOWS; k++) begin
+          win_state[t][k] <= WIN_NONE;
+          win_ctx[t][k]   <= '0;
+          win_rbuf[t][k]  <= '0;
+        end
+      end
+    end else begin
+      if (start_now) begin
+        for (int unsigned k = 0; k < WINDOWS; k++) begin
+          win_state[tag_now][k] <= WIN_NONE;
+        end
+      end
+      if (w0_ready) begin
+        win_state[tag_now][0] <= WIN_PENDING;
+      end
+      if (w0_abandon) begin
+        win_state[tag_now][0] <= WIN_LOST;
+      end
+      if (start_w0) begin
+        win_state[tag_now][0] <= WIN_ACTIVE;
+        win_ctx[tag_now][0]   <= grant_ctx;
+        win_rbuf[tag_now][0]  <= grant_rbuf;
+      end
+      if (warm_ready) begin
+        win_state[tag_now][warm_index[3:0]] <= grant ? WIN_ACTIVE : WIN_LOST;
+        win_ctx[tag_now][warm_index[3:0]]   <= grant_ctx;
+        win_rbuf[tag_now][warm_index[3:0]]  <= grant_rbuf;
+      end
+    end
+  end
+
+  assign headline_image = image;
+
+  // BEAT MAP ENTRIES
+  // An entry closes when a later stamp arrives or the headline ends, because symbols of
+  // one stamp can be split over two groups.
+  stage_entry_t [MAX_PUSH-1:0] push_entry;
+  logic [PUSH_W-1:0] push_count;
+  logic push_overflow;
+  logic open_valid_next;
+  stage_entry_t open_next;
+
+  always_comb begin
+    stage_entry_t current;
+    stage_entry_t closing;
+    logic current_valid;
+    logic start_flag;
+
+    push_entry = '0;
+    closing = '0;
+    push_count = '0;
+    push_overflow = 1'b0;
+    start_flag = start_now || first_pending;
+    current = open_entry;
+    current_valid = open_valid && !start_now;
+
+    for (int unsigned i = 0; i < GROUP_SYMS; i++) begin
+      if (NUM_W'(i) < sym_count) begin
+        if (!current_valid || (group.stamp[i] != current.stamp)) begin
+          if (current_valid) begin
+            closing = current;
+            closing.start = start_flag;
+            start_flag = 1'b0;
+            if (push_count < PUSH_W'(MAX_PUSH)) begin
+              push_entry[push_count[1:0]] = closing;
+              push_count = push_count + 1'b1;
+            end else begin
+              push_overflow = 1'b1;
+            end
+          end
+          current = '0;
+          current.stamp = group.stamp[i];
+          current.story = story_now;
+          current.tag = tag_now;
+          current.first = wt_pos_t'(base + POS_W'(i));
+          current_valid = 1'b1;
+        end
+        current.count = current.count + 1'b1;
+      end
+    end
+
+    if (last_now) begin
+      closing = current;
+      if (current_valid) begin
+        closing.start = start_flag;
+        closing.has_end = 1'b1;
+        start_flag = 1'b0;
+        if (current.stamp == group.last_stamp) begin
+          closing.last  = 1'b1;
+          closing.trunc = group.trunc;
+        end
+        if (push_count < PUSH_W'(MAX_PUSH)) begin
+          push_entry[push_count[1:0]] = closing;
+          push_count = push_count + 1'b1;
+        end else begin
+          push_overflow = 1'b1;
+        end
+      end
+      if (!current_valid || (current.stamp != group.last_stamp)) begin
+        closing = '0;
+        closing.stamp = group.last_stamp;
+        closing.story = story_now;
+        closing.tag = tag_now;
+        closing.start = start_flag;
+        closing.last = 1'b1;
+        closing.trunc = group.trunc;
+        start_flag = 1'b0;
+        if (push_count < PUSH_W'(MAX_PUSH)) begin
+          push_entry[push_count[1:0]] = closing;
+          push_count = push_count + 1'b1;
+        end else begin
+          push_overflow = 1'b1;
+        end
+      end
+      current_valid = 1'b0;
+    end
+
+    open_valid_next = current_valid;
+    open_next = current;
+  end
+
+  // stamps of one headline never decrease, compared modulo the stamp width
+  logic stamp_backward;
+
+  always_comb begin
+    wt_stamp_t previous;
+    logic previous_valid;
+    previous = open_entry.stamp;
+    previous_valid = open_valid && !start_now;
+    stamp_backward = 1'b0;
+    for (int unsigned i = 0; i < GROUP_SYMS; i++) begin
+      if (NUM_W'(i) < sym_count) begin
+        stamp_backward = stamp_backward || (previous_valid && wt_stamp_t'(group.stamp[i] - previous) >= 16'h8000);
+        previous = group.stamp[i];
+        previous_valid = 1'b1;
+      end
+    end
+    if (last_now && previous_valid) begin
+      stamp_backward = stamp_backward || (wt_stamp_t'(group.last_stamp - previous) >= 16'h8000);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_valid <= 1'b0;
+      open_entry <= '0;
+      first_pending <= 1'b0;
+    end else begin
+      open_valid <= open_valid_next;
+      open_entry <= open_next;
+      if (start_now) begin
+        first_pending <= 1'b1;
+      end
+      if (push_count != '0) begin
+        first_pending <= 1'b0;
+      end
+    end
+  end
+
+  // STAGE QUEUE
+  stage_entry_t stage[STAGE_DEPTH];
+  logic [STAGE_W-1:0] stage_write;
+  logic [STAGE_W-1:0] stage_read;
+  logic [STAGE_W:0] stage_count;
+  stage_entry_t head;
+  logic head_valid;
+  logic [WT_POS_W-1:0] head_last;
+  logic [3:0] head_window_a;
+  logic [3:0] head_window_b;
+  win_state_e head_state_a;
+  win_state_e head_state_b;
+  logic head_ready;
+  logic stage_pop;
+
+  assign head = stage[stage_read];
+  assign head_valid = stage_count != '0;
+  assign head_last = head.first + WT_POS_W'(head.count) - 1'b1;
+  assign head_window_a = head.first[WT_POS_W-1:4];
+  assign head_window_b = head_last[WT_POS_W-1:4];
+  assign head_state_a = win_state[head.tag][head_window_a];
+  assign head_state_b = win_state[head.tag][head_window_b];
+  assign head_ready = (head.count == '0) ||
+      ((head_state_a != WIN_PENDING) && (head_state_b != WIN_PENDING));
+  assign stage_pop = head_valid && head_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_write <= '0;
+      stage_read  <= '0;
+      stage_count <= '0;
+      for (int unsigned e = 0; e < STAGE_DEPTH; e++) begin
+        stage[e] <= '0;
+      end
+    end else begin
+      for (int unsigned e = 0; e < MAX_PUSH; e++) begin
+        if (PUSH_W'(e) < push_count) begin
+          stage[stage_write+STAGE_W'(e)] <= push_entry[e];
+        end
+      end
+      stage_write <= stage_write + STAGE_W'(push_count);
+      stage_read  <= stage_read + STAGE_W'(stage_pop);
+      stage_count <= stage_count + (STAGE_W + 1)'(push_count) - (STAGE_W + 1)'(stage_pop);
+    end
+  end
+
+  // BEAT MAP OUTPUT
+  beat_map_t map_next;
+
+  always_comb begin
+    logic split;
+    map_next = '0;
+    split = head_window_a != head_window_b;
+    map_next.valid = stage_pop;
+    map_next.stamp = head.stamp;
+    map_next.story = head.story;
+    map_next.start = head.start;
+    map_next.last = head.last;
+    map_next.trunc = head.trunc;
+    if (head.count != '0) begin
+      map_next.part[0].valid = head_state_a == WIN_ACTIVE;
+      map_next.part[0].rbuf = win_rbuf[head.tag][head_window_a];
+      map_next.part[0].positions = position_range(head.first[3:0], split ? 4'd15 : head_last[3:0]);
+      map_next.part[0].free = split || (head_last[3:0] == 4'd15) || head.has_end;
+      map_next.part[1].valid = split && (head_state_b == WIN_ACTIVE);
+      map_next.part[1].rbuf = win_rbuf[head.tag][head_window_b];
+      map_next.part[1].positions = position_range(4'd0, head_last[3:0]);
+      map_next.part[1].free = (head_last[3:0] == 4'd15) || head.has_end;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_map <= '0;
+    end else begin
+      beat_map <= map_next;
+    end
+  end
+
+  // ASSERTIONS
+  a_group_packed :
+  assert property (@(posedge clk) disable iff (!rst_n) ((group.valid + 8'd1) & group.valid) == '0)
+  else $error("wt_disp_lane: symbol group not packed from symbol 0");
+
+  a_group_in_headline :
+  assert property (@(posedge clk) disable iff (!rst_n) (group.valid != '0) || group.last |-> accept)
+  else $error("wt_disp_lane: symbols outside a headline");
+
+  a_positions :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(received) <= 2 ** WT_POS_W)
+  else $error("wt_disp_lane: headline longer than 256 symbols");
+
+  a_stamp_order :
+  assert property (@(posedge clk) disable iff (!rst_n) !stamp_backward)
+  else $error("wt_disp_lane: symbol stamps go backward within a headline");
+
+  a_start_after_end :
+  assert property (@(posedge clk) disable iff (!rst_n) start_now |-> !headline_active)
+  else $error("wt_disp_lane: headline start before the previous headline ended");
+
+  a_w0_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_now |-> !w0_pending && (w0_done || (win_state[tag][0] != WIN_ACTIVE)))
+  else $error("wt_disp_lane: window 0 of the previous headline still open at a start");
+
+  a_stage_older_headline :
+  assert property (@(posedge clk) disable iff (!rst_n) start_now && head_valid |-> head.tag == tag)
+  else $error("wt_disp_lane: beat map entries of two headlines back still queued");
+
+  a_push_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) !push_overflow)
+  else $error("wt_disp_lane: more than four beat map entries closed in one group");
+
+  a_stage_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(stage_count) + 32'(push_count) - 32'(stage_pop) <= STAGE_DEPTH)
+  else $error("wt_disp_lane: beat map stage queue overflow");
+
+  a_entry_span :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_valid |-> 32'(head.count) <= WT_WIN_SYMS)
+  else $error("wt_disp_lane: one stamp spans more than 16 positions");
+
+  a_entry_windows_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_valid && (head.count != '0) |-> (head_state_a != WIN_NONE) &&
+      (head_state_b != WIN_NONE))
+  else $error("wt_disp_lane: beat map entry names a window that never became ready");
+
+  a_w0_port :
+  assert property (@(posedge clk) disable iff (!rst_n) w0_dummy |-> w0_port_found)
+  else $error("wt_disp_lane: no write port for the end mark of window 0");
+
+endmodule
