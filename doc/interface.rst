@@ -2481,8 +2481,309 @@ is set.
 DMA tag protocol
 ----------------
 
-The tag lifecycle and the completion pipeline, with the results of their
-model checking, are specified in the document "DMA tag protocol".
+Every read request that wt_dma places on RQ carries an 8-bit TLP tag made of a
+3-bit generation and a 5-bit index. The index also names the 512-byte slot of
+the 16 KB reorder buffer that receives the read's data, so 32 reads can be in
+flight. Each index has one entry in the tag table (flops), and the generation
+counts the issues of that index modulo 8.
+
+.. list-table:: Tag table entry
+   :header-rows: 1
+
+   * - field
+     - meaning
+   * - state
+     - free, live or quarantined
+   * - held
+     - the owner channel's drain queue still lists the index
+   * - generation
+     - 3 bits, advanced by one at every issue of the index
+   * - owner
+     - channel that issued the read
+   * - byte count
+     - bytes still expected
+   * - error
+     - poisoned data seen, kept until the index is drained
+   * - timer
+     - completion timeout, counted on the 1 us tick from the issue
+   * - quarantine timer
+     - ticks left before a quarantined index becomes free
+
+Tag states
+~~~~~~~~~~
+
+An index can be issued when it is free and not held. Issue sets it live and
+held, advances its generation, records the owner and the byte count and loads
+the timer. A live tag retires exactly once, either by a completion or by its
+timeout. After the retire the index stays held until its channel drains the
+slot, so a new read never writes into a slot whose data has not left.
+
+* **Live.** The read is outstanding and completions for it are accepted.
+* **Free and held.** The read retired by its last completion or by UR/CA. The
+  slot waits for the in-order drain of its channel.
+* **Quarantined.** The read retired by a timeout or by a malformed completion.
+  More completions for it may still arrive. The index cannot be issued until
+  the quarantine timer has run out and the channel has drained the entry.
+* **Free.** Not held and not quarantined, so the requester can use it.
+
+Completions
+~~~~~~~~~~~
+
+Completions of one read arrive in address order and may be split. Completions
+of different reads arrive in any order. We compare the tag of each completion
+with the entry of its index.
+
+.. list-table:: What a completion does
+   :header-rows: 1
+
+   * - entry state
+     - completion
+     - action
+   * - free, held or quarantined
+     - any
+     - dropped, counted as tag not live
+   * - live, other generation
+     - any
+     - dropped, counted as stale generation
+   * - live, same generation
+     - successful, consistent length
+     - data written into the slot, byte count reduced, retire without error
+       when it reaches zero
+   * - live, same generation
+     - poisoned
+     - data written and later discarded, byte count reduced, error set and
+       channel put into error, retire with error when the count reaches zero
+   * - live, same generation
+     - UR or CA
+     - retire with error at once, channel into error, index not quarantined
+   * - live, same generation
+     - malformed length (does not fit the byte count or address)
+     - retire with error at once, channel into error, index quarantined for
+       one timeout period plus the quarantine period
+
+A poisoned completion does not retire its tag early. Its header is sound, so
+the remaining parts of the read are still expected and are counted normally.
+UR and CA end the request at the completer, so nothing more arrives for it
+and the index needs no quarantine. A malformed completion leaves the number of
+parts still on their way unknown, which is why its index is quarantined like a
+timeout. The quarantine is counted from the malformed completion and lasts the
+full timeout plus the quarantine, because the read may have been issued just
+before it.
+
+Timeout and quarantine
+~~~~~~~~~~~~~~~~~~~~~~
+
+The timer of a live tag counts the programmed timeout T on the 1 us tick from
+the issue. When it expires the tag retires with error, its channel goes into
+error and the index is quarantined for Q ticks. Q is programmable and is four
+timeout periods by default. The quarantine does not delay the channel's status.
+
+**Residual limit.** The first issue after the quarantine uses the next
+generation. The timed-out generation comes back only after seven more issues
+of the same index, and those can follow each other as fast as the host
+answers. So a late completion can match a reissued tag only if both of these
+hold:
+
+* it arrives after the quarantine of its index ended, which is the (T+Q)-th
+  tick after its request was issued, so more than T+Q-1 us after the request
+  (5T-1 us at the default Q = 4T), and
+* seven further requests on the same index have been issued and retired, and
+  an eighth has been issued, before it arrives.
+
+A completion that arrives within T+Q-1 us of its request is always dropped
+(tag not live, or stale generation). The architecture plan (section Host path)
+gives eight quarantine periods as the limit, but that only holds if each of
+the seven intermediate requests also timed out. When they complete normally, one
+quarantine period plus seven round trips is all that separates the late
+completion from a match. The message model shows the match at its boundary
+(case M5 below).
+
+Abort and error drain
+~~~~~~~~~~~~~~~~~~~~~
+
+Each channel keeps a drain queue of its indexes in issue order and a count of
+its live tags. The drain looks at the head of the queue once per cycle. When
+the head's tag is no longer live the entry is popped and the index is
+released (held cleared). A running channel without error delivers the slot's
+data to its FIFO. In every other case the data is discarded. A slow read of
+one channel never blocks another channel, because each channel drains only its
+own queue.
+
+When a channel is aborted by its register, or goes into error because one of
+its tags retired with error, it issues nothing more. Its live tags still
+retire by completion or timeout, and the drain discards their data in issue
+order. Only when the queue is empty and the live count is zero does the channel
+report its status and raise its interrupt. Abort and error are separate status
+flags, so a channel that is aborted and then times out reports both. Other
+channels run on.
+
+Completion pipeline hazards
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The completion path reads the tag entry in stage 1 and writes it back in
+stage 2, one cycle later. The timeout logic, the quarantine timers, the drain
+and the requester also write the tag table. We fixed these rules for the RTL:
+
+* The stage 2 write (state, byte count, error) is forwarded to a stage 1 read
+  of the same index in the same cycle.
+* The timeout defers to a completion of the same index in stage 1 or stage 2.
+  An expired timer holds at zero, and the timeout is written in the first
+  cycle in which neither stage holds that index. If stage 2 retires the tag
+  first, the timeout never fires. The deferral is bounded, because the host
+  can send only the completions of reads it received. The compare is on the
+  index only, so it needs no stage 1 result.
+* Abort writes only the channel table (abort flag, issue stop). It never
+  writes the tag table, so it cannot race a completion on a tag entry.
+* The live count of a channel takes one increment for an issue and one
+  decrement for every retire of that cycle (a stage 2 retire and any number of
+  timeouts) as a single sum. A priority between them loses updates.
+* The requester takes only an index that is free and not held, as seen in
+  the registers. A drain that releases an index and an issue to it are
+  therefore at least one cycle apart.
+* The quarantine timer, the drain and the tick write only entries that are not
+  live, and stage 1 treats those entries as not live, so stage 2 never writes
+  them.
+
+Models
+~~~~~~
+
+Both models are in model/ and are written for rumur. They check, with ghost
+state that the hardware does not have:
+
+* every tag retires exactly once, by completion or timeout,
+* no completion data lands in a slot owned by another channel or another
+  request, and no tag is reissued while a completion of its earlier use is in
+  flight,
+* an aborting or failing channel reports status only after all its tags
+  retired,
+* each channel delivers its data in issue order and only complete reads,
+* no deadlock (rumur's stuttering deadlock detection).
+
+The message model (wt_dma_tags.m) checks the protocol with atomic steps: two
+channels, two indexes, a 2-bit generation, reads of two split completions,
+runs of two reads per channel with a quota of two tags, a timeout of one tick
+and a quarantine of two ticks. The host answers each read within two ticks,
+with any completion type for any part, in any order between reads. It also
+checks, as a rumur liveness property, that from every reachable state all
+channels can return to idle with every index free.
+
+The pipeline model (wt_dma_cpl_pipe.m) fires one rule per clock edge and
+holds the tag table, the channel table, the drain queues, both stage
+registers and the reorder slots. It checks the same properties, and in
+addition that each channel's live count equals its live tags after every edge.
+
+.. list-table:: What the models leave out
+   :header-rows: 1
+
+   * - model
+     - left out
+   * - both
+     - byte counts other than two equal parts, data realignment, PCIe credits,
+       arbiter fairness, descriptor fetch, write-back and MSI-X, counter
+       values
+   * - message
+     - A completion that meets a reissued tag without a generation wrap. The
+       host answers within the timeout plus the quarantine, so the
+       stale-generation branch is unreachable in this size. Raising the
+       host's limit by one tick reaches the wrap at once (M5), because
+       reissues take no time in the model.
+   * - pipeline
+     - A 1-bit generation (the wrap is the message model's job). UR/CA, whose
+       retire is the same write as a last part with error. At most one input
+       per cycle (a completion, the tick, or an issue or abort command). The
+       stages, the timeout and the drain still act in every cycle. The
+       requester always takes the lowest free index. No liveness property,
+       because it took longer than the run budget.
+
+Runs
+~~~~
+
+We ran both models with the commands of ``make model``. The machine was shared
+with other jobs while we measured (load average 38 to 54 on 8 cores), and the
+message model took 155 s in an earlier run on a quiet machine with the same
+state count.
+
+.. list-table:: Model runs
+   :header-rows: 1
+
+   * - model
+     - states
+     - rules fired
+     - wall time
+     - result
+   * - wt_dma_tags.m
+     - 7,458,992
+     - 59,564,640
+     - 134 s to 281 s
+     - no error, liveness holds
+   * - wt_dma_cpl_pipe.m
+     - 4,428,141
+     - 24,406,073
+     - 148 s
+     - no error
+
+Directed cases for the DMA testbench
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each case below is a counterexample that rumur found in our first drafts of
+the rules. The M cases come from the message model and the P cases from the
+pipeline model.
+
+.. list-table:: Directed cases for the DMA testbench
+   :header-rows: 1
+
+   * - case
+     - stimulus
+     - expected outcome
+   * - M1 slot reuse before drain
+     - Channel 1 reads on index 0, both parts complete, and channel 1 (or
+       another channel) wants a new read before the first read's data has
+       drained.
+     - Index 0 is not issued again until its slot has drained. The new read
+       takes another index or waits.
+   * - M2 poisoned first part
+     - A read split into two parts gets a poisoned first part, then index 0
+       is made to cycle through eight more reads before the second part is
+       sent.
+     - The tag stays live after the poisoned part and retires with error on
+       the second part. The index is not reused in between and the channel
+       reports error.
+   * - M3 malformed part with more parts in flight
+     - The first part of a read has a malformed length, then the index is
+       reused eight times before the remaining part is sent.
+     - Retire with error and quarantine at once. The remaining part is
+       dropped as not live and counted, and no other read's slot changes.
+   * - M4 malformed right after issue
+     - A malformed completion arrives just after the read is issued, the
+       remaining part is held back until just before T+Q after the issue,
+       and reads on the index are issued as fast as possible after the
+       quarantine.
+     - The quarantine lasts T+Q from the malformed completion. The held-back
+       part is dropped and no reissued read receives it.
+   * - M5 residual limit
+     - A read times out. Its completion is delivered (a) inside the
+       quarantine, (b) after the quarantine and one reissue of the index, and
+       (c) after the quarantine, seven quick reads on the index and the issue
+       of an eighth.
+     - (a) dropped as not live, (b) dropped as stale generation, both
+       counted with no data changed. (c) matches the eighth request on the
+       index, which is the documented residual limit.
+   * - P1 back-to-back parts of one read
+     - Both parts of one read arrive on consecutive cycles, and also a part
+       followed by UR/CA for the same tag on the next cycle.
+     - Stage 1 sees the byte count that stage 2 writes in the same cycle.
+       The read retires once, with the right status.
+   * - P2 timeout against the last part
+     - The timer expires on the tick while the last part of the read is in
+       stage 1 or stage 2.
+     - The timeout waits. The read retires once by its completion without a
+       timeout error.
+   * - P3 timeout and issue in one cycle
+     - A tag of a channel times out in the same cycle as the requester issues
+       for that channel, and a stage 2 retire and a timeout of two tags of one
+       channel fall in the same cycle.
+     - The channel's live count stays equal to its live tags. An aborted
+       channel reports exactly when its last tag retires.
 
 Errors and resets
 -----------------
