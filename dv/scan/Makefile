@@ -1,0 +1,49 @@
+ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+BUILD ?= $(ROOT)/build/scan
+# stimulus seed, also the seed of the random initial state
+SEED ?= 1
+JOBS ?= 8
+
+RTL := $(ROOT)/rtl
+DV := $(ROOT)/dv/scan
+RTL_SRCS := $(RTL)/wt_pkg.sv $(RTL)/wt_ram_sp.sv $(RTL)/wt_scan_engine.sv \
+	$(RTL)/wt_scan_copy.sv $(RTL)/wt_scan_result.sv $(RTL)/wt_scan.sv
+TB_SRCS := $(DV)/tb_scan.sv
+CPP_SRCS := $(DV)/tb_scan.cpp $(DV)/wt_image.cpp $(DV)/wt_brute.cpp
+DEPS := $(RTL_SRCS) $(TB_SRCS) $(CPP_SRCS) $(DV)/wt_image.h $(DV)/wt_brute.h
+
+VERILATOR_FLAGS := --cc --exe --build -j $(JOBS) --assert --x-assign unique --x-initial unique \
+	-Wno-fatal -Wno-lint -Wno-style --top-module tb_scan -CFLAGS "-O1 -std=c++17 -I$(DV)"
+RUN_FLAGS := +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
+.PHONY: test small full lint small-build full-build
+
+# small and full run every test of the harness, then check that the buffer-reuse assertion fires
+
+test: small full
+
+small-build: $(BUILD)/small/Vtb_scan
+full-build: $(BUILD)/full/Vtb_scan
+
+$(BUILD)/small/Vtb_scan: $(DEPS)
+	verilator $(VERILATOR_FLAGS) -GFULL=0 --Mdir $(BUILD)/small -o Vtb_scan \
+		$(RTL_SRCS) $(TB_SRCS) $(CPP_SRCS)
+
+$(BUILD)/full/Vtb_scan: $(DEPS)
+	verilator $(VERILATOR_FLAGS) -GFULL=1 -CFLAGS -DWT_SCAN_FULL --Mdir $(BUILD)/full \
+		-o Vtb_scan $(RTL_SRCS) $(TB_SRCS) $(CPP_SRCS)
+
+small full: %: $(BUILD)/%/Vtb_scan
+	$(BUILD)/$*/Vtb_scan $(RUN_FLAGS) | tee $(BUILD)/$*/test.log
+	@grep -q '^PASS ' $(BUILD)/$*/test.log
+	$(BUILD)/$*/Vtb_scan +test=dr3 $(RUN_FLAGS) > $(BUILD)/$*/dr3.log 2>&1 || true
+	@grep -q 'position written twice' $(BUILD)/$*/dr3.log && grep '^PASS ' $(BUILD)/$*/dr3.log \
+		|| (echo "FAIL $*: buffer-reuse assertion did not fire"; exit 1)
+
+lint:
+	mkdir -p $(BUILD)
+	verilator --lint-only -Wall --assert $(DV)/wt_scan.vlt $(RTL_SRCS) --top-module wt_scan
+	verilator --lint-only -Wall --assert $(DV)/wt_scan.vlt $(RTL_SRCS) $(TB_SRCS) \
+		--top-module tb_scan -GFULL=0
+	slang --top wt_scan $(RTL_SRCS)
+	slang --top tb_scan -G FULL=0 $(RTL_SRCS) $(TB_SRCS)
