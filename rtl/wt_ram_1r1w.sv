@@ -1,0 +1,142 @@
+// Two-port RAM wrapper, one write and one read port on one clock.
+module wt_ram_1r1w #(
+    parameter  int unsigned DEPTH  = 128,
+    parameter  int unsigned WIDTH  = 64,
+    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input  logic              clk,
+    input  logic              rst_n,
+    input  logic              we,
+    input  logic [ADDR_W-1:0] waddr,
+    input  logic [ WIDTH-1:0] wdata,
+    input  logic              re,
+    input  logic [ADDR_W-1:0] raddr,
+    output logic [ WIDTH-1:0] rdata   // valid in the cycle after a read
+);
+
+  // Arrays over 4,096 bits go to macros, because the layout flow refuses larger flop arrays.
+  localparam int unsigned MACRO_MIN_BITS = 4097;
+
+`ifdef WT_ASAP7_MACROS
+  localparam bit MACROS = 1'b1;
+`else
+  localparam bit MACROS = 1'b0;
+`endif
+
+  localparam bit USE_MACRO = MACROS && (DEPTH * WIDTH >= MACRO_MIN_BITS);
+
+  if (!USE_MACRO) begin : g_model
+
+    // BEHAVIOURAL MODEL
+    // A read of the word written in the same cycle returns the old word. The macro branch
+    // assumes the register file does the same, so callers must not depend on a bypass.
+    logic [WIDTH-1:0] mem[DEPTH];
+
+    always_ff @(posedge clk) begin
+      if (we) begin
+        mem[waddr] <= wdata;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (re) begin
+        rdata <= mem[raddr];
+      end
+    end
+
+  end else begin : g_macro
+
+    // MACRO TILING
+    // Tiles by depth class: 32x46 up to 32 words, 64x64 up to 64, else 128x64 in rows.
+    localparam int unsigned MACRO_DEPTH = (DEPTH <= 32) ? 32 : ((DEPTH <= 64) ? 64 : 128);
+    localparam int unsigned MACRO_WIDTH = (DEPTH <= 32) ? 46 : 64;
+    localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
+    localparam int unsigned ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+    localparam int unsigned COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+    localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+    localparam int unsigned FULL_ADDR_W = MACRO_ADDR_W + ROW_W;
+
+    logic [FULL_ADDR_W-1:0] full_waddr;
+    logic [FULL_ADDR_W-1:0] full_raddr;
+    logic [ROW_W-1:0] write_row;
+    logic [ROW_W-1:0] read_row;
+    logic [ROW_W-1:0] read_row_q;
+    logic [COLS*MACRO_WIDTH-1:0] wide_wdata;
+    logic [ROWS-1:0][COLS*MACRO_WIDTH-1:0] row_rdata;
+
+    assign full_waddr = FULL_ADDR_W'(waddr);
+    assign full_raddr = FULL_ADDR_W'(raddr);
+    assign write_row  = (ROWS > 1) ? full_waddr[FULL_ADDR_W-1:MACRO_ADDR_W] : '0;
+    assign read_row   = (ROWS > 1) ? full_raddr[FULL_ADDR_W-1:MACRO_ADDR_W] : '0;
+    assign wide_wdata = (COLS * MACRO_WIDTH)'(wdata);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        read_row_q <= '0;
+      end else if (re) begin
+        read_row_q <= read_row;
+      end
+    end
+
+    assign rdata = row_rdata[read_row_q][WIDTH-1:0];
+
+    for (genvar r = 0; r < ROWS; r++) begin : g_row
+      logic write_select;
+      logic read_select;
+
+      assign write_select = we && (write_row == ROW_W'(r));
+      assign read_select  = re && (read_row == ROW_W'(r));
+
+      for (genvar c = 0; c < COLS; c++) begin : g_col
+        if (MACRO_DEPTH == 32) begin : g_32x46
+          fakeregfile_32x46 u_macro (
+              .wclk(clk),
+              .wen_in(write_select),
+              .waddr_in(full_waddr[MACRO_ADDR_W-1:0]),
+              .wdata_in(wide_wdata[c*MACRO_WIDTH+:MACRO_WIDTH]),
+              .wmask_in({MACRO_WIDTH{1'b1}}),
+              .rclk(clk),
+              .ren_in(read_select),
+              .raddr_in(full_raddr[MACRO_ADDR_W-1:0]),
+              .rdata_out(row_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end else if (MACRO_DEPTH == 64) begin : g_64x64
+          fakeregfile_64x64 u_macro (
+              .wclk(clk),
+              .wen_in(write_select),
+              .waddr_in(full_waddr[MACRO_ADDR_W-1:0]),
+              .wdata_in(wide_wdata[c*MACRO_WIDTH+:MACRO_WIDTH]),
+              .wmask_in({MACRO_WIDTH{1'b1}}),
+              .rclk(clk),
+              .ren_in(read_select),
+              .raddr_in(full_raddr[MACRO_ADDR_W-1:0]),
+              .rdata_out(row_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end else begin : g_128x64
+          fakeregfile_128x64 u_macro (
+              .wclk(clk),
+              .wen_in(write_select),
+              .waddr_in(full_waddr[MACRO_ADDR_W-1:0]),
+              .wdata_in(wide_wdata[c*MACRO_WIDTH+:MACRO_WIDTH]),
+              .wmask_in({MACRO_WIDTH{1'b1}}),
+              .rclk(clk),
+              .ren_in(read_select),
+              .raddr_in(full_raddr[MACRO_ADDR_W-1:0]),
+              .rdata_out(row_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end
+      end
+    end
+
+  end
+
+  // ASSERTIONS
+  a_write_addr_range :
+  assert property (@(posedge clk) disable iff (!rst_n) we |-> 32'(waddr) < DEPTH)
+  else $error("wt_ram_1r1w: write address out of range");
+
+  a_read_addr_range :
+  assert property (@(posedge clk) disable iff (!rst_n) re |-> 32'(raddr) < DEPTH)
+  else $error("wt_ram_1r1w: read address out of range");
+
+endmodule

@@ -1,0 +1,562 @@
+// Line receiver that parses Ethernet, IPv4 and UDP, filters multicast groups and cuts headlines through.
+module wt_rx
+  import wt_pkg::*;
+#(
+    parameter wt_cfg_t CFG = WT_CFG_FULL,
+    parameter int unsigned LINE = 0,
+    parameter type rx_beat_t = wt_rx_beat_t,
+    parameter type filter_t = wt_filter_t
+) (
+    input  logic                             clk,
+    // Assertions sample rst_n for their disable condition only.
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                             rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic      [           63:0]      rx_tdata,
+    input  logic      [            7:0]      rx_tkeep,
+    input  logic                             rx_tvalid,
+    input  logic                             rx_tlast,
+    input  logic                             rx_tuser,     // FCS bad, with tlast
+    output logic                             rx_tready,
+    input  wt_stamp_t                        cycle,
+    input  wt_tod_t                          tod_sampled,
+    input  filter_t   [CFG.filters-1:0]      filter,
+    output rx_beat_t                         beat,
+    output logic      [WT_COUNTERS-1:0][1:0] count
+);
+
+  localparam int unsigned BEAT_W = 14;  // beat index in a frame, saturating
+  localparam int unsigned POS_W = BEAT_W + 3;  // byte position in a frame
+  localparam int unsigned FILTERS = CFG.filters;
+  localparam int unsigned FEED_FIELD_W = 8;
+  localparam logic [15:0] ETHERTYPE_IPV4 = 16'h0800;
+  localparam logic [15:0] ETHERTYPE_VLAN = 16'h8100;
+  localparam logic [7:0] PROTOCOL_UDP = 8'd17;
+  localparam logic [3:0] IP_VERSION = 4'd4;
+  localparam logic [3:0] IHL_MIN = 4'd5;
+  localparam logic [6:0] L2_PLAIN = 7'd14;
+  localparam logic [6:0] L2_TAGGED = 7'd18;
+  localparam logic [15:0] HL_OFFSET_MIN = 16'(WT_MSG_HDR_BYTES);
+  localparam logic [15:0] HL_LENGTH_MAX = 16'd256;
+  localparam logic [15:0] UDP_HDR_BYTES = 16'd8;
+  localparam int unsigned UDP_WORD = 0;  // aligned transport words
+  localparam int unsigned MSG_WORD0 = 1;
+  localparam int unsigned MSG_WORD1 = 2;
+  localparam int unsigned MSG_WORD2 = 3;
+  localparam int unsigned HDR_WORD = 4;  // message bytes 24 to 31
+  localparam int unsigned CNT_FRAMES = int'(WT_CNT_RX_FRAMES0) + LINE;
+  localparam int unsigned CNT_FILTER = int'(WT_CNT_DROP_FILTER0) + LINE;
+  localparam int unsigned CNT_HEADER = int'(WT_CNT_DROP_HEADER0) + LINE;
+  localparam int unsigned CNT_RUNT = int'(WT_CNT_DROP_RUNT0) + LINE;
+  localparam int unsigned CNT_FCS = int'(WT_CNT_FCS_BAD0) + LINE;
+
+  typedef logic [BEAT_W-1:0] beat_index_t;
+  typedef logic [POS_W-1:0] pos_t;
+
+  function automatic logic [7:0] byte_of(input logic [63:0] word, input int unsigned lane);
+    return word[8*lane+:8];
+  endfunction
+
+  function automatic logic [15:0] be16(input logic [63:0] word, input int unsigned lane);
+    return {word[8*lane+:8], word[8*(lane+1)+:8]};
+  endfunction
+
+  function automatic logic [31:0] be32(input logic [63:0] word, input int unsigned lane);
+    return {be16(word, lane), be16(word, lane + 2)};
+  endfunction
+
+  // INPUT
+  logic                ready;
+  logic                resync;  // discarding through the next tlast
+  logic                accept;
+  logic                frame_beat;
+  logic                frame_first;
+  logic                capture;  // fields are taken only from beats before tlast
+  beat_index_t         index;  // index of the beat at the port
+  logic        [63:16] last_data;  // lanes 0 and 1 are never shifted in
+  logic        [ 63:0] shift_two;
+  logic        [ 63:0] shift_six;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready <= 1'b0;
+    end else begin
+      ready <= 1'b1;
+    end
+  end
+
+  assign rx_tready = ready;
+  assign accept = rx_tvalid && ready;
+  assign frame_beat = accept && !resync;
+  assign frame_first = frame_beat && (index == '0);
+  assign capture = frame_beat && !rx_tlast;
+  assign shift_two = {rx_tdata[15:0], last_data[63:16]};
+  assign shift_six = {rx_tdata[47:0], last_data[63:48]};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      resync <= 1'b1;
+      index  <= '0;
+    end else if (accept) begin
+      if (rx_tlast) begin
+        resync <= 1'b0;
+        index  <= '0;
+      end else if (!resync && (index != '1)) begin
+        index <= index + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      last_data <= rx_tdata[63:16];
+    end
+  end
+
+  // ETHERNET AND IPV4 FIELDS
+  logic               vlan;
+  logic               type_known;
+  logic               type_ok;
+  logic               ip0_known;
+  logic               ip1_known;
+  logic               ip2_known;
+  logic        [ 3:0] ip_version;
+  logic        [ 3:0] ihl;
+  logic               fragment;
+  logic               protocol_udp;
+  logic        [31:0] group;
+  logic        [ 6:0] l2_bytes;
+  logic        [ 6:0] udp_start;  // byte position of the UDP header
+  logic        [63:0] ip_word;
+  beat_index_t        ip_base;
+  logic        [15:0] outer_type;
+  logic        [15:0] inner_type;
+  logic               ip0_good;  // IPv4 header that locates the UDP header
+  logic               vlan_now;
+
+  assign outer_type = be16(rx_tdata, 4);
+  assign inner_type = be16(rx_tdata, 0);
+  assign l2_bytes = vlan ? L2_TAGGED : L2_PLAIN;
+  assign ip_word = vlan ? shift_two : shift_six;
+  assign ip_base = vlan ? beat_index_t'(3) : beat_index_t'(2);
+  assign udp_start = l2_bytes + {1'b0, ihl, 2'b00};
+  assign ip0_good = ip0_known && (ip_version == IP_VERSION) && (ihl >= IHL_MIN) && !fragment;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vlan <= 1'b0;
+      type_known <= 1'b0;
+      type_ok <= 1'b0;
+      ip0_known <= 1'b0;
+      ip1_known <= 1'b0;
+      ip2_known <= 1'b0;
+      ip_version <= '0;
+      ihl <= '0;
+      fragment <= 1'b0;
+      protocol_udp <= 1'b0;
+      group <= '0;
+    end else if (frame_first) begin
+      vlan <= 1'b0;
+      type_known <= 1'b0;
+      type_ok <= 1'b0;
+      ip0_known <= 1'b0;
+      ip1_known <= 1'b0;
+      ip2_known <= 1'b0;
+    end else if (capture) begin
+      if (index == beat_index_t'(1)) begin
+        vlan <= (outer_type == ETHERTYPE_VLAN);
+        if (outer_type != ETHERTYPE_VLAN) begin
+          type_known <= 1'b1;
+          type_ok <= (outer_type == ETHERTYPE_IPV4);
+        end
+      end
+      if ((index == beat_index_t'(2)) && vlan) begin
+        type_known <= 1'b1;
+        type_ok <= (inner_type == ETHERTYPE_IPV4);
+      end
+      if (index == ip_base) begin
+        ip0_known <= 1'b1;
+        ip_version <= ip_word[7:4];
+        ihl <= ip_word[3:0];
+        fragment <= ip_word[53] || (ip_word[52:48] != '0) || (ip_word[63:56] != '0);
+      end
+      if (index == ip_base + 1'b1) begin
+        ip1_known <= 1'b1;
+        protocol_udp <= (byte_of(ip_word, 1) == PROTOCOL_UDP);
+      end
+      if (index == ip_base + beat_index_t'(2)) begin
+        ip2_known <= 1'b1;
+        group <= be32(ip_word, 0);
+      end
+    end
+  end
+
+  // UDP AND MESSAGE HEADER FIELDS
+  // The UDP header starts at byte 2 or 6 of a beat, so one 2:1 shift aligns every transport word,
+  // and word k is complete in the beat after the one holding the UDP header's first byte.
+  logic [63:0] transport_word;
+  beat_index_t transport_base;
+  beat_index_t hdr_index;
+  logic [2:0] hdr_lane;
+  logic udp_known;
+  logic msg0_known;
+  logic msg1_known;
+  logic msg2_known;
+  logic [15:0] udp_port;
+  logic [15:0] udp_length;
+  logic [7:0] msg_version;
+  logic [FEED_FIELD_W-1:0] msg_feed;
+  logic [WT_CAT_W-1:0] category;
+  logic [31:0] seq_high;
+  logic [31:0] seq_low;
+  logic [31:0] story_high;
+  logic [31:0] story_low;
+  logic [15:0] hl_offset;
+  logic [15:0] hl_length;
+
+  assign transport_word = udp_start[2] ? shift_six : shift_two;
+  assign transport_base = beat_index_t'(udp_start[6:3]) + 1'b1;
+  assign hdr_index = transport_base + beat_index_t'(HDR_WORD);
+  assign hdr_lane = udp_start[2:0] - 3'd1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      udp_known <= 1'b0;
+      msg0_known <= 1'b0;
+      msg1_known <= 1'b0;
+      msg2_known <= 1'b0;
+      udp_port <= '0;
+      udp_length <= '0;
+      msg_version <= '0;
+      msg_feed <= '0;
+      category <= '0;
+      seq_high <= '0;
+      seq_low <= '0;
+      story_high <= '0;
+      story_low <= '0;
+      hl_offset <= '0;
+      hl_length <= '0;
+    end else if (frame_first) begin
+      udp_known  <= 1'b0;
+      msg0_known <= 1'b0;
+      msg1_known <= 1'b0;
+      msg2_known <= 1'b0;
+    end else if (capture && ip0_good) begin
+      if (index == transport_base + beat_index_t'(UDP_WORD)) begin
+        udp_known  <= 1'b1;
+        udp_port   <= be16(transport_word, 2);
+        udp_length <= be16(transport_word, 4);
+      end
+      if (index == transport_base + beat_index_t'(MSG_WORD0)) begin
+        msg0_known <= 1'b1;
+        msg_version <= byte_of(transport_word, WT_MH_VERSION);
+        msg_feed <= byte_of(transport_word, WT_MH_FEED);
+        category <= transport_word[8*WT_MH_CATEGORY+:WT_CAT_W];
+        seq_high <= be32(transport_word, WT_MH_SEQ);
+      end
+      if (index == transport_base + beat_index_t'(MSG_WORD1)) begin
+        msg1_known <= 1'b1;
+        seq_low <= be32(transport_word, WT_MH_SEQ + 4 - 8);
+        story_high <= be32(transport_word, WT_MH_STORY_ID - 8);
+      end
+      if (index == transport_base + beat_index_t'(MSG_WORD2)) begin
+        msg2_known <= 1'b1;
+        story_low  <= be32(transport_word, WT_MH_STORY_ID + 4 - 16);
+        hl_offset  <= be16(transport_word, WT_MH_HL_OFFSET - 16);
+        hl_length  <= be16(transport_word, WT_MH_HL_LENGTH - 16);
+      end
+    end
+  end
+
+  // IPV4 CHECKSUM PARTIAL SUMS
+  logic [17:0] checksum_part;
+  pos_t ip_start;
+  pos_t ip_end;
+
+  assign vlan_now = (index == beat_index_t'(1)) ? (outer_type == ETHERTYPE_VLAN) : vlan;
+  assign ip_start = vlan_now ? pos_t'(L2_TAGGED) : pos_t'(L2_PLAIN);
+  assign ip_end   = pos_t'(udp_start);
+
+  always_comb begin
+    checksum_part = '0;
+    for (int pair = 0; pair < 4; pair++) begin
+      pos_t position;
+      position = {index, 3'(2 * pair)};
+      if ((position >= ip_start) && (!ip0_known || (position < ip_end))) begin
+        checksum_part = checksum_part + 18'(be16(rx_tdata, 2 * pair));
+      end
+    end
+  end
+
+  // STAGE 1 BEAT
+  logic p1_valid;
+  logic p1_first;
+  logic [63:0] p1_data;
+  logic [7:0] p1_keep;
+  logic p1_last;
+  logic p1_user;
+  beat_index_t p1_index;
+  wt_stamp_t p1_stamp;
+  logic [17:0] p1_checksum_part;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p1_valid <= 1'b0;
+      p1_first <= 1'b0;
+      p1_last <= 1'b0;
+      p1_user <= 1'b0;
+      p1_index <= '0;
+      p1_stamp <= '0;
+      p1_keep <= '0;
+      p1_checksum_part <= '0;
+    end else begin
+      p1_valid <= frame_beat;
+      p1_first <= frame_first;
+      p1_last <= rx_tlast;
+      p1_user <= rx_tuser;
+      p1_index <= index;
+      p1_stamp <= cycle;
+      p1_keep <= rx_tkeep;
+      p1_checksum_part <= checksum_part;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    p1_data <= rx_tdata;
+  end
+
+  // DERIVED CHECKS
+  // Registered one cycle after their fields, cleared with the fields at a frame's first beat.
+  logic match_known;
+  logic match_found;
+  wt_feed_t match_feed;
+  logic hl_known;
+  logic hl_ok;
+  beat_index_t hl_first_beat;
+  logic [2:0] hl_first_lane;
+  beat_index_t hl_last_beat;
+  logic [2:0] hl_last_lane;
+  logic [20:0] checksum_sum;
+  logic checksum_ok;
+  logic found_next;
+  wt_feed_t feed_next;
+  pos_t hl_first_pos;
+  pos_t hl_last_pos;
+  logic [16:0] hl_message_end;
+  logic [16:0] checksum_fold;
+  logic [15:0] checksum_total;
+
+  always_comb begin
+    found_next = 1'b0;
+    feed_next  = '0;
+    for (int entry = FILTERS - 1; entry >= 0; entry--) begin
+      if (filter[entry].valid && filter[entry].lines[LINE] && (filter[entry].group == group)
+          && (filter[entry].udp_port == udp_port)) begin
+        found_next = 1'b1;
+        feed_next  = filter[entry].feed;
+      end
+    end
+  end
+
+  assign hl_first_pos = pos_t'(udp_start) + pos_t'(UDP_HDR_BYTES) + pos_t'(hl_offset);
+  assign hl_last_pos = hl_first_pos + pos_t'(hl_length) - 1'b1;
+  assign hl_message_end = 17'(hl_offset) + 17'(hl_length) + 17'(UDP_HDR_BYTES);
+  assign checksum_fold = 17'(checksum_sum[15:0]) + 17'(checksum_sum[20:16]);
+  assign checksum_total = checksum_fold[15:0] + 16'(checksum_fold[16]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      match_known <= 1'b0;
+      match_found <= 1'b0;
+      match_feed <= '0;
+      hl_known <= 1'b0;
+      hl_ok <= 1'b0;
+      hl_first_beat <= '0;
+      hl_first_lane <= '0;
+      hl_last_beat <= '0;
+      hl_last_lane <= '0;
+      checksum_sum <= '0;
+      checksum_ok <= 1'b0;
+    end else begin
+      match_known <= udp_known && ip2_known && !frame_first;
+      match_found <= found_next;
+      match_feed <= feed_next;
+      hl_known <= msg2_known && !frame_first;
+      hl_ok <= (hl_offset >= HL_OFFSET_MIN) && (hl_length != '0) && (hl_length <= HL_LENGTH_MAX)
+          && (hl_message_end <= 17'(udp_length));
+      {hl_first_beat, hl_first_lane} <= hl_first_pos;
+      {hl_last_beat, hl_last_lane} <= hl_last_pos;
+      if (p1_valid) begin
+        checksum_sum <= (p1_first ? '0 : checksum_sum) + 21'(p1_checksum_part);
+      end
+      checksum_ok <= (checksum_total == 16'hffff);
+    end
+  end
+
+  // HEADER DECISION
+  logic undecided;
+  logic undecided_next;
+  logic in_story;
+  logic story;
+  logic index_known;
+  logic at_hdr;
+  logic end_early;
+  logic runt_here;
+  logic filter_drop;
+  logic header_drop_early;
+  logic header_drop;
+  logic pass;
+  logic drop_filter;
+  logic drop_header;
+  logic drop_runt;
+  wt_tod_t frame_tod;
+
+  assign index_known = type_known && type_ok && ip0_good;
+  assign undecided_next = p1_first || undecided;
+  assign at_hdr = p1_valid && undecided_next && index_known && (p1_index == hdr_index);
+  assign end_early = p1_valid && undecided_next && p1_last && !at_hdr;
+  assign runt_here = p1_last && !p1_keep[hdr_lane];
+
+  assign filter_drop = (type_known && !type_ok) || (ip1_known && !protocol_udp)
+      || (match_known && !match_found);
+  assign header_drop_early = (ip0_known && ((ip_version != IP_VERSION) || (ihl < IHL_MIN) || fragment))
+      || (msg0_known && (msg_version != 8'(WT_MSG_VERSION)))
+      || (msg0_known && match_known && (msg_feed != FEED_FIELD_W'(match_feed)));
+  assign header_drop = header_drop_early || !checksum_ok || !hl_ok;
+
+  assign pass = at_hdr && !filter_drop && !header_drop && !runt_here;
+  assign drop_filter = (at_hdr || end_early) && filter_drop;
+  assign drop_header = !filter_drop && ((at_hdr && header_drop) || (end_early && header_drop_early));
+  assign drop_runt = !filter_drop && ((at_hdr && !header_drop && runt_here)
+      || (end_early && !header_drop_early));
+  assign story = pass || (p1_valid && in_story && !p1_first);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      undecided <= 1'b0;
+      in_story  <= 1'b0;
+      frame_tod <= '0;
+    end else if (p1_valid) begin
+      undecided <= undecided_next && !at_hdr && !end_early;
+      in_story  <= story && !p1_last;
+      if (p1_first) begin
+        frame_tod <= tod_sampled;
+      end
+    end
+  end
+
+  // HEADLINE BYTES
+  logic [7:0] after_first;
+  logic [7:0] before_last;
+  logic [7:0] headline_keep;
+  logic last_byte_here;
+  logic headline_done;
+
+  always_comb begin
+    if (p1_index > hl_first_beat) begin
+      after_first = 8'hff;
+    end else if (p1_index == hl_first_beat) begin
+      after_first = 8'hff << hl_first_lane;
+    end else begin
+      after_first = 8'h00;
+    end
+    if (p1_index < hl_last_beat) begin
+      before_last = 8'hff;
+    end else if (p1_index == hl_last_beat) begin
+      before_last = 8'hff >> (3'd7 - hl_last_lane);
+    end else begin
+      before_last = 8'h00;
+    end
+  end
+
+  assign headline_keep  = story ? (after_first & before_last & p1_keep) : 8'h00;
+  assign last_byte_here = (p1_index == hl_last_beat) && p1_keep[hl_last_lane];
+  assign headline_done  = (p1_index > hl_last_beat) || last_byte_here;
+
+  // OUTPUT
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat <= '0;
+    end else begin
+      beat.hdr <= pass;
+      beat.hl <= (headline_keep != '0);
+      beat.data <= p1_data;
+      beat.keep <= headline_keep;
+      beat.hl_end <= story && last_byte_here;
+      beat.eof <= story && p1_valid && p1_last;
+      beat.fcs_bad <= story && p1_valid && p1_last && p1_user;
+      beat.trunc <= story && p1_valid && p1_last && !headline_done;
+      beat.stamp <= p1_stamp;
+      if (pass) begin
+        beat.fields.version <= msg_version;
+        beat.fields.feed <= match_feed;
+        beat.fields.category <= category;
+        beat.fields.seq <= {seq_high, seq_low};
+        beat.fields.story_id <= {story_high, story_low};
+        beat.fields.hl_offset <= hl_offset;
+        beat.fields.hl_length <= hl_length[WT_HL_LEN_W-1:0];
+        beat.tod_frame <= frame_tod;
+      end
+    end
+  end
+
+  // COUNTERS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count <= '0;
+    end else begin
+      count <= '0;
+      count[CNT_FRAMES] <= 2'(p1_valid && p1_last);
+      count[CNT_FCS] <= 2'(p1_valid && p1_last && p1_user);
+      count[CNT_FILTER] <= 2'(drop_filter);
+      count[CNT_HEADER] <= 2'(drop_header);
+      count[CNT_RUNT] <= 2'(drop_runt);
+    end
+  end
+
+  // ASSERTIONS
+  a_line_param :
+  assert property (@(posedge clk) LINE < CFG.lines)
+  else $error("wt_rx: LINE out of range");
+
+  a_full_beats :
+  assert property (@(posedge clk) disable iff (!rst_n) accept && !rx_tlast |-> rx_tkeep == 8'hff)
+  else $error("wt_rx: partial beat before tlast");
+
+  a_last_keep_contiguous :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accept && rx_tlast |-> (rx_tkeep != '0) && ((rx_tkeep & (rx_tkeep + 1'b1)) == '0))
+  else $error("wt_rx: tkeep of the last beat is not contiguous from lane 0");
+
+  a_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !rx_tready)
+  else $error("wt_rx: tready high in reset");
+
+  a_keep_with_hl :
+  assert property (@(posedge clk) disable iff (!rst_n) (beat.keep != '0) == beat.hl)
+  else $error("wt_rx: keep without hl");
+
+  a_hdr_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat.hdr |-> (beat.fields.hl_length != '0) && (beat.fields.hl_offset >= HL_OFFSET_MIN))
+  else $error("wt_rx: header presented with bad lengths");
+
+  a_end_flags :
+  assert property (@(posedge clk) disable iff (!rst_n) (beat.fcs_bad || beat.trunc) |-> beat.eof)
+  else $error("wt_rx: fcs_bad or trunc without eof");
+
+  a_one_decision :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {pass, drop_filter, drop_header, drop_runt}
+  ))
+  else $error("wt_rx: two decisions for one frame");
+
+  a_checks_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) at_hdr |-> match_known && hl_known && msg1_known)
+  else $error("wt_rx: header decision before its checks");
+
+  a_no_story_before_hdr :
+  assert property (@(posedge clk) disable iff (!rst_n) story |-> !undecided_next || pass)
+  else $error("wt_rx: headline bytes before the header decision");
+
+endmodule

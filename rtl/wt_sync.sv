@@ -1,0 +1,31 @@
+// Flop synchronizer for single bits or a vector of independent bits.
+module wt_sync #(
+    parameter int unsigned WIDTH = 1,
+    parameter int unsigned STAGES = 2,
+    parameter logic [WIDTH-1:0] RESET_VALUE = '0
+) (
+    input  logic             clk,
+    input  logic             rst_n,
+    input  logic [WIDTH-1:0] d,      // asynchronous to clk, bits unrelated
+    output logic [WIDTH-1:0] q
+);
+
+  // SYNCHRONIZER CHAIN
+  (* async_reg = "true" *) logic [STAGES-1:0][WIDTH-1:0] chain;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chain <= {STAGES{RESET_VALUE}};
+    end else begin
+      chain <= {chain[STAGES-2:0], d};
+    end
+  end
+
+  assign q = chain[STAGES-1];
+
+  // ASSERTIONS
+  if (STAGES < 2) begin : g_stages_check
+    $error("wt_sync: at least two stages");
+  end
+
+endmodule
