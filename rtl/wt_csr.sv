@@ -1,0 +1,331 @@
+// BAR0 registers, shadow-and-commit table loader and the crossings between host and line clocks.
+module wt_csr
+  import wt_pkg::*;
+#(
+    parameter wt_cfg_t CFG = WT_CFG_FULL,
+    parameter type req_beat_t = wt_req_beat_t,
+    parameter type cpl_beat_t = wt_cpl_beat_t,
+    parameter type twr_t = wt_twr_t,
+    parameter type event_req_t = wt_event_req_t,
+    parameter type event_t = wt_event_t,
+    parameter int unsigned COUNT_SOURCES = 8,
+    parameter int unsigned EVENT_SOURCES = 4,
+    parameter int unsigned BAR0_ADDR_W = 14
+) (
+    // HOST CLOCK
+    input  logic      clk_host,
+    input  logic      rst_host_n,
+    input  req_beat_t cq,
+    output logic      cq_ready,
+    output cpl_beat_t cc,
+    input  logic      cc_ready,
+    input  wt_link_t  link,
+
+    // LINE CLOCK
+    input  logic                                                   clk,
+    input  logic                                                   rst_n,
+    output twr_t                                                   twr,
+    output wt_ver_t                                                ver,
+    output wt_settings_t                                           settings,
+    output logic         [     WT_RULES-1:0]                       arm,
+    output logic                                                   kill_set,
+    output logic                                                   kill_clear,
+    output logic                                                   rule_enable,
+    input  wt_busy_t                                               busy,
+    input  logic         [COUNT_SOURCES-1:0][WT_COUNTERS-1:0][1:0] count,
+    input  event_req_t   [EVENT_SOURCES-1:0]                       events,
+    input  logic         [     WT_RULES-1:0]                       armed,
+    input  logic                                                   kill_active,
+    input  logic                                                   kill_pin      // asynchronous
+);
+
+  localparam int unsigned SYNC_STAGES = 2;
+  localparam int unsigned REC_DEPTH = 64;
+  localparam int unsigned CROSS_EVENT_DEPTH = 8;
+  localparam int unsigned EVENT_DEPTH = 256;
+  localparam int unsigned CPL_DEPTH = 4;
+  localparam int unsigned REC_LEVEL_W = $clog2(REC_DEPTH) + 1;
+  localparam int unsigned EVENT_LEVEL_W = $clog2(CROSS_EVENT_DEPTH) + 1;
+
+  // Loader record: a table write, a commit (table COMMIT) or a settings word under its BAR0 offset
+  typedef struct packed {
+    logic setting;
+    wt_table_e table_id;
+    logic [15:0] addr;
+    logic [63:0] data;
+  } rec_t;
+
+  typedef struct packed {
+    logic kill_set;
+    logic kill_clear;
+    logic [WT_RULES-1:0] arm;
+  } cmd_t;
+
+  // RESET CROSSINGS
+  // Every crossing is held in reset on both sides while either domain is in reset.
+  logic both_rst_n;
+  logic cross_host_rst_n;
+  logic cross_line_rst_n;
+  logic line_up;
+  logic host_up;
+
+  assign both_rst_n = rst_host_n && rst_n;
+
+  wt_rst_sync #(
+      .STAGES(SYNC_STAGES)
+  ) u_cross_host_rst (
+      .clk(clk_host),
+      .rst_n(both_rst_n),
+      .rst_sync_n(cross_host_rst_n)
+  );
+
+  wt_rst_sync #(
+      .STAGES(SYNC_STAGES)
+  ) u_cross_line_rst (
+      .clk(clk),
+      .rst_n(both_rst_n),
+      .rst_sync_n(cross_line_rst_n)
+  );
+
+  wt_rst_sync #(
+      .STAGES(SYNC_STAGES)
+  ) u_line_up (
+      .clk(clk_host),
+      .rst_n(rst_n),
+      .rst_sync_n(line_up)
+  );
+
+  wt_rst_sync #(
+      .STAGES(SYNC_STAGES)
+  ) u_host_up (
+      .clk(clk),
+      .rst_n(rst_host_n),
+      .rst_sync_n(host_up)
+  );
+
+  // LINE LEVELS TO THE HOST
+  logic applied_toggle;
+  logic applied_toggle_host;
+  logic rules_enabled_host;
+  logic kill_pin_host;
+
+  wt_sync #(
+      .WIDTH(1),
+      .STAGES(SYNC_STAGES),
+      .RESET_VALUE(1'b0)
+  ) u_applied_sync (
+      .clk(clk_host),
+      .rst_n(cross_host_rst_n),
+      .d(applied_toggle),
+      .q(applied_toggle_host)
+  );
+
+  wt_sync #(
+      .WIDTH(2),
+      .STAGES(SYNC_STAGES),
+      .RESET_VALUE(2'b00)
+  ) u_level_sync (
+      .clk(clk_host),
+      .rst_n(rst_host_n),
+      .d({rule_enable, kill_pin}),
+      .q({rules_enabled_host, kill_pin_host})
+  );
+
+  // HOST SIDE
+  logic rec_push;
+  rec_t rec_wdata;
+  logic [REC_LEVEL_W-1:0] rec_free;
+  logic cmd_src_valid;
+  logic cmd_src_ready;
+  cmd_t cmd_src_data;
+  logic read_src_valid;
+  logic read_src_ready;
+  logic [15:0] read_src_offset;
+  logic reply_dst_valid;
+  logic [63:0] reply_dst_data;
+  logic event_rvalid;
+  event_t event_rdata;
+  logic event_take;
+
+  wt_csr_host #(
+      .req_beat_t(req_beat_t),
+      .cpl_beat_t(cpl_beat_t),
+      .event_t(event_t),
+      .rec_t(rec_t),
+      .cmd_t(cmd_t),
+      .BAR0_ADDR_W(BAR0_ADDR_W),
+      .CPL_DEPTH(CPL_DEPTH),
+      .REC_LEVEL_W(REC_LEVEL_W),
+      .EVENT_DEPTH(EVENT_DEPTH)
+  ) u_host (
+      .clk_host(clk_host),
+      .rst_host_n(rst_host_n),
+      .cross_rst_n(cross_host_rst_n),
+      .line_up(line_up),
+      .cq(cq),
+      .cq_ready(cq_ready),
+      .cc(cc),
+      .cc_ready(cc_ready),
+      .link(link),
+      .rec_push(rec_push),
+      .rec_data(rec_wdata),
+      .rec_free(rec_free),
+      .cmd_valid(cmd_src_valid),
+      .cmd_data(cmd_src_data),
+      .cmd_ready(cmd_src_ready),
+      .read_valid(read_src_valid),
+      .read_offset(read_src_offset),
+      .read_ready(read_src_ready),
+      .reply_valid(reply_dst_valid),
+      .reply_data(reply_dst_data),
+      .event_valid(event_rvalid),
+      .event_data(event_rdata),
+      .event_take(event_take),
+      .applied_toggle(applied_toggle_host),
+      .rules_enabled(rules_enabled_host),
+      .kill_pin(kill_pin_host)
+  );
+
+  // CROSSINGS
+  logic rec_rvalid;
+  rec_t rec_rdata;
+  logic rec_pop;
+  logic cmd_dst_valid;
+  cmd_t cmd_dst_data;
+  logic read_dst_valid;
+  logic [15:0] read_dst_offset;
+  logic reply_src_valid;
+  logic reply_src_ready;
+  logic [63:0] reply_src_data;
+  logic event_push;
+  event_t event_wdata;
+  logic [EVENT_LEVEL_W-1:0] event_free;
+
+  wt_cdc_fifo #(
+      .data_t(rec_t),
+      .DEPTH(REC_DEPTH),
+      .SYNC_STAGES(SYNC_STAGES)
+  ) u_rec_fifo (
+      .wclk(clk_host),
+      .wrst_n(cross_host_rst_n),
+      .push(rec_push),
+      .wdata(rec_wdata),
+      .wfree(rec_free),
+      .rclk(clk),
+      .rrst_n(cross_line_rst_n),
+      .rvalid(rec_rvalid),
+      .rdata(rec_rdata),
+      .pop(rec_pop)
+  );
+
+  wt_cdc_handshake #(
+      .data_t(cmd_t),
+      .SYNC_STAGES(SYNC_STAGES)
+  ) u_cmd (
+      .src_clk  (clk_host),
+      .src_rst_n(cross_host_rst_n),
+      .src_valid(cmd_src_valid),
+      .src_ready(cmd_src_ready),
+      .src_data (cmd_src_data),
+      .dst_clk  (clk),
+      .dst_rst_n(cross_line_rst_n),
+      .dst_valid(cmd_dst_valid),
+      .dst_data (cmd_dst_data)
+  );
+
+  wt_cdc_handshake #(
+      .data_t(logic [15:0]),
+      .SYNC_STAGES(SYNC_STAGES)
+  ) u_read (
+      .src_clk  (clk_host),
+      .src_rst_n(cross_host_rst_n),
+      .src_valid(read_src_valid),
+      .src_ready(read_src_ready),
+      .src_data (read_src_offset),
+      .dst_clk  (clk),
+      .dst_rst_n(cross_line_rst_n),
+      .dst_valid(read_dst_valid),
+      .dst_data (read_dst_offset)
+  );
+
+  wt_cdc_handshake #(
+      .data_t(logic [63:0]),
+      .SYNC_STAGES(SYNC_STAGES)
+  ) u_reply (
+      .src_clk  (clk),
+      .src_rst_n(cross_line_rst_n),
+      .src_valid(reply_src_valid),
+      .src_ready(reply_src_ready),
+      .src_data (reply_src_data),
+      .dst_clk  (clk_host),
+      .dst_rst_n(cross_host_rst_n),
+      .dst_valid(reply_dst_valid),
+      .dst_data (reply_dst_data)
+  );
+
+  wt_cdc_fifo #(
+      .data_t(event_t),
+      .DEPTH(CROSS_EVENT_DEPTH),
+      .SYNC_STAGES(SYNC_STAGES)
+  ) u_event_fifo (
+      .wclk(clk),
+      .wrst_n(cross_line_rst_n),
+      .push(event_push),
+      .wdata(event_wdata),
+      .wfree(event_free),
+      .rclk(clk_host),
+      .rrst_n(cross_host_rst_n),
+      .rvalid(event_rvalid),
+      .rdata(event_rdata),
+      .pop(event_take)
+  );
+
+  // LINE SIDE
+  wt_csr_line #(
+      .twr_t(twr_t),
+      .event_req_t(event_req_t),
+      .event_t(event_t),
+      .rec_t(rec_t),
+      .cmd_t(cmd_t),
+      .COUNT_SOURCES(COUNT_SOURCES),
+      .EVENT_SOURCES(EVENT_SOURCES),
+      .EVENT_LEVEL_W(EVENT_LEVEL_W)
+  ) u_line (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cross_rst_n(cross_line_rst_n),
+      .host_up(host_up),
+      .rec_valid(rec_rvalid),
+      .rec_data(rec_rdata),
+      .rec_pop(rec_pop),
+      .cmd_valid(cmd_dst_valid),
+      .cmd_data(cmd_dst_data),
+      .read_valid(read_dst_valid),
+      .read_offset(read_dst_offset),
+      .reply_valid(reply_src_valid),
+      .reply_data(reply_src_data),
+      .reply_ready(reply_src_ready),
+      .applied_toggle(applied_toggle),
+      .event_push(event_push),
+      .event_data(event_wdata),
+      .event_free(event_free),
+      .busy(busy),
+      .count(count),
+      .events(events),
+      .armed(armed),
+      .kill_active(kill_active),
+      .twr(twr),
+      .ver(ver),
+      .settings(settings),
+      .arm(arm),
+      .kill_set(kill_set),
+      .kill_clear(kill_clear),
+      .rule_enable(rule_enable)
+  );
+
+  // ASSERTIONS
+  if (CFG.rules != WT_RULES || CFG.filters != WT_FILTERS) begin : g_cfg_check
+    $error("wt_csr: rule and filter counts are fixed by the register map");
+  end
+
+endmodule
