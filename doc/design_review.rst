@@ -58,10 +58,11 @@ The last column names the test or run that shows the case, once it has run.
      - critical
      - The queue is bounded at 32 orders and drops on overflow with a
        record, and the sustained stream budget is stated. The rule that a
-       replay is never cut was later replaced by RC-3, and an expiry of
-       1,024 cycles after the due cycle now bounds how long a further
-       order can be cut and replayed (interface specification, Order
-       scheduling).
+       replay is never cut was later replaced by RC-3, so under a steady
+       run of first orders closer than one order length a further order
+       can be cut and replayed more than once. It still completes when the
+       first orders thin out, and the queue bound holds (interface
+       specification, Order scheduling).
      - not yet run
    * - DR-5
      - Two first orders due less than one order length apart (a keyword at
@@ -146,8 +147,9 @@ The last column names the test or run that shows the case, once it has run.
        does not cover it, the window jumps there, and every good message
        that follows on both lines is dropped as stale until a line reset.
      - critical
-     - A header above the next-expected sequence wins into a provisional
-       entry of its line, and the window moves only when its frame ends
+     - A header at or above the top of the window, which lies at least 16
+       above the next-expected sequence, wins into a provisional entry of
+       its line and feed, and the window moves only when its frame ends
        with a good FCS. A bad FCS frees the entry, or keeps just that
        number closed if an order completed (interface specification,
        Sequence arbitration).

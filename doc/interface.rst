@@ -114,7 +114,7 @@ Widths of struct ports are the packed widths of the ``wt_pkg`` types.
      - out
      - 1
      - line
-     - High whenever the line domain is out of reset, low in reset.
+     - Low in reset and in the first cycle after it, high otherwise.
    * - ``ord_tdata``
      - out
      - 64
@@ -259,9 +259,14 @@ Frames
 The MAC presents each frame from the destination address to the end of the
 payload. The preamble and the FCS are not on the stream, and the MAC gives
 its FCS verdict on ``tuser`` with ``tlast``. Every beat but the last has
-``tkeep`` all ones, and the last beat has 1 to 8 ones from bit 0 up. We do
-not check this, and other ``tkeep`` patterns are outside this specification.
-``tvalid`` may drop between beats of a frame.
+``tkeep`` all ones, and the last beat has 1 to 8 ones from bit 0 up. Other
+``tkeep`` patterns are outside this specification, and assertions flag them
+in simulation.
+A 25GBASE-R MAC at 390.625 MHz delivers a frame's beats on consecutive
+cycles, and we rely on it: ``tvalid`` stays high from a frame's first beat to
+its last. The fixed latency holds only under this rule, because a symbol that
+ends a beat waits for the next beat to show whether continuation bytes
+follow. Gaps between frames are free.
 
 A frame carries one message in one UDP datagram:
 
@@ -287,16 +292,20 @@ A frame carries one message in one UDP datagram:
      - 32-byte message header, then the rest of the message
 
 The UDP checksum is not checked, because the payload is passed on before the
-datagram ends. Bytes after the UDP payload (Ethernet padding) are ignored.
-The destination MAC address is not checked.
+datagram ends. The IPv4 total length and the destination MAC address are
+not checked either. Bytes after the UDP payload (Ethernet padding) are
+ignored.
 
 Frame checks
 ~~~~~~~~~~~~
 
-Each frame is checked in the order below. The first check that fails
-decides the outcome, the frame is dropped at that point, and the counter of
-the line is incremented. A frame that ends before the bytes of a check have
-arrived, with no earlier check failed, is a runt.
+Each frame is checked as below. A frame that fails a check is dropped and
+counts once, in one drop counter of its line. A frame that fails a filter
+check (1, 3 or 5) counts in ``DROP_FILTER`` even if it also fails a header
+check, whatever their order. A frame that ends before the 32nd byte of its
+message header is a runt. It counts in ``DROP_RUNT`` unless a check failed
+on fields completed in a beat before its last beat, and then that failure
+is counted as above.
 
 .. list-table::
    :header-rows: 1
@@ -315,14 +324,14 @@ arrived, with no earlier check failed, is a runt.
      - IPv4 protocol is 17 (UDP)
      - dropped, ``DROP_FILTER``
    * - 4
-     - IPv4 header checksum is good, the MF flag and the fragment offset
-       are zero, and total length is at least IHL x 4 + 40
+     - IPv4 header checksum is good, and the MF flag and the fragment
+       offset are zero
      - dropped, ``DROP_HEADER``
    * - 5
      - a filter entry matches (see "Multicast filter")
      - dropped, ``DROP_FILTER``
    * - 6
-     - UDP length is at least 40 and at most total length - IHL x 4
+     - UDP length is at least 40
      - dropped, ``DROP_HEADER``
    * - 7
      - message header checks (see "Message header")
@@ -439,8 +448,10 @@ Truncated frames
 A message whose frame ends before the headline's last byte is truncated. If
 its header won arbitration, its story ends at the frame's last beat, a
 ``TRUNC`` event and counter are produced, rules are tested on the bytes
-received, and at-end rules are not tested. The sequence state follows the
-FCS verdict as for any other frame.
+received, and at-end rules are not tested. A frame that ends after its
+message header but before the headline's first byte is truncated with no
+headline bytes, so it fires nothing. The sequence state follows the FCS
+verdict as for any other frame.
 
 Sequence arbitration
 --------------------
@@ -449,13 +460,15 @@ Both lines carry the same feeds. Per feed we keep the first copy of every
 sequence number and drop the other copies at their headers. A header is
 decided in the cycle its last byte (message byte 31) is at the arbiter,
 which is a fixed 2 cycles after the beat was accepted at the rx port. We
-call the stamp of that beat the header's stamp.
+call the stamp of that beat the header's stamp, so a header is decided in
+cycle stamp + 2.
 
-Sequence states
-~~~~~~~~~~~~~~~
+Window
+~~~~~~
 
-Each feed has a next-expected sequence ``E`` and a window of 64 entries for
-the sequences ``E-64`` to ``E-1``, each in one of four states:
+Each feed has a base ``B``, a next-expected sequence ``E`` and a window of
+64 entries for the sequences ``B`` to ``B+63``. Each entry is in one of four
+states:
 
 .. list-table::
    :header-rows: 1
@@ -464,7 +477,7 @@ the sequences ``E-64`` to ``E-1``, each in one of four states:
    * - state
      - meaning
    * - missing
-     - the sequence has not been received, a gap was reported for it
+     - no copy of the sequence holds the entry
    * - in progress
      - a copy won and its frame has not ended yet
    * - received
@@ -473,131 +486,240 @@ the sequences ``E-64`` to ``E-1``, each in one of four states:
      - a copy won, its FCS failed, and one of its orders was already
        complete, so the sequence must not fire again
 
-After a line reset every feed is unsynchronized and has no window.
+After a line reset every feed is unsynchronized, has no window, and all its
+provisional entries are free. The first header of a feed that wins
+synchronizes it with ``B = S``, ``E = S+1`` and ``S`` in progress. The feed
+stays synchronized until the next line reset.
 
-Each line also has one provisional entry, which holds a winning header whose
-sequence lies above ``E`` until its frame ends. It has a feed, a sequence
-and a state (in progress or closed) and is compared with headers like a
-window entry. A line carries one frame at a time and the verdict of a frame
-is applied before the next header on the same line is decided, so a line's
-provisional entry is never in progress when its line presents a new header.
+``E`` follows the highest sequence taken into the window. When a header wins
+into the window or a provisional entry is placed (see "Placement") with a
+sequence ``S >= E``, the window advances:
+
+- if ``S > E``, the sequences ``E`` to ``S-1`` are reported by one ``GAP``
+  event (see "Gap reports"),
+- ``E`` becomes ``S+1``,
+- if ``E - B`` is then above 48, ``B`` becomes ``E - 48``.
+
+So ``E`` is never more than 48 above ``B``, and at least 16 entries at or
+above ``E`` stay in the window. An entry keeps its state while it stays in
+the window. An entry that enters the window is missing, and one that leaves
+it is forgotten, so a missing sequence that leaves the window is not
+reported again. For example, after a first header of 100 (``B`` = 100,
+``E`` = 101), a header of 163 wins and reports 101 to 162 in one ``GAP``
+event, ``E`` becomes 164 and ``B`` 116. A header of 180 then goes
+provisional, and one of 115 is stale.
+
+Provisional entries
+~~~~~~~~~~~~~~~~~~~
+
+Each line has one provisional entry per feed, eight in all. An entry holds
+a story whose header won outside the window until the story's sequence is
+placed into the window or given up. It has a sequence, the story number of
+its header and a state:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - state
+     - meaning
+   * - free
+     - holds nothing
+   * - in progress
+     - the frame has not ended, or its FCS was bad and the order unit's
+       answer has not been taken yet
+   * - good
+     - the frame ended with a good FCS and the entry waits for placement
+   * - closed
+     - the FCS failed and one of the story's orders was already complete
+
+An entry in progress or good is busy. A header whose outcome below is
+"provisional" wins if its line's entry of its feed is free or closed, and
+the entry becomes (``S``, in progress) with the header's story number. A
+closed entry is replaced this way. If the entry is busy, the header is
+dropped and counted in ``STALE``.
+
+A closed entry keeps its sequence from winning again until it is replaced
+or the window covers its sequence. In the second case the sequence becomes
+closed in the window and the entry is freed.
 
 Header outcomes
 ~~~~~~~~~~~~~~~
 
-A header with sequence ``S`` of feed ``f`` on line ``l`` is first compared
-with the provisional entries of both lines. The rows are tried in order.
+A header with sequence ``S`` of feed ``f`` on line ``l`` is judged on the
+state at the start of its decision cycle. The rows are tried in order.
 
 .. list-table::
    :header-rows: 1
-   :widths: 42 58
+   :widths: 48 52
 
    * - condition
      - outcome
-   * - a provisional entry of feed ``f`` holds ``S``
+   * - lane B, and lane A's header of the same cycle has feed ``f`` and
+       sequence ``S`` and wins
      - dropped, ``DUPLICATE``
-   * - feed ``f`` is unsynchronized
-     - wins, line ``l``'s provisional entry becomes (``f``, ``S``, in
-       progress)
-   * - ``S < E-64``
+   * - feed ``f`` is unsynchronized, and the header is on lane A or is the
+       only one of feed ``f`` in its cycle
+     - wins, first header of the feed (see "Window")
+   * - feed ``f`` is unsynchronized, and the header is on lane B while lane
+       A has a header of feed ``f`` in the same cycle
+     - provisional
+   * - the first header of feed ``f`` was decided in the previous cycle, and
+       ``S`` is its sequence
+     - dropped, ``DUPLICATE``
+   * - the first header of feed ``f`` was decided in the previous cycle, any
+       other ``S``
+     - provisional
+   * - a provisional entry of feed ``f``, on either line and in any state
+       but free, holds ``S``
+     - dropped, ``DUPLICATE``
+   * - ``B <= S <= B+63``, entry missing
+     - wins, entry in progress, and the window advances if ``S >= E``
+   * - ``B <= S <= B+63``, entry in progress, received or closed
+     - dropped, ``DUPLICATE``
+   * - ``S >= B+64``
+     - provisional
+   * - ``S < B``
      - dropped, ``STALE``
-   * - ``E-64 <= S < E``, entry missing
-     - wins (a gap fill), entry becomes in progress
-   * - ``E-64 <= S < E``, entry in progress, received or closed
-     - dropped, ``DUPLICATE``
-   * - ``S = E``
-     - wins, ``E`` becomes ``S+1``, the entry of ``S`` is in progress and
-       the entry of the old ``E-64`` leaves the window
-   * - ``S > E``
-     - wins, line ``l``'s provisional entry becomes (``f``, ``S``, in
-       progress), the window does not move
 
-A header that wins starts a story and counts in ``STORIES``. Note that a
-duplicate whose header arrives while the winner is in progress is dropped,
-even if the winner later fails its FCS. An entry that leaves the window
-while missing is not reported again.
+A header that wins starts a story and counts in ``STORIES``. A story is a
+window story when its header wins as the first header of its feed or into
+the window, and a provisional story when it wins into a provisional entry.
+Note that a duplicate whose header arrives while the winner is in progress
+is dropped, even if the winner later fails its FCS.
 
 FCS verdicts
 ~~~~~~~~~~~~
 
-When the frame of a winning story ends, its FCS verdict is applied to the
-entry that holds its sequence. A good FCS needs nothing more. A bad FCS
-goes to the order unit, which decides whether the sequence returns to
-missing (revert) or stays closed (close). It decides close exactly when at
-least one order of the story is complete (see "FCS retraction"). A
-truncated frame is treated by its FCS verdict alone.
+Let ``t`` be the stamp of the last beat of a winning story's frame. The
+arbiter applies its FCS verdict in cycle ``t+3``, the cycle the verdict
+reaches the order unit. The order unit answers every verdict in cycle
+``t+4``, and for a bad FCS the answer is revert or close. It answers close
+exactly when at least one order of the story is complete (see "FCS
+retraction"). The arbiter takes the answer in cycle ``t+5`` and ignores the
+answer to a good verdict. A truncated frame is treated by its FCS verdict
+alone.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 26 26 26
+   :widths: 19 27 27 27
 
-   * - entry
-     - FCS good
-     - FCS bad, revert
-     - FCS bad, close
-   * - window entry, in progress
-     - received
-     - missing, ``REVERT`` event and counter
-     - closed
-   * - provisional entry
-     - the window moves to it (below)
-     - the provisional entry is freed, no event
-     - the provisional entry stays, state closed
-   * - none (the sequence left the window)
-     - no change
-     - no change
-     - no change
+   * - story
+     - FCS good, cycle ``t+3``
+     - FCS bad, revert, cycle ``t+5``
+     - FCS bad, close, cycle ``t+5``
+   * - window story
+     - entry received
+     - entry missing, ``REVERT`` event and counter
+     - entry closed
+   * - provisional story
+     - entry good, placed later
+     - entry freed, no event
+     - entry closed
 
-A ``REVERT`` event is the gap report of the reverted sequence, so that a
-gap fill from the other line can recover the story.
+The verdict of a window story whose sequence has left the window changes no
+entry, but its revert still gives the ``REVERT`` event and counter. A
+``REVERT`` event is the gap report of the reverted sequence, so that a gap
+fill from the other line can recover the story. A revert of a provisional
+story gives no event, because the window reports its sequence in the
+``GAP`` run that takes ``E`` past it, before or after the revert.
 
-A closed provisional entry keeps protecting its sequence until the window
-moves over it or its line presents its next header with a sequence above
-``E``, which replaces it.
+Placement
+~~~~~~~~~
 
-Window moves
-~~~~~~~~~~~~
+Good entries are placed into the window one at a time. In every cycle
+without a placement, the arbiter examines the entry with the lowest feed
+number, line 0 before line 1, among those good at the start of the cycle.
+It places the examined entry in the next cycle if no header of that feed,
+whatever its outcome, is decided in the examining cycle or in the next.
+Otherwise the next cycle examines again. A placement therefore comes in
+cycle ``t+5`` at the earliest, and placements are at least two cycles
+apart.
 
-A good FCS on a provisional entry (``f``, ``S``) moves the window of feed
-``f``. The entry always holds ``S >= E`` at that point, because ``E`` only
-grows by the rows above and a header equal to a provisional sequence is
-dropped.
+Placing the entry of sequence ``S`` frees it and acts on the window of its
+feed:
 
-- If feed ``f`` is unsynchronized, ``E`` becomes ``S+1``, the entries of
-  ``S-63`` to ``S-1`` become closed and ``S`` becomes received. No gap is
-  reported.
-- Otherwise ``E`` becomes ``S+1`` and ``S`` becomes received. Entries of the
-  old window that stay in the new window keep their states. Every sequence
-  from the old ``E`` to ``S-1`` that lies in the new window becomes missing
-  and is reported by one ``GAP`` event. If ``S-64`` is at least the old
-  ``E``, the sequences from the old ``E`` to ``S-64`` never enter the window
-  and are reported together by one ``GAP`` event whose ``seq`` is the old
-  ``E`` and whose ``delay`` field holds their number, saturated at 65,535.
-  Each ``GAP`` event counts once in ``GAP``.
-- In both cases, if the other line's provisional entry holds feed ``f`` and
-  a sequence inside the new window, that sequence takes the provisional
-  entry's state (in progress or closed) instead of missing or closed, no gap
-  is reported for it, and the provisional entry is freed. Its verdict then
-  acts on the window entry. If its sequence lies below the new window, the
-  provisional entry is freed and its later verdict changes nothing. If it
-  lies above ``S``, it stays provisional.
-- The provisional entry of ``S`` is freed.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
 
-All ``GAP`` events of one move carry the cycle of the move.
+   * - sequence
+     - effect
+   * - ``S < B``
+     - none
+   * - ``B <= S < E``
+     - ``S`` becomes received
+   * - ``S >= E``
+     - the window advances, and ``S`` becomes received
+
+A sequence that was still above the window is thus placed with one ``GAP``
+event for ``E`` to ``S-1`` and leaves ``B`` at ``S-47``. A busy entry of the
+other line stays provisional even when its sequence is now inside the
+window, and it is placed in its own turn.
+
+Gap reports
+~~~~~~~~~~~
+
+Each window advance with ``S > E`` gives one ``GAP`` event, which counts
+once in ``GAP``. Two headers of one feed that win into the window in one
+cycle advance it in ascending order of sequence, each with its own run.
+``GAP`` and ``REVERT`` events carry these fields, and their other fields are
+zero:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 46 40
+
+   * - field
+     - ``GAP``
+     - ``REVERT``
+   * - ``lane``
+     - line of the winning header or of the placed entry
+     - line of the story
+   * - ``feed``
+     - feed
+     - feed
+   * - ``story``
+     - story number of the winning header or of the placed entry
+     - story number
+   * - ``seq``
+     - ``E``, the first sequence of the run
+     - the reverted sequence
+   * - ``story_id``
+     - number of sequences in the run, ``S - E``
+     - 1
+   * - ``cycle``
+     - decision cycle of the header (stamp + 2), or placement cycle
+     - ``t+5``
 
 Ordering of decisions
 ~~~~~~~~~~~~~~~~~~~~~
 
-- Headers are decided in the order of their stamps. Two headers with the
-  same stamp are decided lane A first, and lane B sees lane A's result. Two
-  copies of one sequence can therefore never both win, whether they arrive
-  in the same cycle or in adjacent cycles.
-- A verdict of a frame whose last beat has stamp ``t``, and the window move
-  or revert it causes, is seen by every header with stamp ``t+3`` or later
-  and by no header with an earlier stamp.
+- Every header decided in cycle ``c`` is judged on the state at the start of
+  cycle ``c``. Whatever changes in cycle ``c`` (header wins, verdicts,
+  answers, placements) is seen by the headers decided in cycle ``c+1`` and
+  later. So a revert or close is seen by every header with stamp ``t+4`` or
+  later and by no header with an earlier stamp, and a placement in cycle
+  ``p`` by every header with stamp ``p-1`` or later.
+- Two headers decided in one cycle do not see each other's outcome, except
+  through the rows for a lane A winner of the same sequence and for the
+  first header of a feed. Two copies of one sequence can therefore never
+  both win when they arrive in the same or adjacent cycles.
 - The story number is a single 8-bit counter for both lanes, 0 after a line
-  reset, incremented for each winning header in the order above. Story
-  numbers wrap after 256 stories.
+  reset, incremented for each winning header, lane A first within a cycle.
+  Story numbers wrap after 256 stories.
+
+Known limits
+~~~~~~~~~~~~
+
+- A ``GAP`` run covers every sequence from ``E`` to ``S-1``. That
+  includes a sequence held by a provisional entry, and one closed in the
+  window after its provisional entry closed, although a copy of it has won.
+  Later copies of it are still dropped as duplicates.
+- A header above the window whose line's entry of its feed is busy is
+  dropped as ``STALE``, although it may be the only copy of its sequence.
+- A closed entry replaced while its sequence is still above the window no
+  longer protects that sequence, so a later copy can win and fire again.
 
 Symbol maps
 -----------
@@ -641,8 +763,10 @@ line rate.
        first
    * - ``CONT``
      - 3
-     - emits nothing, and the byte belongs to the last symbol emitted in
-       this headline (if there is none, the byte is simply dropped)
+     - emits nothing, and the byte belongs to the symbol that the byte just
+       before it emitted or extended. After any other byte (a dropped
+       byte, a collapsed blank or a dropped continuation byte) and as the
+       headline's first byte it is dropped.
 
 Dropped bytes and continuation bytes do not end a run of blanks, and a
 leading blank of a headline is emitted. Each symbol carries the stamp of the
@@ -876,11 +1000,15 @@ headline's last beat, there is one release in cycle ``s + 74``. It carries:
 - whether the beat is the headline's last beat, and whether the headline
   was truncated.
 
-A position whose result is not ready at its release is a late hit. It adds
-nothing to the released set and produces a ``LATE_HIT`` event and counter.
-A window other than window 0 that cannot get a scan context in time
-produces ``NO_CONTEXT``. The latency budget rules both out, so they mark a
-design fault.
+The results of beat ``s`` are read in cycle ``s + 72``. A position whose
+result has not been written by then is a late hit. It adds nothing to the
+released set and produces a ``LATE_HIT`` event and counter.
+
+A window ``k > 0`` that finds no free scan context in the cycle it is ready
+is dropped. Window 0 waits up to 8 cycles for a context and is then dropped
+the same way. A dropped window produces a ``NO_CONTEXT`` event and counter,
+and its positions add nothing to any released set. The latency budget rules
+out late hits and dropped windows, so they mark a design fault.
 
 Rules
 -----
@@ -990,7 +1118,7 @@ version bit. Template data is written as 16 words per template, and byte
      - meaning
    * - ``length``
      - 31:24
-     - order length in bytes, 1 to 128
+     - order length in bytes
    * - ``order_id_en``
      - 23
      - patch the client order ID
@@ -1010,7 +1138,8 @@ version bit. Template data is written as 16 words per template, and byte
      - 6:0
      - its byte offset
 
-Lengths 0 and above 128 are reserved. The host should keep every enabled
+A length of 0 is sent as 1 byte and a length above 128 as 128 bytes, and
+``length`` below means the length sent. The host should keep every enabled
 field inside the order (offset + 8 at most the length). Patched bytes that
 fall past the length are not sent.
 
@@ -1025,16 +1154,17 @@ offset):
    * - field
      - value
    * - client order ID
-     - a 64-bit counter, loaded from the ORDER_ID register by a commit with
-       the settings flag and incremented by one for every order that
-       starts (a replay keeps the ID of its first start)
+     - a 64-bit counter that restarts from the active ORDER_ID value after
+       a line reset and whenever a settings commit changes that value, and
+       is incremented by one for every order that starts (a replay keeps
+       the ID of its first start)
    * - story ID
      - the story ID of the message header
    * - trigger time
      - the keyword-end stamp, the ToD of the trigger beat's cycle
 
-When fields overlap, trigger time is written over story ID, which is
-written over the client order ID.
+When fields overlap, the client order ID is written over the story ID,
+which is written over the trigger time.
 
 An order is sent as ``ceil(length/8)`` beats. Byte ``8b+i``
 of the order is byte ``i`` of beat ``b`` (``ord_tdata[8i+7:8i]``). The last
@@ -1045,8 +1175,8 @@ an order that is not cut.
 The template version of a story is latched at its header, together with the
 image, map and rule versions. Every order of the story, replays included,
 uses that template version and the template index from that rule bank. The
-version is in use while the story is in flight or has an order that has not
-left the queue (see "Versions in use").
+version stays in use for the story and its orders as given in "Versions in
+use".
 
 Order scheduling
 ----------------
@@ -1072,21 +1202,23 @@ accepted before ``c``.
 Queue
 ~~~~~
 
-The order queue holds 32 orders. An order occupies an entry from its
-creation until its last beat is accepted, it is dropped, or it is cut
-without a replay. A cut order keeps its entry for its replay. When a fire
-record arrives, its orders are created in rule order, lane A's record
-before lane B's in the same cycle:
+The order queue holds orders that wait to start, in 8 entries for first
+orders and 24 for further orders. An order takes an entry from its creation
+until it starts or is dropped. The order on the stream and the pending
+replay are held apart and take no entry. Queued orders do not expire.
 
-- a further order is created only if fewer than 24 entries hold further
-  orders and replays and fewer than 32 entries are used;
-- a first order is created if fewer than 32 entries are used, so 8 entries
-  are kept for first orders;
-- an order that is not created is logged as ``QUEUE_FULL`` in cycle
-  ``T + 77``.
-
-A further order or replay that has not started by cycle ``d + 1024`` is
-dropped in that cycle and logged as ``QUEUE_FULL``.
+- A first order is created in cycle ``T + 77`` if fewer than 8 first orders
+  wait.
+- The other orders of a fire record are created by an expander of the
+  lane, one order per cycle in rule order. A further order is created if
+  fewer than 24 further orders wait. In a cycle where both lanes create,
+  lane A's order is created first.
+- Each lane holds up to 4 fire records that wait for its expander. When
+  all 4 are held, the orders that a new fire record leaves to the expander
+  are dropped together, with one ``QUEUE_FULL`` event and one count.
+- Both checks use the number of waiting orders at the start of the cycle.
+  An order that is not created is logged as ``QUEUE_FULL`` in the cycle it
+  would have been created.
 
 Start rules
 ~~~~~~~~~~~
@@ -1122,27 +1254,29 @@ on the stream in cycle ``d-1`` with more beats to come, that order is cut:
 - the beat it presents in cycle ``d-1`` is its last, with ``tlast`` and
   ``tuser`` set and its own data and ``tkeep`` all ones;
 - if the beat presented in ``d-1`` is a held beat (it was not accepted in
-  ``d-2``), the cut falls on its next newly presented beat instead, and the
+  ``d-2``), the cut falls on a later beat (see "Stream stalls"), and the
   first order starts after it and is late;
 - the cut order becomes the replay and is sent again whole, after the
   first orders that are due, with the same template version and the same
   client order ID;
-- a ``CUT`` event and counter are produced in the cycle of the cut beat.
+- a ``CUT`` event is logged and counted when the cut beat is accepted.
 
 A first order is never cut by another first order. When a first order is on
 the stream at the due cycle of another, the later one waits and is late. A
 replay can be cut again by a later first order, and a further order can be
-cut any number of times, each with a ``CUT`` event, until it completes or
-expires.
+cut any number of times, each with a ``CUT`` event, until it completes.
 
 Late orders
 ~~~~~~~~~~~
 
-An order whose first beat is accepted in cycle ``a`` has a delay of
-``a - d``. With a delay above zero it is logged as ``ORDER_LATE`` with the
-delay and counts in ``ORDERS_LATE``, otherwise it is logged as ``ORDER``.
-``ORDERS`` counts every order that starts, replays excluded. Every start of
-a replay is logged as ``ORDER_LATE``.
+A first order whose first beat is accepted in cycle ``a`` has a delay of
+``a - d``. The delay of a further order or a replay runs from ``d`` to the
+cycle its first beat would have been presented had it not waited for room
+in the output buffer (see "Stream stalls"). With a delay above zero an
+order is logged as ``ORDER_LATE`` with the delay and counts in
+``ORDERS_LATE``, otherwise it is logged as ``ORDER``. ``ORDERS`` counts
+every order that starts, replays excluded. Every start of a replay is
+logged as ``ORDER_LATE``.
 
 Caps
 ~~~~
@@ -1170,11 +1304,12 @@ captures the pin high. Then:
 - kill is active from cycle ``k+3`` (visible in the KILL register);
 - no first beat of an order is presented in cycle ``k+4`` or later while it
   stays active, and every order picked for those cycles is dropped and
-  logged as ``KILLED``;
+  logged as ``KILLED`` (see "Stream stalls" for an order whose first beat
+  was already issued);
 - an order on the stream whose last beat has not been presented by cycle
   ``k+3`` presents its next new beat, in cycle ``k+4`` when ``tready`` is
-  high, with ``tlast`` and ``tuser`` and is logged as ``KILLED``. It is not
-  replayed.
+  high, with ``tlast`` and ``tuser`` and is logged as ``KILLED`` when that
+  beat is accepted. It is not replayed.
 
 A KILL register set acts the same way with ``k+3`` replaced by the cycle
 the set reaches the line domain.
@@ -1188,31 +1323,44 @@ go on. With a bad FCS:
 
 - an order of the story is complete when its own last beat (not a cut
   beat) was presented in cycle ``v`` or earlier. If any order of the story
-  is complete, the decision is close, else revert. One ``UNRETRACTABLE``
-  event is logged per such story, and it counts once;
+  is complete, the decision is close, else revert. Each complete order is
+  logged as ``UNRETRACTABLE`` and counts once;
 - an order of the story on the stream that is not complete presents its
   next new beat (in cycle ``v+1`` when its previous beat was accepted) with
-  ``tlast`` and ``tuser``, and is not replayed;
+  ``tlast`` and ``tuser``, and is not replayed (see "Stream stalls" for an
+  order whose first beat was already issued);
 - the story's queued orders and its replay are dropped;
 - every fire of the story that arrives after ``v`` gives no order;
 - each order cut or dropped this way is logged as ``RETRACTED`` and counts
-  once, in cycle ``v`` or, for a later fire, its arrival cycle ``r``. If
-  its rule is one-shot, its armed flag is set again for every fire from
-  cycle ``r + 3`` on (``r = v`` for orders that existed at ``v``).
+  once. A dropped order is logged in cycle ``v`` or, for a later fire, in
+  its arrival cycle ``r``, and an order on the stream when its cut beat is
+  accepted. If its rule is one-shot, its armed flag is set again for every
+  fire from cycle ``r + 3`` on (``r = v`` for orders that existed at
+  ``v``).
 
 Each queued order carries its 8-bit story number and whether its story's
 verdict has arrived. A verdict acts only on orders of its own story that
 still await one, so a story number or slot that is reused cannot take a
-verdict meant for another story. When a kill cut and an FCS cut fall on the
-same beat, the order is logged as ``RETRACTED``.
+verdict meant for another story.
+
+When several causes cut one order on the same beat, one event is logged,
+``RETRACTED`` before ``KILLED`` before ``CUT``. Only an order logged as
+``CUT`` is replayed.
 
 Stream stalls
 ~~~~~~~~~~~~~
 
 ``ord_tready`` should stay high. When it is low, the presented beat is held
 and no beat is lost. Orders delayed by it are late by the rules above, and
-the scheduling rules still apply cycle by cycle (a held beat is never
-changed, a cut lands on the next new beat).
+the scheduling rules still apply cycle by cycle. A held beat is never
+changed.
+
+The order unit issues beats into a short output buffer ahead of the port,
+and issue stops while the buffer has no room. A cut marks the latest beat
+issued for the order as its last, with ``tlast`` and ``tuser``. While
+``ord_tready`` is low that can be a beat behind the held one. If the first
+beat of the cut order has been issued but not yet presented, the order is
+sent as that one beat with ``tlast`` and ``tuser``.
 
 Line reset
 ~~~~~~~~~~
@@ -1243,8 +1391,8 @@ Timing summary
      - ``T + 80``
    * - verdict at the order unit, last frame beat at ``t``
      - ``t + 3``
-   * - verdict seen by headers
-     - stamp ``t + 3`` and later
+   * - revert or close seen by headers
+     - stamp ``t + 4`` and later
 
 Time and stamps
 ---------------
@@ -1270,12 +1418,15 @@ Events
 ------
 
 Every unit that logs produces at most one record a cycle and queues records
-internally. Records cross to the host domain and wait in a 256-record event
-FIFO that the host reads through BAR0 (see "Event window"). A record that
-finds a queue or the crossing full, or that is produced while the host
-domain is in reset, is dropped whole and counted in ``EVENTS_DROPPED``. The
-line path never waits for the log. The order of records in the FIFO is
-not specified, and the ``cycle`` field of each record places it.
+internally (16 in the order unit, 4 in each unit that logs ``LATE_HIT`` or
+``NO_CONTEXT``). The host domain keeps a 2-record queue per logging unit,
+served round robin, and the records then wait in a 256-record event FIFO
+that the host reads through BAR0 (see "Event window"). A record that finds
+a queue or the crossing full, or that is produced while the host domain is
+in reset, is dropped whole and counted in ``EVENTS_DROPPED``. Counters
+count an event when it is produced, so a dropped record still counts. The
+line path never waits for the log. The order of records in the FIFO is not
+specified, and the ``cycle`` field of each record places it.
 
 .. list-table:: ``wt_event_t`` (384 bits)
    :header-rows: 1
@@ -1327,7 +1478,8 @@ not specified, and the ``cycle`` field of each record places it.
 Fields a kind does not use are zero. Order events carry ``lane``, ``feed``,
 ``story``, ``rule``, ``tmpl``, ``seq``, ``story_id``, ``tod_frame`` and
 ``tod_trigger`` of their order, and ``delay`` is the event's cycle minus the
-due cycle (0 if the event comes before the due cycle).
+due cycle (0 if the event comes before the due cycle). For ``ORDER`` and
+``ORDER_LATE`` it is the order's delay (see "Late orders").
 
 .. list-table::
    :header-rows: 1
@@ -1339,16 +1491,16 @@ due cycle (0 if the event comes before the due cycle).
      - ``cycle`` and special fields
    * - ``ORDER``
      - 0
-     - order first beat accepted at its due cycle
+     - order first beat accepted with a delay of 0
      - acceptance cycle, ``tod_fire``
    * - ``ORDER_LATE``
      - 1
-     - order or replay first beat accepted after its due cycle
+     - order or replay first beat accepted with a delay above 0
      - acceptance cycle, ``tod_fire``
    * - ``CUT``
      - 2
      - further order or replay cut for a first order
-     - cycle of the cut beat
+     - acceptance cycle of the cut beat
    * - ``CAP_STORY``
      - 3
      - order dropped by the per-story cap
@@ -1360,42 +1512,41 @@ due cycle (0 if the event comes before the due cycle).
    * - ``KILLED``
      - 5
      - order dropped or cut by the kill switch
-     - pick cycle or cycle of the cut beat
+     - pick cycle or acceptance cycle of the cut beat
    * - ``QUEUE_FULL``
      - 6
-     - order not created, or expired
-     - ``T + 77`` or ``d + 1024``
+     - order not created, or orders of a fire record dropped at the
+       expander
+     - cycle the order would have been created
    * - ``RETRACTED``
      - 7
      - order cut or dropped for a bad FCS
-     - ``v`` or the fire's arrival cycle
+     - ``v``, the fire's arrival cycle or acceptance cycle of the cut beat
    * - ``UNRETRACTABLE``
      - 8
-     - story with a bad FCS and a complete order
-     - ``v``, ``rule`` and ``tmpl`` of its first complete order, ``delay``
-       = number of complete orders
+     - complete order of a story with a bad FCS
+     - ``v``
    * - ``GAP``
      - 9
-     - sequence reported missing by a window move
-     - cycle of the verdict that moved the window (``t + 3``), ``seq``,
-       ``delay`` = number of sequences (1, or the range count)
+     - run of sequences passed by a window advance
+     - see "Gap reports"
    * - ``REVERT``
      - 10
-     - sequence back to missing after a bad FCS
-     - ``t + 3``, ``lane``, ``feed``, ``story``, ``seq``, ``story_id``,
-       ``tod_frame``
+     - window story reverted after a bad FCS
+     - see "Gap reports"
    * - ``TRUNC``
      - 11
      - winning story's frame ended before its headline
      - stamp of the frame's last beat
    * - ``LATE_HIT``
      - 12
-     - result not ready at release
+     - result not written when read for its release
      - release cycle
    * - ``NO_CONTEXT``
      - 13
-     - window other than window 0 found no context in time
-     - cycle of its first symbol
+     - window dropped for want of a scan context
+     - stamp of the window's first symbol, ``feed``, ``seq``,
+       ``story_id`` and ``tod_frame`` of its story
    * - ``LINE_RESET``
      - 14
      - the host domain saw the line domain leave reset
@@ -1605,12 +1756,18 @@ in one line cycle:
 - each version bit with its flip bit set is inverted;
 - with ``settings`` set, the settings captured when the record was issued
   (the 16 FILTER registers, CAPS and ORDER_ID) become active, and the
-  client order ID counter is loaded from ORDER_ID;
+  client order ID counter restarts from ORDER_ID if its value changed;
 - rules are enabled (they are disabled by a line reset);
 - COMMIT_COUNT is incremented.
 
 Stories whose header is decided in that cycle or later use the new
 versions. A commit with no bits set only enables rules and counts.
+
+A commit is applied only after two line cycles in which no table write was
+applied, and table writes behind it wait until 8 line cycles after it. The
+captured settings travel as 18 records (FILTER 0 to 15, ORDER_ID and CAPS)
+through the record FIFO just ahead of the commit record, and ``cq_ready``
+is low for about 19 host cycles while they are sent.
 
 At most one commit is pending at a time. A commit is pending from its
 issue until COMMIT_COUNT has counted it or a line reset has discarded it.
@@ -1623,18 +1780,25 @@ Versions in use
 
 A version of a table is in use while any work in flight uses it: for
 images, maps and rule banks, a story from its header until its last
-release has been evaluated; for templates, a story from its header until its last order has
-left the queue. A table-write record aimed at a shadow copy in use waits
-until the copy is free, and every later record waits behind it. The loader
-therefore never changes a copy that a story or an order reads.
+release has been evaluated; for templates, a story from its header until
+127 line cycles after its verdict reaches the order unit, and each of its
+orders until it has been sent whole, dropped or cut without a replay. A
+table-write record aimed at a shadow copy in use waits until the copy is
+free, and every later record waits behind it. The loader therefore never
+changes a copy that a story or an order reads.
+
+After a line reset both image copies are cleared, which takes 1,024 line
+cycles. Meanwhile both count as in use, so writes to the image tables (and
+every record behind them) wait, and stories see an empty image.
 
 Loader
 ~~~~~~
 
 Records come from channel H2C0 and from the BAR0 table window. They are
 merged in the host domain in the order they were accepted and cross to the
-line domain through a 64-record FIFO. When the FIFO is full, H2C0 waits and
-a TW_DATA or COMMIT write holds ``cq_ready`` low until there is room.
+line domain through a 64-record FIFO. When the FIFO is full, H2C0 waits.
+``cq_ready`` is low, for every request, while the FIFO has fewer than two
+free places.
 
 After any reset the loader discards every table-write and commit record,
 from both sources, until the host writes RESUME in the LOADER register.
@@ -1676,8 +1840,9 @@ request's dwords times 4.
 Registers of the line domain (ACTIVE, COMMIT_COUNT, ARM reads, KILL reads,
 counters) are read through the clock crossing. A read returns a value the
 line domain held at some cycle between the request's arrival and its
-completion. While the line domain is in reset they read their line reset
-values, and writes that act in the line domain (ARM, KILL) are discarded.
+completion. Such a read holds ``cq_ready`` low for about 10 host cycles.
+While the line domain is in reset they read their line reset values, and
+writes that act in the line domain (ARM, KILL) are discarded.
 
 Register map
 ~~~~~~~~~~~~
@@ -1930,6 +2095,10 @@ write at 0x0408 issues at once. A 4-byte write at 0x0408 stores bits 31:0
 in a holding register, and a 4-byte write at 0x040C supplies bits 63:32
 and issues the record with the held low half.
 
+With table id 15 the write acts as a COMMIT register write of data bits
+4:0. With table id 8 to 14 it issues nothing, and the address still
+increments.
+
 Event window
 ~~~~~~~~~~~~
 
@@ -1976,13 +2145,13 @@ old or the new value, never a torn one.
      - headers dropped as duplicates
    * - 11
      - ``STALE``
-     - headers dropped below the window
+     - headers dropped below the window or for a busy provisional entry
    * - 12
      - ``GAP``
      - ``GAP`` events
    * - 13
      - ``REVERT``
-     - sequences reverted to missing
+     - ``REVERT`` events
    * - 14
      - ``STORIES``
      - winning headers
@@ -2012,19 +2181,19 @@ old or the new value, never a torn one.
      - orders dropped or cut by kill
    * - 23
      - ``QUEUE_FULL``
-     - orders not created or expired
+     - orders not created, and fire records dropped at the expander
    * - 24
      - ``RETRACTED``
      - orders cut or dropped for a bad FCS
    * - 25
      - ``UNRETRACTABLE``
-     - stories with a bad FCS and a complete order
+     - complete orders of stories with a bad FCS
    * - 26
      - ``LATE_HIT``
      - late hits
    * - 27
      - ``NO_CONTEXT``
-     - windows without a context in time
+     - windows dropped for want of a context
    * - 28
      - ``EVENTS_DROPPED``
      - event records dropped
@@ -2812,8 +2981,8 @@ Errors and resets
      - records dropped whole, ``EVENTS_DROPPED`` or ``CAPTURE_DROPPED``
    * - late hit, no context in time
      - event and counter, cannot happen within the latency budget
-   * - order queue full, order expired
-     - order dropped, ``QUEUE_FULL``
+   * - order queue or expander full
+     - order or fire record dropped, ``QUEUE_FULL``
    * - order late by a collision or ``tready``
      - sent late, ``ORDER_LATE`` with the delay
    * - unsupported BAR0 access
@@ -2830,7 +2999,8 @@ Line reset alone
   armed flags to zero, kill inactive, every feed unsynchronized, the order
   queue empty, counters 0 to 29 and the line cycle counter to zero.
 - Rules stay disabled until a commit is applied, so nothing fires before.
-- ``rx0_tready``, ``rx1_tready`` and ``ord_tvalid`` are low in reset.
+- ``rx0_tready``, ``rx1_tready`` and ``ord_tvalid`` are low in reset, and
+  ``rx0_tready`` and ``rx1_tready`` also in the first cycle after it.
 - After the reset each rx port discards beats up to and including the next
   ``tlast``, because the first beat it sees may be mid-frame. The order
   port presents the error beat (see "Order scheduling") before any order.
@@ -2864,14 +3034,24 @@ Where requests meet
    * - meeting
      - outcome
    * - two headers of one sequence in one cycle
-     - lane A wins, lane B is dropped as ``DUPLICATE``
+     - if lane A's wins, lane B's is dropped as ``DUPLICATE``
    * - two headers of one sequence in adjacent cycles
-     - the earlier wins, the later sees it in progress and is dropped
+     - if the earlier wins, the later is dropped as ``DUPLICATE``
+   * - other headers of one feed in one cycle
+     - each is judged on the state at the start of the cycle (see
+       "Ordering of decisions")
+   * - the first header of a feed and another header of it in the same or
+       the next cycle
+     - the other is a duplicate of the same sequence or held provisionally
+       (see "Header outcomes")
    * - a header and the verdict of the same sequence
-     - the verdict acts for headers with stamp ``t+3`` or later
-   * - headers of one feed on both lines, both above ``E``
-     - each takes its own line's provisional entry, and the window moves at
-       each good verdict as given in "Window moves"
+     - a revert or close acts for headers with stamp ``t+4`` or later
+   * - headers of one feed on both lines, both above the window
+     - each takes its own line's provisional entry of the feed, and each is
+       placed after its own good verdict
+   * - a placement and a header of the same feed
+     - the placement waits for cycles without a header of the feed (see
+       "Placement")
    * - both lanes fire one one-shot rule in one cycle
      - lane A fires, lane B does not
    * - a fire clears an armed flag while an ARM write or an automatic
@@ -2891,6 +3071,8 @@ Where requests meet
      - the verdict acts first, the fire gives no order if the FCS is bad
    * - an FCS cut and a kill cut on one beat
      - one cut beat, logged ``RETRACTED`` with the re-arm
+   * - a kill cut and a cut for a first order on one beat
+     - one cut beat, logged ``KILLED``, no replay
    * - a verdict for a story number held by an older story's queued orders
      - acts only on orders still awaiting a verdict, never on the older
        story's orders
@@ -2902,14 +3084,18 @@ Where requests meet
      - free, each story and order keeps its latched versions
    * - a COMMIT write while a commit is pending
      - ignored, COMMIT_OVERRUN set
-   * - TW_DATA or COMMIT write while the record FIFO is full
-     - ``cq_ready`` stays low until there is room
+   * - any CQ request while the record FIFO has fewer than two free places
+     - ``cq_ready`` stays low until it has two
    * - records arriving from H2C0 and the BAR0 window together
      - applied in the order the host domain accepted them
    * - a settings commit against FILTER, CAPS or ORDER_ID writes after it
      - the commit applies the values captured at its issue
    * - a KILL set and clear in one write
      - kill stays active
+   * - KILL writes that wait together to cross to the line domain
+     - the latest set or clear wins
+   * - ARM writes that wait together to cross to the line domain
+     - merged, every rule written with 1 is armed
    * - a KILL clear while the pin is high
      - kill stays active
    * - a counter read against an increment

@@ -1,6 +1,9 @@
 // Shared configuration, widths, records and interface structs of Walleye-T2T.
 package wt_pkg;
 
+  // Each unit uses a subset of the shared constants.
+  /* verilator lint_off UNUSEDPARAM */
+
   // CONFIGURATION
   typedef struct packed {
     int unsigned lines;           // feed lines, one lane each
@@ -643,5 +646,7 @@ package wt_pkg;
   } wt_counter_e;
 
   localparam int unsigned WT_COUNTERS = 32;
+
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage

@@ -60,10 +60,10 @@
 #define WT_ACTIVE_IMAGE (1ull << 3)
 
 /* CAPS */
-#define WT_CAPS_SECOND_SHIFT 0
-#define WT_CAPS_SECOND_MASK  0xFFFFull
-#define WT_CAPS_STORY_SHIFT  16
+#define WT_CAPS_STORY_SHIFT  0
 #define WT_CAPS_STORY_MASK   0xFFull
+#define WT_CAPS_SECOND_SHIFT 16
+#define WT_CAPS_SECOND_MASK  0xFFFFull
 
 /* KILL */
 #define WT_KILL_SET    (1ull << 0)   /* write: set, read: kill active */
@@ -96,7 +96,7 @@
 #define WT_TWR_VALID      (1ull << 63)   /* word 1 of the 16-byte H2C0 record */
 
 enum wt_table {
-  WT_TBL_MAP = 0,      /* addr = feed * 32 + word, byte value 8 * word + i in bits 63-8i..56-8i */
+  WT_TBL_MAP = 0,      /* addr = feed * 32 + word, byte value 8 * word + i in bits 8i+7..8i */
   WT_TBL_ROOT = 1,     /* addr = symbol */
   WT_TBL_D2 = 2,       /* addr = symbol * 2 (mask) or symbol * 2 + 1 (base) */
   WT_TBL_BUCKET = 3,   /* addr = bank * 2048 + bucket * 4 + way */
