@@ -1,34 +1,169 @@
-# Synthesis of one top at the slow corner with a timing report.
-# Arguments: top, file list, constraints, output folder, then liberty files.
-lassign $argv top file_list sdc out_dir
-set libs [lrange $argv 4 end]
+# Synthesis of one top at the slow corner, with area, cell and timing reports.
+#
+#   gatesyn tools/synth.tcl [options] TOP FILE_LIST SDC OUT_DIR LIB..
+#
+# Options, ahead of the words above:
+#   -threads N             threads of the run (1)
+#   -dont_use "PATTERNS"   library cells that the layout flow bars too
+#   -effort E              effort of synthesize (medium)
+#   -define NAME[=VALUE]   a macro of the sources, again for more
+#   -macro_libs "FILES"    Liberty files of RAM macros, read after LIB..
+#   -unit NAME             synthesize this unit in place of TOP; the run goes to OUT_DIR/NAME
+#   -unit_sdc FILE         constraints of the unit in place of SDC
+#   -unit_files "FILES"    sources of the unit in place of FILE_LIST
+#
+# Liberty files follow the standard cells first, because the first library sets the time unit.
+
+set threads 1
+set dont_use {}
+set effort medium
+set unit {}
+set unit_sdc {}
+set unit_files {}
+set extra_defines {}
+set macro_libs {}
+
+set words $argv
+while {[llength $words] > 0 && [string match "-*" [lindex $words 0]]} {
+  set words [lassign $words option value]
+  switch -- $option {
+    -threads {set threads $value}
+    -dont_use {set dont_use $value}
+    -effort {set effort $value}
+    -unit {set unit $value}
+    -unit_sdc {set unit_sdc $value}
+    -unit_files {set unit_files $value}
+    -define {lappend extra_defines $value}
+    -macro_libs {set macro_libs $value}
+    default {error "synth.tcl: unknown option $option"}
+  }
+}
+if {[llength $words] < 5} {
+  error "synth.tcl: usage: \[options\] TOP FILE_LIST SDC OUT_DIR LIB.."
+}
+lassign $words top file_list sdc out_dir
+set libs [concat [lrange $words 4 end] $macro_libs]
+
+# FILES
+# A file list holds one source a line, # comments and +define+NAME=VALUE lines.
+proc read_file_list {path} {
+  set channel [open $path r]
+  set text [read $channel]
+  close $channel
+  set files {}
+  set defines {}
+  foreach line [split $text "\n"] {
+    set line [string trim $line]
+    if {$line eq "" || [string match "#*" $line] || [string match "//*" $line]} {
+      continue
+    }
+    if {[string match "+define+*" $line]} {
+      foreach define [split [string range $line 8 end] "+"] {
+        if {$define ne ""} {
+          lappend defines $define
+        }
+      }
+      continue
+    }
+    lappend files $line
+  }
+  return [list $files $defines]
+}
+
+if {$unit ne ""} {
+  if {$unit_sdc eq "" || [llength $unit_files] == 0} {
+    error "synth.tcl: -unit needs -unit_sdc and -unit_files"
+  }
+  set top $unit
+  set sdc $unit_sdc
+  set files $unit_files
+  set defines {}
+  set out_dir [file join $out_dir $unit]
+} else {
+  lassign [read_file_list $file_list] files defines
+}
+foreach path [concat $files [list $sdc] $libs] {
+  if {![file exists $path]} {
+    error "synth.tcl: missing input $path"
+  }
+}
 file mkdir $out_dir
 
-read_liberty $libs
-set files {}
-set defines {}
-foreach line [split [read [open $file_list]] "\n"] {
-  set line [string trim $line]
-  if {$line eq "" || [string match "#*" $line]} {
-    continue
-  }
-  if {[string match "+define+*" $line]} {
-    lappend defines [string range $line 8 end]
-    continue
-  }
-  lappend files $line
+# LIBRARIES AND DESIGN
+set_thread_count $threads
+read_liberty {*}$libs
+if {[llength $dont_use] > 0} {
+  set_dont_use -quiet $dont_use
 }
+
+# Registers keep their polarity so that the netlist can go to the equivalence checker.
+set_design_rules -same_polarity -no_loops
+
 set read_args [list -top $top]
-foreach define $defines {
+foreach define [concat $defines $extra_defines] {
   lappend read_args -define $define
 }
 read_rtl {*}$read_args {*}$files
 link_design $top
 read_sdc $sdc
-synthesize -effort medium -goal speed
-write_verilog $out_dir/$top.v
-report_design_area > $out_dir/area.rpt
-report_checks -path_count 20 > $out_dir/timing.rpt
-report_wns > $out_dir/wns.rpt
-report_tns >> $out_dir/wns.rpt
-report_worst_slack -min >> $out_dir/wns.rpt
+
+# SYNTHESIS
+# The balanced goal builds for the clocks of the constraints; the speed goal would free the
+# period, and a report against a clock that synthesis did not aim at would hide a miss.
+synthesize -effort $effort -goal balanced
+
+write_verilog -noattr [file join $out_dir $top.v]
+
+# REPORTS
+report_results > [file join $out_dir results.rpt]
+report_design_area > [file join $out_dir area.rpt]
+report_cell_usage > [file join $out_dir cells.rpt]
+report_estimate -path_count 4 > [file join $out_dir estimate.rpt]
+report_checks -path_count 20 > [file join $out_dir timing.rpt]
+
+# worst setup slack of each clock, read from the first path of its own report
+proc first_slack {path} {
+  set channel [open $path r]
+  set text [read $channel]
+  close $channel
+  if {[regexp {slack (-?[0-9.]+)} $text -> slack]} {
+    return [format %.1f $slack]
+  }
+  return "none (no timed path)"
+}
+
+set clock_lines {}
+foreach clock [all_clocks] {
+  set name [get_name $clock]
+  set path [file join $out_dir timing_$name.rpt]
+  report_checks -to [get_clocks $name] -path_count 10 > $path
+  lappend clock_lines "clock $name period [get_property $clock period] ps worst setup slack [first_slack $path]"
+}
+
+# paths into and out of the RAM macros, which close the loops that go through a read
+set macros [get_cells -quiet -filter "is_macro == true" *]
+if {[llength $macros] > 0} {
+  set macro_inputs {}
+  set macro_clocks {}
+  foreach pin [get_pins -of_objects $macros] {
+    if {[get_property $pin is_register_clock]} {
+      lappend macro_clocks $pin
+    } elseif {[get_property $pin direction] eq "input"} {
+      lappend macro_inputs $pin
+    }
+  }
+  report_checks -to $macro_inputs -path_count 10 > [file join $out_dir timing_to_macros.rpt]
+  report_checks -from $macro_clocks -path_count 10 > [file join $out_dir timing_from_macros.rpt]
+}
+
+set channel [open [file join $out_dir results.rpt] r]
+set results [read $channel]
+close $channel
+set channel [open [file join $out_dir slack.rpt] w]
+puts $channel "top $top"
+puts $channel "constraints $sdc"
+puts -nonewline $channel $results
+foreach line $clock_lines {
+  puts $channel $line
+}
+close $channel
