@@ -1,0 +1,44 @@
+#!/usr/bin/env bash
+# Applies each listed mutant of mutants.tsv to a copy of the tree and runs the test named in its row.
+# Usage: run.sh ID...   A mutant is killed when its test fails; a build error is not a kill.
+set -uo pipefail
+root=$(cd "$(dirname "$0")/../.." && pwd)
+table=$root/dv/mutants/mutants.tsv
+build=${BUILD:-$root/build}/mutants
+mkdir -p "$build"
+status=0
+for id in "$@"; do
+  row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
+  IFS=$'\t' read -r _ file line _ old new test <<< "$row"
+  copy=$build/$id
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  cp -r "$root/rtl" "$root/dv" "$root/tools" "$root/Makefile" "$copy/"
+  # the drawn line is found by its text, since edits above it move it
+  hits=$(grep -nxF -- "$old" "$root/$file" | cut -d: -f1)
+  if [ "$(printf '%s\n' "$hits" | grep -c .)" -ne 1 ]; then
+    echo "$id line gone or not unique"
+    status=1
+    continue
+  fi
+  awk -v n="$hits" -v text="$new" 'NR == n { print text; next } { print }' "$root/$file" > "$copy/$file"
+  if [ "$test" = scan ]; then
+    build_target=(-f dv/scan/Makefile BUILD=build/scan small-build)
+    run_target=(-f dv/scan/Makefile BUILD=build/scan small)
+  else
+    build_target=(BUILD=build "build/test/$test/V$(awk -v k="TOP_$test" '$1 == k { print $3 }' "$root/dv/tests.mk")")
+    run_target=(BUILD=build KNOWN_FAIL= "build/test/$test.pass")
+  fi
+  if ! make -s -C "$copy" "${build_target[@]}" > "$copy/build.log" 2>&1; then
+    echo "$id build error"
+    status=1
+    continue
+  fi
+  if make -s -C "$copy" "${run_target[@]}" > "$copy/run.log" 2>&1; then
+    echo "$id survived ($test)"
+    status=1
+  else
+    echo "$id killed ($test)"
+  fi
+done
+exit $status
