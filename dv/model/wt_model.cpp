@@ -1,0 +1,1352 @@
+#include "wt_model.h"
+
+#include <algorithm>
+#include <bitset>
+#include <deque>
+#include <cstdio>
+#include <map>
+#include <set>
+
+namespace wtm {
+
+// MAPS AND ENCODINGS
+
+uint8_t default_map_entry(uint8_t code) {
+  auto entry = [](int action, int symbol) { return static_cast<uint8_t>((action << 6) | symbol); };
+  if (code >= 0x61 && code <= 0x7A) return entry(kEmit, code - 0x60);
+  if (code >= 0x41 && code <= 0x5A) return entry(kEmit, code - 0x40);
+  if (code >= 0x30 && code <= 0x39) return entry(kEmit, code - 0x30 + 27);
+  if (code == 0x20 || code == 0x09 || code == 0x0A || code == 0x0D) return entry(kBlank, 0);
+  if (code >= 0x80 && code <= 0xBF) return entry(kCont, 63);
+  if (code < 0x20 || code == 0x7F) return entry(kDrop, 63);
+  if (code >= 0x21 && code <= 0x2F) return entry(kEmit, code - 0x21 + 37);
+  if (code >= 0x3A && code <= 0x40) return entry(kEmit, code - 0x3A + 52);
+  if (code >= 0x5B && code <= 0x60) return entry(kEmit, 59 + (code & 3));
+  return entry(kEmit, 63);
+}
+
+Config::Config() {
+  for (auto& feed_map : map) {
+    for (int code = 0; code < 256; code++) feed_map[code] = default_map_entry(static_cast<uint8_t>(code));
+  }
+  keywords.assign(kKeywords, Symbols());
+}
+
+uint64_t encode_filter(const Filter& filter) {
+  return (uint64_t(filter.valid) << 52) | (uint64_t(filter.lines & 3) << 50) |
+         (uint64_t(filter.feed & 3) << 48) | (uint64_t(filter.udp_port) << 32) | filter.group;
+}
+
+uint64_t encode_caps(uint8_t story_cap, uint16_t second_cap) {
+  return uint64_t(story_cap) | (uint64_t(second_cap) << 16);
+}
+
+static void put_bits(std::array<uint64_t, 3>& words, int low, int width, uint64_t value) {
+  for (int i = 0; i < width; i++) {
+    if ((value >> i) & 1) words[(low + i) / 64] |= uint64_t(1) << ((low + i) % 64);
+  }
+}
+
+std::array<uint64_t, 3> encode_rule(const Rule& rule) {
+  std::array<uint64_t, 3> words{};
+  put_bits(words, 128, 1, rule.enable);
+  put_bits(words, 127, 1, rule.at_end);
+  put_bits(words, 126, 1, rule.rearm);
+  for (int k = 0; k < 4; k++) {
+    uint64_t ref = (uint64_t(rule.required[k].valid) << 8) | rule.required[k].id;
+    put_bits(words, 90 + 9 * k, 9, ref);
+  }
+  for (int k = 0; k < 2; k++) {
+    uint64_t ref = (uint64_t(rule.excluded[k].valid) << 8) | rule.excluded[k].id;
+    put_bits(words, 72 + 9 * k, 9, ref);
+  }
+  put_bits(words, 8, 64, rule.category_mask);
+  put_bits(words, 0, 8, rule.template_index);
+  return words;
+}
+
+uint32_t encode_tdesc(const TemplateDesc& desc) {
+  return (uint32_t(desc.length) << 24) | (uint32_t(desc.order_id_en) << 23) |
+         (uint32_t(desc.order_id_offset & 0x7F) << 16) | (uint32_t(desc.story_id_en) << 15) |
+         (uint32_t(desc.story_id_offset & 0x7F) << 8) | (uint32_t(desc.trigger_en) << 7) |
+         (desc.trigger_offset & 0x7F);
+}
+
+std::vector<TableRecord> config_records(const Config& config, const Image& image) {
+  std::vector<TableRecord> records;
+  for (int feed = 0; feed < 4; feed++) {
+    for (int word = 0; word < 32; word++) {
+      uint64_t data = 0;
+      bool differs = false;
+      for (int i = 0; i < 8; i++) {
+        uint8_t entry = config.map[feed][8 * word + i];
+        data |= uint64_t(entry) << (8 * i);
+        differs |= entry != default_map_entry(static_cast<uint8_t>(8 * word + i));
+      }
+      if (differs) records.push_back({kTableMap, static_cast<uint16_t>(feed * 32 + word), data});
+    }
+  }
+  for (const TableRecord& record : image_records(image)) records.push_back(record);
+  for (int r = 0; r < kRules; r++) {
+    std::array<uint64_t, 3> words = encode_rule(config.rules[r]);
+    if (!words[0] && !words[1] && !words[2]) continue;
+    for (int w = 0; w < 3; w++) records.push_back({kTableRule, static_cast<uint16_t>(r * 4 + w), words[w]});
+  }
+  for (int t = 0; t < kTemplates; t++) {
+    const Template& tmpl = config.templates[t];
+    uint32_t desc = encode_tdesc(tmpl.desc);
+    if (desc) records.push_back({kTableTdesc, static_cast<uint16_t>(t), desc});
+    for (int w = 0; w < 16; w++) {
+      uint64_t data = 0;
+      for (int i = 0; i < 8; i++) data |= uint64_t(tmpl.data[8 * w + i]) << (56 - 8 * i);
+      if (data) records.push_back({kTableTdata, static_cast<uint16_t>(t * 16 + w), data});
+    }
+  }
+  return records;
+}
+
+Folded fold(const std::array<uint8_t, 256>& map, const std::vector<uint8_t>& bytes) {
+  Folded folded;
+  bool last_blank = false;  // the last emitted symbol came from a BLANK entry
+  bool attach = false;      // the byte just before emitted or extended a symbol
+  for (size_t i = 0; i < bytes.size(); i++) {
+    uint8_t entry = map[bytes[i]];
+    int action = entry >> 6;
+    uint8_t symbol = entry & 0x3F;
+    if (action == kEmit) {
+      folded.symbols.push_back(symbol);
+      folded.last_byte.push_back(static_cast<int>(i));
+      last_blank = false;
+      attach = true;
+    } else if (action == kBlank) {
+      attach = !last_blank;
+      if (!last_blank) {
+        folded.symbols.push_back(symbol);
+        folded.last_byte.push_back(static_cast<int>(i));
+      }
+      last_blank = true;
+    } else if (action == kCont) {
+      if (attach) folded.last_byte.back() = static_cast<int>(i);
+    } else {
+      attach = false;
+    }
+  }
+  return folded;
+}
+
+// EVENTS
+
+const char* event_name(int kind) {
+  static const char* names[] = {"ORDER", "ORDER_LATE", "CUT", "CAP_STORY", "CAP_SECOND",
+                                "KILLED", "QUEUE_FULL", "RETRACTED", "UNRETRACTABLE", "GAP",
+                                "REVERT", "TRUNC", "LATE_HIT", "NO_CONTEXT", "LINE_RESET"};
+  return kind >= 0 && kind < 15 ? names[kind] : "UNKNOWN";
+}
+
+const char* counter_name(int index) {
+  static const char* names[] = {
+      "RX_FRAMES0", "RX_FRAMES1", "DROP_FILTER0", "DROP_FILTER1", "DROP_HEADER0", "DROP_HEADER1",
+      "DROP_RUNT0", "DROP_RUNT1", "FCS_BAD0", "FCS_BAD1", "DUPLICATE", "STALE", "GAP", "REVERT",
+      "STORIES", "TRUNC", "FIRES", "ORDERS", "ORDERS_LATE", "CUT", "CAP_STORY", "CAP_SECOND",
+      "KILLED", "QUEUE_FULL", "RETRACTED", "UNRETRACTABLE", "LATE_HIT", "NO_CONTEXT",
+      "EVENTS_DROPPED", "CAPTURE_DROPPED", "TRESET", "COUNTER31"};
+  return index >= 0 && index < 32 ? names[index] : "COUNTER";
+}
+
+uint32_t specified_fields(int kind) {
+  switch (kind) {
+    case kEvTrunc:
+      return kFCycle;
+    default:
+      return kFAll;
+  }
+}
+
+std::array<uint64_t, 6> Event::words() const {
+  std::array<uint64_t, 6> w{};
+  w[0] = (uint64_t(kind & 0x1F) << 59) | (uint64_t(lane & 1) << 58) | (uint64_t(feed & 3) << 56) |
+         (uint64_t(story) << 48) | (uint64_t(rule) << 40) | (uint64_t(tmpl) << 32) |
+         (uint64_t(delay) << 16) | (uint64_t(cycle) & 0xFFFF);
+  w[1] = seq;
+  w[2] = story_id;
+  w[3] = tod_frame;
+  w[4] = tod_trigger;
+  w[5] = tod_fire;
+  return w;
+}
+
+std::string Event::text() const {
+  char buffer[320];
+  snprintf(buffer, sizeof(buffer),
+           "%s cycle=%lld lane=%d feed=%d story=%d rule=%d tmpl=%d delay=%d seq=%llu "
+           "story_id=0x%llx tod_frame=0x%llx tod_trigger=0x%llx tod_fire=0x%llx",
+           event_name(kind), static_cast<long long>(cycle), lane, feed, story, rule, tmpl, delay,
+           static_cast<unsigned long long>(seq), static_cast<unsigned long long>(story_id),
+           static_cast<unsigned long long>(tod_frame), static_cast<unsigned long long>(tod_trigger),
+           static_cast<unsigned long long>(tod_fire));
+  return buffer;
+}
+
+// MODEL STATE
+
+namespace {
+
+using KeywordSet = std::bitset<kKeywords>;
+
+enum Drop { kPass = 0, kDropFilter, kDropHeader, kDropRunt, kPending };
+
+struct Frame {
+  int line = 0;
+  bool complete = false;
+  bool fcs_bad = false;
+  int64_t first_cycle = 0;
+  int64_t last_cycle = -1;
+  std::vector<uint8_t> bytes;
+  std::vector<int64_t> cycle;
+};
+
+struct Release {
+  int64_t stamp = 0;
+  KeywordSet released;
+  bool last = false;
+};
+
+struct Story {
+  StoryInfo info;
+  uint64_t tod_frame = 0;
+  std::vector<Release> releases;
+  KeywordSet seen;
+  std::set<int> fired;
+  bool had_record = false;
+  bool provisional = false;  // won into a provisional entry, else a window story
+  int verdict = 0;           // 0 awaiting, 1 good, 2 bad
+  int started = 0;           // orders started, for the per-story cap
+  std::vector<int> orders;
+};
+
+struct Header {
+  int frame = 0;
+  uint8_t feed = 0;
+  uint8_t category = 0;
+  uint64_t seq = 0;
+  uint64_t story_id = 0;
+  size_t headline_start = 0;
+  size_t headline_end = 0;
+};
+
+struct FireRecord {
+  int lane = 0;
+  int story = 0;
+  int64_t trigger = 0;
+  std::vector<int> rules;
+};
+
+enum EndKind { kEndNone, kEndNatural, kEndCutFirst, kEndCutKill, kEndCutRetract };
+
+struct Order {
+  OrderInfo info;
+  bool waiting = false;      // holds a queue entry
+  bool on_stream = false;
+  bool started = false;
+  bool replay = false;       // cut and waiting to be sent again
+  bool retract_pending = false;
+  bool pending_cut = false;
+  int64_t complete_cycle = -1;
+  int64_t created_cycle = -1;
+  uint64_t order_id = 0;
+  int beats = 0;
+};
+
+// Fire record orders left to a lane's expander
+struct Expansion {
+  FireRecord record;
+  size_t next = 0;           // index into record.rules
+  int64_t from = 0;          // first cycle the expander may create
+};
+
+enum SeqState { kMissing = 0, kInProgress, kReceived, kClosed };
+enum ProvState { kFree = 0, kProvInProgress, kProvGood, kProvClosed };
+
+struct Provisional {
+  int state = kFree;
+  uint64_t seq = 0;
+  int story = -1;
+};
+
+struct FeedWindow {
+  bool synced = false;
+  uint64_t base = 0;
+  uint64_t expected = 0;
+  std::map<uint64_t, int> entries;   // states other than missing
+  int64_t first_cycle = -10;         // decision cycle of the first header
+  uint64_t first_seq = 0;
+  std::array<Provisional, 2> prov;   // by line
+};
+
+uint16_t be16(const std::vector<uint8_t>& b, size_t at) { return static_cast<uint16_t>((b[at] << 8) | b[at + 1]); }
+uint32_t be32(const std::vector<uint8_t>& b, size_t at) { return (uint32_t(be16(b, at)) << 16) | be16(b, at + 2); }
+uint64_t be64(const std::vector<uint8_t>& b, size_t at) { return (uint64_t(be32(b, at)) << 32) | be32(b, at + 4); }
+
+class Model {
+ public:
+  explicit Model(const ModelInput& input) : in_(input), cfg_(input.config) {}
+  ModelOutput run();
+
+ private:
+  const ModelInput& in_;
+  const Config& cfg_;
+  ModelOutput out_;
+  Trie trie_;
+  Settings zero_settings_;
+
+  std::vector<Frame> frames_;
+  std::vector<Story> stories_;
+  std::vector<Order> orders_;
+  std::vector<int> live_;  // orders waiting, on the stream or pending as the replay, by creation
+  std::map<int64_t, std::vector<std::pair<int, Header>>> headers_;   // decision cycle -> (lane, header)
+  std::map<int64_t, std::vector<std::pair<int, int>>> releases_;     // cycle -> (story, release)
+  std::map<int64_t, std::vector<int>> verdicts_;                     // order unit cycle v -> story
+  std::map<int64_t, std::vector<std::pair<int, bool>>> answers_;     // cycle t+5 -> (story, close)
+  std::map<int64_t, std::vector<FireRecord>> arrivals_;              // cycle -> fire records
+  std::map<int64_t, std::vector<int>> arm_sets_;                     // fire cycle -> rules
+  std::array<std::deque<Expansion>, 2> expander_;
+
+  // arbitration
+  std::array<FeedWindow, 4> feeds_;
+  uint8_t story_number_ = 0;
+  int64_t placement_at_ = -1;
+  int placement_feed_ = 0;
+  int placement_line_ = 0;
+
+  // rules
+  std::array<bool, kRules> armed_{};
+  bool rules_enabled_ = false;
+
+  // order unit
+  int cur_ = -1;
+  int cur_beat_ = -1;
+  int cur_end_ = kEndNone;
+  OrdBeat prev_;
+  bool prev_accepted_ = true;
+  bool start_pending_ = false;
+  int64_t start_presented_ = 0;
+  uint64_t next_order_id_ = 0;
+  std::map<uint64_t, int> second_count_;
+  static constexpr int kErrorBeat = -2;
+
+  void error(const std::string& text) {
+    if (out_.errors.size() < 50) out_.errors.push_back(text);
+  }
+  void count(int index, uint64_t amount = 1) { out_.counters[index] += amount; }
+  void log(const Event& event) {
+    if (event.cycle < in_.end_cycle) out_.events.push_back(event);
+  }
+
+  void assemble_frames();
+  void parse_frame(int index);
+  int create_story(int lane, const Header& header, int64_t decided, bool provisional);
+  void scan_story(Story& story, const Frame& frame, const Header& header);
+
+  // arbitration
+  void decide_headers(int64_t cycle);
+  void advance(FeedWindow& w, uint8_t feed, uint64_t seq, int line, int story, int64_t cycle);
+  void cover_closed(FeedWindow& w);
+  void place(int64_t cycle);
+  void good_verdict(int serial);
+  void bad_answer(int serial, bool close, int64_t cycle);
+  bool header_of_feed(int64_t cycle, int feed) const;
+
+  void evaluate(int story_index, int release_index, int64_t cycle);
+
+  // order unit
+  Event order_event(int kind, const Order& order, int64_t cycle) const;
+  void rearm_later(const Order& order, int64_t cycle);
+  OrdBeat beat_of(const Order& order, int index) const;
+  bool first_due(int64_t cycle) const;
+  void create_orders(int64_t cycle);
+  void new_order(Order& o, const FireRecord& record, size_t k, bool first);
+  std::vector<bool> order_step(int64_t cycle, const std::vector<int>& verdict_stories);
+  void build_bytes(Order& order);
+  void retract(Order& o, int64_t cycle);
+};
+
+// FRAMES
+
+void Model::assemble_frames() {
+  for (int line = 0; line < 2; line++) {
+    bool discarding = true;  // beats up to the first tlast after a line reset are discarded
+    Frame frame;
+    bool open = false;
+    for (const RxBeat& beat : in_.rx[line]) {
+      if (discarding) {
+        if (beat.last) discarding = false;
+        continue;
+      }
+      if (!open) {
+        frame = Frame();
+        frame.line = line;
+        frame.first_cycle = beat.cycle;
+        open = true;
+      }
+      for (int i = 0; i < 8; i++) {
+        if (!((beat.keep >> i) & 1)) continue;
+        frame.bytes.push_back(static_cast<uint8_t>(beat.data >> (8 * i)));
+        frame.cycle.push_back(beat.cycle);
+      }
+      if (beat.last) {
+        frame.complete = true;
+        frame.fcs_bad = beat.user;
+        frame.last_cycle = beat.cycle;
+        frames_.push_back(frame);
+        open = false;
+      }
+    }
+    if (open) frames_.push_back(frame);
+  }
+}
+
+// Every check whose fields have arrived is made. A filter failure outranks a header failure.
+// A frame that ends inside its message header counts a failure only when the failed fields
+// were complete in a beat before its last beat.
+void Model::parse_frame(int index) {
+  const Frame& frame = frames_[index];
+  const std::vector<uint8_t>& b = frame.bytes;
+  size_t n = b.size();
+  int line = frame.line;
+  if (frame.complete) {
+    count(kCntRxFrames0 + line);
+    if (frame.fcs_bad) count(kCntFcsBad0 + line);
+  }
+  int64_t filter_fail = -1;   // cycle of the beat that completed a failed filter check
+  int64_t header_fail = -1;
+  auto fail = [&](bool filter, size_t last_byte) {
+    int64_t cycle = frame.cycle[last_byte];
+    int64_t& slot = filter ? filter_fail : header_fail;
+    if (slot < 0 || cycle < slot) slot = cycle;
+  };
+  Header header;
+  header.frame = index;
+  size_t complete_at = 0;     // bytes the message header needs
+  do {
+    if (n < 14) break;
+    size_t l3 = 14;
+    uint16_t ether_type = be16(b, 12);
+    size_t type_byte = 13;
+    if (ether_type == 0x8100) {
+      if (n < 18) break;
+      ether_type = be16(b, 16);
+      l3 = 18;
+      type_byte = 17;
+    }
+    if (ether_type != 0x0800) {
+      fail(true, type_byte);
+      break;
+    }
+    if (n < l3 + 1) break;
+    int ihl = b[l3] & 0xF;
+    if ((b[l3] >> 4) != 4 || ihl < 5) fail(false, l3);
+    if (ihl < 5) {
+      error("frame with IHL below 5: the position of its UDP header is not specified");
+      break;
+    }
+    if (n < l3 + 10) break;
+    if (b[l3 + 9] != 17) fail(true, l3 + 9);
+    size_t ip_bytes = size_t(ihl) * 4;
+    if (n < l3 + ip_bytes) break;
+    uint32_t sum = 0;
+    for (size_t i = 0; i < ip_bytes; i += 2) sum += be16(b, l3 + i);
+    while (sum >> 16) sum = (sum & 0xFFFF) + (sum >> 16);
+    bool more_fragments = (b[l3 + 6] & 0x20) != 0;
+    int fragment_offset = ((b[l3 + 6] & 0x1F) << 8) | b[l3 + 7];
+    if (sum != 0xFFFF || more_fragments || fragment_offset) fail(false, l3 + ip_bytes - 1);
+    size_t l4 = l3 + ip_bytes;
+    if (n < l4 + 4) break;
+    int64_t filter_cycle = frame.cycle[l4 + 3];
+    const Settings* settings = &cfg_.settings;
+    if (filter_cycle < in_.config_from) {
+      settings = &zero_settings_;
+    } else if (filter_cycle <= in_.config_to) {
+      error("frame on line " + std::to_string(line) + " at cycle " + std::to_string(frame.first_cycle) +
+            " is filtered while the commit may land");
+    }
+    uint32_t group = be32(b, l3 + 16);
+    uint16_t port = be16(b, l4 + 2);
+    int match = -1;
+    for (int i = 0; i < kFilters && match < 0; i++) {
+      const Filter& f = settings->filter[i];
+      if (f.valid && ((f.lines >> line) & 1) && f.group == group && f.udp_port == port) match = i;
+    }
+    if (match < 0) {
+      fail(true, l4 + 3);
+    } else {
+      header.feed = settings->filter[match].feed;
+    }
+    if (n < l4 + 6) break;
+    uint16_t udp_length = be16(b, l4 + 4);
+    if (udp_length < 40) fail(false, l4 + 5);
+    size_t msg = l4 + 8;
+    complete_at = msg + 32;
+    if (n < msg + 1) break;
+    if (b[msg] != 1) fail(false, msg);
+    if (n < msg + 2) break;
+    if (match >= 0 && b[msg + 1] != header.feed) fail(false, msg + 1);
+    if (n < msg + 22) break;
+    uint16_t offset = be16(b, msg + 20);
+    if (offset < 32) fail(false, msg + 21);
+    if (n < msg + 24) break;
+    uint16_t length = be16(b, msg + 22);
+    if (length < 1 || length > 256 || uint32_t(offset) + length > uint32_t(udp_length) - 8) fail(false, msg + 23);
+    if (n < msg + 32) break;
+    header.category = b[msg + 2] & 0x3F;
+    header.seq = be64(b, msg + 4);
+    header.story_id = be64(b, msg + 12);
+    header.headline_start = msg + offset;
+    header.headline_end = msg + offset + length;
+    if (filter_fail < 0 && header_fail < 0) headers_[frame.cycle[msg + 31] + 2].push_back({line, header});
+  } while (false);
+
+  bool whole = complete_at && n >= complete_at;
+  int outcome = kPass;
+  if (whole) {
+    outcome = filter_fail >= 0 ? kDropFilter : header_fail >= 0 ? kDropHeader : kPass;
+  } else if (!frame.complete) {
+    outcome = filter_fail >= 0 ? kDropFilter : header_fail >= 0 ? kDropHeader : kPending;
+  } else {
+    bool filter_early = filter_fail >= 0 && filter_fail < frame.last_cycle;
+    bool header_early = header_fail >= 0 && header_fail < frame.last_cycle;
+    outcome = filter_early ? kDropFilter : header_early ? kDropHeader : kDropRunt;
+  }
+  if (outcome == kDropFilter) count(kCntDropFilter0 + line);
+  if (outcome == kDropHeader) count(kCntDropHeader0 + line);
+  if (outcome == kDropRunt) count(kCntDropRunt0 + line);
+}
+
+// SCAN
+
+void Model::scan_story(Story& story, const Frame& frame, const Header& header) {
+  size_t n = frame.bytes.size();
+  size_t stop = std::min(header.headline_end, n);
+  std::vector<uint8_t> headline;
+  std::vector<int64_t> stamps;
+  for (size_t i = header.headline_start; i < stop; i++) {
+    headline.push_back(frame.bytes[i]);
+    stamps.push_back(frame.cycle[i]);
+  }
+  Folded folded = fold(cfg_.map[header.feed], headline);
+  const Symbols& text = folded.symbols;
+  story.info.symbols = static_cast<int>(text.size());
+
+  // own automaton, brute force and the image's windowed scan must agree at every position
+  std::vector<std::vector<uint8_t>> windows = scan_windows(in_.image, text);
+  std::map<int64_t, KeywordSet> by_stamp;
+  int node = 0;
+  for (size_t pos = 0; pos < text.size(); pos++) {
+    node = trie_.step(node, text[pos]);
+    std::vector<uint8_t> automaton = trie_.outputs[node];
+    std::vector<uint8_t> brute;
+    for (size_t id = 0; id < cfg_.keywords.size(); id++) {
+      const Symbols& word = cfg_.keywords[id];
+      if (word.empty() || word.size() > pos + 1) continue;
+      if (std::equal(word.begin(), word.end(), text.begin() + (pos + 1 - word.size()))) {
+        brute.push_back(static_cast<uint8_t>(id));
+      }
+    }
+    if (automaton != brute || windows[pos] != brute) {
+      error("story " + std::to_string(story.info.serial) + " position " + std::to_string(pos) +
+            ": automaton, brute force and image scan disagree");
+    }
+    out_.positions_checked++;
+    int64_t stamp = stamps[folded.last_byte[pos]];
+    KeywordSet& set = by_stamp[stamp];
+    for (uint8_t id : brute) {
+      set.set(id);
+      story.info.hit_list.push_back({static_cast<int64_t>(pos), id, stamp});
+    }
+  }
+
+  // releases: every beat with a symbol, and the headline's last beat
+  int64_t last_stamp = -1;
+  if (n >= header.headline_end) {
+    last_stamp = frame.cycle[header.headline_end - 1];
+  } else if (frame.complete) {
+    last_stamp = frame.last_cycle;
+    story.info.trunc = true;
+  }
+  if (last_stamp >= 0 && !by_stamp.count(last_stamp)) by_stamp[last_stamp] = KeywordSet();
+  for (auto& item : by_stamp) {
+    Release release;
+    release.stamp = item.first;
+    release.released = item.second;
+    release.last = item.first == last_stamp;
+    int hits = static_cast<int>(item.second.count());
+    story.info.hits += hits;
+    story.info.max_release_hits = std::max(story.info.max_release_hits, hits);
+    story.releases.push_back(release);
+  }
+}
+
+int Model::create_story(int lane, const Header& header, int64_t decided, bool provisional) {
+  const Frame& frame = frames_[header.frame];
+  Story story;
+  story.info.serial = static_cast<int>(stories_.size());
+  story.info.number = story_number_++;
+  story.info.lane = lane;
+  story.info.feed = header.feed;
+  story.info.category = header.category;
+  story.info.seq = header.seq;
+  story.info.story_id = header.story_id;
+  story.info.header_stamp = decided - 2;
+  story.info.last_stamp = frame.complete ? frame.last_cycle : -1;
+  story.info.fcs_bad = frame.fcs_bad;
+  story.provisional = provisional;
+  story.tod_frame = in_.tod(frame.first_cycle);
+  scan_story(story, frame, header);
+  count(kCntStories);
+  int serial = story.info.serial;
+  for (size_t r = 0; r < story.releases.size(); r++) {
+    releases_[story.releases[r].stamp + kReleaseAt].push_back({serial, static_cast<int>(r)});
+  }
+  if (frame.complete) {
+    verdicts_[frame.last_cycle + kVerdictAt].push_back(serial);
+    if (story.info.trunc) {
+      count(kCntTrunc);
+      Event event;
+      event.kind = kEvTrunc;
+      event.lane = static_cast<uint8_t>(lane);
+      event.feed = header.feed;
+      event.story = story.info.number;
+      event.seq = header.seq;
+      event.story_id = header.story_id;
+      event.tod_frame = story.tod_frame;
+      event.cycle = frame.last_cycle;
+      event.specified = specified_fields(kEvTrunc);
+      log(event);
+    }
+  }
+  stories_.push_back(story);
+  return serial;
+}
+
+// ARBITRATION
+
+bool Model::header_of_feed(int64_t cycle, int feed) const {
+  auto it = headers_.find(cycle);
+  if (it == headers_.end()) return false;
+  for (const auto& item : it->second) {
+    if (item.second.feed == feed) return true;
+  }
+  return false;
+}
+
+void Model::cover_closed(FeedWindow& w) {
+  for (Provisional& p : w.prov) {
+    if (p.state != kProvClosed || p.seq > w.base + 63) continue;
+    if (p.seq >= w.base) w.entries[p.seq] = kClosed;
+    p.state = kFree;
+  }
+}
+
+void Model::advance(FeedWindow& w, uint8_t feed, uint64_t seq, int line, int story, int64_t cycle) {
+  if (seq > w.expected) {
+    Event event;
+    event.kind = kEvGap;
+    event.lane = static_cast<uint8_t>(line);
+    event.feed = feed;
+    event.story = stories_[story].info.number;
+    event.seq = w.expected;
+    event.story_id = seq - w.expected;
+    event.cycle = cycle;
+    log(event);
+    count(kCntGap);
+  }
+  w.expected = seq + 1;
+  if (w.expected - w.base > 48) w.base = w.expected - 48;
+  while (!w.entries.empty() && w.entries.begin()->first < w.base) w.entries.erase(w.entries.begin());
+}
+
+// Headers decided in one cycle are judged on the state at its start
+void Model::decide_headers(int64_t c) {
+  auto it = headers_.find(c);
+  if (it == headers_.end()) return;
+  std::vector<std::pair<int, Header>> list = it->second;
+  std::stable_sort(list.begin(), list.end(), [](const auto& a, const auto& b) { return a.first < b.first; });
+  enum Outcome { kDuplicate, kStale, kFirst, kWindow, kProvisionalWin };
+  std::vector<int> outcome(list.size());
+  for (size_t i = 0; i < list.size(); i++) {
+    int lane = list[i].first;
+    const Header& h = list[i].second;
+    FeedWindow& w = feeds_[h.feed];
+    bool lane_a_same_feed = lane == 1 && i > 0 && list[0].first == 0 && list[0].second.feed == h.feed;
+    int result;
+    if (lane_a_same_feed && list[0].second.seq == h.seq && outcome[0] != kDuplicate && outcome[0] != kStale) {
+      result = kDuplicate;
+    } else if (!w.synced && !lane_a_same_feed) {
+      result = kFirst;
+    } else if (!w.synced) {
+      result = kProvisionalWin;
+    } else if (w.first_cycle == c - 1 && h.seq == w.first_seq) {
+      result = kDuplicate;
+    } else if (w.first_cycle == c - 1) {
+      result = kProvisionalWin;
+    } else {
+      bool held = false;
+      for (const Provisional& p : w.prov) held |= p.state != kFree && p.seq == h.seq;
+      if (held) {
+        result = kDuplicate;
+      } else if (h.seq >= w.base && h.seq <= w.base + 63) {
+        auto e = w.entries.find(h.seq);
+        result = e == w.entries.end() || e->second == kMissing ? kWindow : kDuplicate;
+      } else if (h.seq > w.base + 63) {
+        result = kProvisionalWin;
+      } else {
+        result = kStale;
+      }
+    }
+    if (result == kProvisionalWin) {
+      int state = w.prov[lane].state;
+      if (state == kProvInProgress || state == kProvGood) result = kStale;
+    }
+    outcome[i] = result;
+  }
+
+  // effects, lane A first; two window wins of one feed advance in ascending order
+  std::vector<std::pair<uint64_t, size_t>> advances;
+  std::vector<int> serials(list.size(), -1);
+  for (size_t i = 0; i < list.size(); i++) {
+    int lane = list[i].first;
+    const Header& h = list[i].second;
+    FeedWindow& w = feeds_[h.feed];
+    switch (outcome[i]) {
+      case kDuplicate:
+        count(kCntDuplicate);
+        break;
+      case kStale:
+        count(kCntStale);
+        break;
+      case kFirst:
+        serials[i] = create_story(lane, h, c, false);
+        w.synced = true;
+        w.base = h.seq;
+        w.expected = h.seq + 1;
+        w.entries.clear();
+        w.entries[h.seq] = kInProgress;
+        w.first_cycle = c;
+        w.first_seq = h.seq;
+        break;
+      case kWindow:
+        serials[i] = create_story(lane, h, c, false);
+        w.entries[h.seq] = kInProgress;
+        if (h.seq >= w.expected) advances.push_back({h.seq, i});
+        break;
+      case kProvisionalWin:
+        serials[i] = create_story(lane, h, c, true);
+        w.prov[lane].state = kProvInProgress;
+        w.prov[lane].seq = h.seq;
+        w.prov[lane].story = serials[i];
+        break;
+    }
+  }
+  std::sort(advances.begin(), advances.end());
+  for (auto& item : advances) {
+    const Header& h = list[item.second].second;
+    FeedWindow& w = feeds_[h.feed];
+    if (item.first >= w.expected) advance(w, h.feed, item.first, list[item.second].first, serials[item.second], c);
+    cover_closed(w);
+  }
+}
+
+void Model::place(int64_t c) {
+  if (placement_at_ == c) {
+    FeedWindow& w = feeds_[placement_feed_];
+    Provisional& p = w.prov[placement_line_];
+    placement_at_ = -1;
+    if (p.state != kProvGood) {
+      error("placed entry is not good");
+      return;
+    }
+    uint64_t seq = p.seq;
+    int story = p.story;
+    p.state = kFree;
+    if (seq < w.base) return;
+    if (seq >= w.expected) advance(w, static_cast<uint8_t>(placement_feed_), seq, placement_line_, story, c);
+    if (seq >= w.base) w.entries[seq] = kReceived;
+    cover_closed(w);
+    return;
+  }
+  for (int f = 0; f < 4; f++) {
+    for (int l = 0; l < 2; l++) {
+      if (feeds_[f].prov[l].state != kProvGood) continue;
+      if (!header_of_feed(c, f) && !header_of_feed(c + 1, f)) {
+        placement_at_ = c + 1;
+        placement_feed_ = f;
+        placement_line_ = l;
+      }
+      return;
+    }
+  }
+}
+
+void Model::good_verdict(int serial) {
+  Story& story = stories_[serial];
+  FeedWindow& w = feeds_[story.info.feed];
+  uint64_t s = story.info.seq;
+  if (story.provisional) {
+    Provisional& p = w.prov[story.info.lane];
+    if (p.story == serial && p.state == kProvInProgress) p.state = kProvGood;
+  } else if (s >= w.base && s <= w.base + 63) {
+    w.entries[s] = kReceived;
+  }
+}
+
+void Model::bad_answer(int serial, bool close, int64_t c) {
+  Story& story = stories_[serial];
+  FeedWindow& w = feeds_[story.info.feed];
+  uint64_t s = story.info.seq;
+  if (story.provisional) {
+    Provisional& p = w.prov[story.info.lane];
+    if (p.story != serial || p.state != kProvInProgress) return;
+    if (close) {
+      p.state = kProvClosed;
+      cover_closed(w);
+    } else {
+      p.state = kFree;
+    }
+    return;
+  }
+  bool inside = s >= w.base && s <= w.base + 63;
+  if (close) {
+    if (inside) w.entries[s] = kClosed;
+    return;
+  }
+  if (inside) w.entries.erase(s);
+  count(kCntRevert);
+  Event event;
+  event.kind = kEvRevert;
+  event.lane = static_cast<uint8_t>(story.info.lane);
+  event.feed = story.info.feed;
+  event.story = story.info.number;
+  event.seq = s;
+  event.story_id = 1;
+  event.cycle = c;
+  log(event);
+}
+
+// RULES
+
+void Model::evaluate(int serial, int release_index, int64_t cycle) {
+  Story& story = stories_[serial];
+  const Release& release = story.releases[release_index];
+  int64_t fire_cycle = cycle + (kFireAt - kReleaseAt);
+  story.seen |= release.released;
+  const KeywordSet& seen = story.seen;
+  std::vector<int> fired;
+  if (rules_enabled_) {
+    for (int j = 0; j < kRules; j++) {
+      const Rule& rule = cfg_.rules[j];
+      if (!rule.enable) continue;
+      if (!((rule.category_mask >> story.info.category) & 1)) continue;
+      if (!rule.rearm && !armed_[j]) continue;
+      if (story.fired.count(j)) continue;
+      bool excluded = false;
+      for (const KeywordRef& ref : rule.excluded) excluded |= ref.valid && seen.test(ref.id);
+      if (excluded) continue;
+      bool any_required = false;
+      bool all_seen = true;
+      bool any_released = false;
+      for (const KeywordRef& ref : rule.required) {
+        if (!ref.valid) continue;
+        any_required = true;
+        all_seen &= seen.test(ref.id);
+        any_released |= release.released.test(ref.id);
+      }
+      bool fires = rule.at_end ? (release.last && !story.info.trunc && all_seen)
+                               : (any_required && all_seen && any_released);
+      if (fires) fired.push_back(j);
+    }
+  }
+  for (int j : fired) {
+    story.fired.insert(j);
+    if (!cfg_.rules[j].rearm) armed_[j] = false;
+  }
+  if (!fired.empty()) {
+    count(kCntFires);
+    arrivals_[fire_cycle].push_back({story.info.lane, serial, release.stamp, fired});
+  }
+}
+
+// ORDER UNIT
+
+Event Model::order_event(int kind, const Order& order, int64_t cycle) const {
+  const Story& story = stories_[order.info.story];
+  Event event;
+  event.kind = static_cast<uint8_t>(kind);
+  event.lane = static_cast<uint8_t>(story.info.lane);
+  event.feed = story.info.feed;
+  event.story = story.info.number;
+  event.rule = static_cast<uint8_t>(order.info.rule);
+  event.tmpl = static_cast<uint8_t>(order.info.tmpl);
+  event.delay = static_cast<uint16_t>(std::min<int64_t>(std::max<int64_t>(cycle - order.info.due, 0), 65535));
+  event.cycle = cycle;
+  event.seq = story.info.seq;
+  event.story_id = story.info.story_id;
+  event.tod_frame = story.tod_frame;
+  event.tod_trigger = in_.tod(order.info.trigger);
+  if (kind == kEvOrder || kind == kEvOrderLate) event.tod_fire = in_.tod(cycle);
+  return event;
+}
+
+void Model::rearm_later(const Order& order, int64_t cycle) {
+  if (!cfg_.rules[order.info.rule].rearm) arm_sets_[cycle + 3].push_back(order.info.rule);
+}
+
+void Model::build_bytes(Order& order) {
+  const Story& story = stories_[order.info.story];
+  const Template& tmpl = cfg_.templates[order.info.tmpl];
+  int length = std::max(1, std::min<int>(tmpl.desc.length, kTemplateBytes));
+  std::vector<uint8_t> bytes(tmpl.data.begin(), tmpl.data.begin() + length);
+  auto patch = [&](bool enable, int offset, uint64_t value) {
+    if (!enable) return;
+    for (int i = 0; i < 8; i++) {
+      if (offset + i < length) bytes[offset + i] = static_cast<uint8_t>(value >> (56 - 8 * i));
+    }
+  };
+  // the client order ID is written over the story ID, which is written over the trigger time
+  patch(tmpl.desc.trigger_en, tmpl.desc.trigger_offset, in_.tod(order.info.trigger));
+  patch(tmpl.desc.story_id_en, tmpl.desc.story_id_offset, story.info.story_id);
+  patch(tmpl.desc.order_id_en, tmpl.desc.order_id_offset, order.order_id);
+  order.info.bytes = bytes;
+  order.beats = (length + 7) / 8;
+}
+
+OrdBeat Model::beat_of(const Order& order, int index) const {
+  OrdBeat beat;
+  beat.valid = true;
+  int length = static_cast<int>(order.info.bytes.size());
+  for (int i = 0; i < 8; i++) {
+    int at = 8 * index + i;
+    if (at < length) {
+      beat.data |= uint64_t(order.info.bytes[at]) << (8 * i);
+      beat.keep |= static_cast<uint8_t>(1u << i);
+    }
+  }
+  beat.last = index == order.beats - 1;
+  return beat;
+}
+
+bool Model::first_due(int64_t cycle) const {
+  for (int index : live_) {
+    const Order& order = orders_[index];
+    if (order.waiting && order.info.first && order.info.due == cycle) return true;
+  }
+  return false;
+}
+
+void Model::new_order(Order& o, const FireRecord& record, size_t k, bool first) {
+  o.info.serial = static_cast<int>(orders_.size());
+  o.info.story = record.story;
+  o.info.lane = record.lane;
+  o.info.rule = record.rules[k];
+  o.info.tmpl = cfg_.rules[record.rules[k]].template_index;
+  o.info.first = first;
+  o.info.trigger = record.trigger;
+  o.info.due = record.trigger + kN;
+  o.info.story_id = stories_[record.story].info.story_id;
+}
+
+void Model::retract(Order& o, int64_t cycle) {
+  o.info.fate = "retracted";
+  count(kCntRetracted);
+  log(order_event(kEvRetracted, o, cycle));
+}
+
+// First orders at arrival, then one order per lane from each expander. Both checks use the
+// waiting counts at the start of the cycle.
+void Model::create_orders(int64_t c) {
+  int first_waiting = 0;
+  int further_waiting = 0;
+  for (int index : live_) {
+    const Order& o = orders_[index];
+    if (!o.waiting) continue;
+    (o.info.first ? first_waiting : further_waiting)++;
+  }
+  auto it = arrivals_.find(c);
+  if (it != arrivals_.end()) {
+    for (const FireRecord& record : it->second) {
+      Story& story = stories_[record.story];
+      bool first_record = !story.had_record;
+      story.had_record = true;
+      size_t k = 0;
+      if (first_record) {
+        Order o;
+        new_order(o, record, 0, true);
+        if (story.verdict == 2) {
+          retract(o, c);
+          rearm_later(o, c);
+        } else if (first_waiting < 8) {
+          o.waiting = true;
+          o.info.created = true;
+          o.created_cycle = c;
+          live_.push_back(o.info.serial);
+        } else {
+          o.info.fate = "queue_full";
+          count(kCntQueueFull);
+          log(order_event(kEvQueueFull, o, c));
+        }
+        story.orders.push_back(o.info.serial);
+        orders_.push_back(o);
+        k = 1;
+      }
+      if (k >= record.rules.size()) continue;
+      if (story.verdict == 2) {
+        for (; k < record.rules.size(); k++) {
+          Order o;
+          new_order(o, record, k, false);
+          retract(o, c);
+          rearm_later(o, c);
+          story.orders.push_back(o.info.serial);
+          orders_.push_back(o);
+        }
+        continue;
+      }
+      std::deque<Expansion>& queue = expander_[record.lane];
+      if (queue.size() >= 4) {
+        // the whole rest of the record is dropped with one event
+        Order o;
+        new_order(o, record, k, false);
+        o.info.fate = "queue_full";
+        count(kCntQueueFull);
+        log(order_event(kEvQueueFull, o, c));
+        story.orders.push_back(o.info.serial);
+        orders_.push_back(o);
+        continue;
+      }
+      queue.push_back({record, k, c + 1});
+    }
+  }
+  for (int lane = 0; lane < 2; lane++) {
+    std::deque<Expansion>& queue = expander_[lane];
+    if (queue.empty() || queue.front().from > c) continue;
+    Expansion& x = queue.front();
+    Story& story = stories_[x.record.story];
+    Order o;
+    new_order(o, x.record, x.next, false);
+    if (further_waiting < kFurtherLimit) {
+      o.waiting = true;
+      o.info.created = true;
+      o.created_cycle = c;
+      live_.push_back(o.info.serial);
+    } else {
+      o.info.fate = "queue_full";
+      count(kCntQueueFull);
+      log(order_event(kEvQueueFull, o, c));
+    }
+    story.orders.push_back(o.info.serial);
+    orders_.push_back(o);
+    if (++x.next >= x.record.rules.size()) queue.pop_front();
+  }
+}
+
+// Returns, per story of the verdict list, whether a bad FCS closes its sequence
+std::vector<bool> Model::order_step(int64_t c, const std::vector<int>& verdict_stories) {
+  bool kill_now = in_.kill_cycle >= 0 && c >= in_.kill_cycle + 4;
+  OrdBeat pres;
+  int pres_end = kEndNone;
+
+  // stream beat of an order in progress
+  if (cur_ != -1) {
+    if (prev_.valid && !prev_accepted_) {
+      pres = prev_;
+      pres_end = cur_end_;
+      if (cur_ >= 0) {
+        Order& o = orders_[cur_];
+        if (!o.info.first && pres_end == kEndNone && first_due(c + 1)) o.pending_cut = true;
+      }
+    } else if (cur_ >= 0) {
+      Order& o = orders_[cur_];
+      int index = cur_beat_ + 1;
+      pres = beat_of(o, index);
+      bool natural_last = pres.last;
+      if (o.retract_pending) {
+        pres.last = true;
+        pres.user = true;
+        pres_end = kEndCutRetract;
+      } else if (kill_now) {
+        pres.last = true;
+        pres.user = true;
+        pres_end = kEndCutKill;
+      } else if (!o.info.first && (o.pending_cut || (!natural_last && first_due(c + 1)))) {
+        pres.last = true;
+        pres.user = true;
+        pres.keep = 0xFF;
+        pres_end = kEndCutFirst;
+        o.pending_cut = false;
+      } else if (natural_last) {
+        pres_end = kEndNatural;
+        o.complete_cycle = c;
+      }
+      cur_beat_ = index;
+    }
+  }
+
+  // verdicts
+  std::vector<bool> decisions;
+  for (int serial : verdict_stories) {
+    Story& story = stories_[serial];
+    if (!story.info.fcs_bad) {
+      story.verdict = 1;
+      decisions.push_back(false);
+      continue;
+    }
+    story.verdict = 2;
+    bool any_complete = false;
+    for (int index : story.orders) {
+      Order& o = orders_[index];
+      if (o.complete_cycle >= 0 && o.complete_cycle <= c) {
+        any_complete = true;
+        count(kCntUnretractable);
+        log(order_event(kEvUnretractable, o, c));
+      }
+    }
+    decisions.push_back(any_complete);
+    for (int index : story.orders) {
+      Order& o = orders_[index];
+      if (!o.waiting && !o.on_stream && !o.replay) continue;
+      if (o.on_stream) {
+        if (o.complete_cycle >= 0 || pres_end == kEndCutKill || pres_end == kEndCutRetract) continue;
+        o.retract_pending = true;  // the cut beat, or the pending replay, is logged at acceptance
+      } else {
+        o.waiting = false;
+        o.replay = false;
+        retract(o, c);
+      }
+      rearm_later(o, c);
+    }
+    // orders of the story still in an expander are dropped now
+    for (auto& queue : expander_) {
+      for (auto x = queue.begin(); x != queue.end();) {
+        if (x->record.story != serial) {
+          ++x;
+          continue;
+        }
+        for (size_t k = x->next; k < x->record.rules.size(); k++) {
+          Order o;
+          new_order(o, x->record, k, false);
+          retract(o, c);
+          rearm_later(o, c);
+          story.orders.push_back(o.info.serial);
+          orders_.push_back(o);
+        }
+        x = queue.erase(x);
+      }
+    }
+  }
+
+  // fire records and expanders
+  create_orders(c);
+
+  // pick
+  if (cur_ == -1) {
+    int pick = -1;
+    for (int index : live_) {
+      const Order& o = orders_[index];
+      if (!o.waiting || !o.info.first || o.info.due > c) continue;
+      if (pick < 0) {
+        pick = index;
+        continue;
+      }
+      const Order& best = orders_[pick];
+      if (o.info.due < best.info.due || (o.info.due == best.info.due && o.info.lane < best.info.lane)) pick = index;
+    }
+    if (pick < 0 && !first_due(c + 1)) {
+      for (int index : live_) {
+        if (orders_[index].replay) pick = index;
+      }
+      if (pick < 0) {
+        for (int index : live_) {
+          const Order& o = orders_[index];
+          if (o.waiting && !o.info.first && o.info.due <= c) {
+            pick = index;
+            break;
+          }
+        }
+      }
+    }
+    if (pick >= 0) {
+      Order& o = orders_[pick];
+      Story& story = stories_[o.info.story];
+      uint64_t second = in_.tod(c - 3) >> 32;
+      const Settings& settings = cfg_.settings;
+      int dropped = -1;
+      if (kill_now) {
+        dropped = kEvKilled;
+      } else if (!o.replay && story.started >= settings.story_cap) {
+        dropped = kEvCapStory;
+      } else if (!o.replay && second_count_[second] >= settings.second_cap) {
+        dropped = kEvCapSecond;
+      }
+      if (dropped >= 0) {
+        o.waiting = false;
+        o.replay = false;
+        o.info.fate = dropped == kEvKilled ? "killed" : dropped == kEvCapStory ? "cap_story" : "cap_second";
+        count(dropped == kEvKilled ? kCntKilled : dropped == kEvCapStory ? kCntCapStory : kCntCapSecond);
+        log(order_event(dropped, o, c));
+      } else {
+        if (!o.replay) {
+          o.order_id = next_order_id_++;
+          build_bytes(o);
+          story.started++;
+          second_count_[second]++;
+          o.started = true;
+          count(kCntOrders);
+        }
+        o.waiting = false;
+        o.replay = false;
+        o.info.starts++;
+        o.on_stream = true;
+        cur_ = pick;
+        cur_beat_ = 0;
+        start_pending_ = true;
+        start_presented_ = c;
+        pres = beat_of(o, 0);
+        pres_end = kEndNone;
+        if (pres.last) {
+          pres_end = kEndNatural;
+          o.complete_cycle = c;
+        }
+      }
+    }
+  }
+
+  // line reset error beat
+  if (c == 0) {
+    cur_ = kErrorBeat;
+    pres = OrdBeat();
+    pres.valid = true;
+    pres.keep = 0xFF;
+    pres.last = true;
+    pres.user = true;
+    pres_end = kEndNatural;
+  }
+
+  // acceptance
+  bool accepted = pres.valid && in_.ord_ready(c);
+  if (accepted && cur_ >= 0) {
+    Order& o = orders_[cur_];
+    if (start_pending_) {
+      start_pending_ = false;
+      bool replay = o.info.starts > 1;
+      int64_t delay = (o.info.first ? c : start_presented_) - o.info.due;
+      if (!replay) {
+        o.info.start_accept = c;
+        o.info.delay = delay;
+        if (delay > 0) count(kCntOrdersLate);
+      }
+      Event event = order_event(replay || delay > 0 ? kEvOrderLate : kEvOrder, o, c);
+      event.delay = static_cast<uint16_t>(std::min<int64_t>(std::max<int64_t>(delay, 0), 65535));
+      log(event);
+    }
+    if (pres.last) {
+      o.on_stream = false;
+      if (pres_end == kEndCutFirst && !o.retract_pending) {
+        o.replay = true;
+        o.info.fate = "replay";
+        count(kCntCut);
+        log(order_event(kEvCut, o, c));
+      } else if (pres_end == kEndNatural) {
+        o.info.fate = "sent";
+      } else if (pres_end == kEndCutKill) {
+        o.info.fate = "killed";
+        count(kCntKilled);
+        log(order_event(kEvKilled, o, c));
+      } else {
+        retract(o, c);
+      }
+      cur_ = -1;
+    }
+  } else if (accepted && cur_ == kErrorBeat) {
+    cur_ = -1;
+  }
+  live_.erase(std::remove_if(live_.begin(), live_.end(),
+                             [&](int index) {
+                               const Order& o = orders_[index];
+                               return !o.waiting && !o.on_stream && !o.replay;
+                             }),
+              live_.end());
+  if (c < static_cast<int64_t>(out_.stream.size())) out_.stream[c] = pres;
+  prev_ = pres;
+  prev_accepted_ = accepted;
+  cur_end_ = pres_end;
+  return decisions;
+}
+
+// MAIN LOOP
+
+ModelOutput Model::run() {
+  trie_.build(cfg_.keywords);
+  next_order_id_ = cfg_.settings.order_id_base;
+  for (int j = 0; j < kRules; j++) armed_[j] = (cfg_.arm[j / 64] >> (j % 64)) & 1;
+  out_.stream.assign(std::max<int64_t>(in_.end_cycle, 0), OrdBeat());
+  assemble_frames();
+  for (size_t i = 0; i < frames_.size(); i++) parse_frame(static_cast<int>(i));
+
+  for (int64_t c = 0; c < in_.end_cycle; c++) {
+    rules_enabled_ = c > in_.config_to;
+
+    // order unit, with the verdicts that reach it in this cycle; its answers reach the arbiter
+    // two cycles later
+    std::vector<int> verdict_stories;
+    auto v = verdicts_.find(c);
+    if (v != verdicts_.end()) verdict_stories = v->second;
+    std::sort(verdict_stories.begin(), verdict_stories.end(),
+              [&](int a, int b) { return stories_[a].info.lane < stories_[b].info.lane; });
+    std::vector<bool> close = order_step(c, verdict_stories);
+    for (size_t i = 0; i < verdict_stories.size(); i++) {
+      if (stories_[verdict_stories[i]].info.fcs_bad) answers_[c + 2].push_back({verdict_stories[i], close[i]});
+    }
+
+    // arbiter: placement, headers on the state at the start of the cycle, then verdicts
+    place(c);
+    decide_headers(c);
+    for (int serial : verdict_stories) {
+      if (!stories_[serial].info.fcs_bad) good_verdict(serial);
+    }
+    auto a = answers_.find(c);
+    if (a != answers_.end()) {
+      for (auto& item : a->second) bad_answer(item.first, item.second, c);
+    }
+
+    // releases of both lanes, lane A first
+    auto sets = arm_sets_.find(c + (kFireAt - kReleaseAt));
+    if (sets != arm_sets_.end()) {
+      for (int j : sets->second) armed_[j] = true;
+    }
+    auto r = releases_.find(c);
+    if (r != releases_.end()) {
+      std::vector<std::pair<int, int>> list = r->second;
+      std::stable_sort(list.begin(), list.end(), [&](const auto& x, const auto& y) {
+        return stories_[x.first].info.lane < stories_[y.first].info.lane;
+      });
+      int cycle_hits = 0;
+      for (auto& item : list) {
+        int hits = static_cast<int>(stories_[item.first].releases[item.second].released.count());
+        out_.max_hits_per_beat = std::max(out_.max_hits_per_beat, hits);
+        cycle_hits += hits;
+        evaluate(item.first, item.second, c);
+      }
+      out_.max_hits_per_cycle = std::max(out_.max_hits_per_cycle, cycle_hits);
+    }
+  }
+
+  for (const Story& story : stories_) out_.stories.push_back(story.info);
+  for (const Order& order : orders_) out_.orders.push_back(order.info);
+  return out_;
+}
+
+}  // namespace
+
+ModelOutput run_model(const ModelInput& input) {
+  Model model(input);
+  return model.run();
+}
+
+}  // namespace wtm

@@ -1,0 +1,82 @@
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "wt_model.h"
+
+namespace wtb {
+
+struct CaseFrame {
+  int line = 0;
+  int segment = 0;
+  int64_t start = 0;            // segment-relative line cycle, the frame starts no earlier
+  std::vector<uint8_t> bytes;   // destination address to the end of the payload
+  bool fcs_bad = false;         // FCS of the pcap record does not match
+};
+
+struct CaseReset {
+  bool line = true;             // line domain, else host domain
+  int segment = 0;
+  int64_t at = 0;               // segment-relative line cycle of the assertion
+  int64_t cycles = 0;           // in the domain's own clock
+};
+
+struct Case {
+  std::string name;
+  wtm::Config config;
+  std::array<std::vector<CaseFrame>, 2> frames;
+  std::vector<CaseReset> resets;
+  int segments = 1;
+  int kill_segment = -1;
+  int64_t kill_at = -1;
+  int tready_low_percent = 0;
+  uint32_t tready_seed = 1;
+  int64_t drain = 3000;
+  bool bar0_errors = false;
+};
+
+bool load_case(const std::string& path, Case* result, std::string* error);
+
+// Plays one line's frames: one beat a cycle, starting each frame at its segment base plus its
+// start cycle, or when the previous frame ends
+class Mac {
+ public:
+  explicit Mac(const std::vector<CaseFrame>* frames) : frames_(frames) {}
+  // Beat presented in an absolute line period, given the base period of each started segment
+  bool beat(int64_t period, const std::vector<int64_t>& segment_base, wtm::RxBeat* out);
+  void advance();               // the presented beat leaves (accepted or lost)
+  bool segment_done(int segment) const;
+  bool done() const { return next_ >= frames_->size(); }
+  size_t frame_index() const { return next_; }
+
+ private:
+  const std::vector<CaseFrame>* frames_;
+  size_t next_ = 0;
+  int beat_ = -1;               // beat of frame next_ being presented, -1 before its start
+  bool presented_ = false;
+};
+
+// ord_tready pattern, the same for every run of a case
+class ReadyPattern {
+ public:
+  ReadyPattern(int low_percent, uint32_t seed) : low_(low_percent), seed_(seed) {}
+  bool ready(int64_t period) const;
+
+ private:
+  int low_;
+  uint32_t seed_;
+};
+
+// Time source: seconds and nanoseconds advancing by the line period, near a second boundary
+struct TimeSource {
+  uint64_t start_seconds = 1700000000ull;
+  uint64_t start_fraction_ps = 999948800000ull;  // a second ends at period 20,000, inside the traffic
+  uint64_t tod(int64_t period) const;
+  int64_t period_of(uint64_t tod) const;   // inverse of tod, -1 when no period gives it
+};
+
+}  // namespace wtb

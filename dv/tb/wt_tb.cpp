@@ -1,0 +1,1039 @@
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <limits>
+#include <map>
+#include <set>
+#include <functional>
+#include <memory>
+#include <string>
+
+#include "Vwt_top.h"
+#include "verilated.h"
+#include "wt_case.h"
+#include "wt_check.h"
+
+using namespace wtb;
+
+namespace {
+
+constexpr uint64_t kLinePs = 2560;
+constexpr uint64_t kHostPs = 4000;
+constexpr uint64_t kHostPhasePs = 700;   // host edges never meet line edges
+constexpr uint64_t kIdValue = 0x5754325400010000ull;
+constexpr uint16_t kRequester = 0x0100;
+constexpr uint16_t kCompleter = 0x0A00;
+
+// BAR0
+constexpr uint16_t kRegId = 0x0000;
+constexpr uint16_t kRegStatus = 0x0010;
+constexpr uint16_t kRegCommit = 0x0018;
+constexpr uint16_t kRegCommitCount = 0x0020;
+constexpr uint16_t kRegActive = 0x0028;
+constexpr uint16_t kRegOrderId = 0x0030;
+constexpr uint16_t kRegCaps = 0x0038;
+constexpr uint16_t kRegKill = 0x0040;
+constexpr uint16_t kRegLoader = 0x0048;
+constexpr uint16_t kRegArm = 0x0080;
+constexpr uint16_t kRegFilter = 0x0100;
+constexpr uint16_t kRegCounter = 0x0200;
+constexpr uint16_t kRegTwAddr = 0x0400;
+constexpr uint16_t kRegTwData = 0x0408;
+constexpr uint16_t kRegEventStatus = 0x0500;
+constexpr uint16_t kRegEventData = 0x0508;
+
+// BITS OF WIDE PORTS
+
+template <typename W>
+void put_bits(W& wide, int low, int width, uint64_t value) {
+  for (int i = 0; i < width; i++) {
+    int bit = low + i;
+    uint32_t mask = 1u << (bit % 32);
+    if ((value >> i) & 1) {
+      wide[bit / 32] |= mask;
+    } else {
+      wide[bit / 32] &= ~mask;
+    }
+  }
+}
+
+template <typename W>
+uint64_t get_bits(const W& wide, int low, int width) {
+  uint64_t value = 0;
+  for (int i = 0; i < width; i++) {
+    int bit = low + i;
+    if ((wide[bit / 32] >> (bit % 32)) & 1) value |= uint64_t(1) << i;
+  }
+  return value;
+}
+
+// PCIE CONTROLLER
+
+struct Completion {
+  int status = 0;
+  uint64_t data = 0;
+};
+
+struct Request {
+  int kind = 0;                 // 0 MRd, 1 MWr
+  uint16_t addr = 0;
+  int dwords = 2;
+  uint64_t data = 0;
+  uint8_t first_be = 0xF;
+  uint8_t last_be = 0xF;
+  uint8_t bar = 0;
+  uint8_t tag = 0;
+  bool expect_completion = true;
+  std::function<void(const Completion&)> done;
+};
+
+struct Step {
+  enum Kind { kRequest, kBarrier, kCall, kWait } kind = kCall;
+  Request request;
+  std::function<void()> call;
+  std::function<bool()> until;
+};
+
+class Harness;
+
+class Host {
+ public:
+  std::deque<Step> program;
+  std::deque<Request> queue;      // requests not yet presented
+  std::deque<Request> waiting;    // reads accepted, completions pending in order
+  bool presenting = false;
+  Request current;
+  uint8_t next_tag = 0;
+
+  void clear() {
+    program.clear();
+    queue.clear();
+    waiting.clear();
+    presenting = false;
+  }
+  bool idle() const { return queue.empty() && waiting.empty() && !presenting; }
+  void front(std::vector<Step> steps) {
+    for (auto it = steps.rbegin(); it != steps.rend(); ++it) program.push_front(*it);
+  }
+};
+
+Step write_step(uint16_t addr, uint64_t data, int dwords = 2) {
+  Step s;
+  s.kind = Step::kRequest;
+  s.request.kind = 1;
+  s.request.addr = addr;
+  s.request.data = data;
+  s.request.dwords = dwords;
+  s.request.last_be = dwords == 2 ? 0xF : 0;
+  s.request.expect_completion = false;
+  return s;
+}
+
+Step read_step(uint16_t addr, std::function<void(const Completion&)> done, int dwords = 2) {
+  Step s;
+  s.kind = Step::kRequest;
+  s.request.kind = 0;
+  s.request.addr = addr;
+  s.request.dwords = dwords;
+  s.request.last_be = dwords == 2 ? 0xF : 0;
+  s.request.done = std::move(done);
+  return s;
+}
+
+Step call_step(std::function<void()> call) {
+  Step s;
+  s.kind = Step::kCall;
+  s.call = std::move(call);
+  return s;
+}
+
+Step wait_step(std::function<bool()> until) {
+  Step s;
+  s.kind = Step::kWait;
+  s.until = std::move(until);
+  return s;
+}
+
+Step barrier_step() {
+  Step s;
+  s.kind = Step::kBarrier;
+  return s;
+}
+
+// HARNESS
+
+class Harness {
+ public:
+  Harness(const Case& c, VerilatedContext* context) : case_(c), context_(context) {
+    top_ = std::make_unique<Vwt_top>(context_, "top");
+    macs_ = {Mac(&case_.frames[0]), Mac(&case_.frames[1])};
+    segment_base_.assign(case_.segments, -1);
+    pattern_ = std::make_unique<ReadyPattern>(case_.tready_low_percent, case_.tready_seed);
+  }
+  int run();
+
+ private:
+  const Case& case_;
+  VerilatedContext* context_;
+  std::unique_ptr<Vwt_top> top_;
+  std::array<Mac, 2> macs_ = {Mac(nullptr), Mac(nullptr)};
+  std::unique_ptr<ReadyPattern> pattern_;
+  TimeSource time_;
+  wtm::Image image_;
+  Report report_;
+  Host host_;
+  bool trace_ = getenv("WT_TRACE") != nullptr;
+
+  // clocks and resets, periods counted from the first rising edge
+  int64_t line_period_ = -1;
+  int64_t host_period_ = -1;
+  int64_t line_pin_low_until_ = 40;       // the pin rises in this line period
+  int64_t host_pin_low_until_ = 10;
+  int64_t line_reset_at_ = -1;            // pending mid-traffic resets, in line periods
+  int64_t line_reset_length_ = 0;
+  int64_t host_reset_at_ = -1;            // line period of the host reset assertion
+  int64_t host_reset_length_ = 0;
+  int64_t host_ready_from_ = -1;          // first host period out of reset
+  int64_t line_ready_from_ = -1;          // first line period out of reset
+  bool line_in_reset_ = true;
+  bool host_in_reset_ = true;
+  std::vector<std::pair<int64_t, int64_t>> host_reset_windows_;  // in line periods
+  int host_epoch_ = 0;
+  int line_resets_seen_ = 0;              // line resets since the last host reset
+  int line_reset_events_ = 0;
+
+  // traffic
+  std::vector<int64_t> segment_base_;
+  std::vector<Epoch> epochs_;
+  std::array<bool, 2> mac_presented_{};
+  std::array<wtm::RxBeat, 2> mac_beat_{};
+  std::vector<bool> ready_;
+  int64_t kill_period_ = -1;
+  int64_t last_activity_ = 0;
+  int64_t last_progress_ = 0;             // line period of the last accepted request or completion
+  int64_t lost_beats_ = 0;
+  bool traffic_done_ = false;
+  bool finished_ = false;
+  bool events_paused_ = false;
+  bool bar0_done_ = false;
+  int config_epoch_ = -1;
+  EventCheck events_;
+  std::array<uint64_t, 32> counters_{};
+  bool counters_read_ = false;
+  std::vector<std::string> access_log_;
+
+  // line domain
+  void line_sample();
+  void line_drive();
+  // host domain
+  void host_sample();
+  void host_drive();
+  void host_program();
+  void complete(const Completion& completion, const Request& request);
+
+  // scripts
+  std::vector<Step> config_script(int segment);
+  std::vector<Step> poll(uint16_t addr, std::function<bool(uint64_t)> good, const std::string& what,
+                         std::function<void()> then);
+  void event_loop();
+  void final_script();
+  void after_line_reset();
+  void after_host_reset();
+  void bar0_error_script();
+  void expect(bool ok, const std::string& text) {
+    if (!ok) report_.fail(text);
+  }
+  bool line_ready() const { return !line_in_reset_ && line_period_ >= line_ready_from_; }
+  bool host_ready() const { return !host_in_reset_ && host_period_ >= host_ready_from_; }
+  Epoch& epoch() { return epochs_.back(); }
+  void start_epoch(int64_t base);
+  void finish();
+};
+
+// LINE DOMAIN
+
+void Harness::start_epoch(int64_t base) {
+  Epoch e;
+  e.base_period = base;
+  e.input.config = wtm::Config();
+  e.input.config.keywords = case_.config.keywords;  // image copies hold zeros until the reload
+  e.input.config_from = std::numeric_limits<int64_t>::max() / 4;
+  e.input.config_to = e.input.config_from;
+  epochs_.push_back(e);
+}
+
+void Harness::line_sample() {
+  int64_t p = line_period_;
+  bool ready_now = line_ready();
+  if (static_cast<int64_t>(ready_.size()) <= p) ready_.resize(p + 1, true);
+  ready_[p] = pattern_->ready(p);
+
+  // rx ports are ready out of reset except in line cycle 0
+  bool rx_ready = ready_now && p > epoch().base_period;
+  std::array<bool, 2> tready = {top_->rx0_tready != 0, top_->rx1_tready != 0};
+  for (int l = 0; l < 2; l++) {
+    if (tready[l] != rx_ready) {
+      expect(false, "rx" + std::to_string(l) + "_tready is " + std::to_string(tready[l]) + " in line period " +
+                        std::to_string(p) + (ready_now ? ", out of reset" : ", in reset"));
+    }
+    if (mac_presented_[l]) {
+      if (tready[l] && rx_ready) {
+        wtm::RxBeat beat = mac_beat_[l];
+        beat.cycle = p - epoch().base_period;
+        epoch().input.rx[l].push_back(beat);
+      } else {
+        lost_beats_++;
+      }
+      macs_[l].advance();
+      last_activity_ = p;
+    }
+  }
+
+  // order port
+  if (ready_now) {
+    int64_t c = p - epoch().base_period;
+    if (static_cast<int64_t>(epoch().port.size()) <= c) epoch().port.resize(c + 1);
+    PortBeat& b = epoch().port[c];
+    b.valid = top_->ord_tvalid;
+    b.data = top_->ord_tdata;
+    b.keep = top_->ord_tkeep;
+    b.last = top_->ord_tlast;
+    b.user = top_->ord_tuser;
+    b.accepted = b.valid && ready_[p];
+    if (b.valid) last_activity_ = p;
+    if (trace_ && b.valid) {
+      printf("trace ord period %lld cycle %lld data %016llx keep %02x last %d user %d ready %d\n",
+             static_cast<long long>(p), static_cast<long long>(c), static_cast<unsigned long long>(b.data), b.keep,
+             b.last, b.user, static_cast<int>(ready_[p]));
+    }
+  } else if (top_->ord_tvalid) {
+    expect(false, "ord_tvalid high in line reset, line period " + std::to_string(p));
+  }
+}
+
+void Harness::line_drive() {
+  int64_t p = line_period_;
+
+  // resets
+  if (p == line_pin_low_until_) {
+    top_->rst_line_n = 1;
+    line_ready_from_ = p + 2;
+  }
+  if (p == line_ready_from_ && line_in_reset_) {
+    line_in_reset_ = false;
+    start_epoch(p);
+    if (host_ready()) {
+      line_resets_seen_++;
+      line_reset_events_++;
+    }
+    if (!epochs_.empty() && epochs_.size() > 1) after_line_reset();
+  }
+  if (p == line_reset_at_) {
+    top_->rst_line_n = 0;
+    if (!line_in_reset_) epoch().end_cycle = p - epoch().base_period;
+    line_in_reset_ = true;
+    line_pin_low_until_ = p + line_reset_length_;
+    line_reset_at_ = -1;
+    events_paused_ = true;
+  }
+  if (p == host_reset_at_) {
+    top_->rst_host_n = 0;
+    host_in_reset_ = true;
+    host_pin_low_until_ = host_period_ + 1 + host_reset_length_;
+    host_reset_windows_.push_back({p, -1});
+    host_reset_at_ = -1;
+    host_.clear();
+    host_epoch_++;
+  }
+  if (p == kill_period_) top_->kill = 1;
+
+  // scheduled resets of the case, once their segment has started
+  for (const CaseReset& r : case_.resets) {
+    if (segment_base_[r.segment] < 0 || p + 1 != segment_base_[r.segment] + r.at) continue;
+    if (r.line) {
+      line_reset_at_ = p + 1;
+      line_reset_length_ = r.cycles;
+    } else {
+      host_reset_at_ = p + 1;
+      host_reset_length_ = r.cycles;
+    }
+  }
+  if (case_.kill_segment >= 0 && segment_base_[case_.kill_segment] >= 0 && kill_period_ < 0) {
+    kill_period_ = segment_base_[case_.kill_segment] + case_.kill_at;
+  }
+
+  // MACs
+  for (int l = 0; l < 2; l++) {
+    wtm::RxBeat beat{};
+    mac_presented_[l] = macs_[l].beat(p, segment_base_, &beat);
+    mac_beat_[l] = beat;
+  }
+  top_->rx0_tvalid = mac_presented_[0];
+  top_->rx0_tdata = mac_beat_[0].data;
+  top_->rx0_tkeep = mac_beat_[0].keep;
+  top_->rx0_tlast = mac_beat_[0].last;
+  top_->rx0_tuser = mac_beat_[0].user;
+  top_->rx1_tvalid = mac_presented_[1];
+  top_->rx1_tdata = mac_beat_[1].data;
+  top_->rx1_tkeep = mac_beat_[1].keep;
+  top_->rx1_tlast = mac_beat_[1].last;
+  top_->rx1_tuser = mac_beat_[1].user;
+
+  top_->ord_tready = pattern_->ready(p);
+  top_->tod = time_.tod(p);
+
+  if (!traffic_done_ && macs_[0].done() && macs_[1].done() && segment_base_.back() >= 0 &&
+      p > last_activity_ + case_.drain) {
+    traffic_done_ = true;
+  }
+}
+
+// HOST DOMAIN
+
+void Harness::complete(const Completion& completion, const Request& request) {
+  if (request.done) request.done(completion);
+}
+
+void Harness::host_sample() {
+  bool ready_now = host_ready();
+  expect(get_bits(top_->rq, 380, 1) == 0, "rq.valid high while the DMA engine is not built");
+  uint64_t rc_ready = top_->rc_ready;
+  if (rc_ready != (ready_now ? 1u : 0u)) {
+    expect(false, "rc_ready " + std::to_string(rc_ready) + " in host period " + std::to_string(host_period_) +
+                      (ready_now ? " out of reset" : " in reset"));
+  }
+  for (int k = 0; k < 3; k++) {
+    expect(get_bits(top_->h2c, 75 * k + 74, 1) == 0, "h2c valid high in the current build");
+  }
+  expect(top_->c2h_ready == 0, "c2h ready high in the current build");
+  if (!ready_now) {
+    expect(!top_->cq_ready, "cq_ready high in host reset, host period " + std::to_string(host_period_));
+    expect(get_bits(top_->cc, 341, 1) == 0, "cc.valid high in host reset");
+    return;
+  }
+
+  // CQ
+  if (host_.presenting && top_->cq_ready) {
+    last_progress_ = line_period_;
+    if (trace_) {
+      printf("trace cq host period %lld kind %d addr %04x data %016llx\n", static_cast<long long>(host_period_),
+             host_.current.kind, host_.current.addr, static_cast<unsigned long long>(host_.current.data));
+    }
+    if (host_.current.kind == 0 && host_.current.expect_completion) host_.waiting.push_back(host_.current);
+    host_.presenting = false;
+  }
+
+  // CC, always ready
+  if (get_bits(top_->cc, 341, 1)) {
+    Completion completion;
+    if (host_.waiting.empty()) {
+      expect(false, "completion without a read, host period " + std::to_string(host_period_));
+      return;
+    }
+    Request request = host_.waiting.front();
+    host_.waiting.pop_front();
+    last_progress_ = line_period_;
+    int status = static_cast<int>(get_bits(top_->cc, 72, 3));
+    int byte_count = static_cast<int>(get_bits(top_->cc, 59, 13));
+    int lower = static_cast<int>(get_bits(top_->cc, 52, 7));
+    int dwords = static_cast<int>(get_bits(top_->cc, 41, 11));
+    int requester = static_cast<int>(get_bits(top_->cc, 25, 16));
+    int completer = static_cast<int>(get_bits(top_->cc, 9, 16));
+    int tag = static_cast<int>(get_bits(top_->cc, 1, 8));
+    int keep = static_cast<int>(get_bits(top_->cc, 331, 8));
+    bool sop = get_bits(top_->cc, 340, 1);
+    bool eop = get_bits(top_->cc, 339, 1);
+    completion.status = status;
+    completion.data = get_bits(top_->cc, 75, 64);
+    char where[64];
+    snprintf(where, sizeof(where), "completion for read of 0x%04x: ", request.addr);
+    bool supported = request.first_be == 0xF && request.bar == 0 &&
+                     ((request.dwords == 1 && request.last_be == 0 && request.addr % 4 == 0) ||
+                      (request.dwords == 2 && request.last_be == 0xF && request.addr % 8 == 0));
+    expect(tag == request.tag && requester == kRequester, std::string(where) + "tag or requester ID");
+    expect(completer == kCompleter, std::string(where) + "completer ID");
+    expect(sop && eop, std::string(where) + "sop and eop");
+    expect(get_bits(top_->cc, 0, 1) == 0, std::string(where) + "poisoned");
+    if (supported) {
+      expect(status == 0 && dwords == request.dwords && byte_count == 4 * request.dwords &&
+                 lower == (request.addr & 0x7F) && keep == (request.dwords == 2 ? 3 : 1),
+             std::string(where) + "status " + std::to_string(status) + " dwords " + std::to_string(dwords) +
+                 " byte_count " + std::to_string(byte_count) + " lower_addr " + std::to_string(lower) + " dw_keep " +
+                 std::to_string(keep));
+      if (request.dwords == 1) completion.data &= 0xFFFFFFFFull;
+    } else {
+      expect(status == 1 && dwords == 0 && keep == 0 && byte_count == 4 * request.dwords,
+             std::string(where) + "unsupported read, expected UR, seen status " + std::to_string(status) +
+                 " dwords " + std::to_string(dwords) + " dw_keep " + std::to_string(keep) + " byte_count " +
+                 std::to_string(byte_count));
+    }
+    complete(completion, request);
+  }
+}
+
+void Harness::host_program() {
+
+  if (!host_ready()) return;
+  int budget = 16;
+  while (!host_.program.empty() && budget-- > 0) {
+    Step& s = host_.program.front();
+    if (s.kind == Step::kRequest) {
+      if (host_.queue.size() >= 4) return;
+      Request r = s.request;
+      r.tag = host_.next_tag++;
+      host_.queue.push_back(r);
+      host_.program.pop_front();
+    } else if (s.kind == Step::kBarrier) {
+      if (!host_.idle()) return;
+      host_.program.pop_front();
+    } else if (s.kind == Step::kWait) {
+      if (!s.until()) return;
+      host_.program.pop_front();
+    } else {
+      std::function<void()> call = s.call;
+      host_.program.pop_front();
+      call();
+    }
+  }
+}
+
+void Harness::host_drive() {
+  int64_t q = host_period_;
+  if (q == host_pin_low_until_) {
+    top_->rst_host_n = 1;
+    host_ready_from_ = q + 2;
+  }
+  if (q == host_ready_from_ && host_in_reset_) {
+    host_in_reset_ = false;
+    if (!host_reset_windows_.empty()) host_reset_windows_.back().second = line_period_;
+    if (host_epoch_ == 0) {
+      // first access in the first host cycle out of reset
+      host_.program.push_back(read_step(kRegId, [this](const Completion& c) {
+        access_log_.push_back("first access after power-up: ID " + hex64(c.data));
+        expect(c.data == kIdValue, "ID read after power-up gave " + hex64(c.data));
+      }));
+      host_.program.push_back(wait_step([this] { return line_ready(); }));
+      std::vector<Step> config = config_script(0);
+      for (Step& s : config) host_.program.push_back(s);
+      host_.program.push_back(call_step([this] { event_loop(); }));
+    } else {
+      after_host_reset();
+    }
+  }
+  host_program();
+
+  // present the next request
+  if (host_ready() && !host_.presenting && !host_.queue.empty()) {
+    host_.current = host_.queue.front();
+    host_.queue.pop_front();
+    host_.presenting = true;
+  }
+  auto& cq = top_->cq;
+  for (int w = 0; w < 12; w++) cq[w] = 0;
+  if (host_.presenting) {
+    const Request& r = host_.current;
+    put_bits(cq, 380, 1, 1);
+    put_bits(cq, 379, 1, 1);
+    put_bits(cq, 378, 1, 1);
+    put_bits(cq, 370, 8, r.kind == 1 ? (r.dwords == 2 ? 3 : 1) : 0);
+    if (r.kind == 1) put_bits(cq, 114, 64, r.dwords == 2 ? r.data : (r.data & 0xFFFFFFFFull));
+    put_bits(cq, 111, 3, r.kind);
+    put_bits(cq, 47, 64, 0xF0000000ull | r.addr);   // BAR0 at a host address, offset in bits 13:0
+    put_bits(cq, 36, 11, r.dwords);
+    put_bits(cq, 32, 4, r.first_be);
+    put_bits(cq, 28, 4, r.last_be);
+    put_bits(cq, 12, 16, kRequester);
+    put_bits(cq, 4, 8, r.tag);
+    put_bits(cq, 1, 3, r.bar);
+  }
+  top_->cc_ready = 1;
+}
+
+// SCRIPTS
+
+std::vector<Step> Harness::poll(uint16_t addr, std::function<bool(uint64_t)> good, const std::string& what,
+                                std::function<void()> then) {
+  auto value = std::make_shared<uint64_t>(0);
+  auto tries = std::make_shared<int>(0);
+  std::vector<Step> steps;
+  steps.push_back(read_step(addr, [value](const Completion& c) { *value = c.data; }));
+  steps.push_back(barrier_step());
+  steps.push_back(call_step([=] {
+    if (good(*value)) {
+      then();
+      return;
+    }
+    if (++*tries > 2000) {
+      report_.fail("timeout polling " + what + ", last value " + hex64(*value));
+      finished_ = true;
+      return;
+    }
+    int64_t until = host_period_ + 20;
+    std::vector<Step> again = poll(addr, good, what, then);
+    again.insert(again.begin(), wait_step([this, until] { return host_period_ >= until; }));
+    host_.front(again);
+  }));
+  return steps;
+}
+
+std::vector<Step> Harness::config_script(int segment) {
+  std::vector<Step> s;
+  auto epoch_ref = std::make_shared<int>(-1);
+  s.push_back(call_step([this, epoch_ref] { *epoch_ref = static_cast<int>(epochs_.size()) - 1; }));
+  s.push_back(read_step(kRegLoader, [this](const Completion& c) {
+    expect((c.data & 1) == 1, "LOADER.DISCARD clear after a reset: " + hex64(c.data));
+  }));
+  s.push_back(write_step(kRegLoader, 2));
+  s.push_back(read_step(kRegLoader, [this](const Completion& c) {
+    expect(c.data == 0, "LOADER after RESUME: " + hex64(c.data));
+  }));
+
+  // tables, filters, caps and order ID
+  std::vector<wtm::TableRecord> records = wtm::config_records(case_.config, image_);
+  int last_table = -1;
+  int last_addr = -2;
+  for (const wtm::TableRecord& r : records) {
+    if (r.table != last_table || r.addr != ((last_addr + 1) & 0xFFFF)) {
+      s.push_back(write_step(kRegTwAddr, (uint64_t(r.table) << 16) | r.addr));
+    }
+    s.push_back(write_step(kRegTwData, r.data));
+    last_table = r.table;
+    last_addr = r.addr;
+  }
+  for (int i = 0; i < wtm::kFilters; i++) {
+    s.push_back(write_step(kRegFilter + 8 * i, wtm::encode_filter(case_.config.settings.filter[i])));
+  }
+  s.push_back(write_step(kRegCaps, wtm::encode_caps(case_.config.settings.story_cap, case_.config.settings.second_cap)));
+  s.push_back(write_step(kRegOrderId, case_.config.settings.order_id_base));
+  s.push_back(read_step(kRegStatus, [this](const Completion& c) {
+    expect((c.data & 0x1F) == 1, "STATUS before the commit: " + hex64(c.data));
+  }));
+  s.push_back(barrier_step());
+
+  // commit; the model cannot place it exactly, so no frame may be filtered meanwhile
+  s.push_back(call_step([this, epoch_ref] {
+    epochs_[*epoch_ref].input.config_from = line_period_ - epochs_[*epoch_ref].base_period;
+  }));
+  s.push_back(write_step(kRegCommit, 0x1F));
+  auto after_commit = [this, epoch_ref, segment] {
+    int epoch_index = *epoch_ref;
+    std::vector<Step> t;
+    for (int w = 0; w < 4; w++) t.push_back(write_step(kRegArm + 8 * w, case_.config.arm[w]));
+    auto arm = std::make_shared<std::array<uint64_t, 4>>();
+    t.push_back(read_step(kRegActive, [this](const Completion& c) {
+      expect(c.data == 0xF, "ACTIVE after the commit: " + hex64(c.data));
+    }));
+    t.push_back(read_step(kRegStatus, [this](const Completion& c) {
+      expect((c.data & 0x1F) == 3, "STATUS after the commit: " + hex64(c.data));
+    }));
+    // ARM reads back through the crossing
+    auto poll_arm = std::make_shared<std::function<void()>>();
+    *poll_arm = [this, arm, epoch_index, segment, poll_arm]() {
+      std::vector<Step> u;
+      for (int w = 0; w < 4; w++) {
+        u.push_back(read_step(kRegArm + 8 * w, [arm, w](const Completion& c) { (*arm)[w] = c.data; }));
+      }
+      u.push_back(barrier_step());
+      u.push_back(call_step([this, arm, epoch_index, segment, poll_arm] {
+        for (int w = 0; w < 4; w++) {
+          if ((*arm)[w] != case_.config.arm[w]) {
+            int64_t until = host_period_ + 20;
+            host_.front({wait_step([this, until] { return host_period_ >= until; }), call_step(*poll_arm)});
+            return;
+          }
+        }
+        Epoch& e = epochs_[epoch_index];
+        e.input.config_to = line_period_ - e.base_period;
+        e.input.config = case_.config;
+        segment_base_[segment] = line_period_ + 200;
+        config_epoch_ = epoch_index;
+        access_log_.push_back("configuration of epoch " + std::to_string(epoch_index) + " done at line period " +
+                              std::to_string(line_period_));
+      }));
+      host_.front(u);
+    };
+    t.push_back(barrier_step());
+    t.push_back(call_step(*poll_arm));
+    host_.front(t);
+  };
+  for (Step& step : poll(kRegCommitCount, [](uint64_t v) { return (v & 0xFFFFFFFF) == 1; }, "COMMIT_COUNT",
+                         after_commit)) {
+    s.push_back(step);
+  }
+  return s;
+}
+
+void Harness::event_loop() {
+  if (finished_) return;
+  if (events_paused_) return;
+  if (case_.bar0_errors && !bar0_done_) {
+    bar0_done_ = true;
+    bar0_error_script();
+    return;
+  }
+  auto count = std::make_shared<uint64_t>(0);
+  std::vector<Step> s;
+  s.push_back(read_step(kRegEventStatus, [count](const Completion& c) { *count = c.data & 0x1FF; }));
+  s.push_back(barrier_step());
+  s.push_back(call_step([this, count] {
+    if (events_paused_) return;
+    std::vector<Step> t;
+    int host_epoch = host_epoch_;
+    for (uint64_t r = 0; r < *count; r++) {
+      auto record = std::make_shared<ReadEvent>();
+      record->host_epoch = host_epoch;
+      for (int w = 0; w < 7; w++) {
+        t.push_back(read_step(kRegEventData + 8 * w, [this, record, w, host_epoch](const Completion& c) {
+          record->words[w] = c.data;
+          if (w == 6 && host_epoch == host_epoch_) events_.read.push_back(*record);
+        }));
+      }
+    }
+    bool empty = *count == 0;
+    t.push_back(barrier_step());
+    t.push_back(call_step([this, empty] {
+      if (traffic_done_ && empty) {
+        final_script();
+        return;
+      }
+      int64_t until = host_period_ + (empty ? 200 : 0);
+      host_.front({wait_step([this, until] { return host_period_ >= until; }), call_step([this] { event_loop(); })});
+    }));
+    host_.front(t);
+  }));
+  host_.front(s);
+}
+
+void Harness::bar0_error_script() {
+  std::vector<Step> s;
+  Step ur = read_step(kRegId, [](const Completion&) {}, 1);
+  ur.request.first_be = 0x3;
+  s.push_back(ur);
+  Step odd = read_step(0x0004, [](const Completion&) {}, 2);
+  s.push_back(odd);
+  s.push_back(read_step(0x0004, [this](const Completion& c) {
+    expect(c.data == 0x57543254, "4-byte read of ID bits 63:32: " + hex64(c.data));
+  }, 1));
+  s.push_back(read_step(0x0600, [this](const Completion& c) { expect(c.data == 0, "unmapped offset reads " + hex64(c.data)); }));
+  Step bad = write_step(kRegCaps, 0x12345678);
+  bad.request.bar = 1;
+  s.push_back(bad);
+  s.push_back(read_step(kRegCaps, [this](const Completion& c) {
+    expect(c.data == wtm::encode_caps(case_.config.settings.story_cap, case_.config.settings.second_cap),
+           "CAPS after a discarded write: " + hex64(c.data));
+  }));
+  s.push_back(read_step(kRegStatus, [this](const Completion& c) {
+    expect((c.data & 0x10) != 0, "BAD_ACCESS not set by a write to BAR 1: " + hex64(c.data));
+  }));
+  s.push_back(write_step(kRegStatus, 0x10));
+  s.push_back(read_step(kRegStatus, [this](const Completion& c) {
+    expect((c.data & 0x10) == 0, "BAD_ACCESS not cleared by W1C: " + hex64(c.data));
+  }));
+  s.push_back(barrier_step());
+  s.push_back(call_step([this] { event_loop(); }));
+  host_.front(s);
+}
+
+void Harness::after_line_reset() {
+  // first access as soon as the line domain is out of reset, then the reload
+  int segment = -1;
+  for (const CaseReset& r : case_.resets) {
+    if (r.line) segment = r.segment;
+  }
+  std::vector<Step> s;
+  s.push_back(read_step(kRegCommitCount, [this](const Completion& c) {
+    access_log_.push_back("first access after the line reset: COMMIT_COUNT " + hex64(c.data));
+    expect(c.data == 0, "COMMIT_COUNT after a line reset: " + hex64(c.data));
+  }));
+  s.push_back(read_step(kRegActive, [this](const Completion& c) {
+    expect(c.data == 0, "ACTIVE after a line reset: " + hex64(c.data));
+  }));
+  s.push_back(read_step(kRegStatus, [this](const Completion& c) {
+    expect((c.data & 0x7) == 1, "STATUS after a line reset: " + hex64(c.data));
+  }));
+  s.push_back(read_step(kRegCounter + 8 * wtm::kCntTreset, [this](const Completion& c) {
+    expect(c.data == static_cast<uint64_t>(line_resets_seen_), "TRESET after a line reset: " + hex64(c.data));
+  }));
+  s.push_back(barrier_step());
+  s.push_back(wait_step([this, segment] { return macs_[0].segment_done(segment) && macs_[1].segment_done(segment); }));
+  s.push_back(call_step([this, segment] {
+    std::vector<Step> config = config_script(segment + 1);
+    config.push_back(call_step([this] {
+      events_paused_ = false;
+    }));
+    host_.front(config);
+  }));
+  // wait for the configuration to finish, then resume the events
+  host_.program.clear();
+  host_.front(s);
+  host_.program.push_back(wait_step([this] { return !events_paused_ && segment_base_.back() >= 0; }));
+  host_.program.push_back(call_step([this] { event_loop(); }));
+}
+
+void Harness::after_host_reset() {
+  line_resets_seen_ = 0;
+  std::vector<Step> s;
+  s.push_back(read_step(kRegId, [this](const Completion& c) {
+    access_log_.push_back("first access after the host reset: ID " + hex64(c.data));
+    expect(c.data == kIdValue, "ID read after a host reset gave " + hex64(c.data));
+  }));
+  s.push_back(read_step(kRegLoader, [this](const Completion& c) {
+    expect((c.data & 1) == 1, "LOADER.DISCARD after a host reset: " + hex64(c.data));
+  }));
+  s.push_back(write_step(kRegLoader, 2));
+  s.push_back(read_step(kRegStatus, [this](const Completion& c) {
+    expect((c.data & 0x1F) == 3, "STATUS after a host reset: " + hex64(c.data));
+  }));
+  s.push_back(read_step(kRegCommitCount, [this](const Completion& c) {
+    expect(c.data == 1, "COMMIT_COUNT after a host reset: " + hex64(c.data));
+  }));
+  s.push_back(read_step(kRegCounter + 8 * wtm::kCntTreset, [this](const Completion& c) {
+    expect(c.data == 0, "TRESET after a host reset: " + hex64(c.data));
+  }));
+  s.push_back(barrier_step());
+  s.push_back(call_step([this] { event_loop(); }));
+  host_.front(s);
+}
+
+void Harness::final_script() {
+  std::vector<Step> s;
+  for (int i = 0; i < 32; i++) {
+    s.push_back(read_step(kRegCounter + 8 * i, [this, i](const Completion& c) { counters_[i] = c.data; }));
+  }
+  s.push_back(read_step(kRegStatus, [this](const Completion& c) {
+    expect((c.data & 0x1F) == 3, "STATUS at the end: " + hex64(c.data));
+  }));
+  s.push_back(read_step(kRegKill, [this](const Completion& c) {
+    expect((c.data & 1) == (case_.kill_segment >= 0 ? 1u : 0u), "KILL at the end: " + hex64(c.data));
+  }));
+  s.push_back(barrier_step());
+  s.push_back(call_step([this] {
+    counters_read_ = true;
+    finished_ = true;
+  }));
+  host_.front(s);
+}
+
+// RUN
+
+void Harness::finish() {
+  // model of every epoch
+  for (size_t e = 0; e < epochs_.size(); e++) {
+    Epoch& ep = epochs_[e];
+    if (e + 1 == epochs_.size()) ep.end_cycle = line_period_ - ep.base_period;
+    int64_t base = ep.base_period;
+    ep.input.ord_ready = [this, base](int64_t c) {
+      int64_t p = base + c;
+      return p >= 0 && p < static_cast<int64_t>(ready_.size()) ? static_cast<bool>(ready_[p]) : true;
+    };
+    ep.input.tod = [this, base](int64_t c) { return time_.tod(base + c); };
+    ep.input.end_cycle = ep.end_cycle;
+    ep.input.image = image_;
+    if (ep.input.config_from > ep.end_cycle) {
+      // no commit in this epoch: the image copies hold zeros
+      ep.input.image = wtm::Image();
+    }
+    if (kill_period_ >= 0 && kill_period_ >= base) ep.input.kill_cycle = kill_period_ - base;
+    ep.expected = wtm::run_model(ep.input);
+    if (trace_) {
+      for (const wtm::StoryInfo& st : ep.expected.stories) {
+        printf("trace story %d lane %d feed %d seq %llu id %016llx header %lld symbols %d", st.serial, st.lane, st.feed,
+               static_cast<unsigned long long>(st.seq), static_cast<unsigned long long>(st.story_id),
+               static_cast<long long>(st.header_stamp), st.symbols);
+        for (const auto& h : st.hit_list) printf(" [pos %lld kw %lld stamp %lld]", (long long)h[0], (long long)h[1], (long long)h[2]);
+        printf("\n");
+      }
+      for (const wtm::Event& ev : ep.expected.events) printf("trace model event %s\n", ev.text().c_str());
+      for (const ReadEvent& r : events_.read) {
+        printf("trace read event %s cycle=%llu lane=%d feed=%d story=%d rule=%d delay=%d seq=%llu\n",
+               wtm::event_name(static_cast<int>(r.words[0] >> 59)), static_cast<unsigned long long>(r.words[0] & 0xFFFF),
+               static_cast<int>((r.words[0] >> 58) & 1), static_cast<int>((r.words[0] >> 56) & 3),
+               static_cast<int>((r.words[0] >> 48) & 0xFF), static_cast<int>((r.words[0] >> 40) & 0xFF),
+               static_cast<int>((r.words[0] >> 16) & 0xFFFF), static_cast<unsigned long long>(r.words[1]));
+      }
+      for (const wtm::OrderInfo& o : ep.expected.orders) {
+        printf("trace order story %d rule %d first %d trigger %lld due %lld start %lld fate %s\n", o.story, o.rule,
+               o.first, static_cast<long long>(o.trigger), static_cast<long long>(o.due),
+               static_cast<long long>(o.start_accept), o.fate.c_str());
+      }
+    }
+    for (const std::string& m : ep.expected.errors) report_.fail("model, epoch " + std::to_string(e) + ": " + m);
+    check_stream(ep, time_, ready_, &report_);
+  }
+
+  // counters of the final epoch
+  const wtm::ModelOutput& last = epochs_.back().expected;
+  if (!counters_read_) {
+    report_.fail("counters were not read");
+  } else {
+    printf("counter            read     model\n");
+    for (int i = 0; i < 32; i++) {
+      uint64_t want = i < 30 ? last.counters[i] : i == 30 ? static_cast<uint64_t>(line_resets_seen_) : 0;
+      if (counters_[i] || want) {
+        printf("  %-14s %8llu  %8llu\n", wtm::counter_name(i), static_cast<unsigned long long>(counters_[i]),
+               static_cast<unsigned long long>(want));
+      }
+      if (i == wtm::kCntEventsDropped) continue;
+      if (counters_[i] != want) {
+        report_.fail(std::string("counter ") + wtm::counter_name(i) + " is " + std::to_string(counters_[i]) +
+                     ", model " + std::to_string(want));
+      }
+    }
+  }
+
+  // events
+  events_.line_reset_events = line_reset_events_;
+  events_.line_reset_optional = host_epoch_ > 0;
+  auto optional = [this](int e, int64_t cycle) {
+    const Epoch& ep = epochs_[e];
+    if (e + 1 < static_cast<int>(epochs_.size()) && cycle >= ep.end_cycle - 300) return true;
+    int64_t p = ep.base_period + cycle;
+    for (auto& w : host_reset_windows_) {
+      if (p >= w.first - 300 && p <= (w.second < 0 ? line_period_ : w.second) + 300) return true;
+    }
+    return false;
+  };
+  check_events(epochs_, events_, optional, counters_[wtm::kCntEventsDropped], &report_);
+
+  // sequences never fire twice: one story number per (feed, sequence) among order events
+  std::map<std::pair<int, uint64_t>, std::set<int>> stories;
+  for (const ReadEvent& r : events_.read) {
+    int kind = static_cast<int>(r.words[0] >> 59);
+    if (kind != wtm::kEvOrder && kind != wtm::kEvOrderLate) continue;
+    stories[{static_cast<int>((r.words[0] >> 56) & 3), r.words[1]}].insert(static_cast<int>((r.words[0] >> 48) & 0xFF));
+  }
+  for (auto& item : stories) {
+    if (item.second.size() > 1) {
+      report_.fail("feed " + std::to_string(item.first.first) + " sequence " + std::to_string(item.first.second) +
+                   " fired from " + std::to_string(item.second.size()) + " stories");
+    }
+  }
+}
+
+int Harness::run() {
+  std::string error = wtm::build_image(case_.config.keywords, &image_);
+  if (!error.empty()) {
+    printf("FAIL %s: image builder rejects the keyword set: %s\n", case_.name.c_str(), error.c_str());
+    return 1;
+  }
+  // The reset pins fall after the first evaluation, so the asynchronous resets see an edge and
+  // clear the random initial state before any clock edge.
+  top_->rst_line_n = 1;
+  top_->rst_host_n = 1;
+  top_->clk_line = 0;
+  top_->clk_host = 0;
+  top_->kill = 0;
+  top_->ord_tready = 1;
+  top_->cc_ready = 1;
+  top_->h2c_ready = 7;
+  top_->rq_ready = 1;
+  top_->credit = (uint32_t(32) << 20) | (uint32_t(256) << 8) | 32;
+  top_->link = (1u << 25) | (uint32_t(kCompleter) << 9) | (1u << 6) | (2u << 3) | (1u << 2);
+  top_->eval();
+  context_->time(100);
+  top_->rst_line_n = 0;
+  top_->rst_host_n = 0;
+  top_->eval();
+
+  const int64_t watchdog = 4000000;
+  uint64_t next_line = 1000;
+  uint64_t next_host = 1000 + kHostPhasePs;
+  bool line_high = false;
+  bool host_high = false;
+  while (!finished_) {
+    uint64_t now = std::min(next_line, next_host);
+    context_->time(now);
+    if (now == next_line) {
+      if (!line_high) {
+        if (line_period_ >= 0) line_sample();
+        top_->clk_line = 1;
+        top_->eval();
+        line_period_++;
+        line_drive();
+        top_->eval();
+      } else {
+        top_->clk_line = 0;
+        top_->eval();
+      }
+      line_high = !line_high;
+      next_line += kLinePs / 2;
+    } else {
+      if (!host_high) {
+        if (host_period_ >= 0) host_sample();
+        top_->clk_host = 1;
+        top_->eval();
+        host_period_++;
+        host_drive();
+        top_->eval();
+      } else {
+        top_->clk_host = 0;
+        top_->eval();
+      }
+      host_high = !host_high;
+      next_host += kHostPs / 2;
+    }
+    if (context_->gotError() || context_->gotFinish()) {
+      report_.fail("simulation stopped by an assertion or $error at line period " + std::to_string(line_period_));
+      break;
+    }
+    if (line_period_ > last_progress_ + 200000) {
+      report_.fail("no BAR0 progress for 200,000 line cycles at line period " + std::to_string(line_period_) +
+                   (host_.presenting ? ", a request waits for cq_ready" : "") +
+                   (host_.waiting.empty() ? "" : ", a read waits for its completion"));
+      break;
+    }
+    if (line_period_ > watchdog) {
+      report_.fail("watchdog: still running at line period " + std::to_string(line_period_));
+      break;
+    }
+  }
+  top_->final();
+  if (!epochs_.empty() && (report_.failures.empty() || counters_read_)) finish();
+
+  printf("line periods %lld, beats lost %lld, epochs %zu\n", static_cast<long long>(line_period_),
+         static_cast<long long>(lost_beats_), epochs_.size());
+  for (const std::string& a : access_log_) printf("  %s\n", a.c_str());
+  static const wtm::ModelOutput none;
+  const wtm::ModelOutput& last = epochs_.empty() ? none : epochs_.back().expected;
+  printf("stories %zu orders %zu events expected %zu, read %d, matched %d, positions cross-checked %lld\n",
+         last.stories.size(), last.orders.size(), last.events.size(), report_.events_read, report_.events_matched,
+         static_cast<long long>(last.positions_checked));
+  for (const std::string& n : report_.notes) printf("NOTE %s\n", n.c_str());
+  printf("RESULT %s first_orders=%d exact_n=%d late=%d max_delay=%lld late_tready=%d further=%d\n", case_.name.c_str(),
+         report_.first_orders, report_.exact_n, report_.late, static_cast<long long>(report_.max_delay),
+         report_.late_tready, report_.further_orders);
+  for (const auto& c : report_.categories) printf("FAILURES %6d x %s\n", c.second, c.first.c_str());
+  for (const std::string& f : report_.failures) printf("  %s\n", f.c_str());
+  if (!report_.failures.empty()) {
+    printf("FAIL %s: %d failures in %zu kinds, first: %s\n", case_.name.c_str(), report_.count(),
+           report_.categories.size(), report_.failures[0].c_str());
+    return 1;
+  }
+  printf("PASS %s\n", case_.name.c_str());
+  return 0;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->fatalOnError(false);
+  context->commandArgs(argc, argv);
+  std::string path;
+  for (int i = 1; i < argc; i++) {
+    std::string arg = argv[i];
+    if (arg.rfind("+case=", 0) == 0) path = arg.substr(6);
+  }
+  if (path.empty()) {
+    printf("FAIL top: no +case=FILE given\n");
+    return 1;
+  }
+  Case c;
+  std::string error;
+  if (!load_case(path, &c, &error)) {
+    printf("FAIL top: %s\n", error.c_str());
+    return 1;
+  }
+  Harness harness(c, context.get());
+  return harness.run();
+}

@@ -1,0 +1,582 @@
+#!/usr/bin/env python3
+
+import argparse
+import os
+import random
+import struct
+import zlib
+
+from scapy.all import IP, UDP, Dot1Q, Ether, IPOption, PcapWriter, Raw
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+BLANK, EMIT, DROP, CONT = 2, 0, 1, 3
+GROUPS = [0xEF010101, 0xEF010102, 0xEF010103, 0xEF010104]
+PORT = 5000
+SEQ_BASE = [1_000_000, 2_000_000, 3_000_000, 4_000_000]
+
+
+# SYMBOLS
+
+def default_map():
+    entries = []
+    for code in range(256):
+        if 0x61 <= code <= 0x7A:
+            entries.append((EMIT, code - 0x60))
+        elif 0x41 <= code <= 0x5A:
+            entries.append((EMIT, code - 0x40))
+        elif 0x30 <= code <= 0x39:
+            entries.append((EMIT, code - 0x30 + 27))
+        elif code in (0x20, 0x09, 0x0A, 0x0D):
+            entries.append((BLANK, 0))
+        elif 0x80 <= code <= 0xBF:
+            entries.append((CONT, 63))
+        elif code < 0x20 or code == 0x7F:
+            entries.append((DROP, 63))
+        elif 0x21 <= code <= 0x2F:
+            entries.append((EMIT, code - 0x21 + 37))
+        elif 0x3A <= code <= 0x40:
+            entries.append((EMIT, code - 0x3A + 52))
+        elif 0x5B <= code <= 0x60:
+            entries.append((EMIT, 59 + (code & 3)))
+        else:
+            entries.append((EMIT, 63))
+    return entries
+
+
+def fold(data, entries):
+    symbols, last_blank = [], False
+    for code in data:
+        action, symbol = entries[code]
+        if action == EMIT:
+            symbols.append(symbol)
+            last_blank = False
+        elif action == BLANK:
+            if not last_blank:
+                symbols.append(symbol)
+            last_blank = True
+    return symbols
+
+
+def automaton_limits(keywords):
+    """States, most outputs of a state and stored transitions of a keyword set."""
+    children, depth, fail, outputs = [{}], [0], [0], [set()]
+    for kid, word in keywords.items():
+        node = 0
+        for s in word:
+            if s not in children[node]:
+                children[node][s] = len(children)
+                children.append({})
+                depth.append(depth[node] + 1)
+                fail.append(0)
+                outputs.append(set())
+            node = children[node][s]
+        outputs[node].add(kid)
+    order, queue = [], list(children[0].values())
+    while queue:
+        node = queue.pop(0)
+        order.append(node)
+        for s, nxt in children[node].items():
+            f = fail[node]
+            while f and s not in children[f]:
+                f = fail[f]
+            fail[nxt] = children[f].get(s, 0) if children[f].get(s, 0) != nxt else 0
+            queue.append(nxt)
+    for node in order:
+        outputs[node] |= outputs[fail[node]]
+
+    def step(node, s):
+        while node and s not in children[node]:
+            node = fail[node]
+        return children[node].get(s, 0)
+
+    stored = 0
+    for node in range(len(children)):
+        if depth[node] >= 2:
+            stored += sum(1 for s in range(64) if depth[step(node, s)] >= 3)
+    return len(children), max(len(o) for o in outputs), stored
+
+
+# FRAMES
+
+def message(feed, category, seq, story_id, headline, before=0, after=0, version=1,
+            offset=None, length=None):
+    offset = 32 + before if offset is None else offset
+    length = len(headline) if length is None else length
+    header = struct.pack(">BBBBQQHHQ", version, feed, category, 0, seq, story_id, offset, length, 0)
+    return header + bytes(before) + headline + bytes(after)
+
+
+def frame(payload, group, port=PORT, vlan=False, options=False, proto=17, ip_checksum=None,
+          flags=0, frag=0, udp_length=None, ip_length=None, ether_type=None, ihl=None, version=4):
+    eth = Ether(dst="01:00:5e:01:01:01", src="02:00:00:00:00:01")
+    if vlan:
+        eth = eth / Dot1Q(vlan=5)
+    ip = IP(src="10.0.0.1", dst="%d.%d.%d.%d" % tuple(group.to_bytes(4, "big")), proto=proto,
+            flags=flags, frag=frag, ttl=64, version=version)
+    if options:
+        ip.options = [IPOption(b"\x01\x01\x01\x00")]
+    if ihl is not None:
+        ip.ihl = ihl
+    if ip_length is not None:
+        ip.len = ip_length
+    udp = UDP(sport=4000, dport=port, chksum=0)
+    if udp_length is not None:
+        udp.len = udp_length
+    data = bytearray(bytes(eth / ip / udp / Raw(payload)))
+    l3 = 18 if vlan else 14
+    if ether_type is not None:
+        data[l3 - 2:l3] = ether_type.to_bytes(2, "big")
+    if ip_checksum is not None:
+        data[l3 + 10:l3 + 12] = ip_checksum.to_bytes(2, "big")
+    return bytes(data)
+
+
+def with_fcs(data, bad=False):
+    fcs = zlib.crc32(data) & 0xFFFFFFFF
+    if bad:
+        fcs ^= 0x00010000
+    return data + struct.pack("<I", fcs)
+
+
+def line_cycles(length):
+    """Line cycles a frame of this many bytes occupies at line rate (FCS, preamble and gap)."""
+    return (length + 4 + 8 + 12 + 7) // 8
+
+
+# CASE FILE
+
+class Case:
+    def __init__(self, name, seed, note):
+        self.name, self.seed, self.note = name, seed, note
+        self.rng = random.Random(seed)
+        self.lines = [[], []]        # (segment, start, frame with FCS)
+        self.keywords, self.rules, self.templates, self.maps = {}, {}, {}, {}
+        self.filters, self.arm, self.extra = [], [0, 0, 0, 0], []
+        self.caps, self.order_id = (255, 65535), 0x5000_0000_0000_0000
+        self.next_free = [0, 0]
+        self.seq = list(SEQ_BASE)
+        self.story = seed << 40
+
+    def add(self, line, data, start=None, segment=0, bad_fcs=False, gap=None):
+        """Queues a frame; start is a segment-relative cycle, else back to back at line rate."""
+        if start is None:
+            start = self.next_free[line] + (gap or 0)
+        raw = with_fcs(data, bad_fcs)
+        self.lines[line].append((segment, start, raw))
+        self.next_free[line] = start + line_cycles(len(data))
+        return start
+
+    def next_story(self, feed):
+        seq = self.seq[feed]
+        self.seq[feed] += 1
+        self.story += 1
+        return seq, self.story
+
+    def write(self):
+        for line in (0, 1):
+            writer = PcapWriter(os.path.join(HERE, "%s.line%d.pcap" % (self.name, line)), linktype=1, sync=True)
+            for _, _, raw in self.lines[line]:
+                writer.write(raw)
+            writer.close()
+        with open(os.path.join(HERE, self.name + ".case"), "w") as out:
+            out.write("# Generated by gen_cases.py (seed %d), do not edit. %s\n" % (self.seed, self.note))
+            out.write("case %s\n" % self.name)
+            for line in (0, 1):
+                out.write("pcap %d %s.line%d.pcap\n" % (line, self.name, line))
+            for kid in sorted(self.keywords):
+                out.write("keyword %d %s\n" % (kid, ",".join(str(s) for s in self.keywords[kid])))
+            for feed in sorted(self.maps):
+                out.write("map %d %s\n" % (feed, "".join("%02x" % ((a << 6) | s) for a, s in self.maps[feed])))
+            for rid in sorted(self.rules):
+                r = self.rules[rid]
+                refs = [(-1 if x is None else x) for x in r["required"] + r["excluded"]]
+                out.write("rule %d %d %d %d %s %x %d\n" % (rid, 1, r["at_end"], r["rearm"],
+                                                         " ".join(str(x) for x in refs), r["mask"], r["template"]))
+            for tid in sorted(self.templates):
+                t = self.templates[tid]
+                out.write("template %d %d %d %d %d %s\n" % (tid, t["length"], t["order_id"], t["story_id"],
+                                                            t["trigger"], t["data"][:t["length"]].hex()))
+            for i, (lines, feed, port, group) in enumerate(self.filters):
+                out.write("filter %d %d %d %d %x\n" % (i, lines, feed, port, group))
+            out.write("caps %d %d\n" % self.caps)
+            out.write("order_id %x\n" % self.order_id)
+            out.write("arm %s\n" % " ".join("%x" % w for w in self.arm))
+            for line in (0, 1):
+                for index, (segment, start, _) in enumerate(self.lines[line]):
+                    out.write("frame %d %d %d %d\n" % (line, segment, start, index))
+            for text in self.extra:
+                out.write(text + "\n")
+
+
+# CONFIGURATION
+
+def standard_filters(case):
+    for feed in range(4):
+        case.filters.append((3, feed, PORT, GROUPS[feed]))
+    case.filters.append((1, 0, PORT + 1, GROUPS[0]))   # line 0 only, second port of feed 0
+
+
+def add_keyword(case, kid, text, entries=None):
+    case.keywords[kid] = fold(text.encode("utf-8") if isinstance(text, str) else text, entries or default_map())
+    assert 1 <= len(case.keywords[kid]) <= 16, text
+
+
+def add_rule(case, rid, required, excluded=(), at_end=False, rearm=True, mask=(1 << 64) - 1, length=None):
+    req = list(required) + [None] * (4 - len(required))
+    exc = list(excluded) + [None] * (2 - len(excluded))
+    case.rules[rid] = dict(required=req, excluded=exc, at_end=int(at_end), rearm=int(rearm), mask=mask, template=rid)
+    if not rearm:
+        case.arm[rid // 64] |= 1 << (rid % 64)
+    if length is None:
+        pick = case.rng.random()
+        length = case.rng.randint(25, 40) if pick < 0.6 else case.rng.randint(41, 80) if pick < 0.9 else case.rng.randint(81, 128)
+    data = bytearray(case.rng.getrandbits(8) for _ in range(128))
+    data[16] = rid
+    # trigger time, story ID, rule and client order ID at fixed places so the harness can read them
+    case.templates[rid] = dict(length=length, trigger=0, story_id=8, order_id=17, data=bytes(data))
+
+
+SIXTEEN = ["2", "3", "4", "5", "6", "7", "8", "9", "23", "34", "45", "56", "67", "78", "89", "234"]
+LETTERS = "abcdefghijklmnopqrstuvwxyz"
+
+
+def keyword_set(case):
+    """256 keywords with shared prefixes and suffixes, overlaps, a 16-symbol keyword and the
+    sixteen-hit group. Returns the texts by ID."""
+    rng = case.rng
+    texts = {}
+    texts[0] = "breakingnewsalrt"
+    for i, w in enumerate(["he", "she", "his", "hers", "ushers"]):
+        texts[1 + i] = w
+    for i, w in enumerate(SIXTEEN):
+        texts[6 + i] = w
+    texts[22] = "caf\u00e9"
+    texts[23] = "na\u00efve"
+    texts[24] = "u.s."
+    texts[25] = "q3 gdp"
+    used = set(texts.values())
+    kid = 26
+    # stems with shared endings
+    endings = ["", "s", "ed", "ing", "er", "ers", "al", "ally"]
+    while kid < 26 + 16 * 8:
+        stem = "".join(rng.choice(LETTERS) for _ in range(rng.randint(4, 5)))
+        if any(stem in u or u in stem for u in used):
+            continue
+        for e in endings:
+            texts[kid] = stem + e
+            used.add(stem + e)
+            kid += 1
+    # bases and compounds ending in them
+    while kid < 26 + 128 + 64:
+        base = "".join(rng.choice(LETTERS) for _ in range(rng.randint(3, 6)))
+        pre = "".join(rng.choice(LETTERS) for _ in range(rng.randint(2, 4)))
+        if any(base in u or u in base or (pre + base) in u for u in used):
+            continue
+        texts[kid] = base
+        texts[kid + 1] = pre + base
+        used |= {base, pre + base}
+        kid += 2
+    while kid < 256:
+        word = "".join(rng.choice(LETTERS) for _ in range(rng.randint(5, 8)))
+        if any(word in u or u in word for u in used):
+            continue
+        texts[kid] = word
+        used.add(word)
+        kid += 1
+    for k, text in texts.items():
+        add_keyword(case, k, text)
+    states, outs, stored = automaton_limits(case.keywords)
+    assert states <= 1024 and outs <= 4 and stored <= 3500, (states, outs, stored)
+    return texts
+
+
+def random_rules(case):
+    rng = case.rng
+    for rid in range(256):
+        required, excluded, at_end, rearm, mask = [rid], [], False, True, (1 << 64) - 1
+        if rid % 8 == 3:
+            required.append((rid + 1) % 256)
+        if rid % 16 == 5:
+            excluded.append(rng.randrange(256))
+        if rid % 32 == 7:
+            at_end = True
+        if rid == 73:
+            required, at_end, mask = [], True, 1 << 63
+        if rid % 16 == 1:
+            rearm = False
+        if rid % 10 == 0:
+            mask = rng.getrandbits(64) | 1
+        add_rule(case, rid, required, excluded, at_end, rearm, mask)
+
+
+def headline(case, texts, hits, length):
+    """Random words with `hits` keywords placed among them, cut to at most `length` bytes."""
+    rng = case.rng
+    words = []
+    for _ in range(hits):
+        words.append(texts[rng.randrange(26, 256)] if rng.random() < 0.9 else texts[rng.randrange(0, 26)])
+    while sum(len(w) + 1 for w in words) < length:
+        words.append("".join(rng.choice(LETTERS + "   ,.") for _ in range(rng.randint(2, 9))))
+    rng.shuffle(words)
+    data = " ".join(words).encode("utf-8")
+    return data[:length] if len(data) > length else data
+
+
+def random_story(case, texts, line, feed, start=None, segment=0, gap=None, bad_fcs=False):
+    rng = case.rng
+    seq, story = case.next_story(feed)
+    length = rng.choice([rng.randint(1, 40), rng.randint(20, 120), rng.randint(100, 256)])
+    hits = rng.choice([0, 1, 1, 2, 2, 3])
+    text = headline(case, texts, hits, length)
+    category = 63 if rng.random() < 0.03 else rng.randrange(63)
+    payload = message(feed, category, seq, story, text, before=rng.choice([0, 0, 0, 8, 40]),
+                      after=rng.choice([0, 0, 16, 64, 200]))
+    data = frame(payload, GROUPS[feed], vlan=rng.random() < 0.1, options=rng.random() < 0.1)
+    return case.add(line, data, start=start, segment=segment, gap=gap, bad_fcs=bad_fcs), data
+
+
+def flush_frames(case, segment=0):
+    for line in (0, 1):
+        case.add(line, frame(b"\x00" * 40, 0x0A000001), start=0 if segment == 0 else None, segment=segment)
+
+
+# CASES
+
+def case_directed():
+    case = Case("uc1_directed", 11, "Directed keyword positions, overlaps and hits per beat.")
+    standard_filters(case)
+    texts = keyword_set(case)
+    for rid in range(256):
+        add_rule(case, rid, [rid], length=25 + rid % 16)
+    custom = default_map()
+    custom[ord("-")] = (BLANK, 0)
+    custom[ord("_")] = (DROP, 63)
+    custom[ord("~")] = (CONT, 63)
+    case.maps[3] = custom
+    add_keyword(case, 250, "x y")
+    texts[250] = "x y"
+    add_rule(case, 250, [250], length=32)
+    flush_frames(case)
+    rng = case.rng
+    start = [200]
+
+    def story(line, feed, data, before=0, after=0, vlan=False, options=False, at=None, category=5):
+        seq, sid = case.next_story(feed)
+        payload = message(feed, category, seq, sid, data, before=before, after=after)
+        when = start[0] if at is None else at
+        case.add(line, frame(payload, GROUPS[feed], vlan=vlan, options=options), start=when)
+        if at is None:
+            start[0] += 300
+
+    filler = lambda n: bytes(rng.choice(b"bcdfgjkmpvwz") for _ in range(n))  # no keyword letters run
+    long_kw = texts[0].encode()
+    # 16-symbol keyword ending at positions 15, 16, 31, 32, 47, 48 and on byte 255 of 256
+    for end in (15, 16, 31, 32, 47, 48, 63, 64, 127, 128):
+        data = filler(end - 15) + long_kw + filler(rng.randint(0, 30))
+        story(rng.randrange(2), rng.randrange(3), data)
+    story(0, 0, filler(240) + long_kw)
+    story(1, 1, filler(255 - 15 - 100) + long_kw + filler(100))
+    # a 2-symbol pattern straddling each window and warm-up boundary, one story each
+    pair = texts[1].encode()  # "he"
+    for boundary in (16, 32, 48, 64, 80, 128, 240, 255):
+        data = filler(boundary - 1) + pair + filler(rng.randint(0, 3))
+        story(rng.randrange(2), 2, data[:256])
+    # overlapping keywords, shared prefixes and suffixes in one headline
+    story(0, 0, b"the ushers said his hers " + texts[26].encode() + b" " + texts[27].encode() + b" " +
+          texts[26 + 128].encode() + b" " + texts[26 + 129].encode())
+    # sixteen hits in one beat on both lines in one cycle (headline beat-aligned)
+    for line, feed in ((0, 0), (1, 1)):
+        seq, sid = case.next_story(feed)
+        payload = message(feed, 5, seq, sid, b"23456789", before=6)
+        case.add(line, frame(payload, GROUPS[feed]), start=start[0])
+    start[0] += 300
+    # continuation bytes across a beat boundary, map of feed 3, keyword on the last byte
+    story(0, 0, b"cafe caf\xc3\xa9 au lait", before=5)
+    story(1, 3, b"x--_-y and x~y")
+    story(0, 1, b"a na\xc3\xafve u.s. q3 gdp")
+    story(1, 2, b"2")
+    story(0, 0, filler(20) + texts[40].encode(), vlan=True)
+    story(1, 2, filler(7) + texts[41].encode() + b" " + texts[42].encode(), options=True)
+    story(0, 1, filler(30) + texts[43].encode(), before=68, after=100)
+    # many keywords in one story: first order then further orders back to back in rule order
+    story(1, 0, b" ".join(texts[k].encode() for k in (60, 61, 100, 150, 151, 200, 201, 202)))
+    # identical stories of two feeds on both lines in one cycle: lane B's first order is late
+    for line, feed in ((0, 2), (1, 3)):
+        seq, sid = case.next_story(feed)
+        case.add(line, frame(message(feed, 5, seq, sid, b"news " + texts[70].encode()), GROUPS[feed]), start=start[0])
+    start[0] += 300
+    case.extra.append("drain 3000")
+    return case
+
+
+def random_traffic(case, texts, frames, feeds=((0, 1), (1, 2)), segment=0, shared=1):
+    """Both lines at line rate; feed `shared` is carried on both lines as an A/B pair."""
+    rng = case.rng
+    pending = [[], []]
+    for _ in range(frames):
+        for line in (0, 1):
+            feed = rng.choice(feeds[line])
+            if feed == shared and line == 1 and pending[1]:
+                data = pending[1].pop(0)
+                case.add(line, data, segment=segment)
+                continue
+            _, data = random_story(case, texts, line, feed, segment=segment)
+            if feed == shared and line == 0:
+                pending[1].append(data)
+
+
+def case_random(name, seed, frames, note, tready=None):
+    case = Case(name, seed, note)
+    standard_filters(case)
+    texts = keyword_set(case)
+    random_rules(case)
+    flush_frames(case)
+    random_traffic(case, texts, frames)
+    if tready:
+        case.extra.append(tready)
+    case.extra.append("drain 3000")
+    return case
+
+
+def case_errors():
+    case = Case("uc1_errors", 31, "Frame errors, FCS verdicts, duplicates, gaps and BAR0 errors.")
+    standard_filters(case)
+    texts = keyword_set(case)
+    random_rules(case)
+    flush_frames(case)
+    rng = case.rng
+    at = [100]
+
+    def put(line, data, bad=False, step=160):
+        case.add(line, data, start=at[0], bad_fcs=bad)
+        at[0] += step
+
+    def good(line, feed, text=None, after=0, bad=False, step=160, **kw):
+        seq, sid = case.next_story(feed)
+        text = text if text is not None else headline(case, texts, 2, 60)
+        put(line, frame(message(feed, 3, seq, sid, text, after=after), GROUPS[feed], **kw), bad, step)
+        return seq, sid
+
+    kw_rule = 221              # a plain word, on-match, re-arming, every category
+    kw = texts[kw_rule].encode()
+    for feed in range(3):
+        good(0, feed)
+    # header checks, each once on each line
+    for line in (0, 1):
+        seq, sid = case.seq[0], 77
+        body = message(0, 3, seq, sid, kw)
+        put(line, frame(body, GROUPS[0], ether_type=0x86DD))                # check 1
+        put(line, frame(body, GROUPS[0], vlan=True, ether_type=0x8100))     # double tag
+        put(line, frame(body, GROUPS[0], version=6))                        # check 2
+        put(line, frame(body, GROUPS[0], proto=6))                          # check 3
+        put(line, frame(body, GROUPS[0], ip_checksum=0x1234))               # check 4
+        put(line, frame(body, GROUPS[0], flags=1))                          # more fragments
+        put(line, frame(body, GROUPS[0], frag=3))
+        put(line, frame(body, GROUPS[0], port=PORT + 7))                    # check 5
+        put(line, frame(body, GROUPS[3] + 16))
+        put(line, frame(message(0, 3, seq, sid, kw), GROUPS[0], udp_length=39))   # check 6
+        put(line, frame(message(0, 3, seq, sid, kw, version=2), GROUPS[0]))     # check 7
+        put(line, frame(message(1, 3, seq, sid, kw), GROUPS[0]))
+        put(line, frame(message(0, 3, seq, sid, kw, offset=31), GROUPS[0]))
+        put(line, frame(message(0, 3, seq, sid, kw, length=0), GROUPS[0]))
+        put(line, frame(message(0, 3, seq, sid, kw + bytes(300), length=257), GROUPS[0]))
+        put(line, frame(message(0, 3, seq, sid, kw, length=len(kw) + 1), GROUPS[0]))
+        whole = frame(body, GROUPS[0])
+        for cut in (10, 16, 30, 40, 45, 60, 73):                             # runts
+            put(line, whole[:cut])
+    # the IPv4 total length is not checked, nor UDP length against it: both are messages
+    seq, sid = case.next_story(0)
+    put(0, frame(message(0, 3, seq, sid, kw), GROUPS[0], ip_length=20 + 39))
+    seq, sid = case.next_story(0)
+    put(1, frame(message(0, 3, seq, sid, kw), GROUPS[0], udp_length=200))
+    case.filters.append((2, 3, PORT + 2, GROUPS[3]))                        # line 1 only
+    put(0, frame(message(3, 3, 9, 9, kw), GROUPS[3], port=PORT + 2))        # line 0 not enabled
+    # truncated headlines, one ending before the headline starts
+    for cut in (74 + 3, 74 + 10, 74 - 1 + 1):
+        seq, sid = case.next_story(1)
+        data = frame(message(1, 3, seq, sid, kw + b" and more " + texts[31].encode()), GROUPS[1])
+        put(1, data[:cut])
+    # Ethernet padding after the datagram is ignored
+    seq, sid = case.next_story(2)
+    put(0, frame(message(2, 3, seq, sid, kw), GROUPS[2]) + bytes(30))
+    # FCS: bad after the order completed (long body), bad before the fire, bad mid-order
+    good(0, 0, kw, after=1400, bad=True, step=400)
+    good(1, 0, kw, bad=True)
+    # the frame's last beat is T + 82, so the verdict reaches the order unit at d + 5 while the
+    # 16-beat order is on the stream
+    seq, sid = case.next_story(0)
+    case.templates[kw_rule]["length"] = 128
+    plain = len(frame(message(0, 3, seq, sid, kw), GROUPS[0]))
+    trigger = (plain - 1) // 8
+    data = frame(message(0, 3, seq, sid, kw, after=8 * (trigger + 82) + 4 - plain), GROUPS[0])
+    assert (len(data) - 1) // 8 == trigger + 82
+    put(1, data, bad=True, step=400)
+    # duplicates, a stale copy, gaps and a gap fill from the other line
+    s1, _ = good(0, 1)
+    stories = []
+    for _ in range(3):
+        stories.append(good(0, 1, step=120))
+    put(1, frame(message(1, 3, s1, 5, kw), GROUPS[1]))                      # duplicate of s1
+    case.seq[1] += 3                                                         # gap of three
+    good(0, 1)
+    fill = case.seq[1] - 2
+    put(1, frame(message(1, 3, fill, 6, kw), GROUPS[1]))                    # gap fill on line 1
+    put(0, frame(message(1, 3, fill, 6, kw), GROUPS[1]))                    # its duplicate
+    case.seq[1] += 100
+    good(0, 1)                                                               # a range gap
+    put(1, frame(message(1, 3, s1, 5, kw), GROUPS[1]))                      # now stale
+    for _ in range(40):
+        good(rng.randrange(2), rng.randrange(3), bad=rng.random() < 0.2, step=rng.choice([20, 60, 120]))
+    case.extra.append("bar0_errors")
+    case.extra.append("drain 3000")
+    return case
+
+
+def case_line_reset():
+    case = Case("uc1_line_reset", 41, "Line reset alone in mid-traffic, reload, traffic again.")
+    standard_filters(case)
+    texts = keyword_set(case)
+    random_rules(case)
+    flush_frames(case)
+    random_traffic(case, texts, 150)
+    reset_at = case.lines[0][100][1] + 7                                     # inside a frame of line 0
+    case.extra.append("reset line 0 %d 40" % reset_at)
+    for _ in range(150):
+        for line in (0, 1):
+            random_story(case, texts, line, line * 2, segment=1)
+    case.extra.append("drain 3000")
+    return case
+
+
+def case_host_reset():
+    case = Case("uc1_host_reset", 51, "Host reset alone in mid-traffic; the line path keeps firing.")
+    standard_filters(case)
+    texts = keyword_set(case)
+    random_rules(case)
+    flush_frames(case)
+    random_traffic(case, texts, 300)
+    case.extra.append("reset host 0 %d 60" % case.lines[1][120][1])
+    case.extra.append("drain 3000")
+    return case
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Writes the pcap and case files of the top-level tests.")
+    parser.add_argument("cases", nargs="*", help="case names, all when empty")
+    args = parser.parse_args()
+    makers = {
+        "uc1_directed": case_directed,
+        "uc1_random": lambda: case_random("uc1_random", 21, 700, "Random headlines, both lines at line rate."),
+        "uc1_random2": lambda: case_random("uc1_random2", 22, 700, "Random headlines, both lines at line rate."),
+        "uc1_tready": lambda: case_random("uc1_tready", 23, 300, "Random headlines with ord_tready low at times.",
+                                          tready="tready random 8 23"),
+        "uc1_errors": case_errors,
+        "uc1_line_reset": case_line_reset,
+        "uc1_host_reset": case_host_reset,
+    }
+    for name in args.cases or makers:
+        makers[name]().write()
+
+
+if __name__ == "__main__":
+    main()

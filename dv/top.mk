@@ -1,0 +1,83 @@
+# TOP-LEVEL TESTS
+# Use case 1 on wt_top: a C++ harness built once under Verilator, checked against the reference
+# model. Each test ends with PASS or FAIL and prints its RESULT line.
+
+TOP_DIR := $(BUILD)/top
+TOP_BIN := $(TOP_DIR)/obj/Vwt_top
+TOP_CASES := dv/tests/cases
+TOP_RTL := $(shell grep -v '^[#+]' $(RTL_F))
+TOP_MODEL_SRC := dv/model/wt_model.cpp dv/model/wt_automaton.cpp
+TOP_TB_SRC := dv/tb/wt_tb.cpp dv/tb/wt_case.cpp dv/tb/wt_check.cpp
+TOP_HDR := $(wildcard dv/model/*.h dv/tb/*.h)
+TOP_CXXFLAGS := -O2 -std=c++17 -I$(abspath dv/model) -I$(abspath dv/tb)
+TOP_VFLAGS := --cc --exe -O2 --assert --x-assign unique --x-initial unique --x-initial-edge \
+  -Wno-fatal -Wno-lint -Wno-style --top-module wt_top \
+  -CFLAGS "$(TOP_CXXFLAGS)" -LDFLAGS -lz
+
+# test name and its fixed seed
+TOP_TESTS := uc1_directed uc1_random uc1_random2 uc1_errors uc1_line_reset uc1_host_reset uc1_tready
+TOP_SEED_uc1_directed := 1
+TOP_SEED_uc1_random := 2
+TOP_SEED_uc1_random2 := 3
+TOP_SEED_uc1_errors := 4
+TOP_SEED_uc1_line_reset := 5
+TOP_SEED_uc1_host_reset := 6
+TOP_SEED_uc1_tready := 7
+
+.PHONY: top-tests top-build top-model top-dryrun top-cases $(addprefix top-,$(TOP_TESTS))
+
+top-tests: top-model top-build
+	fail=0
+	for t in $(TOP_TESTS); do $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) top-$$t || fail=1; done
+	exit $$fail
+
+top-build: $(TOP_BIN)
+
+# The model of the RTL is generated only when the RTL changes, so a harness change recompiles
+# the harness alone.
+$(TOP_DIR)/obj/Vwt_top.mk: $(TOP_RTL) $(RTL_F)
+	mkdir -p $(TOP_DIR)
+	$(VERILATOR) $(TOP_VFLAGS) -Mdir $(TOP_DIR)/obj -f $(RTL_F) $(abspath $(TOP_MODEL_SRC) $(TOP_TB_SRC)) \
+	  > $(TOP_DIR)/verilate.log 2>&1 || { tail -40 $(TOP_DIR)/verilate.log; exit 1; }
+
+$(TOP_BIN): $(TOP_DIR)/obj/Vwt_top.mk $(TOP_MODEL_SRC) $(TOP_TB_SRC) $(TOP_HDR)
+	$(MAKE) -C $(TOP_DIR)/obj -f Vwt_top.mk -j 4 Vwt_top > $(TOP_DIR)/build.log 2>&1 \
+	  || { tail -40 $(TOP_DIR)/build.log; exit 1; }
+
+# $(1) test name
+define TOP_TEST
+top-$(1): $(TOP_BIN)
+	if $(TOP_BIN) +case=$(TOP_CASES)/$(1).case +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED_$(1)) \
+	  > $(TOP_DIR)/$(1).log 2>&1 && tail -1 $(TOP_DIR)/$(1).log | grep -q '^PASS'; then
+	  grep '^RESULT' $(TOP_DIR)/$(1).log; tail -1 $(TOP_DIR)/$(1).log
+	else
+	  tail -30 $(TOP_DIR)/$(1).log; exit 1
+	fi
+endef
+$(foreach t,$(TOP_TESTS),$(eval $(call TOP_TEST,$(t))))
+
+# Reference model alone: spec examples, image builder against brute force, directed cases
+$(TOP_DIR)/model_selftest: $(TOP_MODEL_SRC) dv/model/wt_model_test.cpp $(TOP_HDR)
+	mkdir -p $(TOP_DIR)
+	$(CXX) $(TOP_CXXFLAGS) -o $@ dv/model/wt_model_test.cpp $(TOP_MODEL_SRC)
+
+top-model: $(TOP_DIR)/model_selftest
+	$(TOP_DIR)/model_selftest > $(TOP_DIR)/model_selftest.log || { cat $(TOP_DIR)/model_selftest.log; exit 1; }
+	tail -1 $(TOP_DIR)/model_selftest.log
+
+# Model with ideal MAC timing on every case, no RTL
+$(TOP_DIR)/dryrun: $(TOP_MODEL_SRC) dv/tb/wt_dryrun.cpp dv/tb/wt_case.cpp dv/tb/wt_check.cpp $(TOP_HDR)
+	mkdir -p $(TOP_DIR)
+	$(CXX) $(TOP_CXXFLAGS) -o $@ dv/tb/wt_dryrun.cpp dv/tb/wt_case.cpp dv/tb/wt_check.cpp $(TOP_MODEL_SRC) -lz
+
+top-dryrun: $(TOP_DIR)/dryrun
+	fail=0
+	for t in $(TOP_TESTS); do
+	  $(TOP_DIR)/dryrun $(TOP_CASES)/$$t.case > $(TOP_DIR)/$$t.dryrun.log || fail=1
+	  tail -2 $(TOP_DIR)/$$t.dryrun.log
+	done
+	exit $$fail
+
+# Regenerates the committed pcap and case files (needs Scapy)
+top-cases:
+	python3 $(TOP_CASES)/gen_cases.py
