@@ -245,10 +245,12 @@ module wt_rule
       fired_base[lane] = (two_q[lane].start || (two_q[lane].story != fired_story_q[lane])) ?
           '0 : fired_q[lane];
     end
-    fires[0] = (two_q[0].valid && enable) ? (two_q[0].candidate & ~fired_base[0] & armed_q) : '0;
+    // A re-arming rule passes without its armed flag.
+    fires[0] = (two_q[0].valid && enable) ?
+        (two_q[0].candidate & ~fired_base[0] & (armed_q | ~two_q[0].oneshot)) : '0;
     clears[0] = fires[0] & two_q[0].oneshot;
     fires[1] = (two_q[1].valid && enable) ?
-        (two_q[1].candidate & ~fired_base[1] & armed_q & ~clears[0]) : '0;
+        (two_q[1].candidate & ~fired_base[1] & (armed_q | ~two_q[1].oneshot) & ~clears[0]) : '0;
     clears[1] = fires[1] & two_q[1].oneshot;
     // An arm pulse in the cycle of a fire leaves the rule armed, because the host's
     // write is the later intent.
@@ -312,8 +314,9 @@ module wt_rule
   else $error("wt_rule: one-shot rule fired on both lanes");
 
   a_fire_armed :
-  assert property (@(posedge clk) disable iff (!rst_n) ((fires[0] | fires[1]) & ~armed_q) == '0)
-  else $error("wt_rule: fire of a rule that is not armed");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((fires[0] & two_q[0].oneshot | fires[1] & two_q[1].oneshot) & ~armed_q) == '0)
+  else $error("wt_rule: fire of a one-shot rule that is not armed");
 
   a_fire_enable :
   assert property (@(posedge clk) disable iff (!rst_n) !enable |-> ((fires[0] | fires[1]) == '0))

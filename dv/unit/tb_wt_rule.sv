@@ -142,7 +142,7 @@ module tb_wt_rule;
           for (int r = 0; r < 256; r++) begin
             wt_rule_t rule;
             rule = m_rules[m_pipe2[l].bank][r];
-            if (m_matches(rule, m_pipe2[l]) && m_armed[r] && !cleared[r] && !m_fired[l][r]) begin
+            if (m_matches(rule, m_pipe2[l]) && (m_armed[r] || rule.rearm) && !cleared[r] && !m_fired[l][r]) begin
               lane_fire[l][r] = 1;
               m_fired[l][r]   = 1;
               if (!rule.rearm) cleared[r] = 1;
