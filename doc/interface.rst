@@ -1275,7 +1275,7 @@ cycle its first beat would have been presented had it not waited for room
 in the output buffer (see "Stream stalls"). With a delay above zero an
 order is logged as ``ORDER_LATE`` with the delay and counts in
 ``ORDERS_LATE``, otherwise it is logged as ``ORDER``. ``ORDERS`` counts
-every order that starts, replays excluded. Every start of a replay is
+every order that starts, replays included. Every start of a replay is
 logged as ``ORDER_LATE``.
 
 Caps
@@ -1365,8 +1365,9 @@ sent as that one beat with ``tlast`` and ``tuser``.
 Line reset
 ~~~~~~~~~~
 
-``ord_tvalid`` is low during a line reset. In the first cycle after it, the
-order unit presents one beat with ``tdata`` zero, ``tkeep`` all ones,
+``ord_tvalid`` is low during a line reset and in the first cycle after it,
+because the port is a register cleared by the reset. In the second cycle
+after it, the order unit presents one beat with ``tdata`` zero, ``tkeep`` all ones,
 ``tlast`` and ``tuser`` set, held until accepted. It closes any order the
 reset cut, as an error downstream. Orders follow only after it.
 
@@ -2163,7 +2164,7 @@ old or the new value, never a torn one.
      - fire records
    * - 17
      - ``ORDERS``
-     - orders started, replays excluded
+     - orders started, replays included
    * - 18
      - ``ORDERS_LATE``
      - late orders, replays excluded
