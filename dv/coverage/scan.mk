@@ -1,0 +1,7 @@
+# Coverage build of the scan-core harness, read after dv/scan/Makefile
+COVERAGE_DIR := $(ROOT)/dv/coverage
+VERILATOR_FLAGS += --coverage-line +define+WT_COVERAGE_TOP=tb_scan $(COVERAGE_DIR)/wt_coverage.vlt
+TB_SRCS += $(COVERAGE_DIR)/wt_coverage_hook.sv
+
+$(BUILD)/small/Vtb_scan $(BUILD)/full/Vtb_scan: $(COVERAGE_DIR)/wt_coverage.vlt $(COVERAGE_DIR)/wt_coverage_hook.sv \
+  $(COVERAGE_DIR)/scan.mk
