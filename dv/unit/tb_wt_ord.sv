@@ -1,0 +1,1849 @@
+// Unit testbench of wt_ord against a cycle model of the order scheduling rules.
+module tb_wt_ord;
+  import wt_pkg::*;
+
+  localparam int unsigned MaxCycles = 400000;
+  localparam int N = 80;
+
+  logic clk;
+  logic rst_n;
+  wt_fire_t [1:0] fire;
+  wt_story_rec_t [1:0] story;
+  wt_verdict_t [1:0] verdict;
+  wt_twr_t twr;
+  wt_ver_t ver;
+  wt_settings_t settings;
+  logic kill_pin;
+  logic kill_set;
+  logic kill_clear;
+  logic second_tick;
+  wt_stamp_t cycle;
+  wt_tod_t tod_sampled;
+  wt_stamp_t [1:0] hist_stamp;
+  wt_tod_t [1:0] hist_tod;
+  logic [63:0] ord_tdata;
+  logic [7:0] ord_tkeep;
+  logic ord_tvalid;
+  logic ord_tlast;
+  logic ord_tuser;
+  logic ord_tready;
+  wt_decide_t [1:0] decide;
+  logic [WT_RULES-1:0] rearm;
+  logic kill_active;
+  wt_event_req_t event_out;
+  wt_busy_t busy;
+  logic [WT_COUNTERS-1:0][1:0] count;
+
+  wt_ord #(
+      .CFG(WT_CFG_FULL)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fire(fire),
+      .story(story),
+      .verdict(verdict),
+      .twr(twr),
+      .ver(ver),
+      .settings(settings),
+      .kill_pin(kill_pin),
+      .kill_set(kill_set),
+      .kill_clear(kill_clear),
+      .second_tick(second_tick),
+      .cycle(cycle),
+      .tod_sampled(tod_sampled),
+      .hist_stamp(hist_stamp),
+      .hist_tod(hist_tod),
+      .ord_tdata(ord_tdata),
+      .ord_tkeep(ord_tkeep),
+      .ord_tvalid(ord_tvalid),
+      .ord_tlast(ord_tlast),
+      .ord_tuser(ord_tuser),
+      .ord_tready(ord_tready),
+      .decide(decide),
+      .rearm(rearm),
+      .kill_active(kill_active),
+      .event_out(event_out),
+      .busy(busy),
+      .count(count)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // TIME SOURCE
+  // Stands in for wt_time: a free-running cycle count, the ToD of the previous cycle and
+  // the history read one cycle after its stamp.
+  int now = 0;
+  int errors = 0;
+
+  function automatic longint tod_value(input int stamp);
+    return 64'h0000_0005_0000_0000 + 64'(stamp & 16'hffff) * 64'd37;
+  endfunction
+
+  assign cycle = 16'(now);
+  assign tod_sampled = tod_value(now - 1);
+
+  always @(posedge clk) begin
+    now <= now + 1;
+    for (int l = 0; l < 2; l++) hist_tod[l] <= tod_value(hist_stamp[l]);
+    if (now > MaxCycles) begin
+      $display("FAIL tb_wt_ord: watchdog at cycle %0d", now);
+      $fatal(1);
+    end
+  end
+
+  function automatic void fail(input string msg);
+    errors++;
+    if (errors < 30) $display("ERROR at cycle %0d: %s", now, msg);
+  endfunction
+
+  // REFERENCE MODEL
+  localparam int ModeEnqueue = 0;
+  localparam int ModeRetract = 1;
+  localparam int ModeUnretract = 2;
+
+  typedef struct {
+    bit valid;
+    int lane;
+    int feed;
+    longint seq;
+    longint story_id;
+    longint tod_frame;
+    bit bank;
+    bit tver;
+    bit fired;
+  } m_story_t;
+
+  typedef struct {
+    int story;
+    int lane;
+    int feed;
+    longint seq;
+    longint story_id;
+    longint tod_frame;
+    bit bank;
+    bit tver;
+    int stamp;
+    longint tod_trigger;
+    int rule;
+    int tmpl;
+    bit oneshot;
+    bit first;
+    bit retracted;
+  } m_order_t;
+
+  typedef struct {
+    int mode;
+    bit drop_first;
+    bit [255:0] rules;
+    m_order_t base;
+  } m_vec_t;
+
+  typedef struct {
+    m_order_t o;
+    longint order_id;
+    int words;
+    int start;
+    int natural_end;
+    int end_cycle;
+    bit ended;
+    wt_event_e end_kind;
+    bit first;
+    int due_ref;
+    bit [7:0] last_keep;
+    wt_tmpl_desc_t desc;
+    int uid;
+  } m_rec_t;
+
+  typedef struct {
+    bit [63:0] data;
+    bit [7:0] keep;
+    bit last;
+    bit user;
+    int owner;
+  } m_beat_t;
+
+  typedef struct {
+    bit valid;
+    int story;
+    int lane;
+    int feed;
+    longint seq;
+    longint story_id;
+    longint tod_frame;
+    bit bank;
+    bit tver;
+    bit [255:0] done;
+  } m_open_t;
+
+  bit model_on;
+  int m_uid = 0;
+  bit m_unret_pending[2];
+  m_vec_t m_unret_new[2];
+  longint m_id_now;
+  bit [7:0] m_tdata[2][256][128];
+  wt_tmpl_desc_t m_desc[2][256];
+  int m_map_tmpl[2][256];
+  bit m_map_oneshot[2][256];
+  m_story_t m_story[256];
+  bit m_bad[256];
+  int m_story_count[256];
+  int m_second_count;
+  longint m_order_id;
+  longint m_base_seen;
+  bit m_id_loaded;
+  bit m_held_first_valid[2];
+  m_order_t m_held_first[2];
+  bit m_held_vec_valid[2];
+  m_vec_t m_held_vec[2];
+  m_order_t m_firstq[$];
+  m_order_t m_furtherq[$];
+  bit m_cur_valid[2];
+  m_vec_t m_cur[2];
+  bit m_unret_valid[2];
+  m_vec_t m_unret[2];
+  m_vec_t m_vq0[$];
+  m_vec_t m_vq1[$];
+  bit m_replay_valid;
+  m_order_t m_replay;
+  longint m_replay_id;
+  m_rec_t m_recs[$];
+  m_beat_t m_beat[int];
+  m_open_t m_open[2];
+  bit m_kill_q;
+  bit m_pin_history[3];
+  bit m_twr_pending;
+  wt_twr_t m_twr_q;
+  bit m_twr_rules_bank;
+  bit m_twr_tmpl_bank;
+  bit m_exp_decide_valid[2];
+  int m_exp_decide_story[2];
+  bit m_exp_decide_close[2];
+  bit [255:0] m_exp_rearm;
+  int m_error_beat_at;
+  string m_events[$];
+  int m_counts[32];
+  int m_completed[string];  // story and rule of orders sent whole
+
+  function automatic string event_key(input wt_event_e kind, input int story, input int rule,
+                                      input int tmpl, input int delay, input int at_cycle);
+    return $sformatf("%s s%0d r%0d t%0d d%0d c%0d", kind.name(), story, rule, tmpl, delay,
+                     at_cycle & 16'hffff);
+  endfunction
+
+  function automatic void m_log(input wt_event_e kind, input m_order_t o, input int delay,
+                                input int at_cycle);
+    m_events.push_back(event_key(kind, o.story, o.rule, o.tmpl, delay, at_cycle));
+    case (kind)
+      WT_EV_ORDER: m_counts[WT_CNT_ORDERS]++;
+      WT_EV_ORDER_LATE: begin
+        m_counts[WT_CNT_ORDERS]++;
+        m_counts[WT_CNT_ORDERS_LATE]++;
+      end
+      WT_EV_CUT: m_counts[WT_CNT_CUT]++;
+      WT_EV_CAP_STORY: m_counts[WT_CNT_CAP_STORY]++;
+      WT_EV_CAP_SECOND: m_counts[WT_CNT_CAP_SECOND]++;
+      WT_EV_KILLED: m_counts[WT_CNT_KILLED]++;
+      WT_EV_QUEUE_FULL: m_counts[WT_CNT_QUEUE_FULL]++;
+      WT_EV_RETRACTED: m_counts[WT_CNT_RETRACTED]++;
+      WT_EV_UNRETRACTABLE: m_counts[WT_CNT_UNRETRACTABLE]++;
+      default: ;
+    endcase
+  endfunction
+
+  function automatic void model_reset();
+    for (int s = 0; s < 256; s++) begin
+      m_story[s] = '{default: 0};
+      m_bad[s] = 0;
+      m_story_count[s] = 0;
+    end
+    for (int b = 0; b < 2; b++) begin
+      for (int r = 0; r < 256; r++) begin
+        m_map_tmpl[b][r] = 0;
+        m_map_oneshot[b][r] = 1;
+        m_desc[b][r] = '0;
+      end
+    end
+    m_second_count = 0;
+    m_id_loaded = 0;
+    for (int l = 0; l < 2; l++) begin
+      m_held_first_valid[l] = 0;
+      m_held_vec_valid[l] = 0;
+      m_cur_valid[l] = 0;
+      m_unret_valid[l] = 0;
+      m_open[l] = '{default: 0};
+      m_exp_decide_valid[l] = 0;
+    end
+    m_firstq.delete();
+    m_furtherq.delete();
+    m_vq0.delete();
+    m_vq1.delete();
+    m_replay_valid = 0;
+    m_recs.delete();
+    m_beat.delete();
+    m_kill_q = 0;
+    m_pin_history = '{0, 0, 0};
+    m_twr_pending = 0;
+    m_exp_rearm = '0;
+    m_error_beat_at = -1;
+  endfunction
+
+  function automatic bit m_hit(input int number);
+    for (int l = 0; l < 2; l++) begin
+      if (verdict[l].valid && verdict[l].fcs_bad && int'(verdict[l].story) == number) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic bit due_reached(input int stamp, input int at_cycle);
+    int slack;
+    slack = (at_cycle + 2 - stamp - N) & 16'hffff;
+    return slack < 16'h8000;
+  endfunction
+
+  function automatic int lowest(input bit [255:0] rules);
+    for (int r = 0; r < 256; r++) if (rules[r]) return r;
+    return 0;
+  endfunction
+
+  function automatic bit [255:0] oneshot_mask(input bit bank);
+    bit [255:0] mask;
+    for (int r = 0; r < 256; r++) mask[r] = m_map_oneshot[bank][r];
+    return mask;
+  endfunction
+
+  // Beat w of an order: template bytes with the three fields patched, order ID last.
+  function automatic m_beat_t m_make_beat(input m_rec_t rec, input int word);
+    m_beat_t beat;
+    for (int k = 0; k < 8; k++) begin
+      int position;
+      bit [7:0] value;
+      position = word * 8 + k;
+      value = m_tdata[rec.o.tver][rec.o.tmpl][position];
+      if (rec.desc.trigger_en && position >= rec.desc.trigger_offset &&
+          position < rec.desc.trigger_offset + 8) begin
+        value = 8'(rec.o.tod_trigger >> (8 * (7 - (position - rec.desc.trigger_offset))));
+      end
+      if (rec.desc.story_id_en && position >= rec.desc.story_id_offset &&
+          position < rec.desc.story_id_offset + 8) begin
+        value = 8'(rec.o.story_id >> (8 * (7 - (position - rec.desc.story_id_offset))));
+      end
+      if (rec.desc.order_id_en && position >= rec.desc.order_id_offset &&
+          position < rec.desc.order_id_offset + 8) begin
+        value = 8'(rec.order_id >> (8 * (7 - (position - rec.desc.order_id_offset))));
+      end
+      beat.data[8*k+:8] = value;
+    end
+    beat.last  = (word == rec.words - 1);
+    beat.keep  = beat.last ? rec.last_keep : 8'hff;
+    beat.user  = 0;
+    beat.owner = rec.uid;
+    return beat;
+  endfunction
+
+  function automatic void m_start(input m_order_t o, input int kind, input int at_cycle);
+    m_rec_t rec;
+    int length;
+    int tail;
+    rec.o = o;
+    rec.uid = ++m_uid;
+    rec.desc = m_desc[o.tver][o.tmpl];
+    length = rec.desc.length;
+    if (length == 0) length = 1;
+    if (length > 128) length = 128;
+    rec.words = (length + 7) / 8;
+    tail = length - 8 * (rec.words - 1);
+    rec.last_keep = 8'((1 << tail) - 1);
+    rec.start = at_cycle + 2;
+    rec.natural_end = rec.start + rec.words - 1;
+    rec.end_cycle = rec.natural_end;
+    rec.ended = 0;
+    rec.end_kind = WT_EV_ORDER;
+    rec.first = (kind == 1);
+    rec.due_ref = (kind == 1) ? o.stamp + N : at_cycle + 2;
+    if (kind == 2) begin
+      rec.order_id = m_replay_id;
+    end else begin
+      rec.order_id = m_id_now;
+    end
+    for (int w = 0; w < rec.words; w++) m_beat[rec.start+w] = m_make_beat(rec, w);
+    m_recs.push_back(rec);
+  endfunction
+
+  // Cuts an order at a decision cycle: its beat in the next cycle becomes its last, with tuser.
+  function automatic void m_cut(input int index, input wt_event_e kind, input int at_cycle);
+    m_recs[index].ended = 1;
+    m_recs[index].end_kind = kind;
+    m_recs[index].end_cycle = at_cycle + 1;
+    m_beat[at_cycle+1].last = 1;
+    m_beat[at_cycle+1].user = 1;
+    for (int c = at_cycle + 2; c <= m_recs[index].natural_end; c++) begin
+      if (m_beat.exists(c) && m_beat[c].owner == m_recs[index].uid) m_beat.delete(c);
+    end
+  endfunction
+
+  function automatic m_order_t m_entry(input m_vec_t vec, input int rule);
+    m_order_t o;
+    o = vec.base;
+    o.rule = rule;
+    o.tmpl = m_map_tmpl[vec.base.bank][rule];
+    o.oneshot = m_map_oneshot[vec.base.bank][rule];
+    o.first = 0;
+    return o;
+  endfunction
+
+  // One model cycle, at the clock edge that ends cycle c.
+  function automatic void model_step(input int c);
+    bit kill_now;
+    bit pin_sync;
+    bit [255:0] rearm_next;
+    bit held_first_next_valid[2];
+    m_order_t held_first_next[2];
+    bit held_vec_next_valid[2];
+    m_vec_t held_vec_next[2];
+    int first_count_start;
+    int further_count_start;
+    bit taken[2];
+    bit share_full[2];
+    m_vec_t intake_vec[2];
+    bit intake_valid[2];
+    m_order_t further_new[$];
+    int issuing;
+    bit [255:0] complete_rules[2];
+
+    rearm_next = '0;
+    // the order counter restarts whenever the active base changes
+    m_id_now = (!m_id_loaded || settings.order_id_base != m_base_seen) ? settings.order_id_base : m_order_id;
+    m_order_id = m_id_now;
+    pin_sync = m_pin_history[1];
+    kill_now = m_kill_q || pin_sync || kill_set;
+    first_count_start = m_firstq.size();
+    further_count_start = m_furtherq.size();
+
+    // completion on the port in this cycle
+    for (int l = 0; l < 2; l++) complete_rules[l] = '0;
+    foreach (m_recs[i]) begin
+      if (!m_recs[i].ended && m_recs[i].natural_end == c) begin
+        m_completed[$sformatf("%0d.%0d", m_recs[i].o.story, m_recs[i].o.rule)] = 1;
+        for (int l = 0; l < 2; l++) begin
+          if (m_open[l].valid && m_recs[i].o.lane == l && m_recs[i].o.story == m_open[l].story) begin
+            m_open[l].done[m_recs[i].o.rule] = 1;
+          end
+        end
+      end
+    end
+
+    // verdicts
+    for (int l = 0; l < 2; l++) begin
+      bit match;
+      match = verdict[l].valid && m_open[l].valid && m_open[l].story == int'(verdict[l].story);
+      m_exp_decide_valid[l] = verdict[l].valid;
+      m_exp_decide_story[l] = verdict[l].story;
+      m_exp_decide_close[l] = match && m_open[l].done != 0;
+      if (match && verdict[l].fcs_bad && m_open[l].done != 0) begin
+        m_vec_t vec;
+        vec.mode = ModeUnretract;
+        vec.drop_first = 0;
+        vec.rules = m_open[l].done;
+        vec.base = '{default: 0};
+        vec.base.story = m_open[l].story;
+        vec.base.lane = l;
+        vec.base.feed = m_open[l].feed;
+        vec.base.seq = m_open[l].seq;
+        vec.base.story_id = m_open[l].story_id;
+        vec.base.tod_frame = m_open[l].tod_frame;
+        vec.base.bank = m_open[l].bank;
+        vec.base.tver = m_open[l].tver;
+        m_unret_pending[l] = 1;
+        m_unret_new[l] = vec;
+      end else begin
+        m_unret_pending[l] = 0;
+      end
+    end
+
+    // intake of fires in this cycle
+    for (int l = 0; l < 2; l++) begin
+      held_first_next_valid[l] = 0;
+      held_vec_next_valid[l]   = 0;
+      if (fire[l].valid) begin
+        int n;
+        bit bad_now;
+        bit first;
+        m_order_t base;
+        bit [255:0] rest;
+        n = fire[l].story;
+        bad_now = m_bad[n] || m_hit(n);
+        first = !m_story[n].fired;
+        m_story[n].fired = 1;
+        base = '{default: 0};
+        base.story = n;
+        base.lane = m_story[n].lane;
+        base.feed = m_story[n].feed;
+        base.seq = m_story[n].seq;
+        base.story_id = m_story[n].story_id;
+        base.tod_frame = m_story[n].tod_frame;
+        base.bank = m_story[n].bank;
+        base.tver = m_story[n].tver;
+        base.stamp = fire[l].stamp;
+        base.tod_trigger = tod_value(fire[l].stamp);
+        rest = fire[l].rules;
+        if (first && !bad_now) begin
+          int r0;
+          r0 = lowest(rest);
+          held_first_next_valid[l] = 1;
+          held_first_next[l] = base;
+          held_first_next[l].rule = r0;
+          held_first_next[l].tmpl = m_map_tmpl[base.bank][r0];
+          held_first_next[l].oneshot = m_map_oneshot[base.bank][r0];
+          held_first_next[l].first = 1;
+          rest[r0] = 0;
+        end
+        if (rest != 0) begin
+          held_vec_next_valid[l] = 1;
+          held_vec_next[l].mode = bad_now ? ModeRetract : ModeEnqueue;
+          held_vec_next[l].drop_first = 0;
+          held_vec_next[l].rules = rest;
+          held_vec_next[l].base = base;
+        end
+        if (bad_now) rearm_next |= fire[l].rules & oneshot_mask(base.bank);
+      end
+    end
+
+    // held intake: verdict in this cycle
+    for (int l = 0; l < 2; l++) begin
+      if (m_held_first_valid[l]) begin
+        m_held_first[l].retracted = m_hit(m_held_first[l].story);
+        if (m_held_first[l].retracted && m_held_first[l].oneshot)
+          rearm_next[m_held_first[l].rule] = 1;
+      end
+      if (m_held_vec_valid[l] && m_hit(m_held_vec[l].base.story)) begin
+        m_held_vec[l].mode = ModeRetract;
+        rearm_next |= m_held_vec[l].rules & oneshot_mask(m_held_vec[l].base.bank);
+      end
+    end
+
+    // queued entries, vectors and the replay: verdict in this cycle
+    foreach (m_firstq[i]) begin
+      if (m_hit(m_firstq[i].story)) begin
+        if (!m_firstq[i].retracted && m_firstq[i].oneshot) rearm_next[m_firstq[i].rule] = 1;
+        m_firstq[i].retracted = 1;
+      end
+    end
+    foreach (m_furtherq[i]) begin
+      if (m_hit(m_furtherq[i].story)) begin
+        if (!m_furtherq[i].retracted && m_furtherq[i].oneshot) rearm_next[m_furtherq[i].rule] = 1;
+        m_furtherq[i].retracted = 1;
+      end
+    end
+    for (int l = 0; l < 2; l++) begin
+      if (m_cur_valid[l] && m_cur[l].mode == ModeEnqueue && m_hit(m_cur[l].base.story)) begin
+        rearm_next |= m_cur[l].rules & oneshot_mask(m_cur[l].base.bank);
+      end
+    end
+    foreach (m_vq0[i]) begin
+      if (m_vq0[i].mode == ModeEnqueue && m_hit(m_vq0[i].base.story)) begin
+        rearm_next |= m_vq0[i].rules & oneshot_mask(m_vq0[i].base.bank);
+      end
+    end
+    foreach (m_vq1[i]) begin
+      if (m_vq1[i].mode == ModeEnqueue && m_hit(m_vq1[i].base.story)) begin
+        rearm_next |= m_vq1[i].rules & oneshot_mask(m_vq1[i].base.bank);
+      end
+    end
+    if (m_replay_valid && m_hit(m_replay.story)) begin
+      if (!m_replay.retracted && m_replay.oneshot) rearm_next[m_replay.rule] = 1;
+    end
+
+    // START DECISION
+    issuing = -1;
+    foreach (m_recs[i]) if (!m_recs[i].ended && m_recs[i].natural_end >= c + 2) issuing = i;
+    taken = '{0, 0};
+    begin
+      m_order_t candidate;
+      bit have_first;
+      int source;  // 0 queue, 1 lane A intake, 2 lane B intake
+      int winner;  // 0 none, 1 first, 2 replay, 3 further
+      m_order_t w;
+      bit stream_free;
+      have_first = 1;
+      source = 0;
+      if (m_firstq.size() != 0) candidate = m_firstq[0];
+      else if (m_held_first_valid[0]) begin
+        candidate = m_held_first[0];
+        source = 1;
+      end else if (m_held_first_valid[1]) begin
+        candidate = m_held_first[1];
+        source = 2;
+      end else have_first = 0;
+      winner = 0;
+      if (have_first && due_reached(candidate.stamp, c)) begin
+        winner = 1;
+        w = candidate;
+      end else if (m_replay_valid) begin
+        winner = 2;
+        w = m_replay;
+      end else if (m_furtherq.size() != 0 && due_reached(m_furtherq[0].stamp, c)) begin
+        winner = 3;
+        w = m_furtherq[0];
+      end
+      stream_free = (winner == 1) ? !(issuing >= 0 && m_recs[issuing].first) : (issuing < 0);
+      if (winner != 0 && stream_free) begin
+        int second_now;
+        wt_event_e drop_kind;
+        bit drop;
+        second_now = second_tick ? 0 : m_second_count;
+        drop = 1;
+        if (w.retracted || m_hit(w.story)) drop_kind = WT_EV_RETRACTED;
+        else if (kill_now) drop_kind = WT_EV_KILLED;
+        else if (winner != 2 && m_story_count[w.story] >= settings.story_cap)
+          drop_kind = WT_EV_CAP_STORY;
+        else if (winner != 2 && second_now >= settings.second_cap) drop_kind = WT_EV_CAP_SECOND;
+        else drop = 0;
+        if (winner == 1) begin
+          if (source == 0) void'(m_firstq.pop_front());
+          else taken[source-1] = 1;
+        end else if (winner == 2) begin
+          m_replay_valid = 0;
+        end else begin
+          void'(m_furtherq.pop_front());
+        end
+        if (drop) begin
+          m_log(drop_kind, w, 0, c);
+        end else begin
+          if (winner == 1 && issuing >= 0 && !m_hit(m_recs[issuing].o.story)) begin
+            // the order on the stream is cut and replayed after the first order
+            m_cut(issuing, WT_EV_CUT, c);
+            m_replay_valid = 1;
+            m_replay = m_recs[issuing].o;
+            m_replay_id = m_recs[issuing].order_id;
+          end
+          m_start(w, winner, c);
+          if (winner != 2) begin
+            m_order_id = m_id_now + 1;
+            if (m_story_count[w.story] < 255) m_story_count[w.story]++;
+            second_now++;
+          end
+        end
+        m_second_count = second_now;
+      end else begin
+        m_second_count = second_tick ? 0 : m_second_count;
+      end
+    end
+
+    // cuts of orders on the stream by a verdict or kill
+    foreach (m_recs[i]) begin
+      bit endable;
+      endable = !m_recs[i].ended && m_recs[i].natural_end > c && m_recs[i].start <= c + 1;
+      if (endable && m_hit(m_recs[i].o.story)) begin
+        if (m_recs[i].o.oneshot) rearm_next[m_recs[i].o.rule] = 1;
+        m_cut(i, WT_EV_RETRACTED, c);
+      end else if (endable && kill_now) begin
+        m_cut(i, WT_EV_KILLED, c);
+      end
+    end
+
+    // first orders not started go to the queue
+    begin
+      int written;
+      written = 0;
+      for (int l = 0; l < 2; l++) begin
+        share_full[l] = 0;
+        if (m_held_first_valid[l] && !taken[l]) begin
+          if (first_count_start + written < 8) begin
+            m_firstq.push_back(m_held_first[l]);
+            written++;
+          end else begin
+            share_full[l] = 1;
+          end
+        end
+      end
+    end
+
+    // EXPANDERS
+    for (int l = 0; l < 2; l++) begin
+      intake_valid[l] = m_held_vec_valid[l] || share_full[l];
+      intake_vec[l]   = m_held_vec[l];
+      if (share_full[l]) begin
+        if (!m_held_vec_valid[l]) begin
+          intake_vec[l].base  = m_held_first[l];
+          intake_vec[l].rules = '0;
+          intake_vec[l].mode  = m_held_first[l].retracted ? ModeRetract : ModeEnqueue;
+        end
+        intake_vec[l].rules[m_held_first[l].rule] = 1;
+        intake_vec[l].drop_first = 1;
+      end
+    end
+    for (int l = 0; l < 2; l++) begin
+      int source;  // 0 none, 1 current, 2 unret, 3 vector, 4 intake
+      m_vec_t work;
+      int mode;
+      int r;
+      m_order_t entry;
+      int vq_size;
+      vq_size = (l == 0) ? m_vq0.size() : m_vq1.size();
+      source  = 0;
+      if (m_cur_valid[l]) begin
+        source = 1;
+        work   = m_cur[l];
+      end else if (m_unret_valid[l]) begin
+        source = 2;
+        work   = m_unret[l];
+      end else if (vq_size != 0) begin
+        source = 3;
+        work   = (l == 0) ? m_vq0[0] : m_vq1[0];
+      end else if (intake_valid[l]) begin
+        source = 4;
+        work   = intake_vec[l];
+      end
+      // intake vector waits in the vector buffer or overflows
+      if (intake_valid[l] && source != 4) begin
+        if (vq_size < 4 || source == 3) begin
+          if (l == 0) m_vq0.push_back(intake_vec[l]);
+          else m_vq1.push_back(intake_vec[l]);
+        end else begin
+          m_order_t o;
+          o = m_entry(intake_vec[l], lowest(intake_vec[l].rules));
+          m_log(intake_vec[l].mode == ModeRetract ? WT_EV_RETRACTED : WT_EV_QUEUE_FULL, o, 0, c);
+        end
+      end
+      if (source == 3) begin
+        if (l == 0) void'(m_vq0.pop_front());
+        else void'(m_vq1.pop_front());
+      end
+      if (source == 2) m_unret_valid[l] = 0;
+      if (source != 0) begin
+        mode = work.mode;
+        if (mode == ModeEnqueue && m_hit(work.base.story)) mode = ModeRetract;
+        r = lowest(work.rules);
+        entry = m_entry(work, r);
+        entry.retracted = (mode == ModeRetract);
+        if (mode == ModeEnqueue && !work.drop_first && further_count_start + further_new.size() < 24) begin
+          further_new.push_back(entry);
+        end else if (mode == ModeRetract) begin
+          m_log(WT_EV_RETRACTED, entry, 0, c);
+        end else if (mode == ModeUnretract) begin
+          m_log(WT_EV_UNRETRACTABLE, entry, 0, c);
+        end else begin
+          m_log(WT_EV_QUEUE_FULL, entry, 0, c);
+        end
+        work.rules[r] = 0;
+        work.mode = mode;
+        work.drop_first = 0;
+        m_cur_valid[l] = (work.rules != 0);
+        m_cur[l] = work;
+      end
+      if (m_unret_pending[l]) begin
+        if (!m_unret_valid[l]) begin
+          m_unret_valid[l] = 1;
+          m_unret[l] = m_unret_new[l];
+        end else begin
+          m_counts[WT_CNT_EVENTS_DROPPED]++;
+        end
+      end
+    end
+    foreach (m_vq0[i])
+    if (m_vq0[i].mode == ModeEnqueue && m_hit(m_vq0[i].base.story)) m_vq0[i].mode = ModeRetract;
+    foreach (m_vq1[i])
+    if (m_vq1[i].mode == ModeEnqueue && m_hit(m_vq1[i].base.story)) m_vq1[i].mode = ModeRetract;
+    foreach (further_new[i]) m_furtherq.push_back(further_new[i]);
+    if (m_replay_valid && m_hit(m_replay.story)) m_replay.retracted = 1;
+
+    // port events of orders that start or end in this cycle
+    foreach (m_recs[i]) begin
+      if (m_recs[i].start == c) begin
+        int delay;
+        delay = (c - m_recs[i].due_ref) & 16'hffff;
+        m_log(delay == 0 ? WT_EV_ORDER : WT_EV_ORDER_LATE, m_recs[i].o, delay, c);
+      end
+    end
+    for (int i = m_recs.size() - 1; i >= 0; i--) begin
+      if (m_recs[i].end_cycle == c) begin
+        if (m_recs[i].ended) m_log(m_recs[i].end_kind, m_recs[i].o, 0, c);
+        m_recs.delete(i);
+      end
+    end
+
+    // STATE UPDATES
+    for (int l = 0; l < 2; l++) begin
+      if (verdict[l].valid) begin
+        if (verdict[l].fcs_bad) m_bad[verdict[l].story] = 1;
+        m_open[l].valid = 0;
+      end
+    end
+    for (int l = 0; l < 2; l++) begin
+      if (story[l].valid) begin
+        int n;
+        n = story[l].story;
+        m_story[n] = '{
+            valid: 1,
+            lane: story[l].lane,
+            feed: story[l].feed,
+            seq: story[l].seq,
+            story_id: story[l].story_id,
+            tod_frame: story[l].tod_frame,
+            bank: story[l].ver.rules,
+            tver: story[l].ver.tmpl,
+            fired: 0
+        };
+        m_bad[n] = 0;
+        m_story_count[n] = 0;
+        m_open[l] = '{
+            valid: 1,
+            story: n,
+            lane: l,
+            feed: story[l].feed,
+            seq: story[l].seq,
+            story_id: story[l].story_id,
+            tod_frame: story[l].tod_frame,
+            bank: story[l].ver.rules,
+            tver: story[l].ver.tmpl,
+            done: '0
+        };
+      end
+    end
+    m_id_loaded = 1;
+    m_base_seen = settings.order_id_base;
+    m_kill_q = pin_sync || kill_set || (m_kill_q && !kill_clear);
+    m_pin_history[1] = m_pin_history[0];
+    m_pin_history[0] = kill_pin;
+    m_exp_rearm = rearm_next;
+    for (int l = 0; l < 2; l++) begin
+      m_held_first_valid[l] = held_first_next_valid[l];
+      m_held_first[l] = held_first_next[l];
+      m_held_vec_valid[l] = held_vec_next_valid[l];
+      m_held_vec[l] = held_vec_next[l];
+    end
+
+    // table writes land one cycle after their record
+    if (m_twr_pending) begin
+      int a;
+      a = m_twr_q.addr;
+      case (m_twr_q.table_id)
+        WT_TBL_RULE: begin
+          if ((a & 3) == 0) m_map_tmpl[m_twr_rules_bank][a>>2] = m_twr_q.data[7:0];
+          if ((a & 3) == 1) m_map_oneshot[m_twr_rules_bank][a>>2] = !m_twr_q.data[62];
+        end
+        WT_TBL_TDESC: m_desc[m_twr_tmpl_bank][a&255] = m_twr_q.data[31:0];
+        WT_TBL_TDATA: begin
+          for (int k = 0; k < 8; k++) begin
+            m_tdata[m_twr_tmpl_bank][(a>>4)&255][(a&15)*8+k] = m_twr_q.data[63-8*k-:8];
+          end
+        end
+        default: ;
+      endcase
+    end
+    m_twr_pending = twr.valid && twr.addr < 16'd4096;
+    m_twr_q = twr;
+    m_twr_rules_bank = ~ver.rules;
+    m_twr_tmpl_bank = ~ver.tmpl;
+  endfunction
+
+
+  // STALL CHECKS
+  int stall_due[int];
+  int stall_first_rule[int];
+  bit stall_first_logged[int];
+  int stall_orders_fired = 0;
+  int stall_orders_done = 0;
+  int stall_first_seen = 0;
+  int stall_first_late = 0;
+
+  // The first send of a story's first order: late exactly when its first beat was
+  // accepted after the due cycle, with that delay.
+  function automatic void stall_event(input wt_event_t e);
+    int delay;
+    if (model_on || !(e.kind == WT_EV_ORDER || e.kind == WT_EV_ORDER_LATE)) return;
+    if (!stall_first_rule.exists(e.story) || stall_first_rule[e.story] != int'(e.rule)) return;
+    if (stall_first_logged.exists(e.story)) return;
+    stall_first_logged[e.story] = 1;
+    stall_first_seen++;
+    delay = (int'(e.cycle) - stall_due[e.story]) & 16'hffff;
+    if (delay == 0 && e.kind != WT_EV_ORDER) fail("stalls: on-time first order flagged late");
+    if (delay != 0 && (e.kind != WT_EV_ORDER_LATE || int'(e.delay) != delay)) begin
+      fail($sformatf(
+           "stalls: first order %0d cycles late logged as %s delay %0d",
+           delay,
+           e.kind.name(),
+           e.delay
+           ));
+    end
+    if (delay != 0) stall_first_late++;
+  endfunction
+
+  // CHECKER
+  int debug_from = -1;
+  int debug_to = -1;
+  string dut_events[$];
+  wt_event_t dut_log[$];
+  longint dut_counts[32];
+  int port_beats = 0;
+  int first_orders_on_time = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      model_reset();
+    end else begin
+      if (m_error_beat_at < 0) begin
+        m_error_beat_at = now + 1;
+        m_beat[now+1]   = '{data: '0, keep: 8'hff, last: 1, user: 1, owner: 0};
+      end
+      if (event_out.valid) begin
+        wt_event_t e;
+        e = event_out.event_rec;
+        dut_events.push_back(event_key(e.kind, e.story, e.rule, e.tmpl, e.delay, e.cycle));
+        dut_log.push_back(e);
+        if ((e.kind == WT_EV_ORDER || e.kind == WT_EV_ORDER_LATE) && e.tod_fire != tod_value(
+                e.cycle
+            )) begin
+          fail("tod_fire of an order event is not the ToD of its first beat");
+        end
+        stall_event(e);
+      end
+      for (int k = 0; k < 32; k++) dut_counts[k] += count[k];
+      if (model_on) begin
+        bit expect_valid;
+        expect_valid = m_beat.exists(now);
+        if (ord_tvalid !== expect_valid) begin
+          fail($sformatf("tvalid %0b, model %0b", ord_tvalid, expect_valid));
+        end else if (expect_valid) begin
+          m_beat_t b;
+          b = m_beat[now];
+          port_beats++;
+          if (ord_tdata !== b.data || ord_tkeep !== b.keep || ord_tlast !== b.last ||
+              ord_tuser !== b.user) begin
+            fail($sformatf(
+                 "beat %h keep %h last %0b user %0b, model %h keep %h last %0b user %0b",
+                 ord_tdata,
+                 ord_tkeep,
+                 ord_tlast,
+                 ord_tuser,
+                 b.data,
+                 b.keep,
+                 b.last,
+                 b.user
+                 ));
+          end
+        end
+        for (int l = 0; l < 2; l++) begin
+          if (decide[l].valid !== m_exp_decide_valid[l] ||
+              (m_exp_decide_valid[l] && (int'(decide[l].story) != m_exp_decide_story[l] ||
+                                         decide[l].close !== m_exp_decide_close[l]))) begin
+            fail($sformatf(
+                 "lane %0d decide %0b story %0d close %0b, model %0b story %0d close %0b",
+                 l,
+                 decide[l].valid,
+                 decide[l].story,
+                 decide[l].close,
+                 m_exp_decide_valid[l],
+                 m_exp_decide_story[l],
+                 m_exp_decide_close[l]
+                 ));
+          end
+        end
+        if (rearm !== m_exp_rearm) fail($sformatf("rearm %h, model %h", rearm, m_exp_rearm));
+        if (kill_active !== m_kill_q) fail("kill_active differs from the model");
+        if (now >= debug_from && now <= debug_to) begin
+          $display(
+              "[%0d] dut v%0b l%0b u%0b k%h d%h | model v%0b | fire %0b/%0b verdict %0b/%0b kill %0b | recs %0d furtherq %0d firstq %0d replay %0b",
+              now, ord_tvalid, ord_tlast, ord_tuser, ord_tkeep, ord_tdata, expect_valid,
+              fire[0].valid, fire[1].valid, verdict[0].valid, verdict[1].valid, m_kill_q,
+              m_recs.size(), m_furtherq.size(), m_firstq.size(), m_replay_valid);
+          if (event_out.valid) $display("      dut event %s", dut_events[$]);
+          foreach (m_recs[i]) begin
+            $display("      rec s%0d r%0d start %0d end %0d cut %0b at %0d", m_recs[i].o.story,
+                     m_recs[i].o.rule, m_recs[i].start, m_recs[i].natural_end, m_recs[i].ended,
+                     m_recs[i].end_cycle);
+          end
+        end
+        m_beat.delete(now);
+        model_step(now);
+      end
+    end
+  end
+
+  // DUT events of one kind since the last clear, optionally of one story and delay
+  function automatic int dut_event_count(input wt_event_e kind, input int story_number = -1,
+                                         input int delay = -1);
+    int n;
+    n = 0;
+    foreach (dut_log[i]) begin
+      if (dut_log[i].kind == kind && (story_number < 0 || int'(dut_log[i].story) == story_number) &&
+          (delay < 0 || int'(dut_log[i].delay) == delay)) begin
+        n++;
+      end
+    end
+    return n;
+  endfunction
+
+  task automatic expect_events(input string what, input wt_event_e kind, input int n,
+                               input int story_number = -1, input int delay = -1);
+    int seen;
+    seen = dut_event_count(kind, story_number, delay);
+    if (seen != n) fail($sformatf("%s: %0d %s events, expected %0d", what, seen, kind.name(), n));
+  endtask
+
+  // STIMULUS HELPERS
+  int story_counter = 0;
+  wt_tmpl_desc_t tb_desc[256];
+
+  task automatic idle_inputs();
+    fire = '0;
+    story = '0;
+    verdict = '0;
+    twr = '0;
+    kill_set = 0;
+    kill_clear = 0;
+    second_tick = 0;
+  endtask
+
+  task automatic tick();
+    @(negedge clk);
+    idle_inputs();
+  endtask
+
+  task automatic write_record(input wt_table_e table_id, input int addr, input logic [63:0] data);
+    twr.valid = 1;
+    twr.table_id = table_id;
+    twr.addr = 16'(addr);
+    twr.data = data;
+    tick();
+  endtask
+
+  // Template t in the shadow version: byte 0 = rule marker, the rest random.
+  task automatic load_template(input int t, input int length, input bit order_id_en,
+                               input int oid_offset, input bit story_id_en, input int sid_offset,
+                               input bit trigger_en, input int trig_offset);
+    wt_tmpl_desc_t desc;
+    bit [7:0] bytes[128];
+    desc.length = 8'(length);
+    desc.order_id_en = order_id_en;
+    desc.order_id_offset = 7'(oid_offset);
+    desc.story_id_en = story_id_en;
+    desc.story_id_offset = 7'(sid_offset);
+    desc.trigger_en = trigger_en;
+    desc.trigger_offset = 7'(trig_offset);
+    write_record(WT_TBL_TDESC, t, 64'(desc));
+    for (int b = 0; b < 128; b++) bytes[b] = 8'($urandom);
+    bytes[0] = 8'(t);
+    for (int w = 0; w < (length + 7) / 8; w++) begin
+      logic [63:0] word;
+      for (int k = 0; k < 8; k++) word[63-8*k-:8] = bytes[w*8+k];
+      write_record(WT_TBL_TDATA, t * 16 + w, word);
+    end
+  endtask
+
+  task automatic map_rule(input int rule, input int tmpl, input bit rearm_mode);
+    write_record(WT_TBL_RULE, rule * 4, 64'(tmpl));
+    write_record(WT_TBL_RULE, rule * 4 + 1, 64'(rearm_mode) << 62);
+  endtask
+
+  task automatic wait_idle_version(input bit version);
+    int guard;
+    guard = 0;
+    close_open_stories();
+    while (busy.tmpl[version] || busy.rules[version]) begin
+      tick();
+      guard++;
+      if (guard > 5000) begin
+        fail("version never became free");
+        return;
+      end
+    end
+  endtask
+
+  task automatic flip_versions();
+    ver.tmpl  = ~ver.tmpl;
+    ver.rules = ~ver.rules;
+    tick();
+  endtask
+
+  // Every story gets a verdict before the next story of its lane starts.
+  bit tb_open_valid[2];
+  int tb_open_story[2];
+
+  task automatic close_open_stories();
+    bit any;
+    any = 0;
+    for (int l = 0; l < 2; l++) begin
+      if (tb_open_valid[l]) begin
+        put_verdict(l, tb_open_story[l], 0);
+        any = 1;
+      end
+    end
+    if (any) tick();
+  endtask
+
+  task automatic start_story(input int lane, output int number);
+    if (tb_open_valid[lane] && !verdict[lane].valid) put_verdict(lane, tb_open_story[lane], 0);
+    tb_open_valid[lane] = 1;
+    tb_open_story[lane] = story_counter % 256;
+    number = story_counter % 256;
+    story_counter++;
+    story[lane].valid = 1;
+    story[lane].lane = 1'(lane);
+    story[lane].story = 8'(number);
+    story[lane].feed = 2'($urandom);
+    story[lane].category = 6'($urandom);
+    story[lane].seq = {$urandom, $urandom};
+    story[lane].story_id = {$urandom, $urandom};
+    story[lane].hl_length = 9'd64;
+    story[lane].ver = ver;
+    story[lane].tod_frame = {$urandom, $urandom};
+  endtask
+
+  // Fire presented now for a trigger beat stamped now - 77 + early, due in 3 - early cycles.
+  task automatic put_fire(input int lane, input int number, input bit [255:0] rules,
+                          input int lateness);
+    fire[lane].valid = 1;
+    fire[lane].lane  = 1'(lane);
+    fire[lane].story = 8'(number);
+    fire[lane].stamp = 16'(now - 77 - lateness);
+    fire[lane].rules = rules;
+  endtask
+
+  task automatic put_verdict(input int lane, input int number, input bit bad);
+    if (tb_open_valid[lane] && tb_open_story[lane] == number) tb_open_valid[lane] = 0;
+    verdict[lane].valid = 1;
+    verdict[lane].lane = 1'(lane);
+    verdict[lane].story = 8'(number);
+    verdict[lane].fcs_bad = bad;
+  endtask
+
+  task automatic reset_dut(input int hold);
+    tb_open_valid = '{0, 0};
+    rst_n = 0;
+    idle_inputs();
+    repeat (hold) @(negedge clk);
+    rst_n = 1;
+  endtask
+
+  task automatic drain(input int cycles_max);
+    int quiet;
+    quiet = 0;
+    for (int i = 0; i < cycles_max && quiet < 40; i++) begin
+      tick();
+      quiet = (ord_tvalid || event_out.valid) ? 0 : quiet + 1;
+    end
+  endtask
+
+  // Port watch: cycle of each order's first beat, by rule marker and story ID.
+  int first_beat_cycle[string];
+  bit in_packet = 0;
+  always @(posedge clk) begin
+    if (rst_n && ord_tvalid && ord_tready) begin
+      if (!in_packet) begin
+        first_beat_cycle[$sformatf("%0d", ord_tdata[7:0])] = now;
+      end
+      in_packet = !ord_tlast;
+    end
+    if (!rst_n) in_packet = 0;
+  end
+
+  // Setup used by most tests: rule r uses template r, lengths chosen per test.
+  // oneshot_mode: 0 all re-arming, 1 all one-shot, 2 every third one-shot.
+  // Directed tests keep byte 0, the rule marker, clear of patches.
+  int patch_low = 8;
+  task automatic setup_tables(input int lengths[$], input int oneshot_mode);
+    wait_idle_version(~ver.tmpl);
+    foreach (lengths[t]) begin
+      load_template(t, lengths[t], $urandom_range(0, 5) != 0, $urandom_range(patch_low, 127),
+                    $urandom_range(0, 5) != 0, $urandom_range(patch_low, 127), $urandom_range(0, 5
+                    ) != 0, $urandom_range(patch_low, 127));
+      map_rule(t, t, (oneshot_mode == 1 || (oneshot_mode == 2 && t % 3 == 0)) ? 1'b0 : 1'b1);
+    end
+    tick();
+    flip_versions();
+  endtask
+
+  // DIRECTED TESTS
+  // Exact N: one first order per story, lengths 1 to 128 bytes.
+  task automatic test_exact_n();
+    int lengths[$];
+    int n;
+    lengths = {1, 8, 9, 16, 64, 100, 128, 127};
+    setup_tables(lengths, 0);
+    foreach (lengths[t]) begin
+      start_story(t % 2, n);
+      tick();
+      put_fire(t % 2, n, 256'(1) << t, 0);
+      tick();
+      repeat (20) tick();
+      if (first_beat_cycle.exists($sformatf("%0d", t))) begin
+        first_orders_on_time++;
+      end else begin
+        fail($sformatf("order of template %0d never seen", t));
+      end
+    end
+    // the due cycle is exactly stamp + 80: check against the port watch
+    start_story(0, n);
+    tick();
+    put_fire(0, n, 256'(1) << 3, 0);
+    begin
+      int due;
+      due = now + 3;
+      first_beat_cycle.delete("3");
+      tick();
+      repeat (10) tick();
+      if (!first_beat_cycle.exists("3") || first_beat_cycle["3"] != due) begin
+        fail("first order not at stamp + 80");
+      end
+    end
+    drain(200);
+  endtask
+
+  // Further orders back to back, and a first order arriving late.
+  task automatic test_further();
+    int lengths[$];
+    int n;
+    lengths = {16, 24, 8, 128, 40};
+    setup_tables(lengths, 0);
+    start_story(0, n);
+    tick();
+    put_fire(0, n, 256'h1d, 0);  // rules 0, 2, 3, 4
+    tick();
+    repeat (5) tick();
+    put_fire(0, n, 256'h2, 0);  // later fire of the same story
+    tick();
+    repeat (10) tick();
+    start_story(1, n);
+    tick();
+    put_fire(1, n, 256'h3, 2);  // fire two cycles late
+    tick();
+    drain(400);
+    expect_events("late fire", WT_EV_ORDER_LATE, 1, n, 2);
+    // a fire five cycles early waits for its due cycle
+    start_story(0, n);
+    tick();
+    put_fire(0, n, 256'h4, -5);
+    first_beat_cycle.delete("2");
+    begin
+      int due;
+      due = now + 8;
+      tick();
+      drain(100);
+      if (!first_beat_cycle.exists("2") || first_beat_cycle["2"] != due)
+        fail("early fire not held to its due cycle");
+    end
+  endtask
+
+  // DR-5: first orders colliding in the same cycle and 13 cycles apart.
+  task automatic test_collisions();
+    int lengths[$];
+    int a;
+    int b;
+    lengths = {128, 128, 64};
+    setup_tables(lengths, 0);
+    start_story(0, a);
+    start_story(1, b);
+    tick();
+    put_fire(0, a, 256'h1, 0);
+    put_fire(1, b, 256'h2, 0);
+    tick();
+    drain(200);
+    expect_events("same-cycle collision", WT_EV_ORDER, 1, a, 0);
+    expect_events("same-cycle collision", WT_EV_ORDER_LATE, 1, b, 16);
+    start_story(0, a);
+    start_story(1, b);
+    tick();
+    put_fire(0, a, 256'h1, 0);
+    tick();
+    repeat (12) tick();
+    put_fire(1, b, 256'h4, 0);
+    tick();
+    drain(200);
+    expect_events("collision 13 cycles apart", WT_EV_ORDER, 1, a, 0);
+    expect_events("collision 13 cycles apart", WT_EV_ORDER_LATE, 1, b, 3);
+  endtask
+
+  // DR-4: stories every 18 cycles with two 128-byte orders, then every 10 cycles with
+  // three; every order completes or is logged as dropped.
+  task automatic test_overload();
+    int lengths[$];
+    int stories[$];
+    for (int t = 0; t < 6; t++) lengths.push_back(128);
+    setup_tables(lengths, 0);
+    for (int k = 0; k < 30; k++) begin
+      int n;
+      int lane;
+      lane = k % 2;
+      start_story(lane, n);
+      stories.push_back(n);
+      tick();
+      put_fire(lane, n, 256'h3, 0);
+      tick();
+      repeat (16) tick();
+    end
+    drain(3000);
+    foreach (stories[i]) begin
+      for (int r = 0; r < 2; r++) begin
+        bit done;
+        done = m_completed.exists($sformatf("%0d.%0d", stories[i], r));
+        if (!done && dut_event_count(WT_EV_QUEUE_FULL, stories[i]) == 0) begin
+          fail($sformatf("DR-4: order %0d of story %0d neither completed nor dropped", r, stories[i]
+               ));
+        end
+      end
+    end
+    if (dut_event_count(WT_EV_CUT) == 0) fail("DR-4: no further order was cut");
+    for (int k = 0; k < 60; k++) begin
+      int n;
+      int lane;
+      lane = k % 2;
+      start_story(lane, n);
+      tick();
+      put_fire(lane, n, 256'h7 << (k % 3), 0);
+      tick();
+      repeat (8) tick();
+    end
+    drain(3000);
+  endtask
+
+  // Issue 9 case 3: a due first order cuts a replay, which is then replayed again.
+  task automatic test_replay_cut();
+    int lengths[$];
+    int a;
+    int b;
+    int c;
+    lengths = {16, 128, 16, 16};
+    setup_tables(lengths, 0);
+    start_story(0, a);
+    start_story(1, b);
+    tick();
+    put_fire(0, a, 256'h3, 0);  // first order 0 (2 beats), further order 1 (16 beats)
+    tick();
+    repeat (5) tick();
+    put_fire(1, b, 256'h4, 0);  // cuts order 1
+    tick();
+    start_story(0, c);
+    repeat (4) tick();
+    put_fire(0, c, 256'h8, 0);  // due while the replay is on the stream
+    tick();
+    drain(400);
+    expect_events("replay cut", WT_EV_CUT, 2, a);
+    expect_events("replay cut", WT_EV_ORDER, 4, a);  // first order, further order and two replays
+    expect_events("replay cut", WT_EV_ORDER, 1, b, 0);
+    expect_events("replay cut", WT_EV_ORDER, 1, c, 0);
+    if (!m_completed.exists($sformatf("%0d.1", a))) fail("replayed order never completed");
+  endtask
+
+  // DR-6 order side: bad FCS before the first beat, mid-order, with the last beat
+  // presented, and after the order; then a later copy fires again.
+  task automatic test_fcs();
+    int lengths[$];
+    int n;
+    lengths = {64, 64, 64};
+    setup_tables(lengths, 1);
+    begin
+      int s1;
+      int s2;
+      int s3;
+      int s4;
+      int s5;
+      // before the first beat
+      start_story(0, s1);
+      tick();
+      put_verdict(0, s1, 1);
+      put_fire(0, s1, 256'h3, 0);
+      tick();
+      repeat (20) tick();
+      // mid-order
+      start_story(0, s2);
+      tick();
+      put_fire(0, s2, 256'h3, 0);
+      tick();
+      repeat (6) tick();
+      put_verdict(0, s2, 1);
+      tick();
+      repeat (30) tick();
+      // verdict in the cycle the last beat is presented: order 0 is 8 beats from due
+      start_story(1, s3);
+      tick();
+      put_fire(1, s3, 256'h1, 0);
+      tick();
+      repeat (2 + 7) tick();
+      put_verdict(1, s3, 1);
+      tick();
+      repeat (30) tick();
+      // after the order, with a further order still on the stream
+      start_story(1, s4);
+      tick();
+      put_fire(1, s4, 256'h5, 0);
+      tick();
+      repeat (14) tick();
+      put_verdict(1, s4, 1);
+      tick();
+      repeat (20) tick();
+      // the good copy fires again: rules 0 and 1 were re-armed
+      start_story(0, s5);
+      tick();
+      put_fire(0, s5, 256'h3, 0);
+      tick();
+      repeat (20) tick();
+      put_verdict(0, s5, 0);
+      tick();
+      drain(300);
+      expect_close(s1, 0, "bad FCS before the first beat");
+      expect_close(s2, 0, "bad FCS mid-order");
+      expect_close(s3, 1, "bad FCS with the last beat presented");
+      expect_close(s4, 1, "bad FCS after the order");
+      expect_close(s5, 1, "good FCS after a complete order");
+      expect_events("bad FCS before the first beat", WT_EV_RETRACTED, 2, s1);
+      expect_events("bad FCS before the first beat", WT_EV_ORDER, 0, s1);
+      expect_events("bad FCS mid-order", WT_EV_RETRACTED, 2, s2);
+      expect_events("bad FCS with the last beat presented", WT_EV_UNRETRACTABLE, 1, s3);
+      expect_events("bad FCS with the last beat presented", WT_EV_RETRACTED, 0, s3);
+      expect_events("bad FCS after the order", WT_EV_UNRETRACTABLE, 1, s4);
+      expect_events("bad FCS after the order", WT_EV_RETRACTED, 1, s4);
+      expect_events("good copy", WT_EV_ORDER, 2, s5);
+    end
+  endtask
+
+  // decide answers seen, by story
+  int decide_close[int];
+  always @(posedge clk) begin
+    for (int l = 0; l < 2; l++)
+    if (rst_n && decide[l].valid) decide_close[decide[l].story] = decide[l].close;
+  end
+
+  task automatic expect_close(input int number, input int close, input string what);
+    if (!decide_close.exists(number)) fail({what, ": no decide"});
+    else if (decide_close[number] != close)
+      fail($sformatf("%s: decide close %0d, expected %0d", what, decide_close[number], close));
+  endtask
+
+  // Issue 9 case 5: the verdict of story 16 leaves story 0's queued orders alone.
+  task automatic test_slot_reuse();
+    int lengths[$];
+    int first_story;
+    int n;
+    for (int t = 0; t < 12; t++) lengths.push_back(128);
+    setup_tables(lengths, 0);
+    while (story_counter % 16 != 0) story_counter++;
+    start_story(0, first_story);
+    tick();
+    put_fire(0, first_story, 256'hfff, 0);
+    tick();
+    put_verdict(0, first_story, 0);
+    tick();
+    for (int k = 0; k < 16; k++) begin
+      start_story(1, n);
+      tick();
+      if (k < 15) begin
+        put_verdict(1, n, 0);
+        tick();
+      end
+    end
+    if (n % 16 != first_story % 16) fail("slot reuse test did not reuse the slot");
+    put_fire(1, n, 256'h1, 0);
+    tick();
+    put_verdict(1, n, 1);
+    tick();
+    drain(3000);
+    for (int r = 1; r < 12; r++) begin
+      if (!m_completed.exists($sformatf("%0d.%0d", first_story, r))) begin
+        fail($sformatf("order of rule %0d of the old story did not complete", r));
+      end
+    end
+  endtask
+
+  // Kill from the pin and from the register: the stream closes within 4 cycles.
+  task automatic test_kill();
+    int lengths[$];
+    int n;
+    int pin_at;
+    int last_user_at;
+    lengths = {128, 128};
+    setup_tables(lengths, 0);
+    start_story(0, n);
+    tick();
+    put_fire(0, n, 256'h3, 0);
+    tick();
+    repeat (8) tick();
+    kill_pin = 1;
+    pin_at = now;
+    last_user_at = -1;
+    for (int i = 0; i < 10; i++) begin
+      tick();
+      if (ord_tvalid && ord_tlast && ord_tuser && last_user_at < 0) last_user_at = now;
+      if (ord_tvalid && now > pin_at + 4) fail("order beat more than 4 cycles after the kill pin");
+    end
+    if (last_user_at < 0 || last_user_at > pin_at + 4)
+      fail("no cut beat within 4 cycles of the kill pin");
+    // orders while killed are logged, not sent
+    start_story(1, n);
+    tick();
+    put_fire(1, n, 256'h1, 0);
+    tick();
+    repeat (10) tick();
+    kill_pin = 0;
+    repeat (4) tick();
+    if (!kill_active) fail("kill not sticky after the pin fell");
+    kill_clear = 1;
+    tick();
+    tick();
+    if (kill_active) fail("kill_clear did not clear the kill");
+    // register kill in mid-order
+    start_story(0, n);
+    tick();
+    put_fire(0, n, 256'h1, 0);
+    tick();
+    repeat (6) tick();
+    kill_set = 1;
+    pin_at   = now;
+    tick();
+    for (int i = 0; i < 6; i++) begin
+      if (ord_tvalid && now > pin_at + 4) fail("order beat more than 4 cycles after kill_set");
+      tick();
+    end
+    kill_clear = 1;
+    tick();
+    drain(200);
+  endtask
+
+  // Caps: two orders a story, one order a second window.
+  task automatic test_caps();
+    int lengths[$];
+    int n;
+    lengths = {8, 8, 8, 8};
+    setup_tables(lengths, 0);
+    settings.story_cap = 2;
+    start_story(0, n);
+    tick();
+    put_fire(0, n, 256'hf, 0);
+    tick();
+    drain(100);
+    expect_events("story cap 2", WT_EV_CAP_STORY, 2, n);
+    expect_events("story cap 2", WT_EV_ORDER, 2, n);
+    settings.story_cap = 0;
+    start_story(1, n);
+    tick();
+    put_fire(1, n, 256'h1, 0);
+    tick();
+    drain(100);
+    expect_events("story cap 0", WT_EV_CAP_STORY, 1, n);
+    settings.story_cap = 8'hff;
+    settings.second_cap = 3;
+    second_tick = 1;
+    tick();
+    start_story(0, n);
+    tick();
+    put_fire(0, n, 256'hf, 0);
+    tick();
+    repeat (10) tick();
+    second_tick = 1;
+    start_story(1, n);
+    tick();
+    put_fire(1, n, 256'h3, 0);
+    tick();
+    drain(100);
+    expect_events("second cap", WT_EV_CAP_SECOND, 1);
+    expect_events("second cap", WT_EV_ORDER, 3 + 2 + 2);
+    settings.second_cap = 16'hffff;
+  endtask
+
+  // DR-9: line reset in mid-order, then the error beat before the next order.
+  task automatic test_reset_mid_order();
+    int lengths[$];
+    int n;
+    lengths = {128};
+    setup_tables(lengths, 0);
+    start_story(0, n);
+    tick();
+    put_fire(0, n, 256'h1, 0);
+    tick();
+    repeat (8) tick();
+    reset_dut(2);
+    // first cycle after reset: a story start and a template write together
+    ver = '0;
+    start_story(0, n);
+    tick();
+    if (!(ord_tvalid && ord_tlast && ord_tuser && ord_tkeep == 8'hff && ord_tdata == '0)) begin
+      fail("no error beat right after the line reset");
+    end
+    setup_tables(lengths, 0);
+    start_story(1, n);
+    tick();
+    put_fire(1, n, 256'h1, 0);
+    tick();
+    drain(200);
+  endtask
+
+  // RANDOM TRAFFIC
+  typedef struct {
+    bit active;
+    int number;
+    int fires_left;
+    int verdict_in;
+    int old_number;
+    int old_window;
+  } lane_state_t;
+
+  task automatic random_traffic(input int n_cycles, input int rate, input bit with_reset);
+    lane_state_t lanes[2];
+    int reset_at;
+    int lengths[$];
+    for (int t = 0; t < 16; t++) lengths.push_back($urandom_range(1, 128));
+    patch_low = 0;
+    setup_tables(lengths, 2);
+    patch_low = 8;
+    lanes[0] = '{default: 0};
+    lanes[1] = '{default: 0};
+    reset_at = with_reset ? $urandom_range(n_cycles / 4, n_cycles / 2) : -1;
+    settings.story_cap = 8'($urandom_range(2, 6));
+    for (int i = 0; i < n_cycles; i++) begin
+      if (i == reset_at) begin
+        compare_at_reset();
+        reset_dut($urandom_range(1, 3));
+        ver = '0;
+        lanes[0] = '{default: 0};
+        lanes[1] = '{default: 0};
+        setup_tables(lengths, 2);
+        continue;
+      end
+      for (int l = 0; l < 2; l++) begin
+        bit fired_now;
+        fired_now = 0;
+        // a fire after the story's verdict, as when the frame ends before its releases
+        if (lanes[l].old_window > 0) begin
+          lanes[l].old_window--;
+          if ($urandom_range(0, 15) == 0) begin
+            put_fire(l, lanes[l].old_number, 256'(1) << $urandom_range(0, 15), 0);
+            lanes[l].old_window = 0;
+            fired_now = 1;
+          end
+        end
+        if (!lanes[l].active) begin
+          if ($urandom_range(0, rate) == 0) begin
+            int n;
+            start_story(l, n);
+            lanes[l].active = 1;
+            lanes[l].number = n;
+            lanes[l].fires_left = $urandom_range(0, 3);
+            lanes[l].verdict_in = $urandom_range(2, 60);
+          end
+        end else begin
+          if (!fired_now && lanes[l].fires_left > 0 && $urandom_range(0, 3) == 0) begin
+            bit [255:0] rules;
+            rules = '0;
+            for (int k = $urandom_range(1, 3); k > 0; k--) rules[$urandom_range(0, 15)] = 1;
+            put_fire(l, lanes[l].number, rules, ($urandom_range(0, 9) == 0) ? $urandom_range(0, 8
+                     ) - 4 : 0);
+            lanes[l].fires_left--;
+          end
+          lanes[l].verdict_in--;
+          if (lanes[l].verdict_in == 0) begin
+            put_verdict(l, lanes[l].number, $urandom_range(0, 4) == 0);
+            lanes[l].active = 0;
+            lanes[l].old_number = lanes[l].number;
+            lanes[l].old_window = 20;
+          end
+        end
+      end
+      if ($urandom_range(0, 2000) == 0) kill_set = 1;
+      if (kill_active && $urandom_range(0, 30) == 0) kill_clear = 1;
+      if ($urandom_range(0, 700) == 0) second_tick = 1;
+      if ($urandom_range(0, 3000) == 0) settings.order_id_base = {$urandom, $urandom};
+      tick();
+    end
+    kill_clear = 1;
+    tick();
+    drain(4000);
+  endtask
+
+  // TREADY STALLS
+  // Without the cycle model: every beat accepted once and in order, data held while
+  // stalled, and first orders delayed by a stall flagged late with the right delay.
+  task automatic test_stalls();
+    int lengths[$];
+    int n;
+    lengths  = {40, 128, 16, 8};
+    model_on = 0;
+    stall_due.delete();
+    stall_first_rule.delete();
+    stall_first_logged.delete();
+    setup_tables(lengths, 0);
+    for (int k = 0; k < 12; k++) begin
+      bit [255:0] rules;
+      rules = (k % 3 == 0) ? 256'h5 : 256'h1 << (k % 4);
+      start_story(k % 2, n);
+      tick();
+      put_fire(k % 2, n, rules, 0);
+      stall_due[n] = now + 3;
+      stall_first_rule[n] = lowest(rules);
+      stall_orders_fired += $countones(rules);
+      tick();
+      repeat ($urandom_range(
+          5, 40
+      )) begin
+        ord_tready = ($urandom_range(0, 2) != 0);
+        tick();
+      end
+    end
+    repeat (400) begin
+      ord_tready = ($urandom_range(0, 3) != 0);
+      tick();
+    end
+    ord_tready = 1;
+    drain(500);
+    if (stall_orders_done != stall_orders_fired) begin
+      fail($sformatf(
+           "stalls: %0d orders completed, %0d fired", stall_orders_done, stall_orders_fired));
+    end
+    if (stall_first_seen != 12)
+      fail($sformatf("stalls: %0d first orders logged", stall_first_seen));
+    if (stall_first_late == 0) fail("stalls: no first order was delayed, the test does not bite");
+  endtask
+
+  // beats held under tready low, and late flags of first orders
+  logic [63:0] held_data;
+  bit held_valid = 0;
+  always @(posedge clk) begin
+    if (rst_n && !model_on) begin
+      if (held_valid && (!ord_tvalid || ord_tdata !== held_data))
+        fail("beat changed under tready low");
+      held_valid = ord_tvalid && !ord_tready;
+      held_data  = ord_tdata;
+      if (ord_tvalid && ord_tready && ord_tlast && !ord_tuser) stall_orders_done++;
+    end else begin
+      held_valid = 0;
+    end
+  end
+
+  // MAIN
+  int seed = 1;
+
+  task automatic compare_results(input string what);
+    string model_sorted[$];
+    string dut_sorted  [$];
+    model_sorted = m_events;
+    dut_sorted   = dut_events;
+    model_sorted.sort();
+    dut_sorted.sort();
+    if (dut_counts[WT_CNT_EVENTS_DROPPED] == 0) begin
+      if (model_sorted.size() != dut_sorted.size()) begin
+        fail($sformatf("%s: %0d events, model %0d", what, dut_sorted.size(), model_sorted.size()));
+      end
+      for (int i = 0; i < model_sorted.size() && i < dut_sorted.size(); i++) begin
+        if (model_sorted[i] != dut_sorted[i]) begin
+          fail($sformatf("%s: event %s, model %s", what, dut_sorted[i], model_sorted[i]));
+          break;
+        end
+      end
+    end
+    foreach (m_counts[k]) begin
+      if (k == WT_CNT_EVENTS_DROPPED) continue;
+      if (longint'(m_counts[k]) != dut_counts[k]) begin
+        fail($sformatf("%s: counter %0d is %0d, model %0d", what, k, dut_counts[k], m_counts[k]));
+      end
+    end
+  endtask
+
+  // Records still inside the unit at a line reset are lost with it: every event the unit
+  // gave must be in the model, and the model's extra ones must be from the last cycles.
+  task automatic compare_at_reset();
+    int missing[string];
+    int extra_kinds[32];
+    foreach (m_events[i]) missing[m_events[i]] += 1;
+    foreach (dut_events[i]) begin
+      if (missing.exists(dut_events[i]) && missing[dut_events[i]] > 0) missing[dut_events[i]] -= 1;
+      else fail({"before reset: event not in the model: ", dut_events[i]});
+    end
+    foreach (missing[key]) begin
+      int at_cycle;
+      if (missing[key] == 0) continue;
+      at_cycle = 0;
+      for (int i = key.len() - 1; i > 0; i--) begin
+        if (key[i] == "c" && key[i-1] == " ") begin
+          void'($sscanf(key.substr(i + 1, key.len() - 1), "%d", at_cycle));
+          break;
+        end
+      end
+      if (((now - at_cycle) & 16'hffff) > 24) fail({"before reset: event lost by the unit: ", key});
+    end
+    foreach (m_counts[k]) begin
+      if (k == WT_CNT_EVENTS_DROPPED) continue;
+      if (dut_counts[k] > longint'(m_counts[k]) || longint'(m_counts[k]) - dut_counts[k] > 24) begin
+        fail($sformatf("before reset: counter %0d is %0d, model %0d", k, dut_counts[k], m_counts[k]
+             ));
+      end
+    end
+    clear_results();
+  endtask
+
+  task automatic clear_results();
+    m_events.delete();
+    dut_events.delete();
+    dut_log.delete();
+    foreach (m_counts[k]) m_counts[k] = 0;
+    foreach (dut_counts[k]) dut_counts[k] = 0;
+  endtask
+
+  task automatic run(input string name, input int which);
+    clear_results();
+    case (which)
+      0: test_exact_n();
+      1: test_further();
+      2: test_collisions();
+      3: test_overload();
+      4: test_replay_cut();
+      5: test_fcs();
+      6: test_slot_reuse();
+      7: test_kill();
+      8: test_caps();
+      9: test_reset_mid_order();
+      10: random_traffic(6000, 12, 0);
+      11: random_traffic(6000, 4, 1);
+      default: ;
+    endcase
+    drain(200);
+    compare_results(name);
+    $display("tb_wt_ord: %s done at cycle %0d, %0d events, %0d errors", name, now,
+             dut_events.size(), errors);
+  endtask
+
+  initial begin
+    if ($value$plusargs("seed=%d", seed)) begin
+    end
+    if ($value$plusargs("debug_from=%d", debug_from)) begin
+    end
+    if ($value$plusargs("debug_to=%d", debug_to)) begin
+    end
+    void'($urandom(seed));
+    model_on = 1;
+    ver = '0;
+    settings = '0;
+    settings.story_cap = 8'hff;
+    settings.second_cap = 16'hffff;
+    settings.order_id_base = 64'h0100_0000_0000_0000;
+    kill_pin = 0;
+    ord_tready = 1;
+    idle_inputs();
+    rst_n = 0;
+    repeat (3) @(negedge clk);
+    rst_n = 1;
+    run("exact N", 0);
+    run("further orders", 1);
+    run("DR-5 collisions", 2);
+    run("DR-4 overload", 3);
+    run("replay cut", 4);
+    run("DR-6 FCS", 5);
+    run("slot reuse", 6);
+    run("kill", 7);
+    run("caps", 8);
+    run("DR-9 reset", 9);
+    run("random", 10);
+    run("random with reset", 11);
+    clear_results();
+    test_stalls();
+    model_on = 1;
+    if (errors == 0) begin
+      $display("tb_wt_ord: %0d cycles, %0d beats checked against the model", now, port_beats);
+      $display("PASS tb_wt_ord");
+      $finish;
+    end else begin
+      $display("FAIL tb_wt_ord: %0d errors", errors);
+      $fatal(1);
+    end
+  end
+
+endmodule

@@ -1,0 +1,440 @@
+// Order unit: queues fired rules, sends patched templates and answers FCS verdicts.
+module wt_ord
+  import wt_pkg::*;
+  import wt_ord_pkg::*;
+#(
+    parameter wt_cfg_t CFG = WT_CFG_FULL,
+    parameter type fire_t = wt_fire_t,
+    parameter type story_t = wt_story_rec_t,
+    parameter type verdict_t = wt_verdict_t,
+    parameter type decide_t = wt_decide_t,
+    parameter type twr_t = wt_twr_t,
+    parameter type settings_t = wt_settings_t,
+    parameter type event_req_t = wt_event_req_t
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input fire_t     [WT_LANES-1:0] fire,
+    input story_t    [WT_LANES-1:0] story,
+    input verdict_t  [WT_LANES-1:0] verdict,
+    input twr_t                     twr,
+    input wt_ver_t                  ver,
+    input settings_t                settings,
+
+    input logic kill_pin,   // asynchronous
+    input logic kill_set,
+    input logic kill_clear,
+
+    input  logic                     second_tick,
+    input  wt_stamp_t                cycle,
+    input  wt_tod_t                  tod_sampled,
+    output wt_stamp_t [WT_LANES-1:0] hist_stamp,
+    input  wt_tod_t   [WT_LANES-1:0] hist_tod,
+
+    output logic [63:0] ord_tdata,
+    output logic [ 7:0] ord_tkeep,
+    output logic        ord_tvalid,
+    output logic        ord_tlast,
+    output logic        ord_tuser,
+    input  logic        ord_tready,
+
+    output decide_t    [   WT_LANES-1:0]      decide,
+    output logic       [   WT_RULES-1:0]      rearm,
+    output logic                              kill_active,
+    output event_req_t                        event_out,
+    output wt_busy_t                          busy,
+    output logic       [WT_COUNTERS-1:0][1:0] count
+);
+
+  localparam int unsigned Sources = 7;
+  localparam int unsigned Events = WT_ORD_EVENTS;
+  localparam int unsigned EventW = $clog2(Events);
+  localparam int unsigned CarryW = 4;
+  localparam logic [CarryW-1:0] CarryLimit = 12;
+
+  // KILL
+  logic kill_sync;
+  logic kill_q;
+  logic kill_now;
+
+  wt_sync #(
+      .WIDTH (1),
+      .STAGES(2)
+  ) u_kill_sync (
+      .clk(clk),
+      .rst_n(rst_n),
+      .d(kill_pin),
+      .q(kill_sync)
+  );
+
+  // A set and a clear in one cycle leave the kill on.
+  assign kill_now = kill_q || kill_sync || kill_set;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kill_q <= 1'b0;
+    end else begin
+      kill_q <= kill_sync || kill_set || (kill_q && !kill_clear);
+    end
+  end
+
+  assign kill_active = kill_q;
+
+  // The trigger ToD comes back one cycle after the fire.
+  always_comb begin
+    for (int unsigned l = 0; l < WT_LANES; l++) begin
+      hist_stamp[l] = fire[l].stamp;
+    end
+  end
+
+  // BLOCKS
+  logic first_head_valid;
+  wt_ord_entry_t first_head;
+  wt_ord_shape_t first_head_shape;
+  wt_ord_shape_t [WT_LANES-1:0] first_bypass_shape;
+  logic [WT_LANES-1:0] first_bypass_valid;
+  wt_ord_entry_t [WT_LANES-1:0] first_bypass;
+  wt_ord_take_e first_take;
+  logic further_head_valid;
+  wt_ord_entry_t further_head;
+  logic further_pop;
+  logic [WT_LANES-1:0] unret_valid;
+  wt_ord_vec_t [WT_LANES-1:0] unret_vec;
+  logic [WT_LANES-1:0] unret_lost;
+  logic [WT_LANES-1:0] log_valid;
+  wt_event_t [WT_LANES-1:0] log_event;
+  logic [WT_LANES-1:0] overflow_valid;
+  wt_event_t [WT_LANES-1:0] overflow_event;
+  logic [WT_RULES-1:0] queue_rearm;
+  wt_busy_t queue_busy;
+  logic complete_valid;
+  wt_ord_entry_t complete_entry;
+  logic first_event_valid;
+  wt_event_t first_event;
+  logic end_event_valid;
+  wt_event_t end_event;
+  logic start_event_valid;
+  wt_event_t start_event;
+  logic [WT_RULES-1:0] stream_rearm;
+  wt_busy_t stream_busy;
+
+  wt_ord_queue #(
+      .CFG(CFG),
+      .fire_t(fire_t),
+      .story_t(story_t),
+      .verdict_t(verdict_t),
+      .twr_t(twr_t)
+  ) u_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fire(fire),
+      .story(story),
+      .verdict(verdict),
+      .twr(twr),
+      .ver(ver),
+      .cycle(cycle),
+      .hist_tod(hist_tod),
+      .unret_valid(unret_valid),
+      .unret_vec(unret_vec),
+      .unret_lost(unret_lost),
+      .first_head_valid(first_head_valid),
+      .first_head(first_head),
+      .first_head_shape(first_head_shape),
+      .first_bypass_valid(first_bypass_valid),
+      .first_bypass(first_bypass),
+      .first_bypass_shape(first_bypass_shape),
+      .first_take(first_take),
+      .further_head_valid(further_head_valid),
+      .further_head(further_head),
+      .further_pop(further_pop),
+      .log_valid(log_valid),
+      .log_event(log_event),
+      .overflow_valid(overflow_valid),
+      .overflow_event(overflow_event),
+      .rearm(queue_rearm),
+      .busy(queue_busy)
+  );
+
+  wt_ord_stream #(
+      .CFG(CFG),
+      .story_t(story_t),
+      .verdict_t(verdict_t),
+      .twr_t(twr_t),
+      .settings_t(settings_t)
+  ) u_stream (
+      .clk(clk),
+      .rst_n(rst_n),
+      .story(story),
+      .verdict(verdict),
+      .twr(twr),
+      .ver(ver),
+      .settings(settings),
+      .kill(kill_now),
+      .second_tick(second_tick),
+      .cycle(cycle),
+      .tod_sampled(tod_sampled),
+      .first_head_valid(first_head_valid),
+      .first_head(first_head),
+      .first_head_shape(first_head_shape),
+      .first_bypass_valid(first_bypass_valid),
+      .first_bypass(first_bypass),
+      .first_bypass_shape(first_bypass_shape),
+      .first_take(first_take),
+      .further_head_valid(further_head_valid),
+      .further_head(further_head),
+      .further_pop(further_pop),
+      .ord_tdata(ord_tdata),
+      .ord_tkeep(ord_tkeep),
+      .ord_tvalid(ord_tvalid),
+      .ord_tlast(ord_tlast),
+      .ord_tuser(ord_tuser),
+      .ord_tready(ord_tready),
+      .complete_valid(complete_valid),
+      .complete_entry(complete_entry),
+      .first_event_valid(first_event_valid),
+      .first_event(first_event),
+      .end_event_valid(end_event_valid),
+      .end_event(end_event),
+      .start_event_valid(start_event_valid),
+      .start_event(start_event),
+      .rearm(stream_rearm),
+      .busy(stream_busy)
+  );
+
+  // VERDICTS
+  // Each lane has one story whose frame is still arriving; its completed rules are kept
+  // so that a bad FCS can log every order it can no longer take back.
+  typedef struct packed {
+    logic valid;
+    wt_ord_story_t story;
+    wt_rule_set_t done;
+  } open_story_t;
+
+  open_story_t [WT_LANES-1:0] open;
+  wt_rule_set_t [WT_LANES-1:0] done_now;
+  logic [WT_LANES-1:0] verdict_match;
+
+  always_comb begin
+    for (int unsigned l = 0; l < WT_LANES; l++) begin
+      done_now[l] = open[l].done;
+      if (complete_valid && (complete_entry.story.lane == 1'(l)) &&
+          (complete_entry.story.story == open[l].story.story)) begin
+        done_now[l][complete_entry.rule] = 1'b1;
+      end
+      verdict_match[l] = verdict[l].valid && open[l].valid &&
+          (open[l].story.story == verdict[l].story);
+      unret_valid[l] = verdict_match[l] && verdict[l].fcs_bad && (done_now[l] != '0);
+      unret_vec[l] = '{
+          mode: WT_VEC_UNRETRACT,
+          drop_first: 1'b0,
+          rules: done_now[l],
+          story: open[l].story,
+          tod_trigger: '0,
+          stamp: '0
+      };
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open   <= '0;
+      decide <= '0;
+    end else begin
+      for (int unsigned l = 0; l < WT_LANES; l++) begin
+        open[l].done <= done_now[l];
+        decide[l].valid <= verdict[l].valid;
+        decide[l].story <= verdict[l].story;
+        decide[l].close <= verdict_match[l] && (done_now[l] != '0);
+        if (verdict[l].valid) begin
+          open[l].valid <= 1'b0;
+        end
+        if (story[l].valid) begin
+          open[l] <= '{
+              valid: 1'b1,
+              story: '{
+                  story: story[l].story,
+                  lane: story[l].lane,
+                  feed: story[l].feed,
+                  seq: story[l].seq,
+                  story_id: story[l].story_id,
+                  tod_frame: story[l].tod_frame,
+                  bank: story[l].ver.rules,
+                  tver: story[l].ver.tmpl
+              },
+              done: '0
+          };
+        end
+      end
+    end
+  end
+
+  // REARM
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rearm <= '0;
+    end else begin
+      rearm <= queue_rearm | stream_rearm;
+    end
+  end
+
+  assign busy = queue_busy | stream_busy;
+
+  // EVENTS
+  // The records of a cycle are registered before they are queued and counted, because
+  // some come from the end of the start decision. The order of records is not specified.
+  logic [Sources-1:0] source_valid;
+  wt_event_t [Sources-1:0] source_event;
+  logic [Sources-1:0] staged_valid;
+  wt_event_t [Sources-1:0] staged_event;
+  logic [WT_LANES-1:0] staged_lost;
+  wt_event_t [Events-1:0] event_buffer;
+  logic [EventW-1:0] event_read;
+  logic [EventW-1:0] event_write;
+  logic [EventW:0] event_count;
+  logic [Sources-1:0] source_write;
+  logic [2:0] events_lost;
+  logic [EventW:0] events_written;
+
+  assign source_valid = {
+    overflow_valid[1],
+    overflow_valid[0],
+    log_valid[1],
+    log_valid[0],
+    start_event_valid,
+    end_event_valid,
+    first_event_valid
+  };
+  assign source_event = {
+    overflow_event[1],
+    overflow_event[0],
+    log_event[1],
+    log_event[0],
+    start_event,
+    end_event,
+    first_event
+  };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      staged_valid <= '0;
+      staged_event <= '0;
+      staged_lost  <= '0;
+    end else begin
+      staged_valid <= source_valid;
+      staged_event <= source_event;
+      staged_lost  <= unret_lost;
+    end
+  end
+
+  always_comb begin
+    logic [EventW:0] space;
+    space = (EventW + 1)'(Events) - event_count;
+    events_written = '0;
+    events_lost = 3'(staged_lost[0]) + 3'(staged_lost[1]);
+    for (int unsigned s = 0; s < Sources; s++) begin
+      source_write[s] = staged_valid[s] && (events_written < space);
+      if (source_write[s]) begin
+        events_written = events_written + 1'b1;
+      end else if (staged_valid[s]) begin
+        events_lost = events_lost + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_buffer <= '0;
+      event_read <= '0;
+      event_write <= '0;
+      event_count <= '0;
+      event_out <= '0;
+    end else begin
+      logic [EventW-1:0] index;
+      logic popped;
+      index = event_write;
+      for (int unsigned s = 0; s < Sources; s++) begin
+        if (source_write[s]) begin
+          event_buffer[index] <= staged_event[s];
+          index = index + 1'b1;
+        end
+      end
+      event_write <= index;
+      popped = (event_count != '0);
+      event_out.valid <= popped;
+      event_out.event_rec <= event_buffer[event_read];
+      if (popped) begin
+        event_read <= event_read + 1'b1;
+      end
+      event_count <= event_count + events_written - (EventW + 1)'(popped);
+    end
+  end
+
+  // COUNTERS
+  // Increments above three in one cycle carry over to the next cycles.
+  logic [WT_COUNTERS-1:0][CarryW-1:0] carry;
+  logic [WT_COUNTERS-1:0][CarryW-1:0] increment;
+
+  always_comb begin
+    increment = '0;
+    for (int unsigned s = 0; s < Sources; s++) begin
+      if (staged_valid[s]) begin
+        case (staged_event[s].kind)
+          WT_EV_ORDER: increment[WT_CNT_ORDERS] = increment[WT_CNT_ORDERS] + 1'b1;
+          WT_EV_ORDER_LATE: begin
+            increment[WT_CNT_ORDERS] = increment[WT_CNT_ORDERS] + 1'b1;
+            increment[WT_CNT_ORDERS_LATE] = increment[WT_CNT_ORDERS_LATE] + 1'b1;
+          end
+          WT_EV_CUT: increment[WT_CNT_CUT] = increment[WT_CNT_CUT] + 1'b1;
+          WT_EV_CAP_STORY: increment[WT_CNT_CAP_STORY] = increment[WT_CNT_CAP_STORY] + 1'b1;
+          WT_EV_CAP_SECOND: increment[WT_CNT_CAP_SECOND] = increment[WT_CNT_CAP_SECOND] + 1'b1;
+          WT_EV_KILLED: increment[WT_CNT_KILLED] = increment[WT_CNT_KILLED] + 1'b1;
+          WT_EV_QUEUE_FULL: increment[WT_CNT_QUEUE_FULL] = increment[WT_CNT_QUEUE_FULL] + 1'b1;
+          WT_EV_RETRACTED: increment[WT_CNT_RETRACTED] = increment[WT_CNT_RETRACTED] + 1'b1;
+          WT_EV_UNRETRACTABLE: begin
+            increment[WT_CNT_UNRETRACTABLE] = increment[WT_CNT_UNRETRACTABLE] + 1'b1;
+          end
+          WT_EV_GAP, WT_EV_REVERT, WT_EV_TRUNC, WT_EV_LATE_HIT, WT_EV_NO_CONTEXT, WT_EV_LINE_RESET:
+          ;
+          default: ;
+        endcase
+      end
+    end
+    increment[WT_CNT_EVENTS_DROPPED] = CarryW'(events_lost);
+  end
+
+  // Counts leave through a register, a cycle after their records reach the buffer.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      carry <= '0;
+      count <= '0;
+    end else begin
+      for (int unsigned c = 0; c < WT_COUNTERS; c++) begin
+        logic [CarryW:0] total;
+        total = {1'b0, carry[c]} + {1'b0, increment[c]};
+        carry[c] <= (total > (CarryW + 1)'(2'd3)) ? CarryW'(total - (CarryW + 1)'(2'd3)) : '0;
+        count[c] <= (total > (CarryW + 1)'(2'd3)) ? 2'd3 : total[1:0];
+      end
+    end
+  end
+
+  // ASSERTIONS
+  a_event_level :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |-> (32'(event_count) <= Events))
+  else $error("wt_ord: event buffer over its size");
+
+  a_counter_carry :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |-> (carry[WT_CNT_RETRACTED] < CarryLimit))
+  else $error("wt_ord: counter carry near overflow");
+
+  a_decide_once :
+  assert property (@(posedge clk) disable iff (!rst_n) decide[0].valid |-> decide[0].story != decide[1].story || !decide[1].valid)
+  else $error("wt_ord: two verdicts for one story in one cycle");
+
+  a_template_loader :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      twr.valid && (twr.table_id == WT_TBL_TDATA || twr.table_id == WT_TBL_TDESC) |->
+      !busy.tmpl[~ver.tmpl])
+  else $error("wt_ord: template write to a version in use");
+
+endmodule

@@ -1,0 +1,263 @@
+// Template reads, patching and the output beat buffer of the order stream.
+module wt_ord_beats
+  import wt_pkg::*;
+  import wt_ord_pkg::*;
+#(
+    parameter wt_cfg_t CFG = WT_CFG_FULL,
+    parameter type twr_t = wt_twr_t
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input twr_t    twr,
+    input wt_ver_t ver,
+
+    // template reads, issued a cycle before their beat is patched
+    input logic                                             main_read,
+    input logic [$clog2(2*CFG.templates*WT_TMPL_WORDS)-1:0] main_read_address,
+    input logic                                             first_read,
+    input logic [              $clog2(2*CFG.templates)-1:0] first_read_address,
+
+    input logic                                issue,
+    input logic          [WT_ORD_RECORD_W-1:0] issue_record,
+    input logic          [  WT_ORD_WORD_W-1:0] issue_word,
+    input logic                                issue_last,
+    input logic                                issue_first_word,  // word 0 from its own copy
+    input wt_ord_patch_t [ WT_ORD_RECORDS-1:0] patch,
+    input logic          [ WT_ORD_RECORDS-1:0] end_now,
+
+    output logic         template_write,
+    output logic         template_bank,
+    output logic         credit,          // room for the beat of a read issued now
+    output logic         head_shown,
+    output wt_ord_beat_t head,
+
+    output logic [63:0] ord_tdata,
+    output logic [ 7:0] ord_tkeep,
+    output logic        ord_tvalid,
+    output logic        ord_tlast,
+    output logic        ord_tuser,
+    input  logic        ord_tready
+);
+
+  localparam int unsigned Templates = CFG.templates;
+  localparam int unsigned TmplW = $clog2(Templates);
+  localparam int unsigned WordW = WT_ORD_WORD_W;
+  localparam int unsigned RamDepth = 2 * Templates * WT_TMPL_WORDS;
+  localparam int unsigned FirstDepth = 2 * Templates;
+  localparam int unsigned OutDepth = WT_ORD_OUT_DEPTH;
+  localparam int unsigned OutW = $clog2(OutDepth);
+
+  typedef struct packed {
+    logic valid;
+    logic [WT_ORD_RECORD_W-1:0] record;
+    logic [WordW-1:0] word;
+    logic natural_last;
+    logic newest;
+    logic first_word;  // read from the first-word copy
+  } read_meta_t;
+
+  function automatic logic [7:0] patch_byte(input logic [7:0] original, input logic [6:0] position,
+                                            input logic enable, input logic [6:0] offset,
+                                            input logic [63:0] value);
+    logic [7:0] distance;
+    distance = {1'b0, position} - {1'b0, offset};
+    if (enable && (distance[7:3] == '0)) begin
+      return value[8*(7-distance[2:0])+:8];
+    end
+    return original;
+  endfunction
+
+  // TEMPLATE RAMS
+  // Word 0 of every template has a copy of its own, so that a first order and the order
+  // it cuts can both be read in one cycle.
+  twr_t twr_q;
+  logic twr_bank_q;
+  logic first_write;
+  logic [63:0] main_data;
+  logic [63:0] first_data;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      twr_q <= '0;
+      twr_bank_q <= 1'b0;
+    end else begin
+      twr_q <= twr;
+      twr_bank_q <= ~ver.tmpl;
+    end
+  end
+
+  assign template_write = twr_q.valid && (twr_q.table_id == WT_TBL_TDATA) &&
+      (32'(twr_q.addr) < Templates * WT_TMPL_WORDS);
+  assign template_bank = twr_bank_q;
+  assign first_write = template_write && (twr_q.addr[WordW-1:0] == '0);
+
+  wt_ram_1r1w #(
+      .DEPTH(RamDepth),
+      .WIDTH(64)
+  ) u_templates (
+      .clk(clk),
+      .rst_n(rst_n),
+      .we(template_write),
+      .waddr({twr_bank_q, twr_q.addr[TmplW+WordW-1:0]}),
+      .wdata(twr_q.data),
+      .re(main_read),
+      .raddr(main_read_address),
+      .rdata(main_data)
+  );
+
+  wt_ram_1r1w #(
+      .DEPTH(FirstDepth),
+      .WIDTH(64)
+  ) u_first_words (
+      .clk(clk),
+      .rst_n(rst_n),
+      .we(first_write),
+      .waddr({twr_bank_q, twr_q.addr[TmplW+WordW-1:WordW]}),
+      .wdata(twr_q.data),
+      .re(first_read),
+      .raddr(first_read_address),
+      .rdata(first_data)
+  );
+
+  // PATCH
+  read_meta_t meta;
+  wt_ord_patch_t patch_fields;
+  wt_ord_beat_t patched;
+
+  always_comb begin
+    logic [63:0] read_data;
+    logic [63:0] data;
+    read_data = meta.first_word ? first_data : main_data;
+    patch_fields = patch[meta.record];
+    for (int unsigned k = 0; k < 8; k++) begin
+      logic [6:0] position;
+      logic [7:0] value;
+      position = {meta.word, 3'(k)};
+      value = read_data[8*(7-k)+:8];
+      value = patch_byte(
+        value,
+        position,
+        patch_fields.desc.trigger_en,
+        patch_fields.desc.trigger_offset,
+        patch_fields.tod_trigger
+      );
+      value = patch_byte(
+        value,
+        position,
+        patch_fields.desc.story_id_en,
+        patch_fields.desc.story_id_offset,
+        patch_fields.story_id
+      );
+      value = patch_byte(
+        value,
+        position,
+        patch_fields.desc.order_id_en,
+        patch_fields.desc.order_id_offset,
+        patch_fields.order_id
+      );
+      data[8*k+:8] = value;
+    end
+    patched.data   = data;
+    patched.keep   = meta.natural_last ? patch_fields.last_keep : 8'hff;
+    patched.last   = meta.natural_last || (end_now[meta.record] && meta.newest);
+    patched.user   = end_now[meta.record] && meta.newest;
+    patched.owned  = 1'b1;
+    patched.record = meta.record;
+    patched.first  = (meta.word == '0);
+    patched.newest = meta.newest && !(issue && (issue_record == meta.record));
+  end
+
+  // OUTPUT BUFFER
+  wt_ord_beat_t [OutDepth-1:0] out_beats;
+  logic [OutW-1:0] out_read;
+  logic [OutW-1:0] out_write;
+  logic [OutW:0] out_count;
+  logic error_pending;
+  logic pop;
+
+  assign credit = (32'(out_count) + 32'(meta.valid)) < OutDepth;
+  assign head_shown = (out_count != '0);
+  assign head = out_beats[out_read];
+  assign pop = head_shown && ord_tready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      meta <= '0;
+      out_beats <= '0;
+      out_read <= '0;
+      out_write <= '0;
+      out_count <= '0;
+      error_pending <= 1'b1;
+    end else begin
+      meta <= '{
+          valid: issue,
+          record: issue_record,
+          word: issue_word,
+          natural_last: issue_last,
+          newest: 1'b1,
+          first_word: issue_first_word
+      };
+
+      for (int unsigned i = 0; i < OutDepth; i++) begin
+        if (out_beats[i].owned && !(head_shown && (32'(out_read) == i))) begin
+          if (end_now[out_beats[i].record] && out_beats[i].newest) begin
+            out_beats[i].last <= 1'b1;
+            out_beats[i].user <= 1'b1;
+          end
+          if (issue && (out_beats[i].record == issue_record)) begin
+            out_beats[i].newest <= 1'b0;
+          end
+        end
+      end
+
+      if (pop) begin
+        out_read <= out_read + 1'b1;
+      end
+      // The first beat after reset closes an order the reset may have cut.
+      if (meta.valid) begin
+        out_beats[out_write] <= patched;
+        out_write <= out_write + 1'b1;
+      end else if (error_pending) begin
+        out_beats[out_write] <= '{
+            data: '0,
+            keep: 8'hff,
+            last: 1'b1,
+            user: 1'b1,
+            owned: 1'b0,
+            record: '0,
+            first: 1'b0,
+            newest: 1'b0
+        };
+        out_write <= out_write + 1'b1;
+        error_pending <= 1'b0;
+      end
+      out_count <= out_count + (OutW + 1)'(meta.valid || error_pending) - (OutW + 1)'(pop);
+    end
+  end
+
+  assign ord_tvalid = head_shown;
+  assign ord_tdata  = head.data;
+  assign ord_tkeep  = head.keep;
+  assign ord_tlast  = head.last;
+  assign ord_tuser  = head.user;
+
+  // ASSERTIONS
+  a_beat_held :
+  assert property (@(posedge clk) disable iff (!rst_n) ord_tvalid && !ord_tready |=>
+      ord_tvalid && $stable(
+      ord_tdata
+  ) && $stable(
+      ord_tkeep
+  ) && $stable(
+      ord_tlast
+  ) && $stable(
+      ord_tuser
+  ))
+  else $error("wt_ord_beats: beat changed or lost while tready was low");
+
+  a_out_depth :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |-> (32'(out_count) <= OutDepth))
+  else $error("wt_ord_beats: output buffer overflow");
+
+endmodule

@@ -1,0 +1,226 @@
+// Fire intake of the order unit: story slots, first-order split and the held stage.
+module wt_ord_intake
+  import wt_pkg::*;
+  import wt_ord_pkg::*;
+#(
+    parameter type fire_t = wt_fire_t,
+    parameter type story_t = wt_story_rec_t,
+    parameter type verdict_t = wt_verdict_t
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input fire_t    [WT_LANES-1:0] fire,
+    input story_t   [WT_LANES-1:0] story,
+    input verdict_t [WT_LANES-1:0] verdict,
+    input wt_tod_t  [WT_LANES-1:0] hist_tod, // trigger ToD, one cycle after the fire
+
+    input logic [1:0][WT_RULES-1:0][WT_TMPL_W-1:0] map_tmpl,
+    input logic [1:0][WT_RULES-1:0]                map_oneshot,
+
+    // held stage, one cycle after the fire
+    output logic          [WT_LANES-1:0] held_first_valid,
+    output wt_ord_entry_t [WT_LANES-1:0] fresh_first,
+    output logic          [WT_LANES-1:0] held_vec_valid,
+    output wt_ord_vec_t   [WT_LANES-1:0] fresh_vec,
+
+    output logic     [WT_RULES-1:0] rearm,
+    output wt_busy_t                busy
+);
+
+  localparam int unsigned Slots = 1 << WT_SLOT_W;
+  localparam int unsigned HoldW = $clog2(WT_ORD_HOLD + 1);
+
+  typedef logic [WT_SLOT_W-1:0] slot_index_t;
+
+  typedef struct packed {
+    logic valid;
+    logic fired;  // first fire seen
+    logic closing;  // verdict seen, hold running
+    logic [HoldW-1:0] hold;
+    wt_ord_story_t story;
+  } slot_t;
+
+  function automatic logic story_hit(input wt_story_t number, input verdict_t [WT_LANES-1:0] v);
+    logic found;
+    found = 1'b0;
+    for (int unsigned l = 0; l < WT_LANES; l++) begin
+      if (v[l].valid && v[l].fcs_bad && (v[l].story == number)) begin
+        found = 1'b1;
+      end
+    end
+    return found;
+  endfunction
+
+  // STORY SLOTS
+  slot_t [Slots-1:0] slots;
+  logic [WT_RULES-1:0] bad_q;  // story numbers with a bad FCS verdict
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slots <= '0;
+      bad_q <= '0;
+    end else begin
+      for (int unsigned s = 0; s < Slots; s++) begin
+        if (slots[s].valid && slots[s].closing) begin
+          if (slots[s].hold == '0) begin
+            slots[s].valid <= 1'b0;
+          end else begin
+            slots[s].hold <= slots[s].hold - 1'b1;
+          end
+        end
+      end
+      for (int unsigned l = 0; l < WT_LANES; l++) begin
+        if (verdict[l].valid && slots[slot_index_t'(verdict[l].story)].valid &&
+            (slots[slot_index_t'(verdict[l].story)].story.story == verdict[l].story)) begin
+          slots[slot_index_t'(verdict[l].story)].closing <= 1'b1;
+          slots[slot_index_t'(verdict[l].story)].hold <= HoldW'(WT_ORD_HOLD);
+        end
+        if (verdict[l].valid && verdict[l].fcs_bad) begin
+          bad_q[verdict[l].story] <= 1'b1;
+        end
+        if (fire[l].valid) begin
+          slots[slot_index_t'(fire[l].story)].fired <= 1'b1;
+        end
+      end
+      for (int unsigned l = 0; l < WT_LANES; l++) begin
+        if (story[l].valid) begin
+          slots[slot_index_t'(story[l].story)] <= '{
+              valid: 1'b1,
+              fired: 1'b0,
+              closing: 1'b0,
+              hold: '0,
+              story: '{
+                  story: story[l].story,
+                  lane: story[l].lane,
+                  feed: story[l].feed,
+                  seq: story[l].seq,
+                  story_id: story[l].story_id,
+                  tod_frame: story[l].tod_frame,
+                  bank: story[l].ver.rules,
+                  tver: story[l].ver.tmpl
+              }
+          };
+          bad_q[story[l].story] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // INTAKE
+  // The lowest rule of a story's first fire is its first order; it skips the expander so
+  // that it can start two cycles after the fire.
+  logic [WT_LANES-1:0] intake_first_valid;
+  wt_ord_entry_t [WT_LANES-1:0] intake_first;
+  logic [WT_LANES-1:0] intake_vec_valid;
+  wt_ord_vec_t [WT_LANES-1:0] intake_vec;
+  wt_rule_set_t intake_rearm;
+
+  always_comb begin
+    intake_rearm = '0;
+    for (int unsigned l = 0; l < WT_LANES; l++) begin
+      slot_t slot;
+      logic bad_now;
+      wt_rule_set_t first_rule;  // one-hot
+      logic [1:0][WT_TMPL_W-1:0] tmpl;
+      wt_rule_set_t rest;
+      slot = slots[slot_index_t'(fire[l].story)];
+      slot.story.story = fire[l].story;
+      bad_now = bad_q[fire[l].story] || story_hit(fire[l].story, verdict);
+      first_rule = wt_ord_first(fire[l].rules);
+      for (int unsigned b = 0; b < 2; b++) begin
+        tmpl[b] = wt_ord_pick_tmpl(first_rule, map_tmpl[b]);
+      end
+      intake_first_valid[l] = fire[l].valid && !slot.fired && !bad_now;
+      intake_first[l] = '{
+          story: slot.story,
+          tod_trigger: '0,
+          stamp: fire[l].stamp,
+          rule: wt_ord_index(first_rule),
+          tmpl: tmpl[slot.story.bank],
+          oneshot: (first_rule & map_oneshot[slot.story.bank]) != '0,
+          first: 1'b1,
+          retracted: 1'b0
+      };
+      rest = intake_first_valid[l] ? (fire[l].rules & ~first_rule) : fire[l].rules;
+
+      // whether rules remain, worked out beside the first-order test and not after it
+      intake_vec_valid[l] = fire[l].valid && (intake_first_valid[l] ?
+          ((fire[l].rules & ~first_rule) != '0) : (fire[l].rules != '0));
+      intake_vec[l] = '{
+          mode: bad_now ? WT_VEC_RETRACT : WT_VEC_ENQUEUE,
+          drop_first: 1'b0,
+          rules: rest,
+          story: slot.story,
+          tod_trigger: '0,
+          stamp: fire[l].stamp
+      };
+      if (fire[l].valid && bad_now) begin
+        intake_rearm = intake_rearm | (fire[l].rules & map_oneshot[slot.story.bank]);
+      end
+    end
+  end
+
+  // HELD STAGE
+  wt_ord_entry_t [WT_LANES-1:0] held_first;
+  wt_ord_vec_t [WT_LANES-1:0] held_vec;
+  wt_rule_set_t held_rearm;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_first_valid <= '0;
+      held_first <= '0;
+      held_vec_valid <= '0;
+      held_vec <= '0;
+    end else begin
+      held_first_valid <= intake_first_valid;
+      held_first <= intake_first;
+      held_vec_valid <= intake_vec_valid;
+      held_vec <= intake_vec;
+    end
+  end
+
+  // Trigger ToD arrives now; a verdict in this cycle retracts what is held.
+  always_comb begin
+    held_rearm = '0;
+    for (int unsigned l = 0; l < WT_LANES; l++) begin
+      logic hit;
+      hit = story_hit(held_first[l].story.story, verdict);
+      fresh_first[l] = held_first[l];
+      fresh_first[l].tod_trigger = hist_tod[l];
+      fresh_first[l].retracted = hit;
+      if (held_first_valid[l] && hit && held_first[l].oneshot) begin
+        held_rearm[held_first[l].rule] = 1'b1;
+      end
+      fresh_vec[l] = held_vec[l];
+      fresh_vec[l].tod_trigger = hist_tod[l];
+      if (held_vec_valid[l] && story_hit(held_vec[l].story.story, verdict)) begin
+        fresh_vec[l].mode = WT_VEC_RETRACT;
+        held_rearm = held_rearm | (held_vec[l].rules & map_oneshot[held_vec[l].story.bank]);
+      end
+    end
+  end
+
+  assign rearm = intake_rearm | held_rearm;
+
+  // BUSY
+  always_comb begin
+    busy = '0;
+    for (int unsigned s = 0; s < Slots; s++) begin
+      if (slots[s].valid) begin
+        busy.rules[slots[s].story.bank] = 1'b1;
+        busy.tmpl[slots[s].story.tver]  = 1'b1;
+      end
+    end
+    for (int unsigned l = 0; l < WT_LANES; l++) begin
+      if (held_first_valid[l]) begin
+        busy.tmpl[held_first[l].story.tver] = 1'b1;
+      end
+      if (held_vec_valid[l]) begin
+        busy.rules[held_vec[l].story.bank] = 1'b1;
+        busy.tmpl[held_vec[l].story.tver]  = 1'b1;
+      end
+    end
+  end
+
+endmodule

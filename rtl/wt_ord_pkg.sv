@@ -1,0 +1,191 @@
+// Order records passed between the blocks of the order unit.
+package wt_ord_pkg;
+  import wt_pkg::*;
+
+  // SIZES
+  localparam int unsigned WT_ORD_FIRST_SHARE = 8;  // queue entries kept for first orders
+  localparam int unsigned WT_ORD_VECTORS = 4;  // fire vectors waiting per lane
+  localparam int unsigned WT_ORD_RECORDS = 3;  // orders with beats in flight
+  localparam int unsigned WT_ORD_OUT_DEPTH = 4;  // output beat buffer
+  localparam int unsigned WT_ORD_EVENTS = 16;  // event buffer
+  localparam int unsigned WT_ORD_HOLD = 127;  // cycles a story stays in use after its verdict
+  localparam int unsigned WT_ORD_WORD_W = $clog2(WT_TMPL_WORDS);
+  localparam int unsigned WT_ORD_RECORD_W = $clog2(WT_ORD_RECORDS);
+
+  // RECORDS
+  // Story fields an order needs after the story slot has been reused
+  typedef struct packed {
+    wt_story_t story;
+    logic lane;
+    wt_feed_t feed;
+    logic [WT_SEQ_W-1:0] seq;
+    logic [WT_SID_W-1:0] story_id;
+    wt_tod_t tod_frame;
+    logic bank;  // rule bank
+    logic tver;  // template version
+  } wt_ord_story_t;
+
+  typedef struct packed {
+    wt_ord_story_t story;
+    wt_tod_t tod_trigger;
+    wt_stamp_t stamp;
+    logic [WT_RULE_W-1:0] rule;
+    logic [WT_TMPL_W-1:0] tmpl;
+    logic oneshot;
+    logic first;
+    logic retracted;
+  } wt_ord_entry_t;
+
+  typedef enum logic [1:0] {
+    WT_VEC_ENQUEUE   = 2'd0,
+    WT_VEC_RETRACT   = 2'd1,
+    WT_VEC_UNRETRACT = 2'd2
+  } wt_ord_vec_e;
+
+  // A fire's rules still to be turned into queue entries or log records
+  typedef struct packed {
+    wt_ord_vec_e mode;
+    logic drop_first;  // lowest rule is a first order that found its share full
+    wt_rule_set_t rules;
+    wt_ord_story_t story;
+    wt_tod_t tod_trigger;
+    wt_stamp_t stamp;
+  } wt_ord_vec_t;
+
+  typedef enum logic [1:0] {
+    WT_TAKE_NONE = 2'd0,
+    WT_TAKE_HEAD = 2'd1,
+    WT_TAKE_BYPASS_A = 2'd2,
+    WT_TAKE_BYPASS_B = 2'd3
+  } wt_ord_take_e;
+
+  typedef enum logic [1:0] {
+    WT_WIN_NONE,
+    WT_WIN_FIRST,
+    WT_WIN_REPLAY,
+    WT_WIN_FURTHER
+  } wt_ord_winner_e;
+
+  // Beat count and last-beat keep of an order, worked out from its descriptor
+  typedef struct packed {
+    logic [WT_ORD_WORD_W:0] words;  // 1 to 16
+    logic [7:0] last_keep;
+    wt_tmpl_desc_t desc;
+  } wt_ord_shape_t;
+
+  // Client order ID as value + step + carry * 2^32. The counter adds a start in the next
+  // cycle and carries into its upper half a cycle later still, and the patch adds up the
+  // whole ID, so that no wide adder sits behind the start decision or in the counter.
+  typedef struct packed {
+    logic [63:0] value;
+    logic step;
+    logic carry;
+  } wt_ord_id_t;
+
+  // Order that starts, as the start decision hands it to the stream
+  typedef struct packed {
+    wt_ord_entry_t entry;
+    wt_ord_id_t order_id;
+    wt_ord_shape_t shape;
+    logic first;
+    logic replay;
+    wt_stamp_t due_cycle;
+  } wt_ord_start_t;
+
+  // Fields of an order in flight that its beats are patched with
+  typedef struct packed {
+    wt_tmpl_desc_t desc;
+    logic [7:0] last_keep;
+    wt_tod_t tod_trigger;
+    logic [WT_SID_W-1:0] story_id;
+    logic [63:0] order_id;
+  } wt_ord_patch_t;
+
+  // Beat of the output buffer
+  typedef struct packed {
+    logic [63:0] data;
+    logic [7:0] keep;
+    logic last;
+    logic user;
+    logic owned;  // belongs to an order
+    logic [WT_ORD_RECORD_W-1:0] record;
+    logic first;
+    logic newest;  // latest issued beat of its order
+  } wt_ord_beat_t;
+
+  // HELPERS
+  // Lowest set rule as a one-hot vector, from a prefix OR of log depth
+  function automatic wt_rule_set_t wt_ord_first(input wt_rule_set_t rules);
+    wt_rule_set_t below;  // some rule under this one is set
+    below = rules << 1;
+    for (int unsigned shift = 1; shift < WT_RULES; shift = shift << 1) begin
+      below = below | (below << shift);
+    end
+    return rules & ~below;
+  endfunction
+
+  function automatic logic [WT_RULE_W-1:0] wt_ord_index(input wt_rule_set_t onehot);
+    logic [WT_RULE_W-1:0] index;
+    index = '0;
+    for (int unsigned r = 0; r < WT_RULES; r++) begin
+      if (onehot[r]) begin
+        index = index | WT_RULE_W'(r);
+      end
+    end
+    return index;
+  endfunction
+
+  // Entry of a per-rule table at a one-hot rule, as an AND-OR and not a decoded index
+  function automatic logic [WT_TMPL_W-1:0] wt_ord_pick_tmpl(
+      input wt_rule_set_t onehot, input logic [WT_RULES-1:0][WT_TMPL_W-1:0] table_row);
+    logic [WT_TMPL_W-1:0] value;
+    value = '0;
+    for (int unsigned r = 0; r < WT_RULES; r++) begin
+      value = value | (table_row[r] & {WT_TMPL_W{onehot[r]}});
+    end
+    return value;
+  endfunction
+
+  // The halves are added apart, with the wrap of the lower half found by a compare.
+  function automatic logic [63:0] wt_ord_id_value(input wt_ord_id_t id);
+    logic wrap;
+    wrap = id.step && (id.value[31:0] == '1);
+    return {id.value[63:32] + 32'(id.carry) + 32'(wrap), id.value[31:0] + 32'(id.step)};
+  endfunction
+
+  function automatic wt_ord_shape_t wt_ord_shape(input wt_tmpl_desc_t desc);
+    wt_ord_shape_t shape;
+    logic [7:0] length;
+    length = desc.length;
+    if (length == '0) begin
+      length = 8'd1;
+    end else if (32'(length) > WT_TMPL_BYTES) begin
+      length = 8'(WT_TMPL_BYTES);
+    end
+    shape.words = (WT_ORD_WORD_W + 1)'((length + 8'd7) >> 3);
+    shape.last_keep = 8'hff >> (4'd8 - 4'(length - {shape.words - 1'b1, 3'b000}));
+    shape.desc = desc;
+    return shape;
+  endfunction
+
+  function automatic wt_event_t wt_ord_event(input wt_event_e kind, input wt_ord_entry_t entry,
+                                             input logic [15:0] delay, input wt_stamp_t cycle,
+                                             input wt_tod_t tod_fire);
+    wt_event_t record;
+    record.kind = kind;
+    record.lane = entry.story.lane;
+    record.feed = entry.story.feed;
+    record.story = entry.story.story;
+    record.rule = entry.rule;
+    record.tmpl = entry.tmpl;
+    record.delay = delay;
+    record.cycle = cycle;
+    record.seq = entry.story.seq;
+    record.story_id = entry.story.story_id;
+    record.tod_frame = entry.story.tod_frame;
+    record.tod_trigger = entry.tod_trigger;
+    record.tod_fire = tod_fire;
+    return record;
+  endfunction
+
+endpackage

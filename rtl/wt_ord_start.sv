@@ -1,0 +1,378 @@
+// Start decision of the order unit: pick, checks, caps, descriptors and the client order ID.
+module wt_ord_start
+  import wt_pkg::*;
+  import wt_ord_pkg::*;
+#(
+    parameter wt_cfg_t CFG = WT_CFG_FULL,
+    parameter type story_t = wt_story_rec_t,
+    parameter type verdict_t = wt_verdict_t,
+    parameter type twr_t = wt_twr_t,
+    parameter type settings_t = wt_settings_t
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input story_t    [WT_LANES-1:0] story,
+    input verdict_t  [WT_LANES-1:0] verdict,
+    input twr_t                     twr,
+    input wt_ver_t                  ver,
+    input settings_t                settings,
+    input logic                     kill,         // sticky kill or its cause this cycle
+    input logic                     second_tick,
+    input wt_stamp_t                cycle,
+
+    // queue side
+    input  logic                         first_head_valid,
+    input  wt_ord_entry_t                first_head,
+    input  wt_ord_shape_t                first_head_shape,
+    input  logic          [WT_LANES-1:0] first_bypass_valid,
+    input  wt_ord_entry_t [WT_LANES-1:0] first_bypass,
+    output wt_ord_shape_t [WT_LANES-1:0] first_bypass_shape,
+    output wt_ord_take_e                 first_take,
+    input  logic                         further_head_valid,
+    input  wt_ord_entry_t                further_head,
+    output logic                         further_pop,
+
+    // stream side
+    input logic          replay_valid,
+    input wt_ord_entry_t replay_entry,
+    input wt_ord_id_t    replay_order_id,
+    input wt_ord_shape_t replay_shape,
+    input logic          issuing,          // an order still has words to read
+    input logic          current_first,    // and it is a first order
+    input logic          credit,           // room in the output buffer
+    input logic          record_free,
+
+    output logic           first_valid,
+    output wt_ord_entry_t  first_candidate,
+    output wt_ord_winner_e winner,
+    output logic           can_start,
+    output logic           go,
+    output wt_ord_start_t  start,
+
+    output logic      start_event_valid,
+    output wt_event_t start_event
+);
+
+  localparam int unsigned Templates = CFG.templates;
+  localparam int unsigned TmplW = $clog2(Templates);
+
+  function automatic logic story_hit(input wt_story_t number, input verdict_t [WT_LANES-1:0] v);
+    logic found;
+    found = 1'b0;
+    for (int unsigned l = 0; l < WT_LANES; l++) begin
+      if (v[l].valid && v[l].fcs_bad && (v[l].story == number)) begin
+        found = 1'b1;
+      end
+    end
+    return found;
+  endfunction
+
+  // Due at stamp + N with the first beat two cycles after the start decision. The
+  // threshold comes from registers, so only the subtraction waits for the cycle input.
+  function automatic logic due_reached(input wt_stamp_t threshold, input wt_stamp_t now);
+    wt_stamp_t slack;
+    slack = now - threshold;
+    return !slack[WT_STAMP_W-1];
+  endfunction
+
+  // Kind of the check that drops an order, or WT_EV_ORDER if it may start
+  function automatic wt_event_e check_kind(input logic retracted, input logic killed,
+                                           input logic story_capped, input logic second_capped);
+    if (retracted) begin
+      return WT_EV_RETRACTED;
+    end else if (killed) begin
+      return WT_EV_KILLED;
+    end else if (story_capped) begin
+      return WT_EV_CAP_STORY;
+    end else if (second_capped) begin
+      return WT_EV_CAP_SECOND;
+    end
+    return WT_EV_ORDER;
+  endfunction
+
+  // DESCRIPTORS
+  twr_t twr_q;
+  logic twr_bank_q;
+  wt_tmpl_desc_t [1:0][Templates-1:0] descriptors;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      twr_q <= '0;
+      twr_bank_q <= 1'b0;
+    end else begin
+      twr_q <= twr;
+      twr_bank_q <= ~ver.tmpl;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned v = 0; v < 2; v++) begin
+        for (int unsigned t = 0; t < Templates; t++) begin
+          descriptors[v][t] <= '0;
+        end
+      end
+    end else if (twr_q.valid && (twr_q.table_id == WT_TBL_TDESC) &&
+                 (32'(twr_q.addr) < Templates)) begin
+      descriptors[twr_bank_q][TmplW'(twr_q.addr)] <= twr_q.data[$bits(wt_tmpl_desc_t)-1:0];
+    end
+  end
+
+  // CANDIDATES
+  // Every check is worked out for each candidate from its own registers, and the pick
+  // then only selects, so the lookups run beside the due compare and not after it. The
+  // three sources of a first order (queue head, lane A and lane B intake) are checked
+  // apart for the same reason.
+  localparam int unsigned Sources = 1 + WT_LANES;
+
+  wt_ord_entry_t [Sources-1:0] source_entry;
+  wt_ord_shape_t [Sources-1:0] source_shape;
+  logic [Sources-1:0] source_due;
+  logic [Sources-1:0][7:0] source_story_count;
+  wt_event_e [Sources-1:0] source_kind;
+  logic [(1 << WT_STORY_W)-1:0][7:0] story_count;  // orders started, by story number
+  logic [15:0] second_count;
+  logic [15:0] second_effective;
+  logic second_full;
+  logic [1:0] first_index;
+  wt_ord_take_e first_source;
+  wt_ord_shape_t first_shape;
+  logic first_due;
+  logic [7:0] first_story_count;
+  wt_event_e first_kind;
+  logic further_due;
+  wt_ord_shape_t further_shape;
+  logic [7:0] further_story_count;
+  wt_event_e replay_kind;
+  wt_event_e further_kind;
+
+  // Descriptors of the intake candidates, also kept with them in the queue. A version in
+  // use is never written, so a descriptor read at the held stage, or kept with a replay,
+  // is the one the start would read.
+  always_comb begin
+    for (int unsigned l = 0; l < WT_LANES; l++) begin
+      first_bypass_shape[l] =
+          wt_ord_shape(descriptors[first_bypass[l].story.tver][first_bypass[l].tmpl[TmplW-1:0]]);
+    end
+  end
+
+  always_comb begin
+    // a replay is the same order, so the caps are not applied to it again
+    second_effective = second_tick ? '0 : second_count;
+    second_full = second_effective >= settings.second_cap;
+
+    source_entry = {first_bypass[1], first_bypass[0], first_head};
+    source_shape = {first_bypass_shape[1], first_bypass_shape[0], first_head_shape};
+    for (int unsigned i = 0; i < Sources; i++) begin
+      source_due[i] = due_reached(source_entry[i].stamp + wt_stamp_t'(WT_N - 2), cycle);
+      source_story_count[i] = story_count[source_entry[i].story.story];
+      source_kind[i] = check_kind(
+        source_entry[i].retracted || story_hit(
+          source_entry[i].story.story, verdict
+        ),
+        kill,
+        source_story_count[i] >= settings.story_cap,
+        second_full
+      );
+    end
+
+    first_valid = first_head_valid || (first_bypass_valid != '0);
+    if (first_head_valid) begin
+      first_index  = 2'd0;
+      first_source = WT_TAKE_HEAD;
+    end else if (first_bypass_valid[0]) begin
+      first_index  = 2'd1;
+      first_source = WT_TAKE_BYPASS_A;
+    end else begin
+      first_index  = 2'd2;
+      first_source = WT_TAKE_BYPASS_B;
+    end
+    first_candidate = source_entry[first_index];
+    first_shape = source_shape[first_index];
+    first_due = source_due[first_index];
+    first_story_count = source_story_count[first_index];
+    first_kind = source_kind[first_index];
+
+    further_due = due_reached(further_head.stamp + wt_stamp_t'(WT_N - 2), cycle);
+    further_shape =
+        wt_ord_shape(descriptors[further_head.story.tver][further_head.tmpl[TmplW-1:0]]);
+    further_story_count = story_count[further_head.story.story];
+    further_kind = check_kind(
+      further_head.retracted || story_hit(
+        further_head.story.story, verdict
+      ),
+      kill,
+      further_story_count >= settings.story_cap,
+      second_full
+    );
+    replay_kind = check_kind(replay_entry.retracted || story_hit(replay_entry.story.story, verdict),
+                             kill, 1'b0, 1'b0);
+  end
+
+  // PICK
+  // first orders, then a replay, then further orders
+  wt_ord_id_t order_id_now;
+  logic stream_free;
+  wt_event_e drop_kind;
+  wt_ord_entry_t win_entry;
+  logic stall_wait;
+  logic wait_valid;
+  wt_ord_winner_e wait_kind;
+  wt_stamp_t wait_cycle;
+
+  always_comb begin
+    if (first_valid && first_due) begin
+      winner = WT_WIN_FIRST;
+      win_entry = first_candidate;
+      drop_kind = first_kind;
+    end else if (replay_valid) begin
+      winner = WT_WIN_REPLAY;
+      win_entry = replay_entry;
+      drop_kind = replay_kind;
+    end else if (further_head_valid && further_due) begin
+      winner = WT_WIN_FURTHER;
+      win_entry = further_head;
+      drop_kind = further_kind;
+    end else begin
+      winner = WT_WIN_NONE;
+      win_entry = further_head;
+      drop_kind = further_kind;
+    end
+
+    stream_free = (winner == WT_WIN_FIRST) ? !(issuing && current_first) : !issuing;
+    can_start = (winner != WT_WIN_NONE) && stream_free && credit && record_free;
+    go = can_start && (drop_kind == WT_EV_ORDER);
+
+    first_take = ((winner == WT_WIN_FIRST) && can_start) ? first_source : WT_TAKE_NONE;
+    further_pop = (winner == WT_WIN_FURTHER) && can_start;
+    start_event_valid = can_start && (drop_kind != WT_EV_ORDER);
+    start_event = wt_ord_event(drop_kind, win_entry, '0, cycle, '0);
+
+    stall_wait = ((winner == WT_WIN_REPLAY) || (winner == WT_WIN_FURTHER)) && stream_free &&
+        !(credit && record_free);
+
+    start.entry = win_entry;
+    start.first = (winner == WT_WIN_FIRST);
+    start.replay = (winner == WT_WIN_REPLAY);
+    case (winner)
+      WT_WIN_FIRST: begin
+        start.order_id = order_id_now;
+        start.shape = first_shape;
+        start.due_cycle = first_candidate.stamp + wt_stamp_t'(WT_N);
+      end
+      WT_WIN_REPLAY: begin
+        start.order_id = replay_order_id;
+        start.shape = replay_shape;
+        start.due_cycle = cycle + wt_stamp_t'(2);
+      end
+      WT_WIN_FURTHER, WT_WIN_NONE: begin
+        start.order_id = order_id_now;
+        start.shape = further_shape;
+        start.due_cycle = cycle + wt_stamp_t'(2);
+      end
+      default: begin
+        start.order_id = order_id_now;
+        start.shape = further_shape;
+        start.due_cycle = cycle + wt_stamp_t'(2);
+      end
+    endcase
+    if ((winner != WT_WIN_FIRST) && wait_valid && (wait_kind == winner)) begin
+      start.due_cycle = wait_cycle + wt_stamp_t'(2);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_valid <= 1'b0;
+      wait_kind  <= WT_WIN_NONE;
+      wait_cycle <= '0;
+    end else begin
+      if (stall_wait) begin
+        if (!(wait_valid && (wait_kind == winner))) begin
+          wait_valid <= 1'b1;
+          wait_kind  <= winner;
+          wait_cycle <= cycle;
+        end
+      end else begin
+        wait_valid <= 1'b0;
+      end
+    end
+  end
+
+  // CAPS AND ORDER ID
+  // The client order ID restarts from the base whenever the host commits a new base.
+  logic [63:0] order_id_q;
+  logic order_id_step;  // an order started last cycle
+  logic order_id_carry;  // into the upper half
+  logic [63:0] order_id_base_q;
+  logic order_id_loaded;
+  logic order_id_reload;
+  logic counted;
+
+  assign order_id_reload = !order_id_loaded || (settings.order_id_base != order_id_base_q);
+  assign order_id_now = order_id_reload ?
+      '{value: settings.order_id_base, step: 1'b0, carry: 1'b0} :
+      '{value: order_id_q, step: order_id_step, carry: order_id_carry};
+  assign counted = go && (winner != WT_WIN_REPLAY);
+
+  // The counts after a start are ready for each candidate, and the start only picks one.
+  logic count_first;
+  logic count_further;
+  logic [7:0] first_story_next;
+  logic [7:0] further_story_next;
+  logic [15:0] second_next;
+
+  assign count_first = go && (winner == WT_WIN_FIRST);
+  assign count_further = go && (winner == WT_WIN_FURTHER);
+  assign first_story_next = first_story_count + 8'(first_story_count != '1);
+  assign further_story_next = further_story_count + 8'(further_story_count != '1);
+  assign second_next = second_effective + 16'(second_effective != '1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_id_q <= '0;
+      order_id_step <= 1'b0;
+      order_id_carry <= 1'b0;
+      order_id_base_q <= '0;
+      order_id_loaded <= 1'b0;
+      story_count <= '0;
+      second_count <= '0;
+    end else begin
+      order_id_loaded <= 1'b1;
+      order_id_base_q <= settings.order_id_base;
+      if (order_id_reload) begin
+        order_id_q <= settings.order_id_base;
+        order_id_carry <= 1'b0;
+      end else begin
+        {order_id_carry, order_id_q[31:0]} <= {1'b0, order_id_q[31:0]} + 33'(order_id_step);
+        order_id_q[63:32] <= order_id_q[63:32] + 32'(order_id_carry);
+      end
+      order_id_step <= counted;
+      for (int unsigned n = 0; n < (1 << WT_STORY_W); n++) begin
+        if (count_first && (first_candidate.story.story == WT_STORY_W'(n))) begin
+          story_count[n] <= first_story_next;
+        end else if (count_further && (further_head.story.story == WT_STORY_W'(n))) begin
+          story_count[n] <= further_story_next;
+        end
+      end
+      for (int unsigned l = 0; l < WT_LANES; l++) begin
+        if (story[l].valid) begin
+          story_count[story[l].story] <= '0;
+        end
+      end
+      second_count <= counted ? second_next : second_effective;
+    end
+  end
+
+  // ASSERTIONS
+  a_first_take :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (first_take != WT_TAKE_NONE) |-> first_valid && (winner == WT_WIN_FIRST))
+  else $error("wt_ord_start: first order taken without a first order picked");
+
+  a_go_checked :
+  assert property (@(posedge clk) disable iff (!rst_n) go |-> can_start && !start_event_valid)
+  else $error("wt_ord_start: order started and dropped in one cycle");
+
+endmodule
