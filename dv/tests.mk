@@ -1,0 +1,48 @@
+# Unit and top-level tests: name, top module, sources and run arguments of each.
+
+PKG := rtl/wt_pkg.sv dv/unit/wt_lint.vlt
+
+TESTS += unit_wt_dispeq
+TOP_unit_wt_dispeq := tb_wt_dispeq
+SRC_unit_wt_dispeq := $(PKG) rtl/wt_disp_d2.sv rtl/wt_disp_lane.sv rtl/wt_disp.sv rtl/wt_eq.sv dv/unit/tb_wt_dispeq.sv
+ARGS_unit_wt_dispeq := +seed=1
+
+
+TESTS += unit_wt_rule
+TOP_unit_wt_rule := tb_wt_rule
+SRC_unit_wt_rule := $(PKG) rtl/wt_rule.sv dv/unit/tb_wt_rule.sv
+ARGS_unit_wt_rule := +seed=1
+
+TESTS += unit_wt_ord
+TOP_unit_wt_ord := tb_wt_ord
+SRC_unit_wt_ord := $(PKG) rtl/wt_sync.sv rtl/wt_ram_1r1w.sv rtl/wt_ord_pkg.sv rtl/wt_ord_queue.sv rtl/wt_ord_stream.sv \
+  rtl/wt_ord.sv dv/unit/tb_wt_ord.sv
+ARGS_unit_wt_ord := +seed=1
+
+TESTS += unit_wt_time
+TOP_unit_wt_time := tb_wt_time
+SRC_unit_wt_time := $(PKG) rtl/wt_ram_1r1w.sv rtl/wt_time.sv dv/unit/tb_wt_time.sv
+ARGS_unit_wt_time := +seed=1
+
+TESTS += unit_wt_rx
+TOP_unit_wt_rx := tb_wt_rx
+SRC_unit_wt_rx := $(PKG) rtl/wt_rx.sv dv/unit/tb_wt_rx.sv
+ARGS_unit_wt_rx := +seed=1
+
+TESTS += unit_wt_norm
+TOP_unit_wt_norm := tb_wt_norm
+SRC_unit_wt_norm := $(PKG) rtl/wt_norm.sv dv/unit/tb_wt_norm.sv
+ARGS_unit_wt_norm := +seed=1
+
+TESTS += unit_wt_csr
+TOP_unit_wt_csr := tb_wt_csr
+SRC_unit_wt_csr := $(PKG) rtl/wt_sync.sv rtl/wt_rst_sync.sv rtl/wt_ram_1r1w.sv rtl/wt_ram_2clk.sv rtl/wt_cdc_fifo.sv \
+  rtl/wt_cdc_handshake.sv rtl/wt_csr_host.sv rtl/wt_csr_line.sv rtl/wt_csr.sv dv/unit/tb_wt_csr.sv
+ARGS_unit_wt_csr := +seed=1
+
+TESTS += unit_wt_arb
+TOP_unit_wt_arb := tb_wt_arb
+SRC_unit_wt_arb := $(PKG) rtl/wt_arb_run.sv rtl/wt_arb_events.sv rtl/wt_arb_seq.sv rtl/wt_arb.sv dv/unit/tb_wt_arb.sv
+ARGS_unit_wt_arb := +seed=1
+
+KNOWN_FAIL :=

@@ -1,0 +1,132 @@
+# Walleye-T2T
+
+Walleye-T2T is a dual-line 25 Gb/s news-headline trigger for a trading ASIC. It parses two
+Ethernet/IPv4/UDP feed lines, keeps the first copy of each message, scans every headline with an
+Aho-Corasick automaton held in on-chip SRAM, evaluates 256 trigger rules and sends pre-armed orders on a
+64-bit AXI4-Stream exactly 80 line cycles after the beat that completed a keyword. BAR0 registers on a
+PCIe transaction interface load the tables and read the counters and the event log.
+
+```
+ rx0 --> wt_rx --+                   +--> lane A --> wt_norm --+
+                 +--> wt_arb (A/B) --+                         +--> wt_disp --> wt_scan (32 engines, 16 copies)
+ rx1 --> wt_rx --+   seq per feed    +--> lane B --> wt_norm --+        |              |
+                                                               beat map |              | result buffers
+                                                                        v              v
+ tod --> wt_time (stamps, ToD history)                        wt_eq (release at trigger + 74, seen vectors)
+                                                                        |
+ kill --------------------------------------------------------> wt_rule (2 evaluators) --> wt_ord --> order stream
+ ...................................... clock crossing ..............................................
+ CQ/CC <--> wt_csr (BAR0, shadow and commit, table loader, event FIFO)
+```
+
+The line path runs at 390.625 MHz (`clk_line`) and the host side at 250 MHz (`clk_host`). The
+specification of everything seen at the ports and registers is `doc/interface.rst`; the design review
+table is `doc/design_review.rst`; the register header for software is `sw/wt_regs.h`.
+
+## Features
+
+- Two 64-bit AXI4-Stream receive ports, Ethernet II with one optional 802.1Q tag, IPv4 and UDP, a
+  16-entry multicast filter giving the feed, cut-through with the FCS verdict carried to the frame end.
+- A/B arbitration per feed on a 64-entry sequence window, first copy wins, gaps reported, gap fills
+  scanned like any other story.
+- Per-feed symbol maps (case folding, blank collapse, UTF-8 continuation bytes).
+- Aho-Corasick scan in 16-symbol windows with a 15-symbol warm-up over 32 engines and 16 table copies
+  (depth-2 map, two hashed bucket banks, output lists of four keywords a state), active and shadow
+  images.
+- 256 rules (four required and two excluded keywords, category mask, on match or at headline end,
+  one-shot or re-arming), 256 double-buffered 128-byte templates, per-story and per-second caps, kill.
+- BAR0 registers with shadow and commit, a table loader with commit records in the write stream, an
+  event FIFO readable through BAR0.
+
+## Layout
+
+| folder | content |
+|---|---|
+| `rtl/` | SystemVerilog RTL, `wt_top.f` lists the shipped build |
+| `dv/unit/` | unit testbenches |
+| `dv/scan/` | scan-core testbench with its image builder |
+| `dv/model/`, `dv/tb/` | reference model and top-level harness |
+| `dv/tests/cases/` | test inputs the project writes itself, with their generator |
+| `dv/mutants/` | planted-fault table and its scripts |
+| `model/` | Murphi models of the DMA tag protocol |
+| `doc/` | specification, design review, DMA tag protocol notes |
+| `syn/` | constraints |
+| `sw/` | register header |
+| `tools/` | the flow's tool settings and scripts, with their versions (see `tools/README.rst`) |
+
+## Use
+
+The test command is `make ci`, which runs `lint`, `elab` and `test`. `.ci/run` installs the packages the
+tests use and runs it.
+
+| target | what it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on the shipped build |
+| `make elab` | synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets |
+| `make test` | unit tests and top-level tests, fixed seeds, assertions on |
+| `make synth` | full-size synthesis at the ASAP7 slow corner with a timing report |
+| `make model` | Murphi models of the DMA tag protocol (outside CI) |
+| `make mutants` | planted faults of `dv/mutants/mutants.tsv` against their tests |
+
+## Measured results
+
+Figures below were measured by the make target named with them. Targets of the requirements are
+given beside them and are not changed by the results.
+
+| figure | result | target | measured by |
+|---|---|---|---|
+| unit tests | 8 unit testbenches pass on seed 1 with random initial state and assertions on | all pass | `make test` |
+| scan array, full and reduced size | every position of 8,521 windows checked against brute-force search (139,276 hits) | all hits | `make scan-test` |
+| result of position 15 of a dense full window | 62 to 63 cycles after the window write of its last symbol | 64 (2 + 1 + 59 + 2) | `make scan-test` |
+| symbol arrival at the dispatcher to its window write | 1 cycle (window 0: 2 cycles when windows 0 and 1 start together) | 2 | `make test` (unit_wt_dispeq) |
+| contexts and result buffers in use, back-to-back 256-byte headlines on both lanes | 51 to 52 of 64 contexts, 58 to 60 of 128 buffers | 64 and 128 | `make scan-test`, `make test` |
+| release of a beat's keywords | exactly at its stamp + 74 in every unit-test release | stamp + 74 | `make test` (unit_wt_dispeq) |
+| first orders at N = 80 in the order unit alone | every first order not flagged late leaves at trigger + 80 | exactly 80 | `make test` (unit_wt_ord) |
+| top-level use case 1 | fails, see known issues | every first order at 80 or flagged | `make test` (top-test) |
+| full-size synthesis, ASAP7 RVT SS | 2,525,427 cells, 920,914 um2 (552,000 um2 of RAM macros); clk_line worst slack -646 ps on ideal clocks before repair, met in the synthesis layout estimate; clk_host +777 ps | 2.56 ns and 4 ns met | `make synth` |
+| elaboration with the chip rules | no latch, loop, undriven or multiply driven net | none | `make elab` |
+| line and branch coverage of the RTL, unit and scan tests only | 99.0 % of lines, 97.2 % of branches | 90 % | `make coverage` |
+| formal proofs at small sizes | crossing FIFO order and gray pointers, one-shot rule exclusivity: unbounded; release timing: 9 cycles; sequence wins: 8 cycles, good FCS only | proved | `make formal` |
+| planted faults killed, rows of units whose unit tests pass | see `build/mutants/summary.txt`; survivors below | all killed | `make mutants` |
+| Murphi model of the DMA tags | 7,458,992 states, no error, liveness holds | no error | `make model` |
+| Murphi model of the completion pipeline | 4,428,141 states, no error | no error | `make model` |
+
+## Known issues
+
+Each line gives the issue and its reason. The block is not ready for release while any of them
+stands.
+
+- The DMA engine (wt_dma) is not built. RQ stays idle, RC completions are taken and dropped, the
+  H2C1 to H2C3 and C2H2 to C2H3 ports are idle, the DMA channel and MSI-X registers read zero, and
+  use case 5 is not met. Tables load only through the BAR0 table window, and the event log is read
+  through the BAR0 event window instead of C2H0. The headline capture (C2H1) is not built.
+- The seven top-level tests of use case 1 fail and are kept in the suite (`TOP_KNOWN_FAIL`). The
+  reference model does not yet follow the latest revision of the specification (sequence
+  arbitration, ORDERS counting replays, the error beat after a line reset in the second cycle).
+  Against the RTL they found: a further order on a free stream starts one cycle after its due
+  cycle; the delay field is zero in CUT, QUEUE_FULL, RETRACTED and UNRETRACTABLE records;
+  UNRETRACTABLE, and RETRACTED for a fire after a bad verdict, are logged one cycle late; when
+  both lanes create further orders in one cycle the queue drops other orders than the
+  specification gives; the output buffer's timing under a low `ord_tready` is not specified.
+- The arbitration unit counts a frame that ends before its headline does but logs no TRUNC event,
+  which the specification requires.
+- Story numbers are 8 bits. An order still queued 256 stories later would share the cap count and
+  the bad-FCS flag of the new story with that number.
+- A further order can be cut and replayed more than once while first orders arrive closer than
+  one order length apart, because a due first order may cut a replay.
+- Window 0 is dropped with a NO_CONTEXT event after waiting 8 cycles for a context. Within the
+  context budget this cannot happen.
+- Timing at the slow corner is not closed: the template RAM read address of the order unit fans
+  out to 64 macro pins (-646 ps on ideal clocks), the order unit's queue and start decision miss by
+  up to 551 ps, the arbitration header path by 30 ps, the normalizer's `busy` output is a
+  combinational path from its story input, and the dispatcher keeps 12 ps in a trial layout.
+  `make pnr` is not written and no layout, equivalence check or gate-level run has been made.
+- The release-timing and sequence-win proofs are bounded (9 and 8 cycles), and the sequence proof
+  drives no bad FCS, revert or close.
+- Coverage and formal proofs are not part of CI yet, and coverage does not include the top-level
+  tests, which fail. The test plan has no cover points yet.
+- Planted faults that survive their test (`MUTANT_KNOWN` of the Makefile), each waiting for a new
+  test: M06, M14, M16, M22 and M30 in the dispatcher and equalizer (window 0 head store readiness,
+  the delayed buffer free, event queue accounting and an event field that the unit test does not
+  compare), M20 in the scan array (window write range check). None has been shown equivalent.
+- The RAM wrappers' macro branch is parsed but not simulated.
