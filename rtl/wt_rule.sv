@@ -315,7 +315,7 @@ module wt_rule
 
   a_fire_armed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ((fires[0] & two_q[0].oneshot | fires[1] & two_q[1].oneshot) & ~armed_q) == '0)
+      (((fires[0] & two_q[0].oneshot) | (fires[1] & two_q[1].oneshot)) & ~armed_q) == '0)
   else $error("wt_rule: fire of a one-shot rule that is not armed");
 
   a_fire_enable :

@@ -22,9 +22,10 @@ for id in "$@"; do
     continue
   fi
   awk -v n="$hits" -v text="$new" 'NR == n { print text; next } { print }' "$root/$file" > "$copy/$file"
+  mkdir -p "$copy/build/scan/small" "$copy/build/test"
   if [ "$test" = scan ]; then
-    build_target=(-f dv/scan/Makefile BUILD=build/scan small-build)
-    run_target=(-f dv/scan/Makefile BUILD=build/scan small)
+    build_target=(-f dv/scan/Makefile "BUILD=$copy/build/scan" small-build)
+    run_target=(-f dv/scan/Makefile "BUILD=$copy/build/scan" small)
   else
     build_target=(BUILD=build "build/test/$test/V$(awk -v k="TOP_$test" '$1 == k { print $3 }' "$root/dv/tests.mk")")
     run_target=(BUILD=build KNOWN_FAIL= "build/test/$test.pass")
