@@ -7,7 +7,7 @@ mid-operation, and recomputed budgets. Each row below is a fault that was
 shown with a failing case, and the plan and the interface specification
 carry every fix. Rows DR-1 to DR-13 come from the first pass over the plan,
 and rows RC-1 to RC-6 from a second pass over the plan and the requirements.
-The last column names the test or run that shows the case, once it has run.
+The last column names the test or run that shows the case.
 
 .. list-table::
    :header-rows: 1
@@ -31,7 +31,7 @@ The last column names the test or run that shows the case, once it has run.
        separate seeded hashes read together. The builder rejects a set
        over the stored-transition limit or one it cannot place
        (interface specification, Automaton image).
-     - not yet run
+     - scan testbench, directed {AB, BC}, E-set and rejection cases (make scan-test)
    * - DR-2
      - Both engines of a table copy read every cycle, but one single-port
        macro per image serves only one of them. Steps stretch to four
@@ -40,7 +40,7 @@ The last column names the test or run that shows the case, once it has run.
      - Each copy has one single-port macro set per engine for each image
        and bank, written together. Writes go only to the image nobody
        reads.
-     - not yet run
+     - scan testbench, both engines of every copy stepping, constant step time asserted (make scan-test)
    * - DR-3
      - Short headlines about 13 cycles apart let a context start a new
        window while its previous window's results still wait for release.
@@ -50,7 +50,7 @@ The last column names the test or run that shows the case, once it has run.
      - Each engine owns four result buffers. A window needs a free context
        and a free buffer of the same engine, and a buffer is freed only
        after its last position has been released.
-     - not yet run
+     - scan testbench burst and buffer-reuse assertion; dispatcher and equalizer test, short-headline bursts (make scan-test, unit_wt_dispeq)
    * - DR-4
      - With stories every 18 cycles that fire two 16-beat orders each, or
        two feeds on two lines every 22 cycles, every further order is cut
@@ -63,7 +63,7 @@ The last column names the test or run that shows the case, once it has run.
        can be cut and replayed more than once. It still completes when the
        first orders thin out, and the queue bound holds (interface
        specification, Order scheduling).
-     - not yet run
+     - order unit test, sustained fires every 18 and 10 cycles (unit_wt_ord)
    * - DR-5
      - Two first orders due less than one order length apart (a keyword at
        the end of one story and at the start of the next, or in the same
@@ -74,7 +74,7 @@ The last column names the test or run that shows the case, once it has run.
        reports exact-N orders and collisions apart. A second order port or
        shorter templates would settle it, and that choice is left to the
        customer.
-     - not yet run
+     - order unit test, collisions in one cycle and 13 cycles apart (unit_wt_ord); top level failing, see the README
    * - DR-6
      - An order whose last beat went out before the bad-FCS verdict is
        complete, yet the sequence was returned to missing and a later copy
@@ -85,7 +85,7 @@ The last column names the test or run that shows the case, once it has run.
        reported like a gap, so a gap fill can recover the story. A standby
        scan of the duplicate was not adopted, because it doubles the scan
        load and the requirements drop duplicates at the header.
-     - not yet run
+     - arbitration test, bad FCS with revert and close then later copies (unit_wt_arb); order unit test at all four points (unit_wt_ord)
    * - DR-7
      - A commit sent by handshake overtakes table writes still in the FIFO
        and activates a half-loaded image. A template write to the version
@@ -94,7 +94,7 @@ The last column names the test or run that shows the case, once it has run.
      - The commit is a record in the table-write stream, applied after
        every earlier write, with a count the host can read. Every
        double-buffered table holds writes to a version in use.
-     - not yet run
+     - register test, commit behind held writes (unit_wt_csr)
    * - DR-8
      - At 13 M reads a second a freed tag index is reissued every 2.4 us,
        so after eight reuses (about 19 us) a late completion matches a
@@ -103,7 +103,7 @@ The last column names the test or run that shows the case, once it has run.
      - A timed-out index is quarantined for four timeout periods by
        default, and the remaining limit is stated (interface
        specification, DMA channels).
-     - not yet run
+     - Murphi message model (make model); the DMA engine is not built
    * - DR-9
      - A line reset in mid-order leaves the order packet open, and the
        order-entry engine joins it to the next order. After the reset the
@@ -112,7 +112,7 @@ The last column names the test or run that shows the case, once it has run.
      - After a line reset the order port presents one beat with tlast and
        the error flag before any order, and each rx port discards through
        the next tlast.
-     - not yet run
+     - receive test, reset before each beat of a frame (unit_wt_rx); order unit test, reset mid-order (unit_wt_ord)
    * - DR-10
      - Windows 0 and 1 of a headline become ready on the same beat, so up
        to four windows start on two lanes in one cycle and window 1 waits
@@ -120,28 +120,28 @@ The last column names the test or run that shows the case, once it has run.
      - high
      - One window starts per lane per cycle, window 1 before window 0,
        which has about 28 cycles of slack. The budget totals 78 of 80.
-     - not yet run
+     - dispatcher and equalizer test, both lanes starting headlines in one cycle (unit_wt_dispeq)
    * - DR-11
      - A keyword ending in a two-byte character split across beats was
        stamped with the beat of the lead byte, one cycle early.
      - medium
      - A symbol's stamp is the beat of its last byte, continuation bytes
        included.
-     - not yet run
+     - normalizer test, split two-byte character (unit_wt_norm)
    * - DR-12
      - If the armed flags are read early in the rule pipeline, both lanes
        can fire one one-shot rule one or two cycles apart.
      - medium
      - The flags are read and cleared for both lanes in one stage, lane A
        first.
-     - not yet run
+     - rule test, one one-shot rule on both lanes 0, 1 and 2 cycles apart (unit_wt_rule); formal proof (make formal)
    * - DR-13
      - 85% of 8 GB/s in each direction at once is close to the raw rate of
        a Gen4 x4 link.
      - note
      - No change. The target is measured at the transaction interface with
        the controller model, and the README says so.
-     - not yet run
+     - not run, the DMA engine is not built
    * - RC-1
      - A bit error turns sequence 1,001 into 1,001 + 2^40. The IP checksum
        does not cover it, the window jumps there, and every good message
@@ -153,7 +153,7 @@ The last column names the test or run that shows the case, once it has run.
        with a good FCS. A bad FCS frees the entry, or keeps just that
        number closed if an order completed (interface specification,
        Sequence arbitration).
-     - not yet run
+     - arbitration test, corrupted sequence with bad FCS then good copies (unit_wt_arb)
    * - RC-2
      - A story latches the old rule bank, a commit of new rules and a new
        template lands before its order is due, and the order goes out with
@@ -162,7 +162,7 @@ The last column names the test or run that shows the case, once it has run.
      - The template version is latched at the header with the image, map
        and rule versions, and stories in flight and queued orders count
        as users of it.
-     - not yet run
+     - order unit test, template version latched at story start (unit_wt_ord)
    * - RC-3
      - With 64-byte headlines, story 1's cut further order is replayed
        just as story 3's first order falls due. A replay could not be cut,
@@ -172,7 +172,7 @@ The last column names the test or run that shows the case, once it has run.
      - high
      - A due first order may cut a replay, which is replayed again. Eight
        of the 32 queue entries are kept for first orders.
-     - not yet run
+     - order unit test, first order cutting a replay (unit_wt_ord)
    * - RC-4
      - A copy with a bad FCS fires a one-shot rule, its order is dropped
        and the sequence reverts, but the rule stays disarmed, so the good
@@ -181,7 +181,7 @@ The last column names the test or run that shows the case, once it has run.
      - A one-shot rule whose order is cut or dropped for a bad FCS is
        re-armed within three cycles of the retraction, before any gap fill
        of that sequence can fire.
-     - not yet run
+     - rule test, re-arm pulse (unit_wt_rule); order unit test, retraction re-arms (unit_wt_ord)
    * - RC-5
      - With 16-byte headlines the 4-bit story slot wraps in 228 cycles
        while a story's 20 orders are still queued. A bad FCS on the story
@@ -192,7 +192,7 @@ The last column names the test or run that shows the case, once it has run.
        verdict has arrived, and a verdict acts only on orders of its story
        that still await one. The cap count lives until the story's last
        order has left.
-     - not yet run
+     - order unit test, verdict after slot reuse (unit_wt_ord); 8-bit story wrap is a known issue
    * - RC-6
      - A line reset during a table load flushes the crossing. The host goes
        on streaming, and the commit queued before the reset activates an
@@ -201,4 +201,4 @@ The last column names the test or run that shows the case, once it has run.
      - After any reset the loader discards table and commit records until
        the host writes RESUME, which it does after stopping and draining
        its table channel.
-     - not yet run
+     - register test, line reset halfway through a load (unit_wt_csr)
