@@ -26,10 +26,12 @@ small-build: $(BUILD)/small/Vtb_scan
 full-build: $(BUILD)/full/Vtb_scan
 
 $(BUILD)/small/Vtb_scan: $(DEPS)
+	mkdir -p $(BUILD)/small
 	verilator $(VERILATOR_FLAGS) -GFULL=0 --Mdir $(BUILD)/small -o Vtb_scan \
 		$(RTL_SRCS) $(TB_SRCS) $(CPP_SRCS)
 
 $(BUILD)/full/Vtb_scan: $(DEPS)
+	mkdir -p $(BUILD)/full
 	verilator $(VERILATOR_FLAGS) -GFULL=1 -CFLAGS -DWT_SCAN_FULL --Mdir $(BUILD)/full \
 		-o Vtb_scan $(RTL_SRCS) $(TB_SRCS) $(CPP_SRCS)
 
