@@ -87,7 +87,7 @@ given beside them and are not changed by the results.
 | elaboration with the chip rules | no latch, loop, undriven or multiply driven net | none | `make elab` |
 | line and branch coverage of the RTL, unit and scan tests only | 99.0 % of lines, 97.2 % of branches | 90 % | `make coverage` |
 | formal proofs at small sizes | crossing FIFO order and gray pointers, one-shot rule exclusivity: unbounded; release timing: 9 cycles; sequence wins: 8 cycles, good FCS only | proved | `make formal` |
-| planted faults killed, rows of units whose unit tests pass | see `build/mutants/summary.txt`; survivors below | all killed | `make mutants` |
+| planted faults killed, all 30 rows (every unit's tests pass) | 24 killed, 6 survive (listed below) | all killed | `make mutants` |
 | Murphi model of the DMA tags | 7,458,992 states, no error, liveness holds | no error | `make model` |
 | Murphi model of the completion pipeline | 4,428,141 states, no error | no error | `make model` |
 
@@ -116,11 +116,13 @@ stands.
   one order length apart, because a due first order may cut a replay.
 - Window 0 is dropped with a NO_CONTEXT event after waiting 8 cycles for a context. Within the
   context budget this cannot happen.
-- Timing at the slow corner is not closed: the template RAM read address of the order unit fans
-  out to 64 macro pins (-646 ps on ideal clocks), the order unit's queue and start decision miss by
-  up to 551 ps, the arbitration header path by 30 ps, the normalizer's `busy` output is a
-  combinational path from its story input, and the dispatcher keeps 12 ps in a trial layout.
-  `make pnr` is not written and no layout, equivalence check or gate-level run has been made.
+- Timing at the slow corner is not closed. The full-design `make synth` figure above predates
+  the rework of the order unit. After it, `make synth TOP=wt_ord` meets on every register path by
+  the synthesis layout estimate, but its template RAM read address is one net to 64 macro pins,
+  which the ideal-clock report times unbuffered at -531 ps. The arbitration header path misses by
+  30 ps on ideal clocks, the normalizer's `busy` output and the order unit's `hist_stamp` are
+  combinational paths from inputs, and the dispatcher keeps 12 ps in a trial layout. `make pnr`
+  is not written and no layout, equivalence check or gate-level run has been made.
 - The release-timing and sequence-win proofs are bounded (9 and 8 cycles), and the sequence proof
   drives no bad FCS, revert or close.
 - Coverage and formal proofs are not part of CI yet, and coverage does not include the top-level
