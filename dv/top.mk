@@ -10,7 +10,7 @@ TOP_MODEL_SRC := dv/model/wt_model.cpp dv/model/wt_automaton.cpp
 TOP_TB_SRC := dv/tb/wt_tb.cpp dv/tb/wt_case.cpp dv/tb/wt_check.cpp
 TOP_HDR := $(wildcard dv/model/*.h dv/tb/*.h)
 TOP_CXXFLAGS := -O2 -std=c++17 -I$(abspath dv/model) -I$(abspath dv/tb)
-TOP_VFLAGS := --cc --exe -O2 --assert --x-assign unique --x-initial unique --x-initial-edge \
+TOP_VFLAGS := --cc --exe -O2 --assert --x-assign unique --x-initial unique \
   -Wno-fatal -Wno-lint -Wno-style --top-module wt_top \
   -CFLAGS "$(TOP_CXXFLAGS)" -LDFLAGS -lz
 
