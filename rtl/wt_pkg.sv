@@ -647,6 +647,104 @@ package wt_pkg;
 
   localparam int unsigned WT_COUNTERS = 32;
 
+  // DMA
+  localparam int unsigned WT_DMA_CHANS = 8;          // H2C0 to H2C3, then C2H0 to C2H3
+  localparam int unsigned WT_DMA_CHAN_W = 3;
+  localparam int unsigned WT_DMA_SOURCES = 9;        // write sources: the channels, then MSI-X
+  localparam int unsigned WT_DMA_TAGS = 32;
+  localparam int unsigned WT_DMA_TAG_W = 5;          // index, also the reorder buffer slot
+  localparam int unsigned WT_DMA_GEN_W = 3;
+  localparam int unsigned WT_DMA_SLOT_BYTES = 512;
+  localparam int unsigned WT_DMA_READ_W = 10;        // read length, 1 to 512 bytes
+  localparam int unsigned WT_DMA_VECTORS = 9;
+  localparam int unsigned WT_DMA_REG_W = 14;         // BAR0 byte offset
+
+  typedef logic [WT_DMA_CHAN_W-1:0] wt_dma_chan_t;
+
+  typedef enum logic [3:0] {
+    WT_DMA_CAUSE_NONE = 4'd0,
+    WT_DMA_CAUSE_ABORT = 4'd1,
+    WT_DMA_CAUSE_TIMEOUT = 4'd2,
+    WT_DMA_CAUSE_POISONED = 4'd3,
+    WT_DMA_CAUSE_UR = 4'd4,
+    WT_DMA_CAUSE_CA = 4'd5,
+    WT_DMA_CAUSE_MALFORMED = 4'd6,
+    WT_DMA_CAUSE_DESC = 4'd7
+  } wt_dma_cause_e;
+
+  // BAR0 access from the completer to the DMA register block (0x1000 to 0x2FFF). One access is
+  // outstanding at a time, and every access, write or read, is answered by one rsp.valid.
+  typedef struct packed {
+    logic valid;
+    logic write;
+    logic [WT_DMA_REG_W-1:0] addr;   // 8-byte aligned
+    logic [7:0] be;                  // 8'h0f, 8'hf0 or 8'hff
+    logic [63:0] data;
+  } wt_reg_req_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [63:0] data;
+  } wt_reg_rsp_t;
+
+  // Read request of a channel to the engine. It never crosses an aligned 512-byte block, and is
+  // raised only while the channel has room for its data.
+  typedef struct packed {
+    logic valid;
+    logic [63:0] addr;
+    logic [WT_DMA_READ_W-1:0] bytes;
+    logic desc;                      // descriptor fetch, not buffer data
+  } wt_dma_rd_req_t;
+
+  // Read data from the engine, in each channel's issue order. Beats are aligned to 32-byte
+  // address blocks, and keep marks the bytes of the read.
+  typedef struct packed {
+    logic valid;
+    wt_dma_chan_t chan;
+    logic desc;
+    logic first;
+    logic last;
+    logic [31:0] keep;
+    logic [255:0] data;
+  } wt_dma_rd_data_t;
+
+  // Write request of a source. Its payload beats follow in RQ layout on the source's beat port
+  // and are taken with pop once the request is granted.
+  typedef struct packed {
+    logic valid;
+    logic [63:0] addr;
+    logic [10:0] dwords;
+    logic [3:0] first_be;
+    logic [3:0] last_be;
+  } wt_dma_wr_req_t;
+
+  typedef struct packed {
+    logic [7:0] dw_keep;
+    logic [255:0] data;
+  } wt_dma_wr_beat_t;
+
+  // Engine settings and status in the DMA register block
+  typedef struct packed {
+    logic [15:0] timeout;            // microseconds
+    logic [7:0] quarantine;          // timeout periods
+    logic [9:0] tick;                // host cycles per microsecond
+    logic [5:0] quota;               // tags per channel
+  } wt_dma_cfg_t;
+
+  typedef struct packed {
+    logic [5:0] live;
+    logic [5:0] quarantined;
+    logic [31:0] cpl_dropped;
+    logic [31:0] timeouts;
+    logic [31:0] poisoned;
+  } wt_dma_stat_t;
+
+  // Channel error raised by the engine
+  typedef struct packed {
+    logic valid;
+    wt_dma_cause_e cause;
+  } wt_dma_err_t;
+
   /* verilator lint_on UNUSEDPARAM */
 
 endpackage
