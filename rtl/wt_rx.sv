@@ -8,7 +8,7 @@ module wt_rx
     parameter type filter_t = wt_filter_t
 ) (
     input  logic                             clk,
-    // Assertions sample rst_n for their disable condition only.
+    // Assertions and the tready gate also use rst_n.
     /* verilator lint_off SYNCASYNCNET */
     input  logic                             rst_n,
     /* verilator lint_on SYNCASYNCNET */
@@ -85,7 +85,9 @@ module wt_rx
     end
   end
 
-  assign rx_tready = ready;
+  // Gated by the reset as well, so that tready is low from the first instant of a reset whatever
+  // state the ready flop powered up in.
+  assign rx_tready = ready && rst_n;
   assign accept = rx_tvalid && ready;
   assign frame_beat = accept && !resync;
   assign frame_first = frame_beat && (index == '0);
