@@ -8,6 +8,12 @@ module wt_csr
     parameter type twr_t = wt_twr_t,
     parameter type event_req_t = wt_event_req_t,
     parameter type event_t = wt_event_t,
+    parameter type reg_req_t = wt_reg_req_t,
+    parameter type reg_rsp_t = wt_reg_rsp_t,
+    parameter type stream_t = wt_stream_t,
+    parameter type story_rec_t = wt_story_rec_t,
+    parameter type lane_beat_t = wt_lane_beat_t,
+    parameter type verdict_t = wt_verdict_t,
     parameter int unsigned COUNT_SOURCES = 8,
     parameter int unsigned EVENT_SOURCES = 4,
     parameter int unsigned BAR0_ADDR_W = 14
@@ -20,6 +26,17 @@ module wt_csr
     output cpl_beat_t cc,
     input  logic      cc_ready,
     input  wt_link_t  link,
+
+    // DMA UNIT
+    output reg_req_t reg_req,
+    input  reg_rsp_t reg_rsp,
+    input  stream_t  h2c_table,          // H2C0
+    output logic     h2c_table_ready,
+    output stream_t  c2h_event,          // C2H0
+    input  logic     c2h_event_ready,
+    output stream_t  c2h_capture,        // C2H1
+    input  logic     c2h_capture_ready,
+    output logic     err_event,
 
     // LINE CLOCK
     input  logic                                                   clk,
@@ -36,7 +53,10 @@ module wt_csr
     input  event_req_t   [EVENT_SOURCES-1:0]                       events,
     input  logic         [     WT_RULES-1:0]                       armed,
     input  logic                                                   kill_active,
-    input  logic                                                   kill_pin      // asynchronous
+    input  logic                                                   kill_pin,     // asynchronous
+    input  story_rec_t   [     WT_LANES-1:0]                       story,
+    input  lane_beat_t   [     WT_LANES-1:0]                       lane_beat,
+    input  verdict_t     [     WT_LANES-1:0]                       verdict
 );
 
   localparam int unsigned SYNC_STAGES = 2;
@@ -146,10 +166,14 @@ module wt_csr
   logic event_rvalid;
   event_t event_rdata;
   logic event_take;
+  logic capture;
 
   wt_csr_host #(
       .req_beat_t(req_beat_t),
       .cpl_beat_t(cpl_beat_t),
+      .reg_req_t(reg_req_t),
+      .reg_rsp_t(reg_rsp_t),
+      .stream_t(stream_t),
       .event_t(event_t),
       .rec_t(rec_t),
       .cmd_t(cmd_t),
@@ -167,6 +191,14 @@ module wt_csr
       .cc(cc),
       .cc_ready(cc_ready),
       .link(link),
+      .reg_req(reg_req),
+      .reg_rsp(reg_rsp),
+      .h2c(h2c_table),
+      .h2c_ready(h2c_table_ready),
+      .c2h(c2h_event),
+      .c2h_ready(c2h_event_ready),
+      .err_event(err_event),
+      .capture(capture),
       .rec_push(rec_push),
       .rec_data(rec_wdata),
       .rec_free(rec_free),
@@ -280,6 +312,32 @@ module wt_csr
       .pop(event_take)
   );
 
+  // HEADLINE CAPTURE
+  logic [1:0] capture_drops;
+
+  wt_capture #(
+      .story_rec_t(story_rec_t),
+      .lane_beat_t(lane_beat_t),
+      .verdict_t(verdict_t),
+      .stream_t(stream_t),
+      .SYNC_STAGES(SYNC_STAGES)
+  ) u_capture (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cross_line_rst_n(cross_line_rst_n),
+      .host_up(host_up),
+      .enable(capture),
+      .story(story),
+      .lane_beat(lane_beat),
+      .verdict(verdict),
+      .drops(capture_drops),
+      .clk_host(clk_host),
+      .rst_host_n(rst_host_n),
+      .cross_host_rst_n(cross_host_rst_n),
+      .c2h(c2h_capture),
+      .c2h_ready(c2h_capture_ready)
+  );
+
   // LINE SIDE
   wt_csr_line #(
       .twr_t(twr_t),
@@ -311,6 +369,7 @@ module wt_csr
       .event_free(event_free),
       .busy(busy),
       .count(count),
+      .capture_drops(capture_drops),
       .events(events),
       .armed(armed),
       .kill_active(kill_active),

@@ -4,6 +4,9 @@ module wt_csr_host
 #(
     parameter type req_beat_t = wt_req_beat_t,
     parameter type cpl_beat_t = wt_cpl_beat_t,
+    parameter type reg_req_t = wt_reg_req_t,
+    parameter type reg_rsp_t = wt_reg_rsp_t,
+    parameter type stream_t = wt_stream_t,
     parameter type event_t = wt_event_t,
     parameter type rec_t,
     parameter type cmd_t,
@@ -23,6 +26,18 @@ module wt_csr_host
     output cpl_beat_t cc,
     input  logic      cc_ready,
     input  wt_link_t  link,
+
+    // DMA REGISTERS
+    output reg_req_t reg_req,
+    input  reg_rsp_t reg_rsp,
+
+    // DMA CHANNELS
+    input  stream_t h2c,        // H2C0 table-write records
+    output logic    h2c_ready,
+    output stream_t c2h,        // C2H0 event records
+    input  logic    c2h_ready,
+    output logic    err_event,
+    output logic    capture,    // CONTROL.CAPTURE
 
     // LOADER RECORDS
     output logic                   rec_push,
@@ -57,6 +72,7 @@ module wt_csr_host
   localparam logic [15:0] REG_EVENT_DATA = 16'h0508;
   localparam int unsigned EVENT_WORDS = 7;
   localparam logic [15:0] REG_EVENT_POP = REG_EVENT_DATA + 16'((EVENT_WORDS - 1) * 8);
+  localparam logic [15:0] REG_DMA_END = 16'h3000;
   localparam int unsigned ARM_WORDS = WT_RULES / 64;
   localparam int unsigned COUNTER_SLOTS = 64;
   localparam int unsigned LINE_COUNTERS = int'(WT_CNT_TRESET);
@@ -65,8 +81,8 @@ module wt_csr_host
   localparam int unsigned CPL_PTR_W = $clog2(CPL_DEPTH);
   localparam int unsigned CPL_COUNT_W = CPL_PTR_W + 1;
   localparam logic [REC_LEVEL_W-1:0] REC_MARGIN = REC_LEVEL_W'(2);
-  localparam int unsigned EVENT_ADDR_W = $clog2(EVENT_DEPTH);
-  localparam int unsigned EVENT_LEVEL_W = EVENT_ADDR_W + 1;
+  localparam int unsigned EVENT_LEVEL_W = $clog2(EVENT_DEPTH) + 1;
+  localparam int unsigned DMA_ANSWER_CYCLES = 4;
 
   // STATUS bits
   localparam int unsigned ST_LINE_READY = 0;
@@ -75,17 +91,13 @@ module wt_csr_host
   localparam int unsigned ST_COMMIT_OVERRUN = 3;
   localparam int unsigned ST_BAD_ACCESS = 4;
 
-  // KILL and LOADER bits
+  // CONTROL, KILL and LOADER bits
+  localparam int unsigned CONTROL_EVENT_DMA = 0;
+  localparam int unsigned CONTROL_CAPTURE = 1;
   localparam int unsigned KILL_SET = 0;
   localparam int unsigned KILL_CLEAR = 1;
   localparam int unsigned KILL_PIN = 2;
   localparam int unsigned LOADER_RESUME = 1;
-
-  // Commit sequencer: the filters, the order ID base and the caps, then the commit record
-  localparam int unsigned STEP_W = 5;
-  localparam logic [STEP_W-1:0] STEP_ORDER_ID = STEP_W'(WT_FILTERS);
-  localparam logic [STEP_W-1:0] STEP_CAPS = STEP_W'(WT_FILTERS + 1);
-  localparam logic [STEP_W-1:0] STEP_COMMIT = STEP_W'(WT_FILTERS + 2);
 
   typedef struct packed {
     wt_cpl_status_e status;
@@ -96,11 +108,6 @@ module wt_csr_host
     logic [7:0] tag;
     logic [63:0] data;
   } cpl_entry_t;
-
-  typedef struct packed {
-    logic [31:0] number;
-    event_t record;
-  } event_entry_t;
 
   function automatic logic [63:0] merge(input logic [63:0] old, input logic [63:0] value,
                                         input logic [1:0] lane);
@@ -127,13 +134,17 @@ module wt_csr_host
   logic [63:0] a_data;
   logic a_commit;
   logic a_line_read;
+  logic a_dma;
   logic seq_active;
   logic held;
+  logic h2c_commit;
   logic [CPL_COUNT_W-1:0] cpl_reserved;
 
-  // A line register read holds the port until its reply, so requests stay in order.
+  // A line register read or a DMA register access holds the port until its answer, so requests
+  // stay in order.
   assign cq_ready = running && (cpl_reserved < CPL_COUNT_W'(CPL_DEPTH)) && !seq_active &&
-      !(a_valid && (a_commit || a_line_read)) && (held || rec_free >= REC_MARGIN);
+      !h2c_commit && !(a_valid && (a_commit || a_line_read || a_dma)) &&
+      (held || rec_free >= REC_MARGIN);
   assign accept = cq.valid && cq_ready;
 
   always_ff @(posedge clk_host or negedge rst_host_n) begin
@@ -168,6 +179,7 @@ module wt_csr_host
   logic read_ok;
   logic bad_write;
   logic line_register;
+  logic dma_register;
 
   assign is_read = a_hdr.kind == WT_TLP_MRD;
   assign is_write = a_hdr.kind == WT_TLP_MWR;
@@ -185,13 +197,16 @@ module wt_csr_host
   ) || in_region(
       offset, WT_REG_COUNTER, LINE_COUNTERS
   );
+  assign dma_register = offset >= WT_REG_DMA && offset < REG_DMA_END;
   assign a_line_read = a_valid && is_read && good && line_register;
+  assign a_dma = a_valid && (is_read || is_write) && good && dma_register;
   assign write_ok = execute && is_write && good;
   assign read_any = execute && is_read;
   assign read_ok = read_any && good;
   assign bad_write = execute && is_write && !good;
 
   // Write strobes
+  logic write_control;
   logic write_order_id;
   logic write_caps;
   logic write_filter;
@@ -204,6 +219,7 @@ module wt_csr_host
   logic write_arm;
   logic tw_issue;
 
+  assign write_control = write_ok && offset == WT_REG_CONTROL && lanes[0];
   assign write_order_id = write_ok && offset == WT_REG_ORDER_ID;
   assign write_caps = write_ok && offset == WT_REG_CAPS && lanes[0];
   assign write_filter = write_ok && in_region(offset, WT_REG_FILTER, WT_FILTERS);
@@ -217,6 +233,7 @@ module wt_csr_host
   assign tw_issue = write_tw_data && lanes[1];
 
   // SHADOW REGISTERS
+  logic [1:0] control;
   logic [63:0] order_id_base;
   logic [7:0] story_cap;
   logic [15:0] second_cap;
@@ -230,9 +247,11 @@ module wt_csr_host
 
   assign caps_word = {32'd0, second_cap, 8'd0, story_cap};
   assign tw_record_data = {wdata[63:32], lanes[0] ? wdata[31:0] : tw_low};
+  assign capture = control[CONTROL_CAPTURE];
 
   always_ff @(posedge clk_host or negedge rst_host_n) begin
     if (!rst_host_n) begin
+      control <= '0;
       order_id_base <= '0;
       story_cap <= '0;
       second_cap <= '0;
@@ -242,6 +261,9 @@ module wt_csr_host
       tw_low <= '0;
       commit_written <= '0;
     end else begin
+      if (write_control) begin
+        control <= wdata[1:0];
+      end
       if (write_order_id) begin
         order_id_base <= merge(order_id_base, wdata, lanes);
       end
@@ -266,127 +288,62 @@ module wt_csr_host
     end
   end
 
-  // COMMITS AND TABLE RECORDS
-  logic commit_request;
-  wt_commit_t commit_value;
-  logic commit_issue;
-  logic commit_overrun;
+  // TABLE RECORDS AND COMMITS
+  logic bar_commit;
+  wt_commit_t bar_commit_value;
   logic pending;
-  logic discard;
-  logic [STEP_W-1:0] seq_step;
-  wt_commit_t seq_commit;
-  logic seq_push;
-  logic direct_push;
-  rec_t seq_record;
-  rec_t direct_record;
+  logic commit_overrun;
+  logic [31:0] discarded;
 
-  assign commit_request = write_commit || (tw_issue && tw_table == WT_TBL_COMMIT);
-  assign commit_value = write_commit ? wt_commit_t'(wdata[COMMIT_W-1:0]) :
+  assign bar_commit = write_commit || (tw_issue && tw_table == WT_TBL_COMMIT);
+  assign bar_commit_value = write_commit ? wt_commit_t'(wdata[COMMIT_W-1:0]) :
       wt_commit_t'(tw_record_data[COMMIT_W-1:0]);
-  assign commit_issue = commit_request && !held && !pending;
-  assign commit_overrun = commit_request && !held && pending;
-  assign discard = held && (write_commit || tw_issue);
   assign a_commit = a_valid && is_write && good && ((offset == WT_REG_COMMIT && !a_hdr.addr[2]) ||
                                                     (offset == WT_REG_TW_DATA && lanes[1] &&
                                                      tw_table == WT_TBL_COMMIT));
 
-  // A commit without settings goes out at once, one with settings after the captured words
-  assign direct_push = (tw_issue && !held && tw_table <= WT_TBL_TDATA) ||
-      (commit_issue && !commit_value.settings);
-  assign seq_push = seq_active && rec_free != '0;
-
-  always_comb begin
-    direct_record = '0;
-    direct_record.setting = 1'b0;
-    if (commit_request) begin
-      direct_record.table_id = WT_TBL_COMMIT;
-      direct_record.data = 64'(commit_value);
-    end else begin
-      direct_record.table_id = tw_table;
-      direct_record.addr = tw_addr;
-      direct_record.data = tw_record_data;
-    end
-
-    seq_record = '0;
-    seq_record.table_id = WT_TBL_COMMIT;
-    if (seq_step < STEP_ORDER_ID) begin
-      seq_record.setting = 1'b1;
-      seq_record.addr = WT_REG_FILTER + {8'd0, seq_step[3:0], 3'd0};
-      seq_record.data = 64'(filter[seq_step[3:0]]);
-    end else if (seq_step == STEP_ORDER_ID) begin
-      seq_record.setting = 1'b1;
-      seq_record.addr = WT_REG_ORDER_ID;
-      seq_record.data = order_id_base;
-    end else if (seq_step == STEP_CAPS) begin
-      seq_record.setting = 1'b1;
-      seq_record.addr = WT_REG_CAPS;
-      seq_record.data = caps_word;
-    end else begin
-      seq_record.data = 64'(seq_commit);
-    end
-  end
-
-  assign rec_push = seq_push || direct_push;
-  assign rec_data = seq_push ? seq_record : direct_record;
-
-  // A line reset in the middle of the sequence clears it with the crossing.
-  always_ff @(posedge clk_host or negedge cross_rst_n) begin
-    if (!cross_rst_n) begin
-      seq_active <= 1'b0;
-      seq_step   <= '0;
-      seq_commit <= '0;
-    end else begin
-      if (commit_issue && commit_value.settings) begin
-        seq_active <= 1'b1;
-        seq_step   <= '0;
-        seq_commit <= commit_value;
-      end else if (seq_push) begin
-        seq_step <= seq_step + 1'b1;
-        if (seq_step == STEP_COMMIT) begin
-          seq_active <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // LOADER STATE
-  // DISCARD is set by a reset of either domain and cleared only by the host, so a load cut by a
-  // reset can never be committed.
-  logic applied_seen;
-  logic applied;
-  logic [31:0] discarded;
-  logic resume;
-
-  assign applied = applied_toggle != applied_seen;
-  assign resume  = write_loader && wdata[LOADER_RESUME];
-
-  always_ff @(posedge clk_host or negedge cross_rst_n) begin
-    if (!cross_rst_n) begin
-      held <= 1'b1;
-      discarded <= '0;
-      pending <= 1'b0;
-      applied_seen <= 1'b0;
-    end else begin
-      if (resume) begin
-        held <= 1'b0;
-        discarded <= '0;
-      end else if (discard) begin
-        discarded <= discarded + 32'd1;
-      end
-      applied_seen <= applied_toggle;
-      if (commit_issue) begin
-        pending <= 1'b1;
-      end else if (applied) begin
-        pending <= 1'b0;
-      end
-    end
-  end
+  wt_csr_loader #(
+      .rec_t(rec_t),
+      .stream_t(stream_t),
+      .REC_LEVEL_W(REC_LEVEL_W)
+  ) u_loader (
+      .clk_host(clk_host),
+      .rst_host_n(rst_host_n),
+      .cross_rst_n(cross_rst_n),
+      .bar_busy(a_valid && is_write),
+      .bar_table(tw_issue),
+      .bar_table_id(tw_table),
+      .bar_addr(tw_addr),
+      .bar_data(tw_record_data),
+      .bar_commit(bar_commit),
+      .bar_commit_value(bar_commit_value),
+      .resume(write_loader && wdata[LOADER_RESUME]),
+      .filter(filter),
+      .order_id_base(order_id_base),
+      .caps_word(caps_word),
+      .h2c(h2c),
+      .h2c_ready(h2c_ready),
+      .rec_push(rec_push),
+      .rec_data(rec_data),
+      .rec_free(rec_free),
+      .applied_toggle(applied_toggle),
+      .held(held),
+      .pending(pending),
+      .seq_active(seq_active),
+      .h2c_commit(h2c_commit),
+      .commit_overrun(commit_overrun),
+      .discarded(discarded)
+  );
 
   // STATUS FLAGS
   logic overrun_flag;
   logic bad_access_flag;
   logic line_up_q;
+  logic line_came_up;
   logic [63:0] line_resets;
+  logic [15:0] completer_id;
+
+  assign line_came_up = line_up && !line_up_q;
 
   always_ff @(posedge clk_host or negedge rst_host_n) begin
     if (!rst_host_n) begin
@@ -394,6 +351,7 @@ module wt_csr_host
       bad_access_flag <= 1'b0;
       line_up_q <= 1'b1;
       line_resets <= '0;
+      completer_id <= '0;
     end else begin
       if (commit_overrun) begin
         overrun_flag <= 1'b1;
@@ -406,9 +364,10 @@ module wt_csr_host
         bad_access_flag <= 1'b0;
       end
       line_up_q <= line_up;
-      if (line_up && !line_up_q) begin
+      if (line_came_up) begin
         line_resets <= line_resets + 64'd1;
       end
+      completer_id <= link.requester_id;
     end
   end
 
@@ -473,7 +432,6 @@ module wt_csr_host
   assign read_offset = offset;
   assign line_done = read_sent ? (reply_valid || !cross_up) : !cross_up;
   assign line_value = (read_sent && reply_valid) ? reply_data : '0;
-  assign execute = a_valid && (!a_line_read || line_done);
 
   always_ff @(posedge clk_host or negedge cross_rst_n) begin
     if (!cross_rst_n) begin
@@ -493,87 +451,71 @@ module wt_csr_host
     end
   end
 
-  // EVENT FIFO
-  // Only a host reset empties this FIFO, so records survive a line reset until they are read.
-  logic event_write;
-  logic event_line_reset;
-  logic event_ram_read;
-  logic event_out_valid;
-  logic event_out_fresh;
-  logic event_pop;
-  logic [EVENT_ADDR_W:0] event_write_ptr;
-  logic [EVENT_ADDR_W:0] event_read_ptr;
-  logic [EVENT_ADDR_W:0] event_stored;
-  logic [EVENT_LEVEL_W-1:0] event_level;
-  logic [31:0] event_number;
-  logic line_reset_log;
-  event_t line_reset_record;
-  event_entry_t event_wentry;
-  event_entry_t event_ram_rdata;
-  event_entry_t event_hold;
-  event_entry_t event_head;
-
-  always_comb begin
-    line_reset_record = '0;
-    line_reset_record.kind = WT_EV_LINE_RESET;
-  end
-
-  assign event_stored = event_write_ptr - event_read_ptr;
-  assign event_level = event_stored + EVENT_LEVEL_W'(event_out_valid);
-  assign event_line_reset = line_reset_log && event_level < EVENT_LEVEL_W'(EVENT_DEPTH);
-  assign event_take = event_valid && !event_line_reset && event_level < EVENT_LEVEL_W'(EVENT_DEPTH);
-  assign event_write = event_line_reset || event_take;
-  assign event_wentry = '{
-          number: event_number,
-          record: event_line_reset ? line_reset_record : event_data
-      };
-  assign event_ram_read = event_stored != '0 && (!event_out_valid || event_pop);
-  assign event_head = event_out_fresh ? event_ram_rdata : event_hold;
+  // DMA REGISTER ACCESS
+  // The request leaves from a register and the answer is registered, so no path runs from the
+  // DMA unit back to it within a cycle.
+  logic dma_sent;
+  logic dma_done;
+  logic [63:0] dma_value;
 
   always_ff @(posedge clk_host or negedge rst_host_n) begin
     if (!rst_host_n) begin
-      event_write_ptr <= '0;
-      event_read_ptr <= '0;
-      event_out_valid <= 1'b0;
-      event_out_fresh <= 1'b0;
-      event_number <= '0;
-      line_reset_log <= 1'b0;
+      reg_req   <= '0;
+      dma_sent  <= 1'b0;
+      dma_done  <= 1'b0;
+      dma_value <= '0;
     end else begin
-      if (event_write) begin
-        event_write_ptr <= event_write_ptr + 1'b1;
-        event_number <= event_number + 32'd1;
+      reg_req.valid <= a_dma && !dma_sent;
+      if (a_dma && !dma_sent) begin
+        reg_req.write <= is_write;
+        reg_req.addr  <= offset[WT_DMA_REG_W-1:0];
+        reg_req.be    <= {{4{lanes[1]}}, {4{lanes[0]}}};
+        reg_req.data  <= wdata;
       end
-      if (event_ram_read) begin
-        event_read_ptr <= event_read_ptr + 1'b1;
-      end
-      event_out_valid <= event_ram_read || (event_out_valid && !event_pop);
-      event_out_fresh <= event_ram_read;
-      if (line_up && !line_up_q) begin
-        line_reset_log <= 1'b1;
-      end else if (event_line_reset) begin
-        line_reset_log <= 1'b0;
+      if (execute) begin
+        dma_sent <= 1'b0;
+        dma_done <= 1'b0;
+      end else begin
+        if (a_dma && !dma_sent) begin
+          dma_sent <= 1'b1;
+        end
+        if (reg_rsp.valid && dma_sent) begin
+          dma_done  <= 1'b1;
+          dma_value <= reg_rsp.data;
+        end
       end
     end
   end
 
-  always_ff @(posedge clk_host) begin
-    if (event_out_fresh) begin
-      event_hold <= event_ram_rdata;
-    end
-  end
+  assign execute = a_valid && (a_line_read ? line_done : (!a_dma || dma_done));
 
-  wt_ram_1r1w #(
-      .DEPTH(EVENT_DEPTH),
-      .WIDTH($bits(event_entry_t))
-  ) u_event_ram (
-      .clk(clk_host),
-      .rst_n(rst_host_n),
-      .we(event_write),
-      .waddr(event_write_ptr[EVENT_ADDR_W-1:0]),
-      .wdata(event_wentry),
-      .re(event_ram_read),
-      .raddr(event_read_ptr[EVENT_ADDR_W-1:0]),
-      .rdata(event_ram_rdata)
+  // EVENTS
+  logic [EVENT_LEVEL_W-1:0] event_level;
+  logic [63:0] event_word;
+  logic window_pop;
+
+  // A read covering the upper half of the last event word pops the record
+  assign window_pop = read_ok && offset == REG_EVENT_POP && lanes[1];
+
+  wt_csr_events #(
+      .event_t(event_t),
+      .stream_t(stream_t),
+      .EVENT_DEPTH(EVENT_DEPTH)
+  ) u_events (
+      .clk_host(clk_host),
+      .rst_host_n(rst_host_n),
+      .event_dma(control[CONTROL_EVENT_DMA]),
+      .line_came_up(line_came_up),
+      .event_valid(event_valid),
+      .event_data(event_data),
+      .event_take(event_take),
+      .window_index(3'((offset - REG_EVENT_DATA) >> 3)),
+      .window_word(event_word),
+      .window_pop(window_pop),
+      .level(event_level),
+      .c2h(c2h),
+      .c2h_ready(c2h_ready),
+      .err_event(err_event)
   );
 
   // READ MUX
@@ -582,8 +524,6 @@ module wt_csr_host
   logic [63:0] loader_word;
   logic [63:0] read_word;
   logic [63:0] read_data;
-  logic [EVENT_WORDS-1:0][63:0] event_words;
-  logic [2:0] event_index;
 
   always_comb begin
     status_word = '0;
@@ -598,22 +538,12 @@ module wt_csr_host
   end
 
   assign loader_word = {discarded, 31'd0, held};
-  assign event_index = 3'((offset - REG_EVENT_DATA) >> 3);
-
-  // Event window words run from the record's top bits down, then the record number
-  always_comb begin
-    event_words = '0;
-    if (event_out_valid) begin
-      for (int unsigned k = 0; k < EVENT_WORDS - 1; k++) begin
-        event_words[k] = event_head.record[(EVENT_WORDS-2-k)*64+:64];
-      end
-      event_words[EVENT_WORDS-1] = 64'(event_head.number);
-    end
-  end
 
   always_comb begin
     read_word = '0;
-    if (in_region(offset, WT_REG_COUNTER, COUNTER_SLOTS)) begin
+    if (dma_register) begin
+      read_word = dma_value;
+    end else if (in_region(offset, WT_REG_COUNTER, COUNTER_SLOTS)) begin
       if (offset[8:3] < 6'(LINE_COUNTERS)) begin
         read_word = line_value;
       end else if (offset[8:3] == 6'(WT_CNT_TRESET)) begin
@@ -624,10 +554,11 @@ module wt_csr_host
     end else if (in_region(offset, WT_REG_ARM, ARM_WORDS)) begin
       read_word = line_value;
     end else if (in_region(offset, REG_EVENT_DATA, EVENT_WORDS)) begin
-      read_word = event_words[event_index];
+      read_word = event_word;
     end else begin
       case (offset)
         WT_REG_ID: read_word = WT_ID_VALUE;
+        WT_REG_CONTROL: read_word = 64'(control);
         WT_REG_STATUS: read_word = status_word;
         WT_REG_COMMIT: read_word = 64'(commit_written);
         WT_REG_COMMIT_COUNT: read_word = line_value;
@@ -645,9 +576,6 @@ module wt_csr_host
 
   assign read_data = two_dwords ? read_word : (a_hdr.addr[2] ? {32'd0, read_word[63:32]} :
                                                {32'd0, read_word[31:0]});
-
-  // A read covering the upper half of the last event word pops the record
-  assign event_pop = read_ok && event_out_valid && offset == REG_EVENT_POP && lanes[1];
 
   // COMPLETIONS
   cpl_entry_t cpl_entry;
@@ -690,7 +618,7 @@ module wt_csr_host
     cc.hdr.lower_addr = cpl_head.lower_addr;
     cc.hdr.dwords = 11'(cpl_head.dwords);
     cc.hdr.requester_id = cpl_head.requester_id;
-    cc.hdr.completer_id = link.requester_id;
+    cc.hdr.completer_id = completer_id;
     cc.hdr.tag = cpl_head.tag;
     cc.hdr.poisoned = 1'b0;
   end
@@ -723,14 +651,6 @@ module wt_csr_host
   // ASSERTIONS
   if (CPL_DEPTH != (1 << CPL_PTR_W)) begin : g_cpl_depth_check
     $error("wt_csr_host: CPL_DEPTH must be a power of two");
-  end
-
-  if (EVENT_DEPTH != (1 << EVENT_ADDR_W)) begin : g_event_depth_check
-    $error("wt_csr_host: EVENT_DEPTH must be a power of two");
-  end
-
-  if (int'($bits(event_t)) != int'((EVENT_WORDS - 1) * 64)) begin : g_event_width_check
-    $error("wt_csr_host: the event window holds a record of six words");
   end
 
   a_cpl_room :
@@ -772,33 +692,28 @@ module wt_csr_host
   ))
   else $error("wt_csr_host: completion changed under backpressure");
 
-  a_record_room :
-  assert property (@(posedge clk_host) disable iff (!rst_host_n || !cross_rst_n) rec_push |->
-                   rec_free != '0)
-  else $error("wt_csr_host: record pushed without room");
-
-  a_no_record_while_held :
-  assert property (@(posedge clk_host) disable iff (!rst_host_n || !cross_rst_n) held |-> !rec_push)
-  else $error("wt_csr_host: record pushed while the loader discards");
-
-  a_one_commit_pending :
-  assert property (@(posedge clk_host) disable iff (!rst_host_n || !cross_rst_n) pending |->
-                   !commit_issue)
-  else $error("wt_csr_host: second commit issued while one is pending");
-
-  a_event_no_overflow :
-  assert property (@(posedge clk_host) disable iff (!rst_host_n) event_write |-> event_stored <
-                                                                                   (EVENT_ADDR_W + 1)'(
-      EVENT_DEPTH
-  ))
-  else $error("wt_csr_host: event FIFO overflow");
-
-  a_event_no_underflow :
-  assert property (@(posedge clk_host) disable iff (!rst_host_n) event_pop |-> event_out_valid)
-  else $error("wt_csr_host: event FIFO underflow");
-
   a_line_read_single :
   assert property (@(posedge clk_host) disable iff (!rst_host_n) read_sent |-> !read_valid)
   else $error("wt_csr_host: second line read launched before the reply");
+
+  a_dma_pulse :
+  assert property (@(posedge clk_host) disable iff (!rst_host_n) reg_req.valid |=> !reg_req.valid)
+  else $error("wt_csr_host: DMA register request longer than one cycle");
+
+  a_dma_answered :
+  assert property (@(posedge clk_host) disable iff (!rst_host_n) reg_req.valid |-> ##[0:
+      DMA_ANSWER_CYCLES
+  ] reg_rsp.valid)
+  else $error("wt_csr_host: DMA register access not answered in time");
+
+  a_dma_no_stray_answer :
+  assert property (@(posedge clk_host) disable iff (!rst_host_n) reg_rsp.valid |-> dma_sent &&
+                   !dma_done)
+  else $error("wt_csr_host: DMA register answer without a request");
+
+  a_dma_be :
+  assert property (@(posedge clk_host) disable iff (!rst_host_n) reg_req.valid |->
+                   reg_req.be inside {8'h0f, 8'hf0, 8'hff})
+  else $error("wt_csr_host: DMA register access with a bad byte mask");
 
 endmodule

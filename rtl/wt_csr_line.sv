@@ -42,6 +42,7 @@ module wt_csr_line
     // UNITS
     input  wt_busy_t                                               busy,
     input  logic         [COUNT_SOURCES-1:0][WT_COUNTERS-1:0][1:0] count,
+    input  logic         [              1:0]                       capture_drops,
     input  event_req_t   [EVENT_SOURCES-1:0]                       events,
     input  logic         [     WT_RULES-1:0]                       armed,
     input  logic                                                   kill_active,
@@ -62,7 +63,7 @@ module wt_csr_line
   localparam int unsigned EVENT_SEL_W = (EVENT_SOURCES > 1) ? $clog2(EVENT_SOURCES) : 1;
   localparam int unsigned DROP_MAX = 3 * EVENT_SOURCES;
   localparam int unsigned DROP_W = $clog2(DROP_MAX + 1);
-  localparam int unsigned INCREMENT_W = $clog2(3 * COUNT_SOURCES + DROP_MAX + 1);
+  localparam int unsigned INCREMENT_W = $clog2(3 * COUNT_SOURCES + DROP_MAX + 3 + 1);
   localparam int unsigned FIFO_MARGIN = 2;
 
   // LOADER
@@ -302,6 +303,9 @@ module wt_csr_line
         if (c == 32'(WT_CNT_EVENTS_DROPPED)) begin
           sum = sum + INCREMENT_W'(drops);
         end
+        if (c == 32'(WT_CNT_CAPTURE_DROPPED)) begin
+          sum = sum + INCREMENT_W'(capture_drops);
+        end
         increment[c] <= sum;
         counter[c]   <= counter[c] + 64'(increment[c]);
       end
@@ -317,7 +321,11 @@ module wt_csr_line
   always_comb begin
     read_value = '0;
     if (read_offset >= WT_REG_COUNTER && read_offset < WT_REG_COUNTER + 16'(LINE_COUNTERS * 8)) begin
-      read_value = counter[read_offset[7:3]];
+      for (int unsigned c = 0; c < LINE_COUNTERS; c++) begin
+        if (read_offset[7:3] == 5'(c)) begin
+          read_value = counter[c];
+        end
+      end
     end else if (read_offset[15:5] == WT_REG_ARM[15:5]) begin
       read_value = armed_q[{read_offset[4:3], 6'd0}+:64];
     end else if (read_offset == WT_REG_ACTIVE) begin

@@ -31,7 +31,12 @@ rtl/wt_ord_stream.sv
 rtl/wt_ord.sv
 rtl/wt_cdc_fifo.sv
 rtl/wt_cdc_handshake.sv
+rtl/wt_csr_loader.sv
+rtl/wt_csr_events.sv
 rtl/wt_csr_host.sv
 rtl/wt_csr_line.sv
+rtl/wt_capture_lane.sv
+rtl/wt_capture_host.sv
+rtl/wt_capture.sv
 rtl/wt_csr.sv
 rtl/wt_top.sv

@@ -327,6 +327,14 @@ module wt_top
   );
 
   // REGISTERS AND CROSSING
+  wt_reg_req_t reg_req;
+  wt_reg_rsp_t reg_rsp;
+  wt_stream_t [3:0] dma_h2c;
+  logic [3:0] dma_h2c_ready;
+  wt_stream_t [3:0] dma_c2h;
+  logic [3:0] dma_c2h_ready;
+  logic err_event;
+
   wt_csr #(
       .CFG(CFG),
       .COUNT_SOURCES(CountSources),
@@ -341,6 +349,15 @@ module wt_top
       .cc(cc),
       .cc_ready(cc_ready),
       .link(link),
+      .reg_req(reg_req),
+      .reg_rsp(reg_rsp),
+      .h2c_table(dma_h2c[0]),
+      .h2c_table_ready(dma_h2c_ready[0]),
+      .c2h_event(dma_c2h[0]),
+      .c2h_event_ready(dma_c2h_ready[0]),
+      .c2h_capture(dma_c2h[1]),
+      .c2h_capture_ready(dma_c2h_ready[1]),
+      .err_event(err_event),
       .twr(twr),
       .ver(ver),
       .settings(settings),
@@ -353,7 +370,10 @@ module wt_top
       .events(events),
       .armed(armed),
       .kill_active(kill_active),
-      .kill_pin(kill)
+      .kill_pin(kill),
+      .story(story),
+      .lane_beat(lane_beat),
+      .verdict(verdict)
   );
 
   // DMA PORTS
@@ -363,5 +383,16 @@ module wt_top
   assign rc_ready = host_rst_n;
   assign h2c = '0;
   assign c2h_ready = '0;
+  assign dma_h2c = '0;
+  assign dma_c2h[3:2] = '0;
+  assign dma_c2h_ready = '0;
+
+  always_ff @(posedge clk_host or negedge host_rst_n) begin
+    if (!host_rst_n) begin
+      reg_rsp <= '0;
+    end else begin
+      reg_rsp <= '{valid: reg_req.valid, data: '0};
+    end
+  end
 
 endmodule

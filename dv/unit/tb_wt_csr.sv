@@ -19,6 +19,7 @@ module tb_wt_csr;
   localparam logic [15:0] REG_EVENT_STATUS = 16'h0500;
   localparam logic [15:0] REG_EVENT_DATA = 16'h0508;
   localparam logic [15:0] REG_EVENT_LAST = 16'h0538;
+  localparam logic [15:0] DMA_END = 16'h3000;
 
   // STATUS, KILL and LOADER bits
   localparam int unsigned ST_LINE_READY = 0;
@@ -65,6 +66,18 @@ module tb_wt_csr;
   logic [WT_RULES-1:0] armed;
   logic kill_active;
   logic kill_pin;
+  wt_reg_req_t reg_req;
+  wt_reg_rsp_t reg_rsp;
+  wt_stream_t h2c_table;
+  logic h2c_table_ready;
+  wt_stream_t c2h_event;
+  logic c2h_event_ready;
+  wt_stream_t c2h_capture;
+  logic c2h_capture_ready;
+  logic err_event;
+  wt_story_rec_t [1:0] story;
+  wt_lane_beat_t [1:0] lane_beat;
+  wt_verdict_t [1:0] verdict;
 
   wt_csr #(
       .COUNT_SOURCES(COUNT_SOURCES),
@@ -92,7 +105,19 @@ module tb_wt_csr;
       .events(events),
       .armed(armed),
       .kill_active(kill_active),
-      .kill_pin(kill_pin)
+      .kill_pin(kill_pin),
+      .reg_req(reg_req),
+      .reg_rsp(reg_rsp),
+      .h2c_table(h2c_table),
+      .h2c_table_ready(h2c_table_ready),
+      .c2h_event(c2h_event),
+      .c2h_event_ready(c2h_event_ready),
+      .c2h_capture(c2h_capture),
+      .c2h_capture_ready(c2h_capture_ready),
+      .err_event(err_event),
+      .story(story),
+      .lane_beat(lane_beat),
+      .verdict(verdict)
   );
 
   // RESULTS
@@ -112,6 +137,8 @@ module tb_wt_csr;
   logic [15:0] m_tw_addr;
   logic [31:0] m_tw_low;
   logic [4:0] m_commit_written;
+  logic [1:0] m_control;
+  logic [63:0] m_dma[int];  // DMA and MSI-X registers as the responder holds them
   bit m_held;
   bit m_held_known;
   int m_discarded;
@@ -291,6 +318,8 @@ module tb_wt_csr;
       m_tw_addr = '0;
       m_tw_low = '0;
       m_commit_written = '0;
+      m_control = '0;
+      m_dma.delete();
       m_held = 1'b1;
       m_discarded = 0;
       m_bad_access = 1'b0;
@@ -380,6 +409,11 @@ module tb_wt_csr;
         end else begin
           m_tw_low = low_data;
         end
+      end else if (offset == WT_REG_CONTROL && low) begin
+        m_control = low_data[1:0];
+      end else if (offset >= WT_REG_DMA && offset < DMA_END) begin
+        m_dma[int'(offset)] = merge(m_dma.exists(int'(offset)) ? m_dma[int'(offset)] : '0, low, high,
+                                    low_data, high_data);
       end else if (offset == WT_REG_COMMIT && low) begin
         m_commit_written = low_data[4:0];
         model_commit(low_data[4:0]);
@@ -411,6 +445,10 @@ module tb_wt_csr;
         value = {44'd0, m_tw_table, m_tw_addr};
       end else if (offset == WT_REG_COMMIT) begin
         value = 64'(m_commit_written);
+      end else if (offset == WT_REG_CONTROL) begin
+        value = 64'(m_control);
+      end else if (offset >= WT_REG_DMA && offset < DMA_END) begin
+        value = m_dma.exists(int'(offset)) ? m_dma[int'(offset)] : '0;
       end else if (offset == WT_REG_LOADER) begin
         value = {32'(m_discarded), 31'd0, m_held};
         return m_held_known;
@@ -1004,7 +1042,10 @@ module tb_wt_csr;
       case ($urandom_range(
           19, 0
       ))
-        0, 1: offset = WT_REG_CONTROL;
+        0, 1: begin
+          offset = WT_REG_CONTROL;
+          data[0] = 1'b0;
+        end
         2, 3: offset = WT_REG_ORDER_ID;
         4, 5: offset = WT_REG_CAPS;
         6, 7, 8: offset = WT_REG_FILTER + 16'($urandom_range(15, 0) * 8);
@@ -1118,7 +1159,7 @@ module tb_wt_csr;
       logic [63:0] data;
       $display("[%0t] power-on state and loader discard", $time);
       expect_read(WT_REG_ID, WT_ID_VALUE, "ID");
-      expect_read(WT_REG_CONTROL, 64'd0, "CONTROL in this build");
+      expect_read(WT_REG_CONTROL, 64'd0, "CONTROL after power-on");
       expect_read(WT_REG_LOADER, 64'd1, "LOADER discards after power-on");
       bar_read(WT_REG_STATUS, 8, data);
       check(data == 64'd1, $sformatf("STATUS after power-on 0x%0h", data));
@@ -1165,7 +1206,11 @@ module tb_wt_csr;
       bar_write(WT_REG_CAPS + 16'd4, 4, 64'h0);
       expect_read(WT_REG_CAPS, 64'h0000_0000_ffff_00ff, "CAPS upper dword has no bits");
       bar_write(WT_REG_CONTROL, 8, 64'hffff_ffff_ffff_ffff);
-      expect_read(WT_REG_CONTROL, 64'd0, "CONTROL ignores writes in this build");
+      expect_read(WT_REG_CONTROL, 64'd3, "CONTROL fields");
+      bar_write(WT_REG_CONTROL + 16'd4, 4, 64'h0);
+      expect_read(WT_REG_CONTROL, 64'd3, "CONTROL upper dword has no bits");
+      bar_write(WT_REG_CONTROL, 4, 64'h0);
+      expect_read(WT_REG_CONTROL, 64'd0, "CONTROL cleared");
       for (int i = 0; i < WT_FILTERS; i++) begin
         bar_write(WT_REG_FILTER + 16'(i * 8), 8, {$urandom, $urandom});
       end
@@ -1176,10 +1221,10 @@ module tb_wt_csr;
       bar_write(WT_REG_TW_ADDR, 8, 64'hffff_ffff_fff3_1234);
       expect_read(WT_REG_TW_ADDR, 64'h0000_0000_0003_1234, "TW_ADDR fields");
       expect_read(WT_REG_TW_DATA, 64'd0, "TW_DATA reads zero");
-      expect_read(16'h1000, 64'd0, "DMA space reads zero");
-      expect_read(16'h1240, 64'd0, "DMA global space reads zero");
-      expect_read(16'h2000, 64'd0, "MSI-X table reads zero");
-      expect_read(16'h2800, 64'd0, "MSI-X PBA reads zero");
+      expect_read(16'h1000, 64'd0, "DMA space before any write");
+      expect_read(16'h1240, 64'd0, "DMA global space before any write");
+      expect_read(16'h2000, 64'd0, "MSI-X table before any write");
+      expect_read(16'h2800, 64'd0, "MSI-X PBA before any write");
       expect_read(16'h3ff8, 64'd0, "top of BAR0 reads zero");
       expect_read(WT_REG_COUNTER + 16'h1f8, 64'd0, "last counter slot reads zero");
       expect_read(16'h0058, 64'd0, "gap reads zero");
@@ -1782,6 +1827,53 @@ module tb_wt_csr;
     cc_ready <= $urandom_range(99, 0) < cc_ready_pct;
   end
 
+  // DMA REGISTER RESPONDER
+  // A register file standing in for the DMA unit
+  logic [63:0] dma_mem[int];
+  int rsp_wait = 0;
+  logic [63:0] rsp_data;
+  int dma_accesses = 0;
+  wt_reg_req_t dma_log[$];
+
+  always @(posedge clk_host) begin
+    reg_rsp <= '0;
+    if (!rst_host_n) begin
+      rsp_wait = 0;
+      dma_mem.delete();
+    end else begin
+      if (rsp_wait > 0) begin
+        rsp_wait--;
+        if (rsp_wait == 0) begin
+          reg_rsp <= '{valid: 1'b1, data: rsp_data};
+        end
+      end
+      if (reg_req.valid) begin
+        logic [63:0] old;
+        dma_accesses++;
+        dma_log.push_back(reg_req);
+        Tb::check(rsp_wait == 0, "DMA register access before the previous answer");
+        Tb::check(reg_req.addr[2:0] == 3'd0 && reg_req.be inside {8'h0f, 8'hf0, 8'hff} &&
+                      reg_req.addr >= 14'h1000 && reg_req.addr < 14'h3000,
+                  $sformatf("DMA register access addr 0x%0h be 0x%0h", reg_req.addr, reg_req.be));
+        old = dma_mem.exists(int'(reg_req.addr)) ? dma_mem[int'(reg_req.addr)] : '0;
+        if (reg_req.write) begin
+          for (int b = 0; b < 8; b++) begin
+            if (reg_req.be[b]) old[8*b+:8] = reg_req.data[8*b+:8];
+          end
+          dma_mem[int'(reg_req.addr)] = old;
+          rsp_data = {$urandom, $urandom};
+        end else begin
+          rsp_data = old;
+        end
+        // the answer is visible 1 to 4 cycles after the request
+        rsp_wait = $urandom_range(3, 0);
+        if (rsp_wait == 0) begin
+          reg_rsp <= '{valid: 1'b1, data: rsp_data};
+        end
+      end
+    end
+  end
+
   // LINE UNIT MODELS
   always @(posedge clk) begin
     line_cycle++;
@@ -2008,6 +2100,12 @@ module tb_wt_csr;
     armed = '0;
     kill_active = 1'b0;
     kill_pin = 1'b0;
+    h2c_table = '0;
+    c2h_event_ready = 1'b0;
+    c2h_capture_ready = 1'b0;
+    story = '0;
+    lane_beat = '0;
+    verdict = '0;
     for (int c = 0; c < WT_COUNTERS; c++) begin
       count_total[c] = 0;
     end
