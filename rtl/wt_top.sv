@@ -50,11 +50,17 @@ module wt_top
     input  wt_credit_t   credit,
     input  wt_link_t     link,
 
-    // USER FIFO PORTS
-    output wt_stream_t [2:0] h2c,
-    input  logic       [2:0] h2c_ready,
-    input  wt_stream_t [2:0] c2h,
-    output logic       [2:0] c2h_ready
+    // DMA FIFO PORTS
+    output wt_stream_t h2c1,
+    input  logic       h2c1_ready,
+    output wt_stream_t h2c2,
+    input  logic       h2c2_ready,
+    output wt_stream_t h2c3,
+    input  logic       h2c3_ready,
+    input  wt_stream_t c2h2,
+    output logic       c2h2_ready,
+    input  wt_stream_t c2h3,
+    output logic       c2h3_ready
 );
 
   localparam int unsigned EventSources = 4;
@@ -381,8 +387,11 @@ module wt_top
   // dropped outside host reset.
   assign rq = '0;
   assign rc_ready = host_rst_n;
-  assign h2c = '0;
-  assign c2h_ready = '0;
+  assign h2c1 = '0;
+  assign h2c2 = '0;
+  assign h2c3 = '0;
+  assign c2h2_ready = 1'b0;
+  assign c2h3_ready = 1'b0;
   assign dma_h2c = '0;
   assign dma_c2h[3:2] = '0;
   assign dma_c2h_ready = '0;
