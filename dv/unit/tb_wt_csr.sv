@@ -269,6 +269,42 @@ module tb_wt_csr;
   bit random_commits = 1'b1;
   bit random_side_effects = 1'b1;
 
+  // DMA CHANNEL MODELS
+  logic [63:0] h2c_q[$];  // H2C0 beats still to be sent
+  bit h2c_last_q[$];
+  int h2c_valid_pct = 100;
+  int h2c_beats_sent = 0;
+  int c2h_event_ready_pct = 100;
+  int c2h_event_records = 0;
+  longint err_pulses = 0;
+  longint counted_received = 0;  // records of the kinds counted by MSI-X vector 8
+  line_exp_t alt_q[$];  // H2C0 records, checked in their own order while both sources load
+
+  // HEADLINE CAPTURE MODELS
+  localparam int unsigned CAPTURE_WORDS_MAX = 36;
+  wt_story_rec_t story_drv[2];
+  wt_lane_beat_t beat_drv[2];
+  wt_verdict_t verdict_drv[2];
+  logic [63:0] cap_exp_words[2][$];  // expected records of each lane, word after word
+  int cap_exp_beats[2][$];
+  logic [63:0] cap_exp_id[2][$];
+  int c2h_capture_ready_pct = 100;
+  int cap_records = 0;
+  int cap_beats = 0;
+  int cap_skipped = 0;  // expected records missing from C2H1, dropped by the capture unit
+  int cap_sent = 0;
+  int cap_story_number = 0;
+  int cap_gap = 0;  // extra line cycles after each story
+  longint cap_story_id = 64'h5100_0000;
+
+  always_comb begin
+    for (int l = 0; l < 2; l++) begin
+      story[l] = story_drv[l];
+      lane_beat[l] = beat_drv[l];
+      verdict[l] = verdict_drv[l];
+    end
+  end
+
   // A line register read waiting for its reply, used only to time a line reset against it
   logic line_read_in_flight;
 
@@ -728,49 +764,20 @@ module tb_wt_csr;
       wait_commits("commit in traffic");
     endtask
 
-    // EVENT READER
-    static task automatic read_event(output bit got);
-      logic [63:0] level;
-      logic [63:0] word;
-      logic [63:0] words[7];
-      int ids[7];
+    // Checks one event record in the host layout against what the sources sent
+    static function automatic void check_event_record(input logic [63:0] words[7]);
       wt_event_t record;
       int source;
       bit found;
       bit old;
-      bar_read(REG_EVENT_STATUS, 8, level);
-      got = level != 0;
-      if (!got) begin
-        return;
-      end
-      if ($urandom_range(3, 0) == 0) begin
-        // dword reads: the upper half of the last word pops, so it is read after a check
-        for (int k = 0; k < 7; k++) begin
-          ids[0] = read_nb(REG_EVENT_DATA + 16'(k * 8), 4, 1'b0);
-          wait_result(ids[0], word);
-          words[k][31:0] = word[31:0];
-          if (k == 6) begin
-            bar_read(REG_EVENT_DATA + 16'd8, 8, level);
-            check(level == words[1], "the lower half of the last event word popped the record");
-          end
-          ids[0] = read_nb(REG_EVENT_DATA + 16'(k * 8 + 4), 4, 1'b0);
-          wait_result(ids[0], word);
-          words[k][63:32] = word[31:0];
-        end
-      end else begin
-        for (int k = 0; k < 7; k++) begin
-          ids[k] = read_nb(REG_EVENT_DATA + 16'(k * 8), 8, 1'b0);
-        end
-        for (int k = 0; k < 7; k++) begin
-          wait_result(ids[k], words[k]);
-        end
-      end
-      bar_read(REG_EVENT_DATA + 16'd8, 8, level);
-      check(level != words[1] || words[1] == '0, "reading the last event word did not pop");
       record = {words[0], words[1], words[2], words[3], words[4], words[5]};
       check(words[6] == 64'(next_number), $sformatf(
             "event record number %0d, expected %0d", words[6], next_number));
       next_number = longint'(words[6]) + 1;
+      if (record.kind inside {WT_EV_GAP, WT_EV_REVERT, WT_EV_TRUNC, WT_EV_QUEUE_FULL, WT_EV_LATE_HIT,
+                              WT_EV_NO_CONTEXT, WT_EV_LINE_RESET}) begin
+        counted_received++;
+      end
       if (record.kind == WT_EV_LINE_RESET) begin
         wt_event_t blank;
         blank = '0;
@@ -817,6 +824,44 @@ module tb_wt_csr;
       if (!old) begin
         events_received++;
       end
+    endfunction
+
+    // EVENT READER
+    static task automatic read_event(output bit got);
+      logic [63:0] level;
+      logic [63:0] word;
+      logic [63:0] words[7];
+      int ids[7];
+      bar_read(REG_EVENT_STATUS, 8, level);
+      got = level != 0;
+      if (!got) begin
+        return;
+      end
+      if ($urandom_range(3, 0) == 0) begin
+        // dword reads: the upper half of the last word pops, so it is read after a check
+        for (int k = 0; k < 7; k++) begin
+          ids[0] = read_nb(REG_EVENT_DATA + 16'(k * 8), 4, 1'b0);
+          wait_result(ids[0], word);
+          words[k][31:0] = word[31:0];
+          if (k == 6) begin
+            bar_read(REG_EVENT_DATA + 16'd8, 8, level);
+            check(level == words[1], "the lower half of the last event word popped the record");
+          end
+          ids[0] = read_nb(REG_EVENT_DATA + 16'(k * 8 + 4), 4, 1'b0);
+          wait_result(ids[0], word);
+          words[k][63:32] = word[31:0];
+        end
+      end else begin
+        for (int k = 0; k < 7; k++) begin
+          ids[k] = read_nb(REG_EVENT_DATA + 16'(k * 8), 8, 1'b0);
+        end
+        for (int k = 0; k < 7; k++) begin
+          wait_result(ids[k], words[k]);
+        end
+      end
+      bar_read(REG_EVENT_DATA + 16'd8, 8, level);
+      check(level != words[1] || words[1] == '0, "reading the last event word did not pop");
+      check_event_record(words);
     endtask
 
     static task automatic drain_events();
@@ -1727,6 +1772,494 @@ module tb_wt_csr;
       random_side_effects = 1'b1;
     endtask
 
+    // H2C0 RECORDS
+    static function automatic void h2c_record(input logic [63:0] data, input logic [63:0] meta,
+                                              input bit alternate);
+      line_exp_t entry;
+      wt_commit_t commit;
+      h2c_q.push_back(data);
+      h2c_last_q.push_back(1'b0);
+      h2c_q.push_back(meta);
+      h2c_last_q.push_back(1'b0);
+      if (!meta[63]) begin
+        return;
+      end
+      if (m_held) begin
+        m_discarded++;
+      end else if (meta[19:16] == 4'd15) begin
+        // a commit from H2C0 waits for a pending one instead of setting COMMIT_OVERRUN
+        commit = wt_commit_t'(data[4:0]);
+        m_line_ver = m_line_ver ^ commit.flip;
+        if (commit.settings) begin
+          m_line_settings = shadow_settings();
+        end
+        entry = blank_entry();
+        entry.commit = 1'b1;
+        entry.ver = m_line_ver;
+        entry.settings = m_line_settings;
+        line_q.push_back(entry);
+        m_pending = 1'b1;
+        m_applied++;
+      end else if (meta[19:16] <= 4'd7) begin
+        entry = blank_entry();
+        entry.table_id = wt_table_e'(meta[19:16]);
+        entry.addr = meta[15:0];
+        entry.data = data;
+        if (alternate) begin
+          alt_q.push_back(entry);
+        end else begin
+          line_q.push_back(entry);
+        end
+      end
+    endfunction
+
+    static function automatic logic [63:0] h2c_meta(input int table_id, input int addr);
+      return {1'b1, 43'd0, 4'(table_id), 16'(addr)};
+    endfunction
+
+    static task automatic h2c_idle();
+      int waited;
+      waited = 0;
+      while (h2c_q.size() != 0 || alt_q.size() != 0) begin
+        @(posedge clk_host);
+        waited++;
+        if (waited > 50000) begin
+          fail($sformatf("H2C0 did not drain, %0d beats and %0d records left", h2c_q.size(),
+                         alt_q.size()));
+          h2c_q.delete();
+          h2c_last_q.delete();
+          alt_q.delete();
+          return;
+        end
+      end
+    endtask
+
+    static task automatic test_h2c_records();
+      logic [63:0] data;
+      int twr_before;
+      $display("[%0t] table-write records from H2C0", $time);
+      // tables, padding and reserved ids, then a settings commit from the stream
+      program_shadows();
+      h2c_valid_pct = 100;
+      for (int i = 0; i < 6; i++) begin
+        h2c_record({$urandom, $urandom}, h2c_meta(WT_TBL_MAP, 8 + i), 1'b0);
+      end
+      h2c_record({$urandom, $urandom}, {1'b0, 63'(h2c_meta(WT_TBL_RULE, 3))}, 1'b0);
+      h2c_record({$urandom, $urandom}, h2c_meta(9, 5), 1'b0);
+      for (int i = 0; i < 4; i++) begin
+        h2c_record({$urandom, $urandom}, h2c_meta(WT_TBL_RULE, 4 * i), 1'b0);
+      end
+      h2c_record(64'h16, h2c_meta(WT_TBL_COMMIT, 0), 1'b0);
+      h2c_idle();
+      wait_commits("settings commit from H2C0");
+      line_idle(1'b1);
+      check(ver == m_line_ver && settings == m_line_settings, "H2C0 commit not applied");
+      // a commit behind a pending commit waits and raises no overrun
+      for (int n = 0; n < 2; n++) begin
+        for (int i = 0; i < 3; i++) begin
+          h2c_record({$urandom, $urandom}, h2c_meta(WT_TBL_TDATA, 16 * n + i), 1'b0);
+        end
+        h2c_record(64'h01, h2c_meta(WT_TBL_COMMIT, 0), 1'b0);
+      end
+      h2c_idle();
+      wait_commits("two commits from H2C0");
+      line_idle(1'b1);
+      bar_read(WT_REG_STATUS, 8, data);
+      check(!data[ST_OVERRUN], "H2C0 commit behind a pending one set COMMIT_OVERRUN");
+      // a lone beat with last ends its pair, and the next record is whole
+      h2c_q.push_back({$urandom, $urandom});
+      h2c_last_q.push_back(1'b1);
+      h2c_record(64'hfeed_0000_0000_0001, h2c_meta(WT_TBL_OUTPUT, 77), 1'b0);
+      h2c_idle();
+      line_idle(1'b1);
+      // both sources load together, each keeping its own order
+      twr_before = twr_seen;
+      h2c_valid_pct = 60;
+      for (int i = 0; i < 40; i++) begin
+        h2c_record({$urandom, $urandom}, h2c_meta(WT_TBL_TDATA, 300 + i), 1'b1);
+      end
+      bar_write(WT_REG_TW_ADDR, 8, {44'd0, 4'(WT_TBL_OUTPUT), 16'h0100});
+      for (int i = 0; i < 30; i++) begin
+        bar_write(WT_REG_TW_DATA, 8, {$urandom, $urandom});
+        if (i % 3 == 0) begin
+          void'(read_nb(WT_REG_FILTER, 8, 1'b1));
+        end
+      end
+      host_idle();
+      h2c_idle();
+      line_idle(1'b1);
+      check(twr_seen - twr_before == 70, $sformatf(
+            "%0d records from the merged load, expected 70", twr_seen - twr_before));
+      h2c_valid_pct = 100;
+      random_done();
+    endtask
+
+    // DMA REGISTER FORWARDING
+    static task automatic test_dma_forward();
+      logic [63:0] data;
+      int accesses_before;
+      wt_reg_req_t access;
+      wt_req_hdr_t hdr;
+      $display("[%0t] DMA and MSI-X register forwarding", $time);
+      dma_log.delete();
+      bar_write(16'h1208, 8, 64'h0123_4567_89ab_cdef);
+      bar_write(16'h120c, 4, 64'h0000_0000_dead_beef);
+      bar_write(16'h2010, 4, 64'h0000_0000_0bad_f00d);
+      expect_read(16'h1208, 64'hdead_beef_89ab_cdef, "DMA register after two writes");
+      bar_read(16'h2010, 4, data);
+      check(data == 64'h0bad_f00d, "MSI-X lower dword read");
+      bar_read(16'h2ff8, 8, data);
+      host_idle();
+      check(dma_log.size() == 6, $sformatf("%0d DMA register accesses, expected 6", dma_log.size()));
+      if (dma_log.size() == 6) begin
+        access = dma_log[0];
+        check(access.write && access.addr == 14'h1208 && access.be == 8'hff &&
+                  access.data == 64'h0123_4567_89ab_cdef, "8-byte DMA write forwarded");
+        access = dma_log[1];
+        check(access.write && access.addr == 14'h1208 && access.be == 8'hf0 &&
+                  access.data[63:32] == 32'hdead_beef, "upper dword DMA write forwarded");
+        access = dma_log[2];
+        check(access.write && access.addr == 14'h2010 && access.be == 8'h0f &&
+                  access.data[31:0] == 32'h0bad_f00d, "lower dword MSI-X write forwarded");
+        access = dma_log[3];
+        check(!access.write && access.addr == 14'h1208 && access.be == 8'hff, "8-byte read forwarded");
+        access = dma_log[4];
+        check(!access.write && access.addr == 14'h2010 && access.be == 8'h0f, "dword read forwarded");
+        access = dma_log[5];
+        check(!access.write && access.addr == 14'h2ff8, "top of the DMA range forwarded");
+      end
+      // unsupported and out-of-range requests stay in the completer
+      accesses_before = dma_accesses;
+      hdr = make_hdr(WT_TLP_MWR, 16'h1010, 2, 4'hf, 4'hf);
+      hdr.poisoned = 1'b1;
+      void'(issue(hdr, 64'h1, 1, 1'b1));
+      hdr = make_hdr(WT_TLP_MRD, 16'h1010, 2, 4'hf, 4'h7);
+      void'(issue(hdr, '0, 1, 1'b1));
+      expect_read(16'h3000, 64'd0, "offset above the DMA range");
+      expect_read(16'h0ff8, 64'd0, "offset below the DMA range");
+      host_idle();
+      check(dma_accesses == accesses_before, "unsupported or outside request forwarded to the DMA unit");
+      bar_write(WT_REG_STATUS, 8, 64'h10);
+      random_done();
+    endtask
+
+    // EVENT RECORDS ON C2H0
+    static task automatic test_event_dma();
+      longint drops;
+      longint pulses;
+      longint counted;
+      int records;
+      logic [63:0] data;
+      $display("[%0t] event records on C2H0", $time);
+      start_event_epoch();
+      pulses = err_pulses;
+      counted = counted_received;
+      records = c2h_event_records;
+      bar_write(WT_REG_CONTROL, 8, 64'h1);
+      host_idle();
+      c2h_event_ready_pct = 70;
+      event_pct = 4;
+      event_on = 1'b1;
+      count_on = 1'b1;
+      for (int i = 0; i < 20; i++) begin
+        repeat (100) @(posedge clk_host);
+        bar_read(REG_EVENT_DATA + 16'(8 * (i % 7)), 8, data);
+        check(data == '0, "event window not zero while records go to C2H0");
+        bar_read(REG_EVENT_LAST, 8, data);
+        check(data == '0, "event window pop read not zero while records go to C2H0");
+      end
+      event_on = 1'b0;
+      count_on = 1'b0;
+      for (int i = 0; i < 100; i++) begin
+        repeat (100) @(posedge clk_host);
+        bar_read(REG_EVENT_STATUS, 8, data);
+        if (data == '0) break;
+      end
+      check(data == '0, $sformatf("%0d records left in the FIFO with C2H0 running", data));
+      check(c2h_event_records - records > 20, "few event records on C2H0");
+      // a record stays in the FIFO while C2H0 holds its ready low, and the window takes it back
+      c2h_event_ready_pct = 0;
+      event_on = 1'b1;
+      repeat (60) @(posedge clk_host);
+      event_on = 1'b0;
+      bar_write(WT_REG_CONTROL, 8, 64'h0);
+      host_idle();
+      repeat (20) @(posedge clk_host);
+      c2h_event_ready_pct = 100;
+      check_counters("events on C2H0", 1'b1, 0, 0, drops);
+      check(err_pulses - pulses == counted_received - counted, $sformatf(
+            "%0d error event pulses for %0d records of counted kinds", err_pulses - pulses,
+            counted_received - counted));
+      check(counted_received - counted > 0, "no records of counted kinds");
+    endtask
+
+    // HEADLINE CAPTURE
+    static function automatic logic [63:0] capture_word0(
+        input int length, input int lane, input wt_story_rec_t record, input bit truncated,
+        input bit fcs_bad);
+      logic [63:0] word;
+      word = '0;
+      word[8:0] = 9'(length);
+      word[13:9] = 5'(1 + (length + 31) / 32);
+      word[16] = 1'(lane);
+      word[18:17] = record.feed;
+      word[19] = truncated;
+      word[20] = fcs_bad;
+      word[29:24] = record.category;
+      word[47:40] = record.story;
+      return word;
+    endfunction
+
+    // One winning story on a lane, as the arbiter presents it, with the record it should give
+    static task automatic capture_story(input int lane, input int length, input int offset,
+                                        input int received, input bit fcs_bad,
+                                        input int verdict_delay, input bit expect_record);
+      wt_story_rec_t record;
+      logic [7:0] bytes[$];
+      logic [63:0] word;
+      int beats;
+      int units;
+      bit truncated;
+      record = '0;
+      record.valid = 1'b1;
+      record.lane = 1'(lane);
+      record.story = 8'(cap_story_number);
+      cap_story_number++;
+      record.feed = 2'($urandom);
+      record.category = 6'($urandom);
+      record.seq = {$urandom, $urandom};
+      record.story_id = cap_story_id;
+      cap_story_id++;
+      record.hl_length = 9'(length);
+      record.tod_frame = {$urandom, $urandom};
+      if (received > length) begin
+        received = length;
+      end
+      truncated = received < length;
+      for (int i = 0; i < received; i++) begin
+        bytes.push_back(8'($urandom));
+      end
+      if (expect_record) begin
+        units = 1 + (received + 31) / 32;
+        cap_exp_words[lane].push_back(capture_word0(received, lane, record, truncated, fcs_bad));
+        cap_exp_words[lane].push_back(record.seq);
+        cap_exp_words[lane].push_back(record.story_id);
+        cap_exp_words[lane].push_back(record.tod_frame);
+        for (int w = 0; w < (units - 1) * 4; w++) begin
+          word = '0;
+          for (int b = 0; b < 8; b++) begin
+            if (8 * w + b < received) word[8*b+:8] = bytes[8*w+b];
+          end
+          cap_exp_words[lane].push_back(word);
+        end
+        cap_exp_beats[lane].push_back(units * 4);
+        cap_exp_id[lane].push_back(record.story_id);
+      end
+      cap_sent++;
+      beats = (received == 0) ? 1 : (offset + received + 7) / 8;
+      for (int k = 0; k < beats; k++) begin
+        wt_lane_beat_t beat;
+        @(negedge clk);
+        beat = '0;
+        beat.valid = 1'b1;
+        beat.start = k == 0;
+        beat.last = k == beats - 1;
+        beat.trunc = truncated && k == beats - 1;
+        beat.story = record.story;
+        beat.data = {$urandom, $urandom};
+        beat.stamp = 16'(line_cycle);
+        for (int b = 0; b < 8; b++) begin
+          int index;
+          index = 8 * k + b - offset;
+          if (index >= 0 && index < received) begin
+            beat.keep[b] = 1'b1;
+            beat.data[8*b+:8] = bytes[index];
+          end
+        end
+        beat_drv[lane] = beat;
+        story_drv[lane] = (k == 0) ? record : '0;
+        verdict_drv[lane] = '0;
+        if (k == beats - 1 && verdict_delay == 0) begin
+          verdict_drv[lane] = '{valid: 1'b1, lane: 1'(lane), story: record.story, fcs_bad: fcs_bad,
+                                trunc: truncated};
+        end
+      end
+      for (int d = 1; d <= verdict_delay; d++) begin
+        @(negedge clk);
+        beat_drv[lane]  = '0;
+        story_drv[lane] = '0;
+        verdict_drv[lane] = '0;
+        if (d == verdict_delay) begin
+          verdict_drv[lane] = '{valid: 1'b1, lane: 1'(lane), story: record.story, fcs_bad: fcs_bad,
+                                trunc: truncated};
+        end
+      end
+      @(negedge clk);
+      beat_drv[lane] = '0;
+      story_drv[lane] = '0;
+      verdict_drv[lane] = '0;
+      // the rest of the frame and the next frame's headers
+      repeat ($urandom_range(14, 10) + cap_gap) @(negedge clk);
+    endtask
+
+    static function automatic void check_capture_record(input logic [63:0] words[$]);
+      int lane;
+      int beats;
+      lane = int'(words[0][16]);
+      beats = int'(words[0][13:9]) * 4;
+      cap_records++;
+      check(words.size() == beats, $sformatf(
+            "C2H1 record of %0d beats, its header gives %0d", words.size(), beats));
+      while (cap_exp_id[lane].size() != 0 && cap_exp_id[lane][0] != words[2]) begin
+        for (int i = 0; i < cap_exp_beats[lane][0]; i++) begin
+          void'(cap_exp_words[lane].pop_front());
+        end
+        void'(cap_exp_beats[lane].pop_front());
+        void'(cap_exp_id[lane].pop_front());
+        cap_skipped++;
+      end
+      if (cap_exp_id[lane].size() == 0) begin
+        fail($sformatf("C2H1 record of story ID 0x%0h not expected on lane %0d", words[2], lane));
+        return;
+      end
+      check(cap_exp_beats[lane][0] == words.size(), $sformatf(
+            "C2H1 record of %0d beats, expected %0d", words.size(), cap_exp_beats[lane][0]));
+      for (int i = 0; i < cap_exp_beats[lane][0]; i++) begin
+        logic [63:0] expected;
+        expected = cap_exp_words[lane].pop_front();
+        if (i < words.size()) begin
+          check(words[i] == expected, $sformatf(
+                "C2H1 story ID 0x%0h word %0d is 0x%0h, expected 0x%0h", words[2], i, words[i],
+                expected));
+        end
+      end
+      void'(cap_exp_beats[lane].pop_front());
+      void'(cap_exp_id[lane].pop_front());
+    endfunction
+
+    static task automatic capture_drain(input string what, input longint dropped_before,
+                                        input int skipped_before, input int sent_before,
+                                        input int records_before, input bit allow_drops,
+                                        output longint dropped);
+      logic [63:0] data;
+      int left;
+      repeat (1500) @(posedge clk_host);
+      left = 0;
+      for (int l = 0; l < 2; l++) begin
+        left += cap_exp_id[l].size();
+        cap_exp_words[l].delete();
+        cap_exp_beats[l].delete();
+        cap_exp_id[l].delete();
+      end
+      bar_read(WT_REG_COUNTER + 16'(int'(WT_CNT_CAPTURE_DROPPED) * 8), 8, data);
+      dropped = longint'(data) - dropped_before;
+      count_total[WT_CNT_CAPTURE_DROPPED] += dropped;
+      check(cap_words.size() == 0, $sformatf("%s: C2H1 record left open", what));
+      check(dropped == longint'(cap_skipped - skipped_before + left), $sformatf(
+            "%s: %0d records missing on C2H1, %0d counted as dropped", what,
+            cap_skipped - skipped_before + left, dropped));
+      check(cap_records - records_before + cap_skipped - skipped_before + left ==
+                cap_sent - sent_before, $sformatf(
+            "%s: %0d stories, %0d records, %0d missing", what, cap_sent - sent_before,
+            cap_records - records_before, cap_skipped - skipped_before + left));
+      check(allow_drops || dropped == 0, $sformatf("%s: %0d records dropped", what, dropped));
+      $display("[%0t] %s: stories %0d records %0d dropped %0d", $time, what, cap_sent - sent_before,
+               cap_records - records_before, dropped);
+    endtask
+
+    static task automatic test_capture();
+      logic [63:0] data;
+      longint dropped_before;
+      int skipped_before;
+      int sent_before;
+      int records_before;
+      int beats_before;
+      longint dropped;
+      static int directed_length[12] = '{1, 7, 8, 9, 31, 32, 33, 64, 100, 200, 255, 256};
+      $display("[%0t] headline capture", $time);
+      bar_read(WT_REG_COUNTER + 16'(int'(WT_CNT_CAPTURE_DROPPED) * 8), 8, data);
+      dropped_before = longint'(data);
+      // capture off: no record and nothing counted
+      bar_write(WT_REG_CONTROL, 8, 64'h0);
+      host_idle();
+      repeat (10) @(posedge clk_host);
+      beats_before = cap_beats;
+      for (int i = 0; i < 3; i++) begin
+        capture_story(0, 40, i, 40, 1'b0, 1, 1'b0);
+      end
+      repeat (300) @(posedge clk_host);
+      check(cap_beats == beats_before, "C2H1 records with CAPTURE clear");
+      bar_read(WT_REG_COUNTER + 16'(int'(WT_CNT_CAPTURE_DROPPED) * 8), 8, data);
+      check(data == 64'(dropped_before), "CAPTURE_DROPPED counted with CAPTURE clear");
+      // directed lengths and offsets on both lanes, with truncation and bad FCS
+      bar_write(WT_REG_CONTROL, 8, 64'h2);
+      host_idle();
+      repeat (10) @(posedge clk_host);
+      skipped_before = cap_skipped;
+      sent_before = cap_sent;
+      records_before = cap_records;
+      c2h_capture_ready_pct = 100;
+      // spaced so that C2H1 keeps up with both lanes
+      cap_gap = 80;
+      fork
+        begin
+          foreach (directed_length[i]) begin
+            capture_story(0, directed_length[i], i % 8, directed_length[i], 1'b0, i % 4, 1'b1);
+          end
+        end
+        begin
+          capture_story(1, 100, 3, 37, 1'b0, 0, 1'b1);
+          capture_story(1, 50, 0, 0, 1'b0, 0, 1'b1);
+          capture_story(1, 256, 7, 255, 1'b1, 0, 1'b1);
+          capture_story(1, 40, 5, 40, 1'b1, 2, 1'b1);
+          capture_story(1, 1, 7, 1, 1'b0, 3, 1'b1);
+          for (int i = 0; i < 8; i++) begin
+            capture_story(1, $urandom_range(256, 1), $urandom_range(7, 0), 256, 1'b0, 1, 1'b1);
+          end
+        end
+      join
+      cap_gap = 0;
+      capture_drain("capture, directed", dropped_before, skipped_before, sent_before,
+                    records_before, 1'b0, dropped);
+      // C2H1 held off: the FIFOs fill, and whole records are dropped and counted
+      bar_read(WT_REG_COUNTER + 16'(int'(WT_CNT_CAPTURE_DROPPED) * 8), 8, data);
+      dropped_before = longint'(data);
+      skipped_before = cap_skipped;
+      sent_before = cap_sent;
+      records_before = cap_records;
+      c2h_capture_ready_pct = 0;
+      fork
+        for (int i = 0; i < 12; i++) capture_story(0, 256, i % 8, 256, 1'b0, 0, 1'b1);
+        for (int i = 0; i < 12; i++) capture_story(1, 200, 0, 200, 1'b0, 1, 1'b1);
+      join
+      c2h_capture_ready_pct = 60;
+      capture_drain("capture, C2H1 held off", dropped_before, skipped_before, sent_before,
+                    records_before, 1'b1, dropped);
+      check(dropped > 0, "no capture record dropped with C2H1 held off");
+      // random stories against random backpressure
+      bar_read(WT_REG_COUNTER + 16'(int'(WT_CNT_CAPTURE_DROPPED) * 8), 8, data);
+      dropped_before = longint'(data);
+      skipped_before = cap_skipped;
+      sent_before = cap_sent;
+      records_before = cap_records;
+      c2h_capture_ready_pct = 50;
+      fork
+        for (int i = 0; i < 25; i++) begin
+          capture_story(0, $urandom_range(256, 1), $urandom_range(7, 0), 256,
+                        1'($urandom_range(1, 0)), $urandom_range(3, 0), 1'b1);
+        end
+        for (int i = 0; i < 25; i++) begin
+          capture_story(1, $urandom_range(120, 1), $urandom_range(7, 0), $urandom_range(120, 0),
+                        1'($urandom_range(1, 0)), $urandom_range(3, 0), 1'b1);
+        end
+      join
+      capture_drain("capture, random", dropped_before, skipped_before, sent_before,
+                    records_before, 1'b1, dropped);
+      c2h_capture_ready_pct = 100;
+      bar_write(WT_REG_CONTROL, 8, 64'h0);
+      random_done();
+    endtask
+
   endclass
 
   // CQ DRIVER
@@ -1874,6 +2407,86 @@ module tb_wt_csr;
     end
   end
 
+  // H2C0 DRIVER
+  bit h2c_presenting = 1'b0;
+
+  always @(posedge clk_host) begin
+    if (!rst_host_n) begin
+      h2c_presenting = 1'b0;
+      h2c_table <= '0;
+    end else begin
+      if (h2c_table.valid && h2c_table_ready) begin
+        void'(h2c_q.pop_front());
+        void'(h2c_last_q.pop_front());
+        h2c_beats_sent++;
+        h2c_presenting = 1'b0;
+      end
+      if (!h2c_presenting && h2c_q.size() != 0 && $urandom_range(99, 0) < h2c_valid_pct) begin
+        h2c_presenting = 1'b1;
+      end
+      if (h2c_presenting) begin
+        h2c_table <= '{valid: 1'b1, data: h2c_q[0], keep: 8'hff, last: h2c_last_q[0], user: 1'b0};
+      end else begin
+        h2c_table <= '0;
+      end
+    end
+  end
+
+  // C2H0 MONITOR
+  logic [63:0] c2h_words[7];
+  int c2h_beat = 0;
+
+  always @(posedge clk_host) begin
+    if (!rst_host_n) begin
+      c2h_beat = 0;
+      if (c2h_event.valid) begin
+        Tb::fail("C2H0 beat in host reset");
+      end
+    end else begin
+      if (err_event) begin
+        err_pulses++;
+      end
+      if (c2h_event.valid && c2h_event_ready) begin
+        Tb::check(c2h_event.keep == 8'hff && !c2h_event.user && c2h_event.last == (c2h_beat == 7),
+                  $sformatf("C2H0 beat %0d keep 0x%0h last %0d", c2h_beat, c2h_event.keep,
+                            c2h_event.last));
+        if (c2h_beat < 7) begin
+          c2h_words[c2h_beat] = c2h_event.data;
+        end else begin
+          Tb::check(c2h_event.data == '0, "C2H0 record word 7 not zero");
+          Tb::check_event_record(c2h_words);
+          c2h_event_records++;
+        end
+        c2h_beat = (c2h_beat + 1) % 8;
+      end
+    end
+    c2h_event_ready <= $urandom_range(99, 0) < c2h_event_ready_pct;
+  end
+
+  // C2H1 MONITOR
+  logic [63:0] cap_words[$];
+
+  always @(posedge clk_host) begin
+    if (!rst_host_n) begin
+      cap_words.delete();
+      if (c2h_capture.valid) begin
+        Tb::fail("C2H1 beat in host reset");
+      end
+    end else if (c2h_capture.valid && c2h_capture_ready) begin
+      cap_beats++;
+      Tb::check(c2h_capture.keep == 8'hff && !c2h_capture.user, "C2H1 beat keep or user");
+      cap_words.push_back(c2h_capture.data);
+      if (cap_words.size() > CAPTURE_WORDS_MAX) begin
+        Tb::fail("C2H1 record without last");
+        cap_words.delete();
+      end else if (c2h_capture.last) begin
+        Tb::check_capture_record(cap_words);
+        cap_words.delete();
+      end
+    end
+    c2h_capture_ready <= $urandom_range(99, 0) < c2h_capture_ready_pct;
+  end
+
   // LINE UNIT MODELS
   always @(posedge clk) begin
     line_cycle++;
@@ -1987,7 +2600,12 @@ module tb_wt_csr;
       mon_enable = 1'b0;
     end else begin
       arm_seen = arm_seen | arm;
-      if (twr.valid) begin
+      if (twr.valid && alt_q.size() != 0 && alt_q[0].table_id == twr.table_id &&
+          alt_q[0].addr == twr.addr && alt_q[0].data == twr.data) begin
+        twr_seen++;
+        void'(alt_q.pop_front());
+        last_twr_cycle = line_cycle;
+      end else if (twr.valid) begin
         twr_seen++;
         while (Tb::invisible_commit() ||
                (line_q.size() != 0 && line_q[0].optional &&
@@ -2103,9 +2721,11 @@ module tb_wt_csr;
     h2c_table = '0;
     c2h_event_ready = 1'b0;
     c2h_capture_ready = 1'b0;
-    story = '0;
-    lane_beat = '0;
-    verdict = '0;
+    for (int l = 0; l < 2; l++) begin
+      story_drv[l] = '0;
+      beat_drv[l] = '0;
+      verdict_drv[l] = '0;
+    end
     for (int c = 0; c < WT_COUNTERS; c++) begin
       count_total[c] = 0;
     end
@@ -2132,6 +2752,10 @@ module tb_wt_csr;
     Tb::test_commit_order();
     Tb::test_commit_guard();
     Tb::test_events_and_counters();
+    Tb::test_dma_forward();
+    Tb::test_h2c_records();
+    Tb::test_event_dma();
+    Tb::test_capture();
     Tb::test_backpressure();
     Tb::test_random(operations);
     Tb::test_host_reset();
