@@ -84,8 +84,13 @@ module wt_csr
   // RESET CROSSINGS
   // Every crossing is held in reset on both sides while either domain is in reset.
   logic both_rst_n;
+  logic cross_host_sync_n;
+  logic cross_line_sync_n;
+  // Assertions sample the crossing resets for their disable condition only.
+  /* verilator lint_off SYNCASYNCNET */
   logic cross_host_rst_n;
   logic cross_line_rst_n;
+  /* verilator lint_on SYNCASYNCNET */
   logic line_up;
   logic host_up;
 
@@ -96,7 +101,7 @@ module wt_csr
   ) u_cross_host_rst (
       .clk(clk_host),
       .rst_n(both_rst_n),
-      .rst_sync_n(cross_host_rst_n)
+      .rst_sync_n(cross_host_sync_n)
   );
 
   wt_rst_sync #(
@@ -104,8 +109,13 @@ module wt_csr
   ) u_cross_line_rst (
       .clk(clk),
       .rst_n(both_rst_n),
-      .rst_sync_n(cross_line_rst_n)
+      .rst_sync_n(cross_line_sync_n)
   );
+
+  // The raw reset is ANDed in, so the crossing is in reset from the first instant even when a
+  // simulation starts from random state with a reset already low and no edge to act on.
+  assign cross_host_rst_n = cross_host_sync_n && both_rst_n;
+  assign cross_line_rst_n = cross_line_sync_n && both_rst_n;
 
   wt_rst_sync #(
       .STAGES(SYNC_STAGES)
