@@ -2433,9 +2433,19 @@ keeps one descriptor unused.
   bytes 8 to 15 of the descriptor: bits 31:0 bytes written, bit 32 DONE,
   bit 33 EOP (ended by ``last``), bit 34 USER (``user`` seen on the last
   beat), other bits zero.
+- **C2H buffers and beats.** A C2H buffer address must be 32-byte aligned
+  and a C2H buffer length a multiple of 8 bytes. The ``keep`` of a C2H beat
+  is contiguous from byte 0, and only a beat with ``last`` may have fewer
+  than 8 bytes. A C2H0 or C2H1 buffer that cannot hold the record that
+  starts in it is a descriptor error.
+- **Done.** An H2C descriptor is done when its last beat is presented on
+  the port, and a C2H descriptor when its status write-back is issued. HEAD
+  then advances by one.
 - **Head write-back.** With WB_EN set, after each descriptor is done we
   write 8 bytes at WB_ADDR: HEAD in bits 15:0, zeros above. It follows the
-  descriptor's data and write-back, which are posted writes in order.
+  descriptor's data and write-back, which are posted writes in order. On
+  H2C, descriptors that are done while a head write-back waits for its
+  grant are covered by the next one, which carries the HEAD of its issue.
 
 Requests
 ~~~~~~~~
@@ -2447,6 +2457,9 @@ Requests
   picks among the unmasked sources.
 - A read is at most the smaller of 512 bytes and ``128 << max_read``. A
   write is at most ``128 << max_payload``. Neither crosses a 4 KB boundary.
+  Channels split buffer reads at aligned blocks of the read size and C2H
+  data writes at aligned blocks of the smaller of 512 bytes and
+  ``128 << max_payload``.
 - The tag is 8 bits: a 3-bit generation in bits 7:5 and a 5-bit index in
   bits 4:0. The index names the tag's 512-byte slot of the 16 KB reorder
   buffer. Each issue of an index advances its generation by one.
@@ -2541,11 +2554,20 @@ H2C channel ``c`` is at 0x1000 + 0x40c and C2H channel ``c`` at
      - bits 15:0 count threshold (0 acts as 1), bits 31:16 time threshold
        in microseconds (0 disables it)
 
-Clearing RUN stops fetching descriptors. Tags in flight complete as usual
-and the channel goes idle when drained. ABORT discards (above) and ends in
-halted with cause 1. CLEAR returns a halted channel to idle with cause 0.
-The causes are 0 none, 1 abort, 2 timeout, 3 poisoned, 4 UR, 5 CA, 6
-malformed completion and 7 descriptor error (length 0 or above 2^24).
+RUN is a level, so an idle channel with RUN set starts running. Clearing
+RUN stops fetching descriptors, and descriptors fetched but not started are
+fetched again at the next run. An H2C channel finishes the descriptor it is
+reading. A C2H channel takes no further beat once the current record has
+ended (C2H0, C2H1), or at once (C2H2, C2H3), and writes back a buffer that
+holds data as done without EOP. Tags in flight complete as usual and the
+channel goes idle when drained. ABORT discards (above) and ends in halted
+with cause 1, also from idle. When a channel enters halted, the data it
+holds is discarded and a beat presented on its H2C port is withdrawn.
+CLEAR returns a halted channel to idle with cause 0, and the channel runs
+again at once if RUN is still set. STATUS keeps the first cause. The causes
+are 0 none, 1 abort, 2 timeout, 3 poisoned, 4 UR, 5 CA, 6 malformed
+completion and 7 descriptor error (length 0 or above 2^24, and the rules of
+"Descriptor rings").
 
 .. list-table::
    :header-rows: 1
@@ -2647,6 +2669,13 @@ vector is sent as a one-dword memory write of the message data to the
 message address when ``msix_enable`` is set, ``msix_mask`` is clear and the
 entry is not masked, and the send clears the count. Until then its PBA bit
 is set.
+
+Events are counted whether or not the vector is enabled, up to 65535. The
+age of the oldest counted event advances on a tick every TICK host cycles,
+and the time threshold is met when the age reaches it, so a message can come
+up to one microsecond early. A pending vector stays pending until it is
+sent, and an event in the cycle of the send is counted for the next
+message. Vectors that are ready together are sent lowest first.
 
 DMA tag protocol
 ----------------
