@@ -47,3 +47,10 @@ SRC_unit_wt_arb := $(PKG) rtl/wt_arb_run.sv rtl/wt_arb_events.sv rtl/wt_arb_seq.
 ARGS_unit_wt_arb := +seed=1
 
 KNOWN_FAIL :=
+
+# DMA channel side against the behavioural engine of the testbench
+TESTS += unit_wt_dma_chan
+TOP_unit_wt_dma_chan := tb_wt_dma_chan
+SRC_unit_wt_dma_chan := $(PKG) rtl/wt_ram_1r1w.sv rtl/wt_dma_ring.sv rtl/wt_dma_h2c.sv rtl/wt_dma_c2h.sv \
+  rtl/wt_dma_msix.sv rtl/wt_dma_regs.sv rtl/wt_dma.sv dv/unit/tb_wt_dma_engine_model.sv dv/unit/tb_wt_dma_chan.sv
+ARGS_unit_wt_dma_chan := +seed=1
