@@ -34,4 +34,10 @@ rtl/wt_cdc_handshake.sv
 rtl/wt_csr_host.sv
 rtl/wt_csr_line.sv
 rtl/wt_csr.sv
+rtl/wt_dma_ring.sv
+rtl/wt_dma_h2c.sv
+rtl/wt_dma_c2h.sv
+rtl/wt_dma_msix.sv
+rtl/wt_dma_regs.sv
+rtl/wt_dma.sv
 rtl/wt_top.sv
