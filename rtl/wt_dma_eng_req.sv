@@ -1,0 +1,324 @@
+// Requester of the DMA engine: masks sources, picks round robin and forms RQ beats.
+module wt_dma_eng_req
+  import wt_pkg::*;
+  import wt_dma_eng_pkg::*;
+#(
+    parameter type req_beat_t = wt_req_beat_t
+) (
+    input logic clk,
+    input logic rst_n,
+
+    output req_beat_t  rq,
+    input  logic       rq_ready,
+    input  wt_credit_t credit,
+    input  wt_link_t   link,
+
+    input  wt_dma_rd_req_t  [  WT_DMA_CHANS-1:0] rd_req,
+    output logic            [  WT_DMA_CHANS-1:0] rd_grant,
+    input  wt_dma_wr_req_t  [WT_DMA_SOURCES-1:0] wr_req,
+    output logic            [WT_DMA_SOURCES-1:0] wr_grant,
+    input  wt_dma_wr_beat_t [WT_DMA_SOURCES-1:0] wr_beat,
+    output logic            [WT_DMA_SOURCES-1:0] wr_pop,
+
+    input logic [WT_DMA_CHANS-1:0] chan_block,  // stopped or in error
+    input logic [WT_DMA_CHANS-1:0] chan_room,   // under the tag quota
+
+    input  logic          free_any,
+    input  wt_dma_index_t free_index,
+    input  wt_dma_gen_t   free_gen,
+    output wt_dma_issue_t issue
+);
+
+  localparam int unsigned SrcW = $clog2(WT_DMA_SRC_ALL);
+  localparam int unsigned DataCreditW = 9;  // data credits of one write, up to 256
+  localparam int unsigned HdrSumW = 9;
+  localparam int unsigned DataSumW = 13;
+  localparam int unsigned DwordW = 11;
+
+  // Credits one TLP takes
+  typedef struct packed {
+    logic posted_hdr;
+    logic [DataCreditW-1:0] posted_data;
+    logic nonposted_hdr;
+  } cost_t;
+
+  req_beat_t rq_q;
+  req_beat_t rq_d;
+  cost_t cost_q;
+  cost_t cost_d;
+  cost_t sent_q;
+  logic rq_free;
+
+  logic wr_active_q;
+  logic [$clog2(WT_DMA_SOURCES)-1:0] wr_src_q;
+  logic [WT_DMA_BEAT_W-1:0] wr_left_q;
+
+  assign rq_free = !rq_q.valid || rq_ready;
+
+  // CREDITS
+  // Levels less the TLP accepted in the previous cycle and the one still waiting on RQ.
+  cost_t pend;
+  logic link_ok;
+  logic nonposted_ok;
+  logic posted_ok;
+  logic [DataSumW-1:0] data_used;
+  logic [WT_DMA_SOURCES-1:0][DataCreditW-1:0] wr_cost;
+  logic [WT_DMA_SOURCES-1:0] data_ok;
+
+  assign pend = (rq_q.valid && rq_q.sop) ? cost_q : '0;
+  assign link_ok = link.link_up && link.bus_master;
+  assign nonposted_ok = HdrSumW'(credit.nonposted_hdr) >=
+      HdrSumW'(sent_q.nonposted_hdr) + HdrSumW'(pend.nonposted_hdr) + HdrSumW'(1);
+  assign posted_ok = HdrSumW'(credit.posted_hdr) >=
+      HdrSumW'(sent_q.posted_hdr) + HdrSumW'(pend.posted_hdr) + HdrSumW'(1);
+  assign data_used = DataSumW'(sent_q.posted_data) + DataSumW'(pend.posted_data);
+
+  always_comb begin
+    for (int unsigned s = 0; s < WT_DMA_SOURCES; s++) begin
+      wr_cost[s] = DataCreditW'((DwordW'(wr_req[s].dwords) + DwordW'(3)) >> 2);
+      data_ok[s] = DataSumW'(credit.posted_data) >= data_used + DataSumW'(wr_cost[s]);
+    end
+  end
+
+  // MASKS
+  logic [WT_DMA_SRC_ALL-1:0] eligible;
+  logic can_start;
+
+  assign can_start = rq_free && !wr_active_q;
+
+  always_comb begin
+    for (int unsigned c = 0; c < WT_DMA_CHANS; c++) begin
+      eligible[c] = rd_req[c].valid && link_ok && nonposted_ok && free_any && chan_room[c] &&
+          !chan_block[c];
+    end
+    for (int unsigned s = 0; s < WT_DMA_SOURCES; s++) begin
+      eligible[WT_DMA_CHANS+s] = wr_req[s].valid && link_ok && posted_ok && data_ok[s] &&
+          ((s >= WT_DMA_CHANS) || !chan_block[s]);
+    end
+  end
+
+  // ROUND ROBIN
+  logic pick_valid;
+  logic [SrcW-1:0] pick;
+  logic [SrcW-1:0] rr_q;
+
+  always_comb begin
+    logic found_high;
+    logic [SrcW-1:0] high;
+    logic [SrcW-1:0] low;
+    found_high = 1'b0;
+    high = '0;
+    low = '0;
+    for (int i = WT_DMA_SRC_ALL - 1; i >= 0; i--) begin
+      if (eligible[i]) begin
+        low = SrcW'(i);
+        if (SrcW'(i) > rr_q) begin
+          found_high = 1'b1;
+          high = SrcW'(i);
+        end
+      end
+    end
+    pick_valid = can_start && (|eligible);
+    pick = found_high ? high : low;
+  end
+
+  // READ HEADER
+  wt_dma_rd_req_t read;
+  wt_dma_chan_t read_chan;
+  logic [DwordW-1:0] read_dwords;
+  logic [1:0] read_end;
+  logic [3:0] read_first_be;
+  logic [3:0] read_last_be;
+
+  assign read_chan = WT_DMA_CHAN_W'(pick);
+  assign read = rd_req[read_chan];
+  assign read_dwords = (DwordW'(read.addr[1:0]) + DwordW'(read.bytes) + DwordW'(3)) >> 2;
+  assign read_end = read.addr[1:0] + 2'(read.bytes - 1'b1);
+
+  always_comb begin
+    read_first_be = 4'b1111 << read.addr[1:0];
+    read_last_be  = 4'b1111 >> (2'd3 - read_end);
+    if (read_dwords == DwordW'(1)) begin
+      read_first_be = read_first_be & read_last_be;
+      read_last_be  = 4'b0000;
+    end
+  end
+
+  // WRITE SOURCE
+  logic [$clog2(WT_DMA_SOURCES)-1:0] write_src;
+  wt_dma_wr_req_t write;
+  logic [WT_DMA_BEAT_W-1:0] write_beats;
+
+  assign write_src = (pick >= SrcW'(WT_DMA_CHANS)) ? $bits(
+      write_src
+  )'(pick - SrcW'(WT_DMA_CHANS)) : '0;
+  assign write = wr_req[write_src];
+  assign write_beats = WT_DMA_BEAT_W'((DwordW'(write.dwords) + DwordW'(7)) >> 3);
+
+  // BEAT
+  logic pick_read;
+  logic pick_write;
+
+  assign pick_read  = pick_valid && (pick < SrcW'(WT_DMA_CHANS));
+  assign pick_write = pick_valid && (pick >= SrcW'(WT_DMA_CHANS));
+
+  always_comb begin
+    rq_d     = '0;
+    cost_d   = '0;
+    rd_grant = '0;
+    wr_grant = '0;
+    wr_pop   = '0;
+    issue    = '0;
+    if (rq_free && wr_active_q) begin
+      rq_d.valid = 1'b1;
+      rq_d.eop = wr_left_q == WT_DMA_BEAT_W'(1);
+      rq_d.dw_keep = wr_beat[wr_src_q].dw_keep;
+      rq_d.data = wr_beat[wr_src_q].data;
+      wr_pop[wr_src_q] = 1'b1;
+    end else if (pick_read) begin
+      rq_d.valid = 1'b1;
+      rq_d.sop = 1'b1;
+      rq_d.eop = 1'b1;
+      rq_d.hdr.kind = WT_TLP_MRD;
+      rq_d.hdr.addr = {read.addr[63:2], 2'b00};
+      rq_d.hdr.dwords = read_dwords;
+      rq_d.hdr.first_be = read_first_be;
+      rq_d.hdr.last_be = read_last_be;
+      rq_d.hdr.requester_id = link.requester_id;
+      rq_d.hdr.tag = {free_gen, free_index};
+      cost_d.nonposted_hdr = 1'b1;
+      rd_grant[read_chan] = 1'b1;
+      issue.valid = 1'b1;
+      issue.index = free_index;
+      issue.chan = read_chan;
+      issue.bytes = read.bytes;
+      issue.offset = read.addr[WT_DMA_OFFSET_W-1:0];
+      issue.desc = read.desc;
+    end else if (pick_write) begin
+      rq_d.valid = 1'b1;
+      rq_d.sop = 1'b1;
+      rq_d.eop = write_beats == WT_DMA_BEAT_W'(1);
+      rq_d.dw_keep = wr_beat[write_src].dw_keep;
+      rq_d.data = wr_beat[write_src].data;
+      rq_d.hdr.kind = WT_TLP_MWR;
+      rq_d.hdr.addr = write.addr;
+      rq_d.hdr.dwords = write.dwords;
+      rq_d.hdr.first_be = write.first_be;
+      rq_d.hdr.last_be = write.last_be;
+      rq_d.hdr.requester_id = link.requester_id;
+      cost_d.posted_hdr = 1'b1;
+      cost_d.posted_data = wr_cost[write_src];
+      wr_grant[write_src] = 1'b1;
+      wr_pop[write_src] = 1'b1;
+    end
+  end
+
+  // RQ REGISTER
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rq_q        <= '0;
+      cost_q      <= '0;
+      sent_q      <= '0;
+      wr_active_q <= 1'b0;
+      wr_src_q    <= '0;
+      wr_left_q   <= '0;
+      rr_q        <= '0;
+    end else begin
+      sent_q <= (rq_q.valid && rq_ready && rq_q.sop) ? cost_q : '0;
+      if (rq_free) begin
+        rq_q   <= rq_d;
+        cost_q <= cost_d;
+      end
+      if (rq_free && wr_active_q) begin
+        wr_left_q   <= wr_left_q - 1'b1;
+        wr_active_q <= wr_left_q != WT_DMA_BEAT_W'(1);
+      end else if (pick_write) begin
+        wr_src_q    <= write_src;
+        wr_left_q   <= write_beats - 1'b1;
+        wr_active_q <= write_beats != WT_DMA_BEAT_W'(1);
+      end
+      if (pick_valid) begin
+        rr_q <= pick;
+      end
+    end
+  end
+
+  assign rq = rq_q;
+
+  // ASSERTIONS
+  a_rq_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) rq.valid && !rq_ready |=> $stable(rq))
+  else $error("wt_dma_eng_req: RQ beat changed before it was accepted");
+
+  a_one_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({rd_grant, wr_grant}))
+  else $error("wt_dma_eng_req: two requests granted in one cycle");
+
+  a_pop_granted :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(wr_pop))
+  else $error("wt_dma_eng_req: two write sources popped in one cycle");
+
+  a_nonposted_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_grant != '0 |-> 32'(credit.nonposted_hdr) > 32'(sent_q.nonposted_hdr) + 32'(pend.nonposted_hdr))
+  else $error("wt_dma_eng_req: read issued without a non-posted credit");
+
+  a_posted_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_grant != '0 |-> (32'(credit.posted_hdr) > 32'(sent_q.posted_hdr) + 32'(pend.posted_hdr)) &&
+      (32'(credit.posted_data) >= 32'(data_used) + 32'(cost_d.posted_data)))
+  else $error("wt_dma_eng_req: write issued without posted credits");
+
+  a_issue_link :
+  assert property (@(posedge clk) disable iff (!rst_n) (rd_grant != '0) || (wr_grant != '0) |-> link_ok)
+  else $error("wt_dma_eng_req: request issued while the link is down or bus mastering is off");
+
+  a_eop_last :
+  assert property (@(posedge clk) disable iff (!rst_n) rq.valid && rq.eop && rq_ready |=> !wr_active_q)
+  else $error("wt_dma_eng_req: write still streaming after its last beat");
+
+  for (genvar c = 0; c < WT_DMA_CHANS; c++) begin : g_assert_read
+    a_rd_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rd_req[c].valid && !rd_grant[c] |=> rd_req[c].valid && $stable(
+        rd_req[c]
+    ))
+    else $error("wt_dma_eng_req: read request %0d changed before its grant", c);
+
+    a_rd_size :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rd_req[c].valid |-> (rd_req[c].bytes != '0) && (32'(rd_req[c].bytes) <= WT_DMA_SLOT_BYTES) &&
+        (32'(rd_req[c].bytes) <= (32'd128 << link.max_read)))
+    else $error("wt_dma_eng_req: read request %0d over the maximum read size", c);
+
+    a_rd_block :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rd_req[c].valid |-> 32'(rd_req[c].addr[8:0]) + 32'(rd_req[c].bytes) <= WT_DMA_SLOT_BYTES)
+    else $error("wt_dma_eng_req: read request %0d crosses a 512-byte block", c);
+
+    a_rd_grant_allowed :
+    assert property (@(posedge clk) disable iff (!rst_n) rd_grant[c] |-> !chan_block[c] && chan_room[c])
+    else $error("wt_dma_eng_req: read granted to a blocked channel %0d", c);
+  end
+
+  for (genvar s = 0; s < WT_DMA_SOURCES; s++) begin : g_assert_write
+    a_wr_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        wr_req[s].valid && !wr_grant[s] |=> wr_req[s].valid && $stable(
+        wr_req[s]
+    ))
+    else $error("wt_dma_eng_req: write request %0d changed before its grant", s);
+
+    a_wr_size :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        wr_req[s].valid |-> (wr_req[s].dwords != '0) &&
+        (32'(wr_req[s].dwords) * 4 <= (32'd128 << link.max_payload)))
+    else $error("wt_dma_eng_req: write request %0d over the max payload", s);
+
+    a_wr_boundary :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        wr_req[s].valid |-> 32'(wr_req[s].addr[11:2]) + 32'(wr_req[s].dwords) <= 32'd1024)
+    else $error("wt_dma_eng_req: write request %0d crosses a 4 KB boundary", s);
+  end
+
+endmodule
