@@ -2727,9 +2727,21 @@ with the entry of its index.
      - UR or CA
      - retire with error at once, channel into error, index not quarantined
    * - live, same generation
-     - malformed length (does not fit the byte count or address)
+     - malformed (does not fit the byte count or address, or other status)
      - retire with error at once, channel into error, index quarantined for
        one timeout period plus the quarantine period
+
+A completion with status SC fits its entry when ``byte_count`` equals the
+bytes still expected, ``lower_addr`` equals the low seven bits of the address
+of the next expected byte, and ``dwords`` is at least 1 and no more than the
+dwords from ``lower_addr`` to the end of the read. It carries the rest of the
+read when ``dwords`` reaches that end, and otherwise ``4 * dwords -
+lower_addr[1:0]`` bytes. Any other completion of a live tag with the same
+generation is malformed, and so is a status other than SC, UR and CA.
+CPL_DROPPED counts dropped completions and POISONED counts poisoned, UR and
+CA completions of a live tag with the same generation. The channel error is
+raised (``chan_err``) at the completion or timeout that puts the channel into
+error, so a poisoned part raises it before its tag retires.
 
 A poisoned completion does not retire its tag early. Its header is sound, so
 the remaining parts of the read are still expected and are counted normally.
@@ -2743,10 +2755,12 @@ before it.
 Timeout and quarantine
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The timer of a live tag counts the programmed timeout T on the 1 us tick from
-the issue. When it expires the tag retires with error, its channel goes into
-error and the index is quarantined for Q ticks. Q is programmable and is four
-timeout periods by default. The quarantine does not delay the channel's status.
+The timer of a live tag is loaded with the programmed timeout T at the issue
+and counts down on the 1 us tick, so the tag expires between T-1 and T us
+after the issue. When it expires the tag retires with error, its channel goes
+into error and the index is quarantined for Q ticks, where Q is QUARANTINE
+times TIMEOUT. Q is four timeout periods by default. The quarantine ends at
+the Q-th tick after the timeout, and at the first tick when Q is 0. The quarantine does not delay the channel's status.
 
 **Residual limit.** The first issue after the quarantine uses the next
 generation. The timed-out generation comes back only after seven more issues
@@ -2802,6 +2816,11 @@ and the requester also write the tag table. We fixed these rules for the RTL:
   first, the timeout never fires. The deferral is bounded, because the host
   can send only the completions of reads it received. The compare is on the
   index only, so it needs no stage 1 result.
+* The entry is written by the first beat of a completion, and its data beats
+  follow on later cycles. A slot that a completion is still writing is not
+  ready for the drain, even when that completion retired its tag or the tag
+  timed out meanwhile, so a slot is never read or released before the last
+  beat of a completion has landed.
 * Abort writes only the channel table (abort flag, issue stop). It never
   writes the tag table, so it cannot race a completion on a tag entry.
 * The live count of a channel takes one increment for an issue and one
@@ -3112,7 +3131,10 @@ Where requests meet
    * - two completions of one tag
      - handled one after the other in arrival order
    * - a completion in the cycle its tag times out
-     - the timeout wins, the completion is dropped as stale
+     - the completion wins: the timeout waits while either completion stage
+       holds the index and never fires if the completion retires the tag. A
+       completion that reaches stage 1 after the timeout was written is
+       dropped as not live
    * - a completion for a tag of an aborting channel
      - retires the tag, the data is discarded
    * - a late completion for a quarantined or reissued index
