@@ -1,4 +1,5 @@
 rtl/wt_pkg.sv
+rtl/wt_dma_eng_pkg.sv
 rtl/wt_ord_pkg.sv
 rtl/wt_sync.sv
 rtl/wt_rst_sync.sv
@@ -39,5 +40,10 @@ rtl/wt_dma_h2c.sv
 rtl/wt_dma_c2h.sv
 rtl/wt_dma_msix.sv
 rtl/wt_dma_regs.sv
+rtl/wt_dma_eng_tags.sv
+rtl/wt_dma_eng_cpl.sv
+rtl/wt_dma_eng_drain.sv
+rtl/wt_dma_eng_req.sv
+rtl/wt_dma_engine.sv
 rtl/wt_dma.sv
 rtl/wt_top.sv
