@@ -1,0 +1,192 @@
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <map>
+#include <random>
+#include <string>
+#include <unordered_map>
+#include <vector>
+
+namespace wtb {
+
+// Requester side of the PCIe controller with host memory: RQ, RC and the credits
+struct PcieSettings {
+  int latency = 250;            // host cycles, 1 us
+  int jitter = 0;
+  bool split256 = true;         // else cuts at random 64-byte boundaries
+  bool reorder = false;         // completions of different reads in any order
+  int rq_ready_percent = 100;
+  int rc_valid_percent = 100;
+  uint32_t error_chans = 0;     // data reads of these channels get the errors below
+  int poison_permille = 0;
+  int drop_permille = 0;        // the read's later parts never come, so it times out
+  int credit_delay = 40;
+  int posted_hdr = 32;
+  int posted_data = 512;        // 16-byte units
+  int nonposted_hdr = 32;
+  int timeout_cycles = 50 * 250;
+};
+
+struct Descriptor {
+  uint64_t addr = 0;
+  uint32_t len = 0;
+  bool irq = false;
+  bool eop = false;
+  int idx = 0;
+};
+
+class Pcie {
+ public:
+  static constexpr int kChans = 8;
+  static constexpr int kVectors = 9;
+
+  explicit Pcie(uint32_t seed) : rng_(seed) { reset(); }
+
+  PcieSettings settings;
+  std::function<void(const std::string&)> fail = [](const std::string&) {};
+  // a C2H descriptor written back: channel, descriptor, bytes, EOP, USER
+  std::function<void(int, const Descriptor&, uint32_t, bool, bool)> on_done;
+  std::function<void(int, int)> on_head;
+  std::function<void(int)> on_msix;
+
+  // HOST LAYOUT
+  static uint64_t ring_addr(int chan) { return 0x100000000ull + uint64_t(chan) * 0x100000; }
+  static uint64_t wb_addr(int chan) { return 0x200000000ull + uint64_t(chan) * 0x100; }
+  static uint64_t msix_addr(int v) { return 0xfee00000ull + uint64_t(v) * 16; }
+  static uint32_t msix_data(int v) { return 0xc0de0000u + v; }
+  static uint64_t region(int chan) { return 0x100000000000ull + (uint64_t(chan) << 36); }
+  static int region_chan(uint64_t a);
+  static int ring_chan(uint64_t a);
+
+  // HOST MEMORY
+  uint8_t read8(uint64_t a) const;
+  void write8(uint64_t a, uint8_t v) { mem_[a] = v; }
+  uint64_t read64(uint64_t a) const;
+  void write64(uint64_t a, uint64_t v);
+  bool written(uint64_t a) const { return mem_.count(a) != 0; }
+
+  // RINGS
+  void ring_reset(int chan, int log_size);
+  uint64_t alloc(int chan, uint32_t len);
+  void post(int chan, uint64_t addr, uint32_t len, bool irq, bool eop);
+  int tail(int chan) const { return tail_[chan]; }
+  int outstanding(int chan) const { return static_cast<int>(open_[chan].size()); }
+  const std::deque<Descriptor>& open(int chan) const { return open_[chan]; }
+  void forget(int chan) {
+    open_[chan].clear();
+    h2c_pos_[chan] = 0;
+  }
+  // An H2C port beat against the next bytes of the channel's open descriptors
+  void h2c_beat(int chan, uint64_t data, int keep, bool last, bool user);
+
+  // PORTS, as Verilator lays out wide ports in 32-bit words
+  void sample(const uint32_t* rq, bool rq_ready, const uint32_t* rc, bool rc_ready, const uint32_t* link);
+  void drive(uint32_t* rc, bool* rq_ready, uint32_t* credit);
+  void reset();
+
+  bool quiet() const { return parts_.empty() && !rc_active_; }
+  int64_t cycle() const { return cycle_; }
+
+  // COUNTS
+  uint64_t reads = 0;
+  uint64_t writes = 0;
+  uint64_t completions = 0;
+  uint64_t dropped_reads = 0;
+  uint64_t poisoned_parts = 0;
+  uint64_t late_parts = 0;      // parts sent after their read's timeout
+  uint64_t buffer_bytes[kChans] = {};
+  uint64_t msix_messages[kVectors] = {};
+
+ private:
+  struct Read {
+    uint8_t tag = 0;
+    uint64_t addr = 0;
+    int bytes = 0;
+    int chan = 0;
+    bool desc = false;
+    int64_t issue = 0;
+    int parts = 0;
+    int next = 0;
+    int sent = 0;
+    bool done = false;
+  };
+  struct Part {
+    int read = -1;
+    int seq = 0;
+    uint64_t addr = 0;
+    int len = 0;
+    int byte_count = 0;
+    bool poisoned = false;
+    int64_t at = 0;
+  };
+  struct Credit {
+    int64_t at;
+    int ph;
+    int pd;
+    int nph;
+  };
+
+  void on_request();
+  void on_read();
+  void on_write();
+  void plan(int id);
+  bool pick();
+  void delivered(const Part& p);
+  bool live(int id) const;
+  int roll(int n) { return static_cast<int>(rng_() % static_cast<uint32_t>(n)); }
+
+  std::mt19937 rng_;
+  std::unordered_map<uint64_t, uint8_t> mem_;
+  int64_t cycle_ = 0;
+
+  // rings
+  int log_size_[kChans] = {};
+  int tail_[kChans] = {};
+  std::deque<Descriptor> open_[kChans];
+  uint64_t next_buffer_[kChans] = {};
+  uint32_t h2c_pos_[kChans] = {};
+
+  // requests
+  bool in_tlp_ = false;
+  uint64_t hdr_[2] = {};
+  std::vector<uint32_t> payload_;
+  int kind_ = 0;
+  uint64_t addr_ = 0;
+  int dwords_ = 0;
+  int first_be_ = 0;
+  int last_be_ = 0;
+  int tag_ = 0;
+  int requester_ = 0;
+  uint16_t requester_id_ = 0;
+  bool msix_open_ = true;
+
+  // reads and completions
+  std::map<int, Read> reads_;
+  int next_read_ = 0;
+  int index_read_[32];
+  std::deque<Part> parts_;
+  bool rc_active_ = false;
+  Part rc_part_;
+  int rc_beat_ = 0;
+  int rc_beats_ = 0;
+  bool rc_valid_ = false;
+  bool rc_taken_ = false;
+
+  // credits
+  std::deque<Credit> returns_;
+  int ph_ = 0;
+  int pd_ = 0;
+  int nph_ = 0;
+  int sent_ph_ = 0;
+  int sent_pd_ = 0;
+  int sent_nph_ = 0;
+  int now_ph_ = 0;
+  int now_pd_ = 0;
+  int now_nph_ = 0;
+  uint32_t credit_seen_ = 0;
+  bool ready_ = true;
+};
+
+}  // namespace wtb
