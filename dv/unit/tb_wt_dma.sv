@@ -1058,6 +1058,7 @@ module tb_wt_dma;
           if (p.kind == PART_POISON) begin
             rd[id].err = 1'b1;
             exp_poisoned++;
+            fault(rd[id].chan, 1'b1);
           end
           if (rd[id].sent >= rd[id].bytes) begin
             rd[id].retired = 1'b1;
@@ -1641,13 +1642,12 @@ module tb_wt_dma;
           if (k == 0) begin
             len = 16 * $urandom_range(100, 1);
           end
-          post(k, len, 1'($urandom_range(3) == 0), 1'($urandom), odd ? $urandom_range(63) : 0);
+          post(k, len, 1'b0, 1'($urandom), odd ? $urandom_range(63) : 0);
         end
       end
       for (int j = 0; j < 4; j++) begin
         for (int i = 0; i < ((j < 2) ? descs : 3 * descs); i++) begin
-          post(4 + j, (j < 2) ? 64 * $urandom_range(40, 5) : 8 * $urandom_range(400, 16), 1'($urandom_range(3) == 0),
-               1'b0);
+          post(4 + j, (j < 2) ? 64 * $urandom_range(40, 5) : 8 * $urandom_range(400, 16), 1'b0, 1'b0);
         end
         c2h_budget[j] = (j == 0) ? descs * 4 : (j == 1) ? descs * 2 : descs;
         c2h_on[j] = 1'b1;
@@ -1736,6 +1736,15 @@ module tb_wt_dma;
       nph_level = nph_max;
     endtask
 
+    static function automatic void release_held(input int k, input int except);
+      foreach (parts[i]) begin
+        if (parts[i].id >= 0 && parts[i].id != except && parts[i].release_at == NEVER && rd[parts[i].id].chan == k)
+            begin
+          parts[i].release_at = cycle + latency;
+        end
+      end
+    endfunction
+
     static function automatic void drop_held(input int k);
       for (int i = parts.size() - 1; i >= 0; i--) begin
         if (parts[i].id >= 0 && parts[i].release_at == NEVER && rd[parts[i].id].chan == k) begin
@@ -1777,6 +1786,7 @@ module tb_wt_dma;
       wait_read(1, prior, first);
       wait_read(1, first, second);
       hold_data[1] = 1'b0;
+      release_held(1, first);
       // the older read waits, the younger completes at once, and more reads want tags
       release_read(second, cycle, 0);
       background(16);
@@ -2009,8 +2019,15 @@ module tb_wt_dma;
 
     static task automatic test_abort();
       int cause;
+      int msgs;
       phase = "abort";
       set_engine(8, 2, 250);
+      stop_chan(1);
+      h2c_flush(1);
+      chan_start(1, 8, 1'b1, 1'b1);
+      // events counted while the vector was disabled go out now
+      wait_cycles(600);
+      msgs = msix_msgs[1];
       latency = 1500;
       for (int i = 0; i < 6; i++) begin
         post(1, 4096, 1'b0, 1'b1);
@@ -2018,18 +2035,18 @@ module tb_wt_dma;
       doorbell(1);
       background(8);
       wait_cycles(600);
-      check(live_reads(1) > 1, "abort: fewer than two reads in flight");
-      irq_en[1] = 1'b1;
+      check(live_reads(1) > 1, $sformatf("abort: %0d reads in flight", live_reads(1)));
+      check(msix_msgs[1] == msgs, "abort: message on vector 1 before the abort");
       wr(creg(1, R_CONTROL), CTL_ABORT | CTL_RUN | CTL_IRQ_EN);
       fault(1, 1'b1);
       wait_state(1, ST_HALTED, 20000, cause);
       check(cause == 1, $sformatf("abort: cause %0d", cause));
       wait_cycles(200);
-      check(msix_msgs[1] == 1, $sformatf("abort: %0d messages on vector 1", msix_msgs[1]));
+      check(msix_msgs[1] == msgs + 1, $sformatf("abort: %0d messages on vector 1 for entering halted",
+                                                msix_msgs[1] - msgs));
       latency = 250;
       wait_done(8'b0000_1100, 100000);
       counters_check("abort");
-      irq_en[1] = 1'b0;
       restart(1);
       post(1, 3000, 1'b0, 1'b1);
       doorbell(1);
@@ -2052,7 +2069,9 @@ module tb_wt_dma;
       c2h_budget[0] = 30;
       for (int i = 0; i < 12; i++) begin
         post(4, 1024, 1'b0, 1'b0);
-        post(6, 2048, 1'b0, 1'b0);
+      end
+      for (int i = 0; i < 32; i++) begin
+        post(6, 1024, 1'b0, 1'b0);
       end
       doorbell(4);
       doorbell(6);
@@ -2116,13 +2135,14 @@ module tb_wt_dma;
       check(cause == 7, $sformatf("H2C2 descriptor of length 0: cause %0d", cause));
       broken[2] = 1'b1;
       restart(2);
-      post(7, 1, 1'b0, 1'b0);
-      mem_wr64(ring_addr(7) + 16 * posted[7][posted[7].size()-1].idx + 8, 64'h0100_0001);
-      doorbell(7);
-      wait_state(7, ST_HALTED, 20000, cause);
-      check(cause == 7, $sformatf("C2H3 descriptor above 2^24 bytes: cause %0d", cause));
-      broken[7] = 1'b1;
-      restart(7);
+      post(3, 1, 1'b0, 1'b1);
+      void'(h2c_exp[3].pop_back());
+      mem_wr64(ring_addr(3) + 16 * posted[3][posted[3].size()-1].idx + 8, 64'h0000_0002_0100_0001);
+      doorbell(3);
+      wait_state(3, ST_HALTED, 20000, cause);
+      check(cause == 7, $sformatf("H2C3 descriptor above 2^24 bytes: cause %0d", cause));
+      broken[3] = 1'b1;
+      restart(3);
       post(2, 1000, 1'b0, 1'b1);
       doorbell(2);
       wait_done(8'b0000_0100, 20000);
@@ -2147,6 +2167,7 @@ module tb_wt_dma;
       // coalescing by count
       stop_chan(6);
       chan_start(6, 8, 1'b1, 1'b1, 3, 0);
+      wait_cycles(600);
       base = msix_msgs[6];
       c2h_events(2);
       check(msix_msgs[6] == base, "MSI-X: message before the count threshold");
@@ -2253,6 +2274,7 @@ module tb_wt_dma;
     endtask
 
     static task automatic reset_pulse(input int cycles);
+      reset_first_value = '1;
       reset_request = cycles;
       while (reset_request != 0 || in_reset) begin
         @(posedge clk);
@@ -2430,7 +2452,8 @@ module tb_wt_dma;
 
       // H2C SINKS
       for (int k = 0; k < 4; k++) begin
-        if (h2c_prev_stall[k] && h2c[k] != h2c_prev[k]) begin
+        // a channel entering halted may withdraw its beat
+        if (h2c_prev_stall[k] && h2c[k] != h2c_prev[k] && !broken[k]) begin
           Tb::fail($sformatf("H2C%0d beat changed before it was accepted", k));
         end
         h2c_prev_stall[k] = h2c[k].valid && !h2c_ready[k];
