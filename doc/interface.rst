@@ -2433,9 +2433,19 @@ keeps one descriptor unused.
   bytes 8 to 15 of the descriptor: bits 31:0 bytes written, bit 32 DONE,
   bit 33 EOP (ended by ``last``), bit 34 USER (``user`` seen on the last
   beat), other bits zero.
+- **C2H buffers and beats.** A C2H buffer address must be 32-byte aligned
+  and a C2H buffer length a multiple of 8 bytes. The ``keep`` of a C2H beat
+  is contiguous from byte 0, and only a beat with ``last`` may have fewer
+  than 8 bytes. A C2H0 or C2H1 buffer that cannot hold the record that
+  starts in it is a descriptor error.
+- **Done.** An H2C descriptor is done when its last beat is presented on
+  the port, and a C2H descriptor when its status write-back is issued. HEAD
+  then advances by one.
 - **Head write-back.** With WB_EN set, after each descriptor is done we
   write 8 bytes at WB_ADDR: HEAD in bits 15:0, zeros above. It follows the
-  descriptor's data and write-back, which are posted writes in order.
+  descriptor's data and write-back, which are posted writes in order. On
+  H2C, descriptors that are done while a head write-back waits for its
+  grant are covered by the next one, which carries the HEAD of its issue.
 
 Requests
 ~~~~~~~~
@@ -2447,6 +2457,9 @@ Requests
   picks among the unmasked sources.
 - A read is at most the smaller of 512 bytes and ``128 << max_read``. A
   write is at most ``128 << max_payload``. Neither crosses a 4 KB boundary.
+  Channels split buffer reads at aligned blocks of the read size and C2H
+  data writes at aligned blocks of the smaller of 512 bytes and
+  ``128 << max_payload``.
 - The tag is 8 bits: a 3-bit generation in bits 7:5 and a 5-bit index in
   bits 4:0. The index names the tag's 512-byte slot of the 16 KB reorder
   buffer. Each issue of an index advances its generation by one.
@@ -2541,11 +2554,20 @@ H2C channel ``c`` is at 0x1000 + 0x40c and C2H channel ``c`` at
      - bits 15:0 count threshold (0 acts as 1), bits 31:16 time threshold
        in microseconds (0 disables it)
 
-Clearing RUN stops fetching descriptors. Tags in flight complete as usual
-and the channel goes idle when drained. ABORT discards (above) and ends in
-halted with cause 1. CLEAR returns a halted channel to idle with cause 0.
-The causes are 0 none, 1 abort, 2 timeout, 3 poisoned, 4 UR, 5 CA, 6
-malformed completion and 7 descriptor error (length 0 or above 2^24).
+RUN is a level, so an idle channel with RUN set starts running. Clearing
+RUN stops fetching descriptors, and descriptors fetched but not started are
+fetched again at the next run. An H2C channel finishes the descriptor it is
+reading. A C2H channel takes no further beat once the current record has
+ended (C2H0, C2H1), or at once (C2H2, C2H3), and writes back a buffer that
+holds data as done without EOP. Tags in flight complete as usual and the
+channel goes idle when drained. ABORT discards (above) and ends in halted
+with cause 1, also from idle. When a channel enters halted, the data it
+holds is discarded and a beat presented on its H2C port is withdrawn.
+CLEAR returns a halted channel to idle with cause 0, and the channel runs
+again at once if RUN is still set. STATUS keeps the first cause. The causes
+are 0 none, 1 abort, 2 timeout, 3 poisoned, 4 UR, 5 CA, 6 malformed
+completion and 7 descriptor error (length 0 or above 2^24, and the rules of
+"Descriptor rings").
 
 .. list-table::
    :header-rows: 1
@@ -2648,6 +2670,13 @@ message address when ``msix_enable`` is set, ``msix_mask`` is clear and the
 entry is not masked, and the send clears the count. Until then its PBA bit
 is set.
 
+Events are counted whether or not the vector is enabled, up to 65535. The
+age of the oldest counted event advances on a tick every TICK host cycles,
+and the time threshold is met when the age reaches it, so a message can come
+up to one microsecond early. A pending vector stays pending until it is
+sent, and an event in the cycle of the send is counted for the next
+message. Vectors that are ready together are sent lowest first.
+
 DMA tag protocol
 ----------------
 
@@ -2727,9 +2756,21 @@ with the entry of its index.
      - UR or CA
      - retire with error at once, channel into error, index not quarantined
    * - live, same generation
-     - malformed length (does not fit the byte count or address)
+     - malformed (does not fit the byte count or address, or other status)
      - retire with error at once, channel into error, index quarantined for
        one timeout period plus the quarantine period
+
+A completion with status SC fits its entry when ``byte_count`` equals the
+bytes still expected, ``lower_addr`` equals the low seven bits of the address
+of the next expected byte, and ``dwords`` is at least 1 and no more than the
+dwords from ``lower_addr`` to the end of the read. It carries the rest of the
+read when ``dwords`` reaches that end, and otherwise ``4 * dwords -
+lower_addr[1:0]`` bytes. Any other completion of a live tag with the same
+generation is malformed, and so is a status other than SC, UR and CA.
+CPL_DROPPED counts dropped completions and POISONED counts poisoned, UR and
+CA completions of a live tag with the same generation. The channel error is
+raised (``chan_err``) at the completion or timeout that puts the channel into
+error, so a poisoned part raises it before its tag retires.
 
 A poisoned completion does not retire its tag early. Its header is sound, so
 the remaining parts of the read are still expected and are counted normally.
@@ -2743,10 +2784,12 @@ before it.
 Timeout and quarantine
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The timer of a live tag counts the programmed timeout T on the 1 us tick from
-the issue. When it expires the tag retires with error, its channel goes into
-error and the index is quarantined for Q ticks. Q is programmable and is four
-timeout periods by default. The quarantine does not delay the channel's status.
+The timer of a live tag is loaded with the programmed timeout T at the issue
+and counts down on the 1 us tick, so the tag expires between T-1 and T us
+after the issue. When it expires the tag retires with error, its channel goes
+into error and the index is quarantined for Q ticks, where Q is QUARANTINE
+times TIMEOUT. Q is four timeout periods by default. The quarantine ends at
+the Q-th tick after the timeout, and at the first tick when Q is 0. The quarantine does not delay the channel's status.
 
 **Residual limit.** The first issue after the quarantine uses the next
 generation. The timed-out generation comes back only after seven more issues
@@ -2802,6 +2845,11 @@ and the requester also write the tag table. We fixed these rules for the RTL:
   first, the timeout never fires. The deferral is bounded, because the host
   can send only the completions of reads it received. The compare is on the
   index only, so it needs no stage 1 result.
+* The entry is written by the first beat of a completion, and its data beats
+  follow on later cycles. A slot that a completion is still writing is not
+  ready for the drain, even when that completion retired its tag or the tag
+  timed out meanwhile, so a slot is never read or released before the last
+  beat of a completion has landed.
 * Abort writes only the channel table (abort flag, issue stop). It never
   writes the tag table, so it cannot race a completion on a tag entry.
 * The live count of a channel takes one increment for an issue and one
@@ -3112,7 +3160,10 @@ Where requests meet
    * - two completions of one tag
      - handled one after the other in arrival order
    * - a completion in the cycle its tag times out
-     - the timeout wins, the completion is dropped as stale
+     - the completion wins: the timeout waits while either completion stage
+       holds the index and never fires if the completion retires the tag. A
+       completion that reaches stage 1 after the timeout was written is
+       dropped as not live
    * - a completion for a tag of an aborting channel
      - retires the tag, the data is discarded
    * - a late completion for a quarantined or reissued index
