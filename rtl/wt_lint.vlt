@@ -1,6 +1,5 @@
 `verilator_config
-// Units read only the fields they need of the shared records, and the top's DMA-side inputs
-// have no reader while the DMA engine is not in the build.
+// Units read only the fields they need of the shared records.
 lint_off -rule UNUSEDSIGNAL
 // The release assertion of the reset synchronizer samples the chain that the reset clears.
 lint_off -rule SYNCASYNCNET -file "*/wt_rst_sync.sv"

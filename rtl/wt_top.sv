@@ -382,26 +382,36 @@ module wt_top
       .verdict(verdict)
   );
 
-  // DMA PORTS
-  // The DMA engine is not part of this build: requests stay idle, and completions are taken and
-  // dropped outside host reset.
-  assign rq = '0;
-  assign rc_ready = host_rst_n;
-  assign h2c1 = '0;
-  assign h2c2 = '0;
-  assign h2c3 = '0;
-  assign c2h2_ready = 1'b0;
-  assign c2h3_ready = 1'b0;
-  assign dma_h2c = '0;
-  assign dma_c2h[3:2] = '0;
-  assign dma_c2h_ready = '0;
+  // DMA
+  assign dma_c2h[2] = c2h2;
+  assign dma_c2h[3] = c2h3;
+  assign c2h2_ready = dma_c2h_ready[2];
+  assign c2h3_ready = dma_c2h_ready[3];
+  assign h2c1 = dma_h2c[1];
+  assign h2c2 = dma_h2c[2];
+  assign h2c3 = dma_h2c[3];
+  assign dma_h2c_ready[1] = h2c1_ready;
+  assign dma_h2c_ready[2] = h2c2_ready;
+  assign dma_h2c_ready[3] = h2c3_ready;
 
-  always_ff @(posedge clk_host or negedge host_rst_n) begin
-    if (!host_rst_n) begin
-      reg_rsp <= '0;
-    end else begin
-      reg_rsp <= '{valid: reg_req.valid, data: '0};
-    end
-  end
+  wt_dma #(
+      .CFG(CFG)
+  ) u_dma (
+      .clk(clk_host),
+      .rst_n(host_rst_n),
+      .rq(rq),
+      .rq_ready(rq_ready),
+      .rc(rc),
+      .rc_ready(rc_ready),
+      .credit(credit),
+      .link(link),
+      .reg_req(reg_req),
+      .reg_rsp(reg_rsp),
+      .h2c(dma_h2c),
+      .h2c_ready(dma_h2c_ready),
+      .c2h(dma_c2h),
+      .c2h_ready(dma_c2h_ready),
+      .err_event(err_event)
+  );
 
 endmodule
