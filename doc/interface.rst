@@ -235,21 +235,6 @@ port uses the struct's ``valid`` field with the matching ``_ready`` port,
 and a beat transfers in a cycle where both are high. A source holds a beat
 stable until it is accepted.
 
-Current build
-~~~~~~~~~~~~~
-
-The DMA engine ``wt_dma`` is not built yet. RQ and RC, the H2C and C2H ports,
-the descriptor rings, the DMA channel registers and MSI-X are specified here
-for it, and in the current build they are idle:
-
-- ``rq.valid`` is low,
-- ``rc_ready`` is high out of host reset and every completion is dropped,
-- ``h2c1`` to ``h2c3`` have ``valid`` low,
-- ``c2h2_ready`` and ``c2h3_ready`` are low,
-- the DMA and MSI-X register ranges read as zero and ignore writes,
-- table writes come only from the BAR0 window, and events are read only
-  from the BAR0 event window.
-
 Line input
 ----------
 
@@ -1422,12 +1407,16 @@ Every unit that logs produces at most one record a cycle and queues records
 internally (16 in the order unit, 4 in each unit that logs ``LATE_HIT`` or
 ``NO_CONTEXT``). The host domain keeps a 2-record queue per logging unit,
 served round robin, and the records then wait in a 256-record event FIFO
-that the host reads through BAR0 (see "Event window"). A record that finds
+that the host reads through BAR0 (see "Event window") or receives on
+channel C2H0 (see "Host layout"). A record that finds
 a queue or the crossing full, or that is produced while the host domain is
 in reset, is dropped whole and counted in ``EVENTS_DROPPED``. Counters
 count an event when it is produced, so a dropped record still counts. The
 line path never waits for the log. The order of records in the FIFO is not
-specified, and the ``cycle`` field of each record places it.
+specified, and the ``cycle`` field of each record places it. Each record of
+kind ``GAP``, ``REVERT``, ``TRUNC``, ``QUEUE_FULL``, ``LATE_HIT``,
+``NO_CONTEXT`` or ``LINE_RESET`` counts one event for MSI-X vector 8 when it
+is written into the event FIFO, so a dropped record is not counted there.
 
 .. list-table:: ``wt_event_t`` (384 bits)
    :header-rows: 1
@@ -1585,14 +1574,26 @@ eight little-endian 64-bit words:
    * - 7
      - zero
 
+While CONTROL.EVENT_DMA is set, the event FIFO drains into channel C2H0.
+The oldest record is taken from the FIFO whole and sent as eight beats,
+words 0 to 7 in order, with ``keep`` all ones, ``last`` on word 7 and
+``user`` clear. A record that C2H0 has taken is sent whole even if
+EVENT_DMA is cleared meanwhile. Records wait in the FIFO while C2H0 takes
+no beat, so the host sets EVENT_DMA while the channel runs. The event
+window then reads zero and pops nothing, and EVENT_STATUS still gives the
+records waiting. After EVENT_DMA is cleared the records left in the FIFO
+are read through the window.
+
 Headline capture
 ~~~~~~~~~~~~~~~~
 
-Channel C2H1 will carry a capture record for every winning story, written
-when the story's frame ends. Capture is not built yet. A record is a
-32-byte header followed by the headline bytes in arrival order, padded
-with zeros to a multiple of 32 bytes. The header is four little-endian
-64-bit words:
+While CONTROL.CAPTURE is set, channel C2H1 carries a capture record for
+every winning story. The capture unit taps the story start, the headline
+bytes and the FCS verdict of each lane where the arbiter hands them to the
+normalizers, one register stage later. It never stalls or delays the line
+path. A record is a 32-byte header followed by the headline bytes in
+arrival order, padded with zeros to a multiple of 32 bytes. The header is
+four little-endian 64-bit words:
 
 .. list-table::
    :header-rows: 1
@@ -1612,9 +1613,34 @@ with zeros to a multiple of 32 bytes. The header is four little-endian
    * - 3
      - frame-start stamp
 
-For a truncated headline only the received bytes are stored and the length
-field gives their number. A record that finds the capture path full is
-dropped whole and counted in ``CAPTURE_DROPPED``.
+The header is written when the story's frame ends, so it carries the FCS
+verdict. For a truncated headline only the received bytes are stored and
+the length field gives their number, and a story truncated before its
+headline gives a record of the header alone. On C2H1 a record is record
+length times 4 beats of 8 bytes, byte 0 in bits 7:0, with ``keep`` all
+ones, ``user`` clear and ``last`` on the final beat. Records of the two
+lanes are sent whole, the lanes taking turns, and the records of one lane
+leave in the order of its stories.
+
+Each lane has its own crossing to the host domain, a 128-word (1 KB) data
+FIFO and a 4-record header FIFO. When a story wins, its lane reserves room
+for the whole record from the headline length of the message header. The
+record is dropped whole and counted in ``CAPTURE_DROPPED`` when the FIFOs
+of its lane have less room, or when the previous record of the lane is
+still being written. CAPTURE is synchronized to the line clock and is
+looked at only when a story wins. While it is clear no record is made and
+nothing is counted.
+
+C2H1 moves at most 8 bytes per host cycle (2 GB/s). Two lines of
+back-to-back 256-byte headlines produce more than that, so the FIFOs take
+bursts and the rest of the records are dropped and counted.
+
+A reset of either domain flushes both FIFOs of every lane, and records in
+progress in the line domain are lost. While the host domain is in reset
+every winning story counts in ``CAPTURE_DROPPED``. A record that C2H1 had
+started when the crossing was reset is finished with zero words up to its
+length, and its last beat has ``user`` set, so the channel never loses
+track of record boundaries.
 
 Tables and commits
 ------------------
@@ -1797,12 +1823,27 @@ Loader
 
 Records come from channel H2C0 and from the BAR0 table window. They are
 merged in the host domain in the order they were accepted and cross to the
-line domain through a 64-record FIFO. When the FIFO is full, H2C0 waits.
-``cq_ready`` is low, for every request, while the FIFO has fewer than two
-free places.
+line domain through a 64-record FIFO. A BAR0 record is accepted in the cycle
+its write executes, and an H2C0 record when it leaves the two-beat holding
+register behind the channel. H2C0 waits while a BAR0 write executes, so at
+most one record enters the stream in a cycle. H2C0 also waits while the FIFO
+has fewer than two free places. ``cq_ready`` is low, for every request,
+while the FIFO has fewer than two free places.
+
+H2C0 beats are paired in arrival order into 16-byte records. A beat with
+``last`` ends its pair, so a descriptor of odd 8-byte length loses its last
+beat and the next descriptor starts a new record. Padding records (bit 63
+clear) are skipped and never counted. Records with table id 8 to 14 are
+ignored. A commit record from H2C0 acts as a COMMIT write of data bits 4:0,
+except that it waits while a commit is pending instead of setting
+COMMIT_OVERRUN, and it leaves the COMMIT register as it is. With the
+settings bit it captures the settings registers as they stand, and
+``cq_ready`` is low from its issue until the captured settings are sent.
 
 After any reset the loader discards every table-write and commit record,
 from both sources, until the host writes RESUME in the LOADER register.
+Every H2C0 record with bit 63 set counts as discarded, whatever its table
+id.
 The host stops and drains H2C0, writes RESUME, and then reloads every
 shadow table before committing, because records in flight at the reset are
 lost. Discarded records are counted in the LOADER register.
@@ -1830,11 +1871,15 @@ register, except where a register says otherwise. 8-byte reads return both
 halves from one moment. 4-byte reads of the two halves are not atomic.
 
 Requests are served in arrival order and completions leave in the same
-order. A read completes with one CC beat: ``sop`` and ``eop`` set,
+order. Supported accesses to 0x1000 to 0x2FFF are passed to the DMA unit,
+which answers within 4 host cycles, and ``cq_ready`` is low from the request
+until its answer. Unsupported requests in that range are answered here as
+above. A read completes with one CC beat: ``sop`` and ``eop`` set,
 ``dw_keep`` with one or two ones, the data in dword 0 (bits 31:0, low half
 for an 8-byte read) and dword 1, status SC, ``byte_count`` 4 or 8,
 ``lower_addr`` = ``addr[6:0]``, ``dwords`` 1 or 2, ``requester_id`` and
-``tag`` of the request, ``completer_id`` from ``link.requester_id``. A UR
+``tag`` of the request, ``completer_id`` from ``link.requester_id`` (sampled
+one host cycle earlier). A UR
 completion has ``dwords`` 0, ``dw_keep`` 0 and ``byte_count`` of the
 request's dwords times 4.
 
@@ -2013,9 +2058,9 @@ CONTROL
 ~~~~~~~
 
 ``EVENT_DMA`` sends event records to the C2H0 ring instead of the event
-window, and ``CAPTURE`` enables headline capture on C2H1. Both need
-``wt_dma``. In the current build they read as zero and events always go to
-the event window.
+window (see "Host layout"), and ``CAPTURE`` enables headline capture on
+C2H1 (see "Headline capture"). A 4-byte write to the upper half changes
+nothing.
 
 COMMIT
 ~~~~~~
@@ -2108,7 +2153,8 @@ event FIFO (see "Host layout"). A read that covers bits 63:32 of
 EVENT_DATA[6] (an 8-byte read at 0x0538 or a 4-byte read at 0x053C) pops
 the record, after returning its data. Reads of an empty FIFO return zero
 and pop nothing. The host reads EVENT_STATUS, then for each waiting record
-reads words 0 to 5 and last word 6.
+reads words 0 to 5 and last word 6. While EVENT_DMA is set the window reads
+zero and pops nothing.
 
 Counters
 ~~~~~~~~
@@ -3054,7 +3100,9 @@ Line reset alone
   ``tlast``, because the first beat it sees may be mid-frame. The order
   port presents the error beat (see "Order scheduling") before any order.
 - Both halves of every crossing are flushed, so table records, a pending
-  commit and event records in flight are lost. The host domain runs on. It
+  commit, event records and capture records in flight are lost. A capture
+  record that C2H1 had started is finished with zero words and ``user`` on
+  its last beat. The host domain runs on. It
   sets LOADER.DISCARD, clears COMMIT_PENDING, counts ``TRESET`` and logs a
   ``LINE_RESET`` event when the line domain leaves reset.
 
@@ -3062,7 +3110,8 @@ Host reset alone
 ~~~~~~~~~~~~~~~~
 
 - The DMA engine, the BAR0 registers of the host domain, the event FIFO
-  and the crossings return to reset. LOADER.DISCARD is set.
+  and the crossings return to reset. LOADER.DISCARD is set and CONTROL is
+  cleared, so events go to the event window and capture is off.
 - ``cq_ready``, ``rc_ready`` and the C2H readies are low, and ``cc``,
   ``rq`` and the H2C ports present no beat, during the reset. Requests
   issued before the reset get no completions here (the controller drops
@@ -3136,7 +3185,17 @@ Where requests meet
    * - any CQ request while the record FIFO has fewer than two free places
      - ``cq_ready`` stays low until it has two
    * - records arriving from H2C0 and the BAR0 window together
-     - applied in the order the host domain accepted them
+     - applied in the order the host domain accepted them, the BAR0 write
+       first when both are ready in one cycle
+   * - an H2C0 commit record while a commit is pending
+     - waits, and H2C0 waits behind it, with no COMMIT_OVERRUN
+   * - an event window read and C2H0 on the same record
+     - with EVENT_DMA set only C2H0 takes records and the window reads zero
+   * - a winning story while its lane's previous capture record is still
+       written
+     - the new record is dropped and counted in ``CAPTURE_DROPPED``
+   * - a crossing reset while C2H1 sends a capture record
+     - the record is finished with zero words, ``user`` on its last beat
    * - a settings commit against FILTER, CAPS or ORDER_ID writes after it
      - the commit applies the values captured at its issue
    * - a KILL set and clear in one write
