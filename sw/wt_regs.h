@@ -158,10 +158,11 @@ enum wt_map_action { WT_ACT_EMIT = 0, WT_ACT_DROP = 1, WT_ACT_BLANK = 2, WT_ACT_
 #define WT_TDESC_LENGTH_SHIFT          24
 #define WT_TDESC_LENGTH_MASK           0xFFull
 
-/* EVENTS */
+/* EVENTS, read through the window or received on C2H0 with CONTROL.EVENT_DMA */
 #define WT_EVENT_FIFO_RECORDS 256u
 #define WT_EVENT_STATUS_COUNT_MASK 0x1FFull
 #define WT_EVENT_WORDS 8u
+#define WT_EVENT_RECORD_BYTES 64u   /* one record on C2H0 */
 
 /* Word 0 of an event record */
 #define WT_EV_CYCLE_SHIFT 0
@@ -207,6 +208,22 @@ enum wt_event_kind {
   WT_EV_LINE_RESET = 14
 };
 
+/* HEADLINE CAPTURE, records on C2H1 with CONTROL.CAPTURE */
+#define WT_CAPTURE_UNIT_BYTES    32u   /* header, and headline padded to whole units */
+#define WT_CAPTURE_HEADER_WORDS  4u
+#define WT_CAPTURE_RECORD_MAX    288u  /* header and a 256-byte headline */
+#define WT_CAPTURE_BYTES(w0)     ((unsigned)((w0) & 0x1FFull))
+#define WT_CAPTURE_UNITS(w0)     ((unsigned)(((w0) >> 9) & 0x1Full))
+#define WT_CAPTURE_LANE(w0)      ((unsigned)(((w0) >> 16) & 0x1ull))
+#define WT_CAPTURE_FEED(w0)      ((unsigned)(((w0) >> 17) & 0x3ull))
+#define WT_CAPTURE_TRUNCATED     (1ull << 19)
+#define WT_CAPTURE_FCS_BAD       (1ull << 20)
+#define WT_CAPTURE_CATEGORY(w0)  ((unsigned)(((w0) >> 24) & 0x3Full))
+#define WT_CAPTURE_STORY(w0)     ((unsigned)(((w0) >> 40) & 0xFFull))
+#define WT_CAPTURE_WORD_SEQ      1u
+#define WT_CAPTURE_WORD_STORY_ID 2u
+#define WT_CAPTURE_WORD_TOD      3u
+
 /* COUNTERS */
 enum wt_counter {
   WT_CNT_RX_FRAMES0 = 0,
@@ -244,7 +261,11 @@ enum wt_counter {
 };
 
 /* DMA CHANNELS */
+#define WT_CHAN_TABLES     0u   /* H2C0, table-write records */
+#define WT_CHAN_EVENTS     0u   /* C2H0, event records */
+#define WT_CHAN_CAPTURE    1u   /* C2H1, capture records */
 #define WT_REG_DMA         0x1000u
+#define WT_REG_DMA_END     0x3000u  /* 0x1000 to 0x2FFF belong to the DMA unit */
 #define WT_DMA_H2C(c)      (0x1000u + 0x40u * (c))   /* c = 0..3 */
 #define WT_DMA_C2H(c)      (0x1100u + 0x40u * (c))   /* c = 0..3 */
 #define WT_DMA_RING_BASE   0x00u
@@ -257,6 +278,11 @@ enum wt_counter {
 #define WT_DMA_IRQ         0x38u
 
 #define WT_DMA_RING_SIZE_MASK 0xFull
+#define WT_DMA_RING_SIZE_MIN  4u
+#define WT_DMA_RING_SIZE_MAX  15u
+#define WT_DMA_RING_BASE_ALIGN 64u
+#define WT_DMA_WB_ADDR_ALIGN  8u
+#define WT_DMA_C2H_BUF_ALIGN  32u
 #define WT_DMA_INDEX_MASK     0xFFFFull
 
 #define WT_DMA_CONTROL_RUN    (1ull << 0)
@@ -300,6 +326,16 @@ enum wt_dma_cause {
 #define WT_REG_DMA_TIMEOUTS    0x1238u
 #define WT_REG_DMA_POISONED    0x1240u
 
+/* reset values */
+#define WT_DMA_TIMEOUT_RESET    50u    /* microseconds */
+#define WT_DMA_QUARANTINE_RESET 4u     /* timeout periods */
+#define WT_DMA_TICK_RESET       250u   /* host cycles per microsecond */
+#define WT_DMA_QUOTA_RESET      16u
+#define WT_DMA_TIMEOUT_MASK     0xFFFFull
+#define WT_DMA_QUARANTINE_MASK  0xFFull
+#define WT_DMA_TICK_MASK        0x3FFull
+#define WT_DMA_QUOTA_MASK       0x3Full
+
 #define WT_DMA_TAGS_LIVE_MASK         0x3Full
 #define WT_DMA_TAGS_QUARANTINED_SHIFT 8
 #define WT_DMA_TAGS_QUARANTINED_MASK  0x3Full
@@ -339,6 +375,7 @@ struct wt_table_record {
 #define WT_REG_MSIX_PBA    0x2800u
 #define WT_MSIX_VEC_H2C(c) (c)
 #define WT_MSIX_VEC_C2H(c) (4u + (c))
-#define WT_MSIX_VEC_ERROR  8u
+#define WT_MSIX_VEC_ERROR  8u   /* GAP, REVERT, TRUNC, QUEUE_FULL, LATE_HIT, NO_CONTEXT, LINE_RESET */
+#define WT_MSIX_PBA_MASK   0x1FFull
 
 #endif
