@@ -295,6 +295,8 @@ module tb_wt_csr;
   int cap_sent = 0;
   int cap_story_number = 0;
   int cap_gap = 0;  // extra line cycles after each story
+  bit cap_cut_mode = 1'b0;  // a crossing reset may cut the record on C2H1
+  int cap_cut_seen = 0;
   longint cap_story_id = 64'h5100_0000;
 
   always_comb begin
@@ -1993,6 +1995,66 @@ module tb_wt_csr;
       check(counted_received - counted > 0, "no records of counted kinds");
     endtask
 
+    // A line reset while C2H1 sends a record, and the loader discarding H2C0 records after it
+    static task automatic test_capture_reset();
+      longint drops;
+      int records_before;
+      int waited;
+      $display("[%0t] line reset while C2H1 sends a capture record", $time);
+      bar_write(WT_REG_CONTROL, 8, 64'h2);
+      host_idle();
+      repeat (10) @(posedge clk_host);
+      start_event_epoch();
+      c2h_capture_ready_pct = 25;
+      cap_cut_mode = 1'b1;
+      cap_cut_seen = 0;
+      capture_story(0, 256, 0, 256, 1'b0, 0, 1'b1);
+      waited = 0;
+      while (cap_words.size() < 6 && waited < 5000) begin
+        @(posedge clk_host);
+        waited++;
+      end
+      check(cap_words.size() >= 6, "capture record did not start on C2H1");
+      line_reset_start();
+      repeat (20) @(negedge clk);
+      rst_n = 1'b1;
+      m_line_resets++;
+      repeat (600) @(posedge clk_host);
+      check(cap_cut_seen == 1, $sformatf("%0d cut C2H1 records, expected 1", cap_cut_seen));
+      cap_cut_mode = 1'b0;
+      for (int l = 0; l < 2; l++) begin
+        cap_exp_words[l].delete();
+        cap_exp_beats[l].delete();
+        cap_exp_id[l].delete();
+      end
+      // capture runs again after the reset
+      c2h_capture_ready_pct = 100;
+      records_before = cap_records;
+      capture_story(1, 77, 3, 77, 1'b0, 1, 1'b1);
+      repeat (300) @(posedge clk_host);
+      check(cap_records == records_before + 1 && cap_exp_id[1].size() == 0,
+            "capture record after the line reset missing");
+      // H2C0 records are discarded and counted until RESUME
+      h2c_record({$urandom, $urandom}, h2c_meta(WT_TBL_MAP, 3), 1'b0);
+      h2c_record({$urandom, $urandom}, h2c_meta(12, 3), 1'b0);
+      h2c_record(64'h01, h2c_meta(WT_TBL_COMMIT, 0), 1'b0);
+      h2c_record('0, '0, 1'b0);
+      h2c_idle();
+      repeat (50) @(posedge clk_host);
+      expect_read(WT_REG_LOADER, {32'(m_discarded), 32'd1}, "LOADER counts discarded H2C0 records");
+      check(m_discarded == 3, "model discard count");
+      bar_write(WT_REG_LOADER, 8, LOADER_RESUME);
+      h2c_record({$urandom, $urandom}, h2c_meta(WT_TBL_RULE, 9), 1'b0);
+      h2c_record(64'h02, h2c_meta(WT_TBL_COMMIT, 0), 1'b0);
+      h2c_idle();
+      host_idle();
+      wait_commits("H2C0 commit after RESUME");
+      line_idle(1'b1);
+      check_counters("capture line reset", 1'b1, 0, 0, drops);
+      bar_write(WT_REG_CONTROL, 8, 64'h0);
+      random_done();
+    endtask
+
     // HEADLINE CAPTURE
     static function automatic logic [63:0] capture_word0(
         input int length, input int lane, input wt_story_rec_t record, input bit truncated,
@@ -2474,10 +2536,18 @@ module tb_wt_csr;
       end
     end else if (c2h_capture.valid && c2h_capture_ready) begin
       cap_beats++;
-      Tb::check(c2h_capture.keep == 8'hff && !c2h_capture.user, "C2H1 beat keep or user");
+      Tb::check(c2h_capture.keep == 8'hff && (!c2h_capture.user || (cap_cut_mode && c2h_capture.last)),
+                "C2H1 beat keep or user");
       cap_words.push_back(c2h_capture.data);
       if (cap_words.size() > CAPTURE_WORDS_MAX) begin
         Tb::fail("C2H1 record without last");
+        cap_words.delete();
+      end else if (c2h_capture.last && c2h_capture.user) begin
+        // a cut record keeps the length of its header and ends in zero words
+        Tb::check(cap_words.size() == int'(cap_words[0][13:9]) * 4 && c2h_capture.data == '0,
+                  $sformatf("cut C2H1 record of %0d beats, header word 0x%0h", cap_words.size(),
+                            cap_words[0]));
+        cap_cut_seen++;
         cap_words.delete();
       end else if (c2h_capture.last) begin
         Tb::check_capture_record(cap_words);
@@ -2761,6 +2831,7 @@ module tb_wt_csr;
     Tb::test_host_reset();
     Tb::test_line_reset();
     Tb::test_random(operations / 3);
+    Tb::test_capture_reset();
 
     Tb::host_idle();
     Tb::check(exp_q.size() == 0 && line_q.size() == 0, "expectations left at the end");
