@@ -6,8 +6,8 @@ module wt_capture
     parameter type lane_beat_t = wt_lane_beat_t,
     parameter type verdict_t = wt_verdict_t,
     parameter type stream_t = wt_stream_t,
-    parameter int unsigned DATA_DEPTH = 128,   // 64-bit words per lane
-    parameter int unsigned HEADER_DEPTH = 4,   // records per lane
+    parameter int unsigned DATA_DEPTH = 128,  // 64-bit words per lane
+    parameter int unsigned HEADER_DEPTH = 4,  // records per lane
     parameter int unsigned SYNC_STAGES = 2
 ) (
     // LINE CLOCK
@@ -33,17 +33,17 @@ module wt_capture
   localparam int unsigned HEADER_LEVEL_W = $clog2(HEADER_DEPTH) + 1;
 
   typedef struct packed {
-    logic [WT_HL_LEN_W-1:0] length;  // headline bytes stored
-    logic [4:0] units;               // record length in 32-byte units
-    logic lane;
-    wt_feed_t feed;
-    logic truncated;
-    logic fcs_bad;
-    logic [WT_CAT_W-1:0] category;
-    wt_story_t story;
-    logic [WT_SEQ_W-1:0] seq;
-    logic [WT_SID_W-1:0] story_id;
-    wt_tod_t tod_frame;
+    logic [WT_HL_LEN_W-1:0] length;        // headline bytes stored
+    logic [4:0]             record_units;  // record length in 32-byte units
+    logic                   lane;
+    wt_feed_t               feed;
+    logic                   truncated;
+    logic                   fcs_bad;
+    logic [WT_CAT_W-1:0]    category;
+    wt_story_t              story;
+    logic [WT_SEQ_W-1:0]    seq;
+    logic [WT_SID_W-1:0]    story_id;
+    wt_tod_t                tod_frame;
   } header_t;
 
   // ENABLE

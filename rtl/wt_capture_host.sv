@@ -7,7 +7,7 @@ module wt_capture_host
 ) (
     input logic clk_host,
     input logic rst_host_n,
-    input logic cross_rst_n,  // low while either domain is in reset
+    input logic cross_rst_n, // low while either domain is in reset
 
     // CROSSINGS, ONE PER LANE
     input  logic    [WT_LANES-1:0]       header_valid,
@@ -29,7 +29,7 @@ module wt_capture_host
     logic [HEADER_WORDS-1:0][63:0] words;
     words = '0;
     words[0][8:0] = value.length;
-    words[0][13:9] = value.units;
+    words[0][13:9] = value.record_units;
     words[0][16] = value.lane;
     words[0][18:17] = value.feed;
     words[0][19] = value.truncated;
@@ -72,7 +72,7 @@ module wt_capture_host
   logic next_cut;
 
   assign start_lane = header_valid[priority_lane] ? priority_lane : !priority_lane;
-  assign words = header_words(header[busy ? lane : start_lane]);
+  assign words = header_words(header[busy?lane : start_lane]);
   assign load = !c2h.valid || c2h_ready;
   assign next_cut = cut || !cross_up;
 
@@ -117,17 +117,17 @@ module wt_capture_host
     end else begin
       if (load) begin
         c2h.valid <= next_valid;
-        c2h.data <= next_data;
-        c2h.keep <= '1;
-        c2h.last <= next_last;
-        c2h.user <= next_last && next_cut;
+        c2h.data  <= next_data;
+        c2h.keep  <= '1;
+        c2h.last  <= next_last;
+        c2h.user  <= next_last && next_cut;
       end
       if (load && start) begin
         busy <= 1'b1;
         lane <= start_lane;
         priority_lane <= !start_lane;
         beat <= 6'd1;
-        beats <= BEATS_W'(header[start_lane].units) * BEATS_W'(HEADER_WORDS);
+        beats <= BEATS_W'(header[start_lane].record_units) * BEATS_W'(HEADER_WORDS);
         cut <= 1'b0;
       end else if (busy) begin
         if (!cross_up) begin

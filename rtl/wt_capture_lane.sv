@@ -24,11 +24,11 @@ module wt_capture_lane
     input verdict_t   verdict,
 
     // CROSSING
-    output logic                      data_push,
-    output logic    [           63:0] data_word,
-    input  logic    [ DATA_LEVEL_W-1:0] data_free,
-    output logic                      header_push,
-    output header_t                   header,
+    output logic                         data_push,
+    output logic    [              63:0] data_word,
+    input  logic    [  DATA_LEVEL_W-1:0] data_free,
+    output logic                         header_push,
+    output header_t                      header,
     input  logic    [HEADER_LEVEL_W-1:0] header_free,
 
     output logic drop  // a winning story without a record
@@ -50,16 +50,16 @@ module wt_capture_lane
 
   // Data words of a headline of the given length, padded to whole units
   function automatic logic [WORDS_W-1:0] padded_words(input logic [WT_HL_LEN_W-1:0] length);
-    logic [WT_HL_LEN_W-1:0] units;
-    units = (length + WT_HL_LEN_W'(31)) >> 5;
-    return WORDS_W'(units * WT_HL_LEN_W'(UNIT_WORDS));
+    logic [WT_HL_LEN_W-1:0] unit_count;
+    unit_count = (length + WT_HL_LEN_W'(31)) >> 5;
+    return WORDS_W'(unit_count * WT_HL_LEN_W'(UNIT_WORDS));
   endfunction
 
   // INPUT REGISTERS
   // The tap is registered once, so the line path sees one more load and nothing else.
   story_rec_t story_q;
   lane_beat_t beat_q;
-  verdict_t verdict_q;
+  verdict_t   verdict_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -91,7 +91,7 @@ module wt_capture_lane
     for (int i = 0; i < BYTES; i++) begin
       byte_count = byte_count + COUNT_W'(beat_q.keep[i]);
     end
-    shifted = beat_q.data >> {first_byte, 3'b000};
+    shifted   = beat_q.data >> {first_byte, 3'b000};
     byte_mask = '0;
     for (int i = 0; i < BYTES; i++) begin
       byte_mask[8*i+:8] = {8{COUNT_W'(i) < byte_count}};
@@ -244,7 +244,7 @@ module wt_capture_lane
     header_push = state == CLOSE && (verdict_seen || verdict_ours);
     header = fields;
     header.length = length;
-    header.units = 5'(((length + WT_HL_LEN_W'(31)) >> 5) + 1'b1);
+    header.record_units = 5'(((length + WT_HL_LEN_W'(31)) >> 5) + 1'b1);
     header.truncated = verdict_seen ? truncated : a1_verdict.trunc;
     header.fcs_bad = verdict_seen ? fcs_bad : a1_verdict.fcs_bad;
   end

@@ -397,4 +397,17 @@ module wt_csr
     $error("wt_csr: rule and filter counts are fixed by the register map");
   end
 
+  a_host_cross_reset :
+  assert property (@(posedge clk_host) !rst_host_n || !rst_n |-> !cross_host_rst_n)
+  else $error("wt_csr: host side of the crossings out of reset with a domain in reset");
+
+  a_line_cross_reset :
+  assert property (@(posedge clk) !rst_host_n || !rst_n |-> !cross_line_rst_n)
+  else $error("wt_csr: line side of the crossings out of reset with a domain in reset");
+
+  a_no_capture_in_host_reset :
+  assert property (@(posedge clk_host) !rst_host_n ##1 !rst_host_n |-> !c2h_capture.valid &&
+                   !c2h_event.valid)
+  else $error("wt_csr: C2H record beat in host reset");
+
 endmodule

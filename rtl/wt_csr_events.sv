@@ -9,8 +9,8 @@ module wt_csr_events
 ) (
     input logic clk_host,
     input logic rst_host_n,
-    input logic event_dma,     // CONTROL.EVENT_DMA
-    input logic line_came_up,  // the line domain left reset
+    input logic event_dma,    // CONTROL.EVENT_DMA
+    input logic line_came_up, // the line domain left reset
 
     // EVENTS FROM THE CROSSING
     input  logic   event_valid,

@@ -428,10 +428,10 @@ module wt_csr_host
   logic line_done;
   logic [63:0] line_value;
 
-  assign read_valid = a_line_read && !read_sent && cross_up;
+  assign read_valid  = a_line_read && !read_sent && cross_up;
   assign read_offset = offset;
-  assign line_done = read_sent ? (reply_valid || !cross_up) : !cross_up;
-  assign line_value = (read_sent && reply_valid) ? reply_data : '0;
+  assign line_done   = read_sent ? (reply_valid || !cross_up) : !cross_up;
+  assign line_value  = (read_sent && reply_valid) ? reply_data : '0;
 
   always_ff @(posedge clk_host or negedge cross_rst_n) begin
     if (!cross_rst_n) begin

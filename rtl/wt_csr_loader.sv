@@ -8,22 +8,22 @@ module wt_csr_loader
 ) (
     input logic clk_host,
     input logic rst_host_n,
-    input logic cross_rst_n,  // low while either domain is in reset
+    input logic cross_rst_n, // low while either domain is in reset
 
     // BAR0 RECORDS
-    input logic              bar_busy,      // a BAR0 write executes in this cycle
-    input logic              bar_table,     // TW_DATA completed a record
+    input logic              bar_busy,          // a BAR0 write executes in this cycle
+    input logic              bar_table,         // TW_DATA completed a record
     input wt_table_e         bar_table_id,
     input logic       [15:0] bar_addr,
     input logic       [63:0] bar_data,
-    input logic              bar_commit,    // COMMIT write, or TW_DATA with table COMMIT
+    input logic              bar_commit,        // COMMIT write, or TW_DATA with table COMMIT
     input wt_commit_t        bar_commit_value,
     input logic              resume,
 
     // SETTINGS CAPTURED BY A COMMIT
-    input wt_filter_t [WT_FILTERS-1:0]       filter,
-    input logic       [          63:0]       order_id_base,
-    input logic       [          63:0]       caps_word,
+    input wt_filter_t [WT_FILTERS-1:0] filter,
+    input logic       [          63:0] order_id_base,
+    input logic       [          63:0] caps_word,
 
     // CHANNEL H2C0
     input  stream_t h2c,

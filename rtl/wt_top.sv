@@ -414,4 +414,16 @@ module wt_top
       .err_event(err_event)
   );
 
+  // ASSERTIONS
+  // Each check waits one edge into the reset, because a simulation from random state may start
+  // with the reset already low and no edge to clear the flops.
+  a_host_ports_in_reset :
+  assert property (@(posedge clk_host) !host_rst_n ##1 !host_rst_n |-> !cq_ready && !cc.valid && !rq.valid &&
+                   !h2c1.valid && !h2c2.valid && !h2c3.valid && !c2h2_ready && !c2h3_ready)
+  else $error("wt_top: a host port is active in host reset");
+
+  a_line_ports_in_reset :
+  assert property (@(posedge clk_line) !line_rst_n ##1 !line_rst_n |-> !rx0_tready && !rx1_tready && !ord_tvalid)
+  else $error("wt_top: a line port is active in line reset");
+
 endmodule

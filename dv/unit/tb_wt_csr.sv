@@ -450,8 +450,8 @@ module tb_wt_csr;
       end else if (offset == WT_REG_CONTROL && low) begin
         m_control = low_data[1:0];
       end else if (offset >= WT_REG_DMA && offset < DMA_END) begin
-        m_dma[int'(offset)] = merge(m_dma.exists(int'(offset)) ? m_dma[int'(offset)] : '0, low, high,
-                                    low_data, high_data);
+        m_dma[int'(offset)] = merge(m_dma.exists(int'(offset)) ? m_dma[int'(offset)] : '0, low,
+                                    high, low_data, high_data);
       end else if (offset == WT_REG_COMMIT && low) begin
         m_commit_written = low_data[4:0];
         model_commit(low_data[4:0]);
@@ -1090,7 +1090,7 @@ module tb_wt_csr;
           19, 0
       ))
         0, 1: begin
-          offset = WT_REG_CONTROL;
+          offset  = WT_REG_CONTROL;
           data[0] = 1'b0;
         end
         2, 3: offset = WT_REG_ORDER_ID;
@@ -1777,7 +1777,7 @@ module tb_wt_csr;
     // H2C0 RECORDS
     static function automatic void h2c_record(input logic [63:0] data, input logic [63:0] meta,
                                               input bit alternate);
-      line_exp_t entry;
+      line_exp_t  entry;
       wt_commit_t commit;
       h2c_q.push_back(data);
       h2c_last_q.push_back(1'b0);
@@ -1826,8 +1826,8 @@ module tb_wt_csr;
         @(posedge clk_host);
         waited++;
         if (waited > 50000) begin
-          fail($sformatf("H2C0 did not drain, %0d beats and %0d records left", h2c_q.size(),
-                         alt_q.size()));
+          fail($sformatf(
+               "H2C0 did not drain, %0d beats and %0d records left", h2c_q.size(), alt_q.size()));
           h2c_q.delete();
           h2c_last_q.delete();
           alt_q.delete();
@@ -1912,21 +1912,30 @@ module tb_wt_csr;
       check(data == 64'h0bad_f00d, "MSI-X lower dword read");
       bar_read(16'h2ff8, 8, data);
       host_idle();
-      check(dma_log.size() == 6, $sformatf("%0d DMA register accesses, expected 6", dma_log.size()));
+      check(dma_log.size() == 6, $sformatf("%0d DMA register accesses, expected 6", dma_log.size()
+            ));
       if (dma_log.size() == 6) begin
         access = dma_log[0];
-        check(access.write && access.addr == 14'h1208 && access.be == 8'hff &&
-                  access.data == 64'h0123_4567_89ab_cdef, "8-byte DMA write forwarded");
+        check(
+            access.write && access.addr == 14'h1208 && access.be == 8'hff &&
+                  access.data == 64'h0123_4567_89ab_cdef,
+            "8-byte DMA write forwarded");
         access = dma_log[1];
-        check(access.write && access.addr == 14'h1208 && access.be == 8'hf0 &&
-                  access.data[63:32] == 32'hdead_beef, "upper dword DMA write forwarded");
+        check(
+            access.write && access.addr == 14'h1208 && access.be == 8'hf0 &&
+                  access.data[63:32] == 32'hdead_beef,
+            "upper dword DMA write forwarded");
         access = dma_log[2];
-        check(access.write && access.addr == 14'h2010 && access.be == 8'h0f &&
-                  access.data[31:0] == 32'h0bad_f00d, "lower dword MSI-X write forwarded");
+        check(
+            access.write && access.addr == 14'h2010 && access.be == 8'h0f &&
+                  access.data[31:0] == 32'h0bad_f00d,
+            "lower dword MSI-X write forwarded");
         access = dma_log[3];
-        check(!access.write && access.addr == 14'h1208 && access.be == 8'hff, "8-byte read forwarded");
+        check(!access.write && access.addr == 14'h1208 && access.be == 8'hff,
+              "8-byte read forwarded");
         access = dma_log[4];
-        check(!access.write && access.addr == 14'h2010 && access.be == 8'h0f, "dword read forwarded");
+        check(!access.write && access.addr == 14'h2010 && access.be == 8'h0f,
+              "dword read forwarded");
         access = dma_log[5];
         check(!access.write && access.addr == 14'h2ff8, "top of the DMA range forwarded");
       end
@@ -1940,7 +1949,8 @@ module tb_wt_csr;
       expect_read(16'h3000, 64'd0, "offset above the DMA range");
       expect_read(16'h0ff8, 64'd0, "offset below the DMA range");
       host_idle();
-      check(dma_accesses == accesses_before, "unsupported or outside request forwarded to the DMA unit");
+      check(dma_accesses == accesses_before,
+            "unsupported or outside request forwarded to the DMA unit");
       bar_write(WT_REG_STATUS, 8, 64'h10);
       random_done();
     endtask
@@ -1954,7 +1964,7 @@ module tb_wt_csr;
       logic [63:0] data;
       $display("[%0t] event records on C2H0", $time);
       start_event_epoch();
-      pulses = err_pulses;
+      pulses  = err_pulses;
       counted = counted_received;
       records = c2h_event_records;
       bar_write(WT_REG_CONTROL, 8, 64'h1);
@@ -1990,8 +2000,10 @@ module tb_wt_csr;
       c2h_event_ready_pct = 100;
       check_counters("events on C2H0", 1'b1, 0, 0, drops);
       check(err_pulses - pulses == counted_received - counted, $sformatf(
-            "%0d error event pulses for %0d records of counted kinds", err_pulses - pulses,
-            counted_received - counted));
+            "%0d error event pulses for %0d records of counted kinds",
+            err_pulses - pulses,
+            counted_received - counted
+            ));
       check(counted_received - counted > 0, "no records of counted kinds");
     endtask
 
@@ -2056,9 +2068,9 @@ module tb_wt_csr;
     endtask
 
     // HEADLINE CAPTURE
-    static function automatic logic [63:0] capture_word0(
-        input int length, input int lane, input wt_story_rec_t record, input bit truncated,
-        input bit fcs_bad);
+    static function automatic logic [63:0] capture_word0(input int length, input int lane,
+                                                         input wt_story_rec_t record,
+                                                         input bit truncated, input bit fcs_bad);
       logic [63:0] word;
       word = '0;
       word[8:0] = 9'(length);
@@ -2080,7 +2092,7 @@ module tb_wt_csr;
       logic [7:0] bytes[$];
       logic [63:0] word;
       int beats;
-      int units;
+      int unit_count;
       bit truncated;
       record = '0;
       record.valid = 1'b1;
@@ -2102,19 +2114,19 @@ module tb_wt_csr;
         bytes.push_back(8'($urandom));
       end
       if (expect_record) begin
-        units = 1 + (received + 31) / 32;
+        unit_count = 1 + (received + 31) / 32;
         cap_exp_words[lane].push_back(capture_word0(received, lane, record, truncated, fcs_bad));
         cap_exp_words[lane].push_back(record.seq);
         cap_exp_words[lane].push_back(record.story_id);
         cap_exp_words[lane].push_back(record.tod_frame);
-        for (int w = 0; w < (units - 1) * 4; w++) begin
+        for (int w = 0; w < (unit_count - 1) * 4; w++) begin
           word = '0;
           for (int b = 0; b < 8; b++) begin
             if (8 * w + b < received) word[8*b+:8] = bytes[8*w+b];
           end
           cap_exp_words[lane].push_back(word);
         end
-        cap_exp_beats[lane].push_back(units * 4);
+        cap_exp_beats[lane].push_back(unit_count * 4);
         cap_exp_id[lane].push_back(record.story_id);
       end
       cap_sent++;
@@ -2142,18 +2154,28 @@ module tb_wt_csr;
         story_drv[lane] = (k == 0) ? record : '0;
         verdict_drv[lane] = '0;
         if (k == beats - 1 && verdict_delay == 0) begin
-          verdict_drv[lane] = '{valid: 1'b1, lane: 1'(lane), story: record.story, fcs_bad: fcs_bad,
-                                trunc: truncated};
+          verdict_drv[lane] = '{
+              valid: 1'b1,
+              lane: 1'(lane),
+              story: record.story,
+              fcs_bad: fcs_bad,
+              trunc: truncated
+          };
         end
       end
       for (int d = 1; d <= verdict_delay; d++) begin
         @(negedge clk);
-        beat_drv[lane]  = '0;
+        beat_drv[lane] = '0;
         story_drv[lane] = '0;
         verdict_drv[lane] = '0;
         if (d == verdict_delay) begin
-          verdict_drv[lane] = '{valid: 1'b1, lane: 1'(lane), story: record.story, fcs_bad: fcs_bad,
-                                trunc: truncated};
+          verdict_drv[lane] = '{
+              valid: 1'b1,
+              lane: 1'(lane),
+              story: record.story,
+              fcs_bad: fcs_bad,
+              trunc: truncated
+          };
         end
       end
       @(negedge clk);
@@ -2167,7 +2189,7 @@ module tb_wt_csr;
     static function automatic void check_capture_record(input logic [63:0] words[$]);
       int lane;
       int beats;
-      lane = int'(words[0][16]);
+      lane  = int'(words[0][16]);
       beats = int'(words[0][13:9]) * 4;
       cap_records++;
       check(words.size() == beats, $sformatf(
@@ -2191,8 +2213,12 @@ module tb_wt_csr;
         expected = cap_exp_words[lane].pop_front();
         if (i < words.size()) begin
           check(words[i] == expected, $sformatf(
-                "C2H1 story ID 0x%0h word %0d is 0x%0h, expected 0x%0h", words[2], i, words[i],
-                expected));
+                "C2H1 story ID 0x%0h word %0d is 0x%0h, expected 0x%0h",
+                words[2],
+                i,
+                words[i],
+                expected
+                ));
         end
       end
       void'(cap_exp_beats[lane].pop_front());
@@ -2218,15 +2244,24 @@ module tb_wt_csr;
       count_total[WT_CNT_CAPTURE_DROPPED] += dropped;
       check(cap_words.size() == 0, $sformatf("%s: C2H1 record left open", what));
       check(dropped == longint'(cap_skipped - skipped_before + left), $sformatf(
-            "%s: %0d records missing on C2H1, %0d counted as dropped", what,
-            cap_skipped - skipped_before + left, dropped));
-      check(cap_records - records_before + cap_skipped - skipped_before + left ==
-                cap_sent - sent_before, $sformatf(
-            "%s: %0d stories, %0d records, %0d missing", what, cap_sent - sent_before,
-            cap_records - records_before, cap_skipped - skipped_before + left));
+            "%s: %0d records missing on C2H1, %0d counted as dropped",
+            what,
+            cap_skipped - skipped_before + left,
+            dropped
+            ));
+      check(
+          cap_records - records_before + cap_skipped - skipped_before + left ==
+                cap_sent - sent_before,
+          $sformatf(
+          "%s: %0d stories, %0d records, %0d missing",
+          what,
+          cap_sent - sent_before,
+          cap_records - records_before,
+          cap_skipped - skipped_before + left
+          ));
       check(allow_drops || dropped == 0, $sformatf("%s: %0d records dropped", what, dropped));
-      $display("[%0t] %s: stories %0d records %0d dropped %0d", $time, what, cap_sent - sent_before,
-               cap_records - records_before, dropped);
+      $display("[%0t] %s: stories %0d records %0d dropped %0d", $time, what,
+               cap_sent - sent_before, cap_records - records_before, dropped);
     endtask
 
     static task automatic test_capture();
@@ -2307,16 +2342,16 @@ module tb_wt_csr;
       c2h_capture_ready_pct = 50;
       fork
         for (int i = 0; i < 25; i++) begin
-          capture_story(0, $urandom_range(256, 1), $urandom_range(7, 0), 256,
-                        1'($urandom_range(1, 0)), $urandom_range(3, 0), 1'b1);
+          capture_story(0, $urandom_range(256, 1), $urandom_range(7, 0), 256, 1'($urandom_range(1, 0
+                        )), $urandom_range(3, 0), 1'b1);
         end
         for (int i = 0; i < 25; i++) begin
           capture_story(1, $urandom_range(120, 1), $urandom_range(7, 0), $urandom_range(120, 0),
                         1'($urandom_range(1, 0)), $urandom_range(3, 0), 1'b1);
         end
       join
-      capture_drain("capture, random", dropped_before, skipped_before, sent_before,
-                    records_before, 1'b1, dropped);
+      capture_drain("capture, random", dropped_before, skipped_before, sent_before, records_before,
+                    1'b1, dropped);
       c2h_capture_ready_pct = 100;
       bar_write(WT_REG_CONTROL, 8, 64'h0);
       random_done();
@@ -2447,9 +2482,10 @@ module tb_wt_csr;
         dma_accesses++;
         dma_log.push_back(reg_req);
         Tb::check(rsp_wait == 0, "DMA register access before the previous answer");
-        Tb::check(reg_req.addr[2:0] == 3'd0 && reg_req.be inside {8'h0f, 8'hf0, 8'hff} &&
+        Tb::check(
+            reg_req.addr[2:0] == 3'd0 && reg_req.be inside {8'h0f, 8'hf0, 8'hff} &&
                       reg_req.addr >= 14'h1000 && reg_req.addr < 14'h3000,
-                  $sformatf("DMA register access addr 0x%0h be 0x%0h", reg_req.addr, reg_req.be));
+            $sformatf("DMA register access addr 0x%0h be 0x%0h", reg_req.addr, reg_req.be));
         old = dma_mem.exists(int'(reg_req.addr)) ? dma_mem[int'(reg_req.addr)] : '0;
         if (reg_req.write) begin
           for (int b = 0; b < 8; b++) begin
@@ -2487,7 +2523,13 @@ module tb_wt_csr;
         h2c_presenting = 1'b1;
       end
       if (h2c_presenting) begin
-        h2c_table <= '{valid: 1'b1, data: h2c_q[0], keep: 8'hff, last: h2c_last_q[0], user: 1'b0};
+        h2c_table <= '{
+            valid: 1'b1,
+            data: h2c_q[0],
+            keep: 8'hff,
+            last: h2c_last_q[0],
+            user: 1'b0
+        };
       end else begin
         h2c_table <= '0;
       end
@@ -2510,8 +2552,8 @@ module tb_wt_csr;
       end
       if (c2h_event.valid && c2h_event_ready) begin
         Tb::check(c2h_event.keep == 8'hff && !c2h_event.user && c2h_event.last == (c2h_beat == 7),
-                  $sformatf("C2H0 beat %0d keep 0x%0h last %0d", c2h_beat, c2h_event.keep,
-                            c2h_event.last));
+                  $sformatf(
+                  "C2H0 beat %0d keep 0x%0h last %0d", c2h_beat, c2h_event.keep, c2h_event.last));
         if (c2h_beat < 7) begin
           c2h_words[c2h_beat] = c2h_event.data;
         end else begin
@@ -2536,17 +2578,18 @@ module tb_wt_csr;
       end
     end else if (c2h_capture.valid && c2h_capture_ready) begin
       cap_beats++;
-      Tb::check(c2h_capture.keep == 8'hff && (!c2h_capture.user || (cap_cut_mode && c2h_capture.last)),
-                "C2H1 beat keep or user");
+      Tb::check(
+          c2h_capture.keep == 8'hff && (!c2h_capture.user || (cap_cut_mode && c2h_capture.last)),
+          "C2H1 beat keep or user");
       cap_words.push_back(c2h_capture.data);
       if (cap_words.size() > CAPTURE_WORDS_MAX) begin
         Tb::fail("C2H1 record without last");
         cap_words.delete();
       end else if (c2h_capture.last && c2h_capture.user) begin
         // a cut record keeps the length of its header and ends in zero words
-        Tb::check(cap_words.size() == int'(cap_words[0][13:9]) * 4 && c2h_capture.data == '0,
-                  $sformatf("cut C2H1 record of %0d beats, header word 0x%0h", cap_words.size(),
-                            cap_words[0]));
+        Tb::check(
+            cap_words.size() == int'(cap_words[0][13:9]) * 4 && c2h_capture.data == '0, $sformatf(
+            "cut C2H1 record of %0d beats, header word 0x%0h", cap_words.size(), cap_words[0]));
         cap_cut_seen++;
         cap_words.delete();
       end else if (c2h_capture.last) begin
