@@ -140,6 +140,9 @@ module wt_dma_eng_drain
         count_q[c] <= count_q[c] + WT_DMA_COUNT_W'(push) - WT_DMA_COUNT_W'(pop[c]);
         if (push) begin
           tail_q[c] <= issue.index;
+        end
+        // The tail of an empty queue is stale and may be another channel's entry.
+        if (push && (count_q[c] != '0)) begin
           link_q[tail_q[c]] <= issue.index;
         end
         if (push && ((count_q[c] == '0) || ((count_q[c] == WT_DMA_COUNT_W'(1)) && pop[c]))) begin

@@ -273,16 +273,18 @@ module wt_dma_eng_req
   assert property (@(posedge clk) disable iff (!rst_n) (rd_grant != '0) || (wr_grant != '0) |-> link_ok)
   else $error("wt_dma_eng_req: request issued while the link is down or bus mastering is off");
 
-  a_eop_last :
-  assert property (@(posedge clk) disable iff (!rst_n) rq.valid && rq.eop && rq_ready |=> !wr_active_q)
-  else $error("wt_dma_eng_req: write still streaming after its last beat");
+  a_no_grant_streaming :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_active_q |-> !pick_valid)
+  else $error("wt_dma_eng_req: request granted while a write is streaming");
 
   for (genvar c = 0; c < WT_DMA_CHANS; c++) begin : g_assert_read
+    // A stopped or failed channel may withdraw its request.
     a_rd_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
-        rd_req[c].valid && !rd_grant[c] |=> rd_req[c].valid && $stable(
+        rd_req[c].valid && !rd_grant[c] && !chan_block[c] |=>
+        chan_block[c] || (rd_req[c].valid && $stable(
         rd_req[c]
-    ))
+    )))
     else $error("wt_dma_eng_req: read request %0d changed before its grant", c);
 
     a_rd_size :
@@ -302,12 +304,23 @@ module wt_dma_eng_req
   end
 
   for (genvar s = 0; s < WT_DMA_SOURCES; s++) begin : g_assert_write
-    a_wr_stable :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        wr_req[s].valid && !wr_grant[s] |=> wr_req[s].valid && $stable(
-        wr_req[s]
-    ))
-    else $error("wt_dma_eng_req: write request %0d changed before its grant", s);
+    // A stopped or failed channel may withdraw its request.
+    if (s < WT_DMA_CHANS) begin : g_chan
+      a_wr_stable :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          wr_req[s].valid && !wr_grant[s] && !chan_block[s] |=>
+          chan_block[s] || (wr_req[s].valid && $stable(
+          wr_req[s]
+      )))
+      else $error("wt_dma_eng_req: write request %0d changed before its grant", s);
+    end else begin : g_msix
+      a_wr_stable :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          wr_req[s].valid && !wr_grant[s] |=> wr_req[s].valid && $stable(
+          wr_req[s]
+      ))
+      else $error("wt_dma_eng_req: write request %0d changed before its grant", s);
+    end
 
     a_wr_size :
     assert property (@(posedge clk) disable iff (!rst_n)
