@@ -46,4 +46,10 @@ TOP_unit_wt_arb := tb_wt_arb
 SRC_unit_wt_arb := $(PKG) rtl/wt_arb_run.sv rtl/wt_arb_events.sv rtl/wt_arb_seq.sv rtl/wt_arb.sv dv/unit/tb_wt_arb.sv
 ARGS_unit_wt_arb := +seed=1
 
+TESTS += unit_wt_dma_engine
+TOP_unit_wt_dma_engine := tb_wt_dma_engine
+SRC_unit_wt_dma_engine := $(PKG) rtl/wt_dma_eng_pkg.sv rtl/wt_ram_1r1w.sv rtl/wt_dma_eng_tags.sv rtl/wt_dma_eng_cpl.sv \
+  rtl/wt_dma_eng_drain.sv rtl/wt_dma_eng_req.sv rtl/wt_dma_engine.sv dv/unit/tb_wt_dma_engine.sv
+ARGS_unit_wt_dma_engine := +seed=1
+
 KNOWN_FAIL :=
