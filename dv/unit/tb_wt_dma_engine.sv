@@ -138,7 +138,7 @@ module tb_wt_dma_engine;
         mrd_count++;
       end else if (rq.sop && (rq.hdr.kind == WT_TLP_MWR)) begin
         int src;
-        int units;
+        int data_units;
         src = -1;
         for (int s = 0; s < SOURCES; s++) begin
           if ((src < 0) && (wr_expect_addr[s].size() != 0) && (wr_expect_addr[s][0] == rq.hdr.addr)) begin
@@ -146,16 +146,16 @@ module tb_wt_dma_engine;
           end
         end
         check(src >= 0, $sformatf("unexpected MWr at %h", rq.hdr.addr));
-        units = (int'(rq.hdr.dwords) + 3) / 4;
-        check((level_ph >= 1) && (level_pd >= units), "MWr sent without posted credits");
+        data_units = (int'(rq.hdr.dwords) + 3) / 4;
+        check((level_ph >= 1) && (level_pd >= data_units), "MWr sent without posted credits");
         level_ph -= 1;
-        level_pd -= units;
+        level_pd -= data_units;
         fork
-          give_back(1, units, 0);
+          give_back(1, data_units, 0);
         join_none
         if (src >= 0) begin
           check(int'(rq.hdr.dwords) == wr_expect_dwords[src][0], "MWr length");
-          wr_cur_src = src;
+          wr_cur_src   = src;
           wr_cur_dword = 0;
           wr_cur_total = int'(rq.hdr.dwords);
         end
@@ -186,8 +186,8 @@ module tb_wt_dma_engine;
 
   // WRITE SOURCES
   int src_dwords[SOURCES];
-  int src_beat[SOURCES];
-  int src_count[SOURCES];
+  int src_beat  [SOURCES];
+  int src_count [SOURCES];
 
   always_comb begin
     for (int s = 0; s < SOURCES; s++) begin
@@ -212,7 +212,7 @@ module tb_wt_dma_engine;
   task automatic do_write(input int s, input logic [63:0] addr, input int dwords);
     @(negedge clk);
     src_dwords[s] = dwords;
-    src_beat[s] = 0;
+    src_beat[s]   = 0;
     wr_expect_addr[s].push_back(addr);
     wr_expect_dwords[s].push_back(dwords);
     wr_req[s].valid = 1'b1;
@@ -263,7 +263,8 @@ module tb_wt_dma_engine;
           bit in_read;
           a = block + 64'(i);
           in_read = (a >= r.addr) && (a < r.addr + 64'(r.bytes));
-          check(rd_data.keep[i] == in_read, $sformatf("keep byte %0d of %h, channel %0d", i, block, c));
+          check(rd_data.keep[i] == in_read, $sformatf(
+                "keep byte %0d of %h, channel %0d", i, block, c));
           if (in_read) begin
             check(rd_data.data[8*i+:8] == mem_byte(a), $sformatf("data at %h, channel %0d", a, c));
           end
@@ -310,15 +311,15 @@ module tb_wt_dma_engine;
     logic [63:0] key;
     @(negedge clk);
     rd_req[c].valid = 1'b1;
-    rd_req[c].addr = addr;
+    rd_req[c].addr  = addr;
     rd_req[c].bytes = 10'(bytes);
-    rd_req[c].desc = addr[12];
+    rd_req[c].desc  = addr[12];
     do @(posedge clk); while (!rd_grant[c]);
     if (deliver) begin
       read_t r;
-      r.addr = addr;
+      r.addr  = addr;
       r.bytes = bytes;
-      r.desc = addr[12];
+      r.desc  = addr[12];
       expect_q[c].push_back(r);
     end
     @(negedge clk);
@@ -417,7 +418,8 @@ module tb_wt_dma_engine;
       @(posedge clk);
       guard++;
     end
-    check(delivered[c] >= n, $sformatf("channel %0d delivered %0d reads, expected %0d", c, delivered[c], n));
+    check(delivered[c] >= n, $sformatf(
+          "channel %0d delivered %0d reads, expected %0d", c, delivered[c], n));
   endtask
 
   task automatic clear_channel(input int c);
@@ -666,7 +668,8 @@ module tb_wt_dma_engine;
           // The timeout blocks the channel in its own cycle, so the read waiting there is not issued.
           if (rd_req[u_dut.u_tags.entry_q[i].owner].valid) begin
             issue_timeout_seen++;
-            check(!rd_grant[u_dut.u_tags.entry_q[i].owner], "P3: read issued in the cycle of a timeout");
+            check(!rd_grant[u_dut.u_tags.entry_q[i].owner],
+                  "P3: read issued in the cycle of a timeout");
           end
           if (u_dut.upd.valid && (u_dut.upd.state != 2'd1) &&
               (u_dut.upd.owner == u_dut.u_tags.entry_q[i].owner)) begin
@@ -735,7 +738,7 @@ module tb_wt_dma_engine;
     // byte count that does not fit
     send_cpl(tm, 64'ha_0000_0000, 200, 64, WT_CPL_SC, 1'b0, -1);
     rc_drain();
-    start = cycle;
+    start   = cycle;
     dropped = int'(stat.cpl_dropped);
     fork
       begin
@@ -803,7 +806,8 @@ module tb_wt_dma_engine;
     check(t == tt, "M5c: eighth reissue does not wrap to the timed-out tag");
     send_cpl(tt, a, 64, 64, WT_CPL_SC, 1'b0, -1);
     idle(20);
-    check(int'(stat.cpl_dropped) == dropped + 2, "M5c: late completion not taken by the eighth read");
+    check(int'(stat.cpl_dropped) == dropped + 2,
+          "M5c: late completion not taken by the eighth read");
     check(expect_q[5].size() == 0, "M5c: eighth read not delivered");
   endtask
 
@@ -831,9 +835,11 @@ module tb_wt_dma_engine;
     end
     wait (tp_issued == CHANS);
     check(mrd_cycle.size() == first + CHANS, "throughput: MRd count");
-    check(mrd_cycle[first+CHANS-1] - mrd_cycle[first] == CHANS - 1,
-          $sformatf("throughput: %0d MRd took %0d cycles", CHANS,
-                    mrd_cycle[first+CHANS-1] - mrd_cycle[first] + 1));
+    check(mrd_cycle[first+CHANS-1] - mrd_cycle[first] == CHANS - 1, $sformatf(
+          "throughput: %0d MRd took %0d cycles",
+          CHANS,
+          mrd_cycle[first+CHANS-1] - mrd_cycle[first] + 1
+          ));
     beats = delivered_beats;
     first = cycle;
     for (int c = 0; c < CHANS; c++) begin
@@ -842,10 +848,12 @@ module tb_wt_dma_engine;
     end
     idle(40);
     check(delivered_beats == beats + 16 * CHANS, "throughput: beats delivered");
-    $display("throughput: %0d completion beats in, last read beat out %0d cycles after the first in",
-             16 * CHANS, last_beat_cycle - first);
+    $display(
+        "throughput: %0d completion beats in, last read beat out %0d cycles after the first in",
+        16 * CHANS, last_beat_cycle - first);
     // The last read can leave only after its last completion beat, so it adds its own 16 beats.
-    check(last_beat_cycle - first <= 16 * CHANS + 16 + 8, "throughput: delivery slower than the completions");
+    check(last_beat_cycle - first <= 16 * CHANS + 16 + 8,
+          "throughput: delivery slower than the completions");
   endtask
 
   task automatic case_writes();
@@ -869,7 +877,8 @@ module tb_wt_dma_engine;
       end
     join
     idle(100);
-    check(wr_done[0] == 1 && wr_done[8] == 1 && wr_done[4] == 1 && wr_done[5] == 2, "writes not all sent");
+    check(wr_done[0] == 1 && wr_done[8] == 1 && wr_done[4] == 1 && wr_done[5] == 2,
+          "writes not all sent");
     @(negedge clk);
     level_ph += 62;
     level_pd += 984;
@@ -920,8 +929,8 @@ module tb_wt_dma_engine;
     join
     idle(reads * 200);
     for (int c = 0; c < CHANS; c++) begin
-      check(expect_q[c].size() == 0, $sformatf("random: channel %0d has %0d reads undelivered", c,
-                                               expect_q[c].size()));
+      check(expect_q[c].size() == 0, $sformatf(
+            "random: channel %0d has %0d reads undelivered", c, expect_q[c].size()));
     end
   endtask
 
@@ -930,7 +939,8 @@ module tb_wt_dma_engine;
     repeat (WATCHDOG_CYCLES) @(posedge clk);
     $display("FAIL tb_wt_dma_engine: watchdog, rd_req valid %b, stop %b, live %0d, quarantined %0d",
              {rd_req[7].valid, rd_req[6].valid, rd_req[5].valid, rd_req[4].valid, rd_req[3].valid,
-              rd_req[2].valid, rd_req[1].valid, rd_req[0].valid}, chan_stop, stat.live, stat.quarantined);
+              rd_req[2].valid, rd_req[1].valid, rd_req[0].valid}, chan_stop, stat.live,
+             stat.quarantined);
     $finish;
   end
 
@@ -955,10 +965,10 @@ module tb_wt_dma_engine;
       wr_done[s] = 0;
     end
     for (int c = 0; c < CHANS; c++) begin
-      beat_no[c] = 0;
+      beat_no[c]   = 0;
       delivered[c] = 0;
       err_count[c] = 0;
-      err_last[c] = WT_DMA_CAUSE_NONE;
+      err_last[c]  = WT_DMA_CAUSE_NONE;
     end
     idle(3);
     @(negedge clk);
@@ -984,11 +994,13 @@ module tb_wt_dma_engine;
 
     idle(50);
     for (int c = 0; c < CHANS; c++) begin
-      check(expect_q[c].size() == 0, $sformatf("channel %0d: %0d reads not delivered", c, expect_q[c].size()));
+      check(expect_q[c].size() == 0, $sformatf(
+            "channel %0d: %0d reads not delivered", c, expect_q[c].size()));
     end
     check(stat.live == 0, "tags still live at the end");
-    $display("reads issued %0d, writes %0d, beats delivered %0d, dropped %0d, timeouts %0d, poisoned %0d",
-             mrd_count, mwr_count, delivered_beats, stat.cpl_dropped, stat.timeouts, stat.poisoned);
+    $display(
+        "reads issued %0d, writes %0d, beats delivered %0d, dropped %0d, timeouts %0d, poisoned %0d",
+        mrd_count, mwr_count, delivered_beats, stat.cpl_dropped, stat.timeouts, stat.poisoned);
     if (errors == 0) begin
       $display("PASS tb_wt_dma_engine");
     end else begin
