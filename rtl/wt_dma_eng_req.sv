@@ -149,10 +149,32 @@ module wt_dma_eng_req
   wt_dma_wr_req_t write;
   logic [WT_DMA_BEAT_W-1:0] write_beats;
 
+  wt_dma_wr_beat_t write_beat;
+  wt_dma_wr_beat_t stream_beat;
+  logic [DataCreditW-1:0] write_cost;
+
   assign write_src = (pick >= SrcW'(WT_DMA_CHANS)) ? $bits(
       write_src
   )'(pick - SrcW'(WT_DMA_CHANS)) : '0;
-  assign write = wr_req[write_src];
+
+  // Selects by compare, so no index passes the nine sources
+  always_comb begin
+    write = '0;
+    write_beat = '0;
+    write_cost = '0;
+    stream_beat = '0;
+    for (int unsigned s = 0; s < WT_DMA_SOURCES; s++) begin
+      if (write_src == $bits(write_src)'(s)) begin
+        write = wr_req[s];
+        write_beat = wr_beat[s];
+        write_cost = wr_cost[s];
+      end
+      if (wr_src_q == $bits(wr_src_q)'(s)) begin
+        stream_beat = wr_beat[s];
+      end
+    end
+  end
+
   assign write_beats = WT_DMA_BEAT_W'((DwordW'(write.dwords) + DwordW'(7)) >> 3);
 
   // BEAT
@@ -172,9 +194,11 @@ module wt_dma_eng_req
     if (rq_free && wr_active_q) begin
       rq_d.valid = 1'b1;
       rq_d.eop = wr_left_q == WT_DMA_BEAT_W'(1);
-      rq_d.dw_keep = wr_beat[wr_src_q].dw_keep;
-      rq_d.data = wr_beat[wr_src_q].data;
-      wr_pop[wr_src_q] = 1'b1;
+      rq_d.dw_keep = stream_beat.dw_keep;
+      rq_d.data = stream_beat.data;
+      for (int unsigned s = 0; s < WT_DMA_SOURCES; s++) begin
+        wr_pop[s] = wr_src_q == $bits(wr_src_q)'(s);
+      end
     end else if (pick_read) begin
       rq_d.valid = 1'b1;
       rq_d.sop = 1'b1;
@@ -198,8 +222,8 @@ module wt_dma_eng_req
       rq_d.valid = 1'b1;
       rq_d.sop = 1'b1;
       rq_d.eop = write_beats == WT_DMA_BEAT_W'(1);
-      rq_d.dw_keep = wr_beat[write_src].dw_keep;
-      rq_d.data = wr_beat[write_src].data;
+      rq_d.dw_keep = write_beat.dw_keep;
+      rq_d.data = write_beat.data;
       rq_d.hdr.kind = WT_TLP_MWR;
       rq_d.hdr.addr = write.addr;
       rq_d.hdr.dwords = write.dwords;
@@ -207,9 +231,11 @@ module wt_dma_eng_req
       rq_d.hdr.last_be = write.last_be;
       rq_d.hdr.requester_id = link.requester_id;
       cost_d.posted_hdr = 1'b1;
-      cost_d.posted_data = wr_cost[write_src];
-      wr_grant[write_src] = 1'b1;
-      wr_pop[write_src] = 1'b1;
+      cost_d.posted_data = write_cost;
+      for (int unsigned s = 0; s < WT_DMA_SOURCES; s++) begin
+        wr_grant[s] = write_src == $bits(write_src)'(s);
+        wr_pop[s]   = write_src == $bits(write_src)'(s);
+      end
     end
   end
 
