@@ -39,7 +39,7 @@ TESTS += unit_wt_csr
 TOP_unit_wt_csr := tb_wt_csr
 SRC_unit_wt_csr := $(PKG) rtl/wt_sync.sv rtl/wt_rst_sync.sv rtl/wt_ram_1r1w.sv rtl/wt_ram_2clk.sv rtl/wt_cdc_fifo.sv \
   rtl/wt_cdc_handshake.sv rtl/wt_csr_loader.sv rtl/wt_csr_events.sv rtl/wt_csr_host.sv rtl/wt_csr_line.sv \
-  rtl/wt_capture_lane.sv rtl/wt_capture_host.sv rtl/wt_capture.sv rtl/wt_csr.sv dv/unit/tb_wt_csr.sv
+  rtl/wt_csr_capture_lane.sv rtl/wt_csr_capture_host.sv rtl/wt_csr_capture.sv rtl/wt_csr.sv dv/unit/tb_wt_csr.sv
 ARGS_unit_wt_csr := +seed=1
 
 TESTS += unit_wt_arb

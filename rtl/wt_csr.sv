@@ -325,7 +325,7 @@ module wt_csr
   // HEADLINE CAPTURE
   logic [1:0] capture_drops;
 
-  wt_capture #(
+  wt_csr_capture #(
       .story_rec_t(story_rec_t),
       .lane_beat_t(lane_beat_t),
       .verdict_t(verdict_t),

@@ -36,9 +36,9 @@ rtl/wt_csr_loader.sv
 rtl/wt_csr_events.sv
 rtl/wt_csr_host.sv
 rtl/wt_csr_line.sv
-rtl/wt_capture_lane.sv
-rtl/wt_capture_host.sv
-rtl/wt_capture.sv
+rtl/wt_csr_capture_lane.sv
+rtl/wt_csr_capture_host.sv
+rtl/wt_csr_capture.sv
 rtl/wt_csr.sv
 rtl/wt_dma_ring.sv
 rtl/wt_dma_h2c.sv

@@ -1,5 +1,5 @@
 // Capture record output on channel C2H1: header words, then the lane's data words.
-module wt_capture_host
+module wt_csr_capture_host
   import wt_pkg::*;
 #(
     parameter type header_t,
@@ -152,24 +152,24 @@ module wt_capture_host
   ) && $stable(
       c2h.last
   ))
-  else $error("wt_capture_host: C2H1 beat changed under backpressure");
+  else $error("wt_csr_capture_host: C2H1 beat changed under backpressure");
 
   a_pop_header_once :
   assert property (@(posedge clk_host) disable iff (!rst_host_n || !cross_rst_n) $onehot0(
       header_pop
   ) && (header_pop & ~header_valid) == '0)
-  else $error("wt_capture_host: header popped while empty");
+  else $error("wt_csr_capture_host: header popped while empty");
 
   a_pop_data :
   assert property (@(posedge clk_host) disable iff (!rst_host_n || !cross_rst_n) (data_pop &
                                                                                    ~data_valid) ==
                    '0)
-  else $error("wt_capture_host: data popped while empty");
+  else $error("wt_csr_capture_host: data popped while empty");
 
   a_record_length :
   assert property (@(posedge clk_host) disable iff (!rst_host_n) busy |-> beats >= BEATS_W'(
       HEADER_WORDS
   ) && beat <= beats)
-  else $error("wt_capture_host: record beat count out of range");
+  else $error("wt_csr_capture_host: record beat count out of range");
 
 endmodule

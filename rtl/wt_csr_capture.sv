@@ -1,5 +1,5 @@
 // Headline capture: every winning story's headline, crossed to the host clock for channel C2H1.
-module wt_capture
+module wt_csr_capture
   import wt_pkg::*;
 #(
     parameter type story_rec_t = wt_story_rec_t,
@@ -77,7 +77,7 @@ module wt_capture
     header_t header_in;
     logic [HEADER_LEVEL_W-1:0] header_free;
 
-    wt_capture_lane #(
+    wt_csr_capture_lane #(
         .story_rec_t(story_rec_t),
         .lane_beat_t(lane_beat_t),
         .verdict_t(verdict_t),
@@ -140,7 +140,7 @@ module wt_capture
   assign drops = 2'(lane_drop[0]) + 2'(lane_drop[1]);
 
   // HOST SIDE
-  wt_capture_host #(
+  wt_csr_capture_host #(
       .header_t(header_t),
       .stream_t(stream_t)
   ) u_host (
@@ -159,15 +159,15 @@ module wt_capture
 
   // ASSERTIONS
   if (WT_LANES != 2) begin : g_lane_check
-    $error("wt_capture: the drop count is sized for two lanes");
+    $error("wt_csr_capture: the drop count is sized for two lanes");
   end
 
   if (DATA_DEPTH < 32) begin : g_depth_check
-    $error("wt_capture: a lane FIFO must hold one 256-byte headline");
+    $error("wt_csr_capture: a lane FIFO must hold one 256-byte headline");
   end
 
   a_drop_only_enabled :
   assert property (@(posedge clk) disable iff (!rst_n) host_up && !enable_line |-> lane_drop == '0)
-  else $error("wt_capture: record dropped while capture is off");
+  else $error("wt_csr_capture: record dropped while capture is off");
 
 endmodule

@@ -1,5 +1,5 @@
 // Headline capture of one lane: packs a winning story's headline bytes and writes its record.
-module wt_capture_lane
+module wt_csr_capture_lane
   import wt_pkg::*;
 #(
     parameter type story_rec_t = wt_story_rec_t,
@@ -253,32 +253,32 @@ module wt_capture_lane
   a_keep_contiguous :
   assert property (@(posedge clk) disable iff (!rst_n) beat_q.valid |->
                    ((beat_q.keep >> first_byte) & ((beat_q.keep >> first_byte) + 1'b1)) == '0)
-  else $error("wt_capture_lane: headline bytes of a beat are not contiguous");
+  else $error("wt_csr_capture_lane: headline bytes of a beat are not contiguous");
 
   a_data_room :
   assert property (@(posedge clk) disable iff (!rst_n || !cross_rst_n) data_push |->
                    data_free != '0)
-  else $error("wt_capture_lane: data word pushed without room");
+  else $error("wt_csr_capture_lane: data word pushed without room");
 
   a_header_room :
   assert property (@(posedge clk) disable iff (!rst_n || !cross_rst_n) header_push |->
                    header_free != '0)
-  else $error("wt_capture_lane: header pushed without room");
+  else $error("wt_csr_capture_lane: header pushed without room");
 
   a_length_bound :
   assert property (@(posedge clk) disable iff (!rst_n || !cross_rst_n) state != IDLE |->
                    length <= WT_HL_LEN_W'(HEADLINE_MAX))
-  else $error("wt_capture_lane: headline over 256 bytes");
+  else $error("wt_csr_capture_lane: headline over 256 bytes");
 
   a_words_match :
   assert property (@(posedge clk) disable iff (!rst_n || !cross_rst_n) header_push |->
                    words == padded_words(
       length
   ))
-  else $error("wt_capture_lane: data words do not match the record length");
+  else $error("wt_csr_capture_lane: data words do not match the record length");
 
   a_one_push_source :
   assert property (@(posedge clk) disable iff (!rst_n || !cross_rst_n) !(beat_push && flush_push))
-  else $error("wt_capture_lane: beat and flush words in one cycle");
+  else $error("wt_csr_capture_lane: beat and flush words in one cycle");
 
 endmodule
