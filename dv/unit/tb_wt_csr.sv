@@ -2010,6 +2010,7 @@ module tb_wt_csr;
     // A line reset while C2H1 sends a record, and the loader discarding H2C0 records after it
     static task automatic test_capture_reset();
       longint drops;
+      logic [63:0] data;
       int records_before;
       int waited;
       $display("[%0t] line reset while C2H1 sends a capture record", $time);
@@ -2063,7 +2064,27 @@ module tb_wt_csr;
       wait_commits("H2C0 commit after RESUME");
       line_idle(1'b1);
       check_counters("capture line reset", 1'b1, 0, 0, drops);
-      bar_write(WT_REG_CONTROL, 8, 64'h0);
+      // stories won during a host reset are counted as dropped, and CONTROL is cleared by it
+      bar_write(WT_REG_CONTROL, 8, 64'h2);
+      host_idle();
+      bar_read(WT_REG_COUNTER + 16'(int'(WT_CNT_CAPTURE_DROPPED) * 8), 8, data);
+      fork
+        host_reset(200);
+        begin
+          repeat (20) @(negedge clk);
+          capture_story(0, 60, 2, 60, 1'b0, 1, 1'b0);
+          capture_story(1, 20, 0, 20, 1'b0, 0, 1'b0);
+        end
+      join
+      host_release();
+      repeat (20) @(posedge clk_host);
+      bar_write(WT_REG_LOADER, 8, LOADER_RESUME);
+      capture_story(0, 30, 0, 30, 1'b0, 0, 1'b0);
+      repeat (50) @(posedge clk_host);
+      expect_read(WT_REG_COUNTER + 16'(int'(WT_CNT_CAPTURE_DROPPED) * 8), data + 64'd2,
+                  "CAPTURE_DROPPED after stories in host reset");
+      expect_read(WT_REG_CONTROL, 64'd0, "CONTROL after host reset");
+      count_total[WT_CNT_CAPTURE_DROPPED] += 2;
       random_done();
     endtask
 
