@@ -3082,6 +3082,11 @@ Errors and resets
      - sent late, ``ORDER_LATE`` with the delay
    * - unsupported BAR0 access
      - UR completion for a read, discarded write and BAD_ACCESS
+   * - table-write or commit record, from BAR0 or H2C0, while LOADER.DISCARD
+       is set
+     - record discarded and counted in LOADER
+   * - capture record cut by a crossing reset while on C2H1
+     - finished with zero words, ``user`` set on its last beat
    * - completion error or timeout
      - tag retired with an error, channel drained and halted
 
