@@ -883,12 +883,71 @@ module tb_wt_dma_chan;
     end
   endtask
 
+  // PHASE 6: HOST RESET IN MID-TRAFFIC AND AN ACCESS IN THE FIRST CYCLE AFTER IT
+  task automatic phase_reset();
+    int n1;
+    logic [63:0] v;
+    int waited;
+    $display("phase: host reset in mid-traffic");
+    reset_all();
+    n1 = build_h2c(1, 20, 500, 3000, 1'b0);
+    build_c2h_ring(2, 20, 256, 1024);
+    start_ring(1, 5, n1, CTL_RUN | CTL_WB_EN, 64'h0000_0003_0000_0000);
+    start_ring(6, 5, 20, CTL_RUN);
+    c2h_traffic(2, 10, 1, 600);
+    repeat (800) @(posedge clk);
+    #1;
+    rst_n = 1'b0;
+    for (int i = 0; i < 4; i++) begin
+      @(negedge clk);
+      if (h2c != '0 || c2h_ready != '0) begin
+        fail("H2C beat or C2H ready during the host reset");
+      end
+    end
+    for (int c = 0; c < DIR; c++) begin
+      h2c_expect[c].delete();
+      c2h_queue[c].delete();
+      c2h[c] = '0;
+    end
+    @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    reg_req.valid = 1'b1;
+    reg_req.write = 1'b0;
+    reg_req.addr = chan_reg(1, R_STATUS);
+    reg_req.be = 8'hff;
+    @(posedge clk);
+    #1;
+    reg_req.valid = 1'b0;
+    waited = 0;
+    while (!reg_rsp.valid && waited < 5) begin
+      @(posedge clk);
+      #1;
+      waited++;
+    end
+    if (!reg_rsp.valid || reg_rsp.data != 64'd0) begin
+      fail($sformatf("first access after the reset: valid %b data %h", reg_rsp.valid,
+                     reg_rsp.data));
+    end
+    expect_reg(chan_reg(1, R_HEAD), 64'd0, "HEAD after the host reset");
+    expect_reg(chan_reg(1, R_CONTROL), 64'd0, "CONTROL after the host reset");
+    expect_reg(chan_reg(6, R_RING_SIZE), 64'd4, "RING_SIZE after the host reset");
+
+    // the channel runs again from a new ring
+    h2c_bytes[1] = 0;
+    n1 = build_h2c(1, 8, 100, 2000, 1'b0);
+    start_ring(1, 4, n1, CTL_RUN);
+    wait_h2c_empty(1);
+    wait_head(1, n1);
+  endtask
+
   initial begin
     phase_registers();
     phase_traffic();
     phase_msix();
     phase_errors();
     phase_throughput();
+    phase_reset();
     if (errors == 0) begin
       $display("PASS tb_wt_dma_chan");
     end else begin
