@@ -12,21 +12,21 @@ module wt_dma
     parameter type reg_req_t = wt_reg_req_t,
     parameter type reg_rsp_t = wt_reg_rsp_t
 ) (
-    input  logic                clk,
-    input  logic                rst_n,
-    output req_beat_t           rq,
-    input  logic                rq_ready,
-    input  cpl_beat_t           rc,
-    output logic                rc_ready,
-    input  wt_credit_t          credit,
-    input  wt_link_t            link,
-    input  reg_req_t            reg_req,
-    output reg_rsp_t            reg_rsp,
-    output stream_t       [3:0] h2c,
-    input  logic          [3:0] h2c_ready,
-    input  stream_t       [3:0] c2h,
-    output logic          [3:0] c2h_ready,
-    input  logic                err_event
+    input  logic             clk,
+    input  logic             rst_n,
+    output req_beat_t        rq,
+    input  logic             rq_ready,
+    input  cpl_beat_t        rc,
+    output logic             rc_ready,
+    input  wt_credit_t       credit,
+    input  wt_link_t         link,
+    input  reg_req_t         reg_req,
+    output reg_rsp_t         reg_rsp,
+    output stream_t    [3:0] h2c,
+    input  logic       [3:0] h2c_ready,
+    input  stream_t    [3:0] c2h,
+    output logic       [3:0] c2h_ready,
+    input  logic             err_event
 );
 
   localparam int unsigned CHANS = WT_DMA_CHANS;
@@ -204,13 +204,13 @@ module wt_dma
     for (int c = 0; c < CHANS; c++) begin
       vector_events[c] = irq_event[c];
       vector_enable[c] = irq_enable[c];
-      vector_count[c] = irq_count[c];
-      vector_time[c] = irq_time[c];
+      vector_count[c]  = irq_count[c];
+      vector_time[c]   = irq_time[c];
     end
     vector_events[ERR_VECTOR] = err_event;
     vector_enable[ERR_VECTOR] = err_enable;
-    vector_count[ERR_VECTOR] = err_count;
-    vector_time[ERR_VECTOR] = err_time;
+    vector_count[ERR_VECTOR]  = err_count;
+    vector_time[ERR_VECTOR]   = err_time;
   end
 
   wt_dma_msix u_msix (
@@ -264,7 +264,7 @@ module wt_dma
   );
 
   // ASSERTIONS
-  logic [CHANS-1:0] rd_asked;
+  logic [  CHANS-1:0] rd_asked;
   logic [SOURCES-1:0] wr_asked;
 
   always_comb begin

@@ -2,10 +2,10 @@
 module wt_dma_c2h
   import wt_pkg::*;
 #(
-    parameter type stream_t = wt_stream_t,
-    parameter int unsigned CHAN = 0,            // C2H index, 0 event log, 1 capture
-    parameter int unsigned FIFO_WORDS = 64,     // 32-byte words awaiting their write
-    parameter int unsigned JOB_DEPTH = 8,       // queued writes
+    parameter type         stream_t   = wt_stream_t,
+    parameter int unsigned CHAN       = 0,            // C2H index, 0 event log, 1 capture
+    parameter int unsigned FIFO_WORDS = 64,           // 32-byte words awaiting their write
+    parameter int unsigned JOB_DEPTH  = 8,            // queued writes
     parameter int unsigned DESC_DEPTH = 8
 ) (
     input logic clk,
@@ -48,7 +48,7 @@ module wt_dma_c2h
 );
 
   localparam int unsigned ENGINE_CHAN = CHAN + 4;
-  localparam bit RECORDS = (CHAN < 2);           // records never span buffers
+  localparam bit RECORDS = (CHAN < 2);  // records never span buffers
   localparam int unsigned EVENT_BYTES = 64;
   localparam int unsigned CAPTURE_UNIT = 32;
   localparam int unsigned FIFO_PTR_W = $clog2(FIFO_WORDS);
@@ -56,7 +56,7 @@ module wt_dma_c2h
   localparam int unsigned JOB_PTR_W = $clog2(JOB_DEPTH);
   localparam int unsigned JOB_CNT_W = JOB_PTR_W + 1;
   localparam int unsigned OUTSTANDING_W = 4;
-  localparam int unsigned SEG_W = 10;            // write length, up to 512 bytes
+  localparam int unsigned SEG_W = 10;  // write length, up to 512 bytes
 
   // Write kinds
   typedef enum logic [1:0] {
@@ -154,9 +154,9 @@ module wt_dma_c2h
         rd_req.valid <= 1'b0;
       end else if (fetch_take) begin
         rd_req.valid <= 1'b1;
-        rd_req.addr <= fetch_addr;
+        rd_req.addr  <= fetch_addr;
         rd_req.bytes <= fetch_bytes;
-        rd_req.desc <= 1'b1;
+        rd_req.desc  <= 1'b1;
       end
       outstanding <= outstanding + OUTSTANDING_W'(rd_req.valid && rd_grant)
           - OUTSTANDING_W'(mine && rd_data.last);
@@ -197,8 +197,8 @@ module wt_dma_c2h
       mid_record <= 1'b0;
     end else begin
       in_count <= in_count + 2'(in_push) - 2'(in_pop);
-      in_wptr <= in_wptr ^ in_push;
-      in_rptr <= in_rptr ^ in_pop;
+      in_wptr  <= in_wptr ^ in_push;
+      in_rptr  <= in_rptr ^ in_pop;
       if (in_push) begin
         mid_record <= !c2h.last;
       end
@@ -305,10 +305,10 @@ module wt_dma_c2h
   logic status_eop;
   logic status_user;
 
-  assign data_bytes = accept ? (seg_bytes + SEG_W'(beat_bytes)) : seg_bytes;
-  assign push_data = (accept && seg_end) || (close && (seg_bytes != '0));
+  assign data_bytes  = accept ? (seg_bytes + SEG_W'(beat_bytes)) : seg_bytes;
+  assign push_data   = (accept && seg_end) || (close && (seg_bytes != '0));
   assign push_status = (accept && buffer_end) || close;
-  assign status_eop = accept && end_by_last;
+  assign status_eop  = accept && end_by_last;
   assign status_user = accept && end_by_last && beat.user;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -331,20 +331,20 @@ module wt_dma_c2h
     end else begin
       if (desc_pop && !buffer_bad) begin
         buf_valid <= 1'b1;
-        buf_len <= desc_len;
-        buf_fill <= '0;
+        buf_len   <= desc_len;
+        buf_fill  <= '0;
         buf_index <= desc_index;
-        buf_irq <= desc_irq;
+        buf_irq   <= desc_irq;
         beat_addr <= desc_addr;
-        seg_addr <= desc_addr;
+        seg_addr  <= desc_addr;
         seg_bytes <= '0;
-        assembly <= '0;
+        assembly  <= '0;
       end else if (accept) begin
         buf_fill <= fill_next;
         beat_addr <= beat_addr + 64'd8;
         at_boundary <= beat.last;
         if (seg_end) begin
-          seg_addr <= beat_addr + 64'd8;
+          seg_addr  <= beat_addr + 64'd8;
           seg_bytes <= '0;
         end else begin
           seg_bytes <= data_bytes;
@@ -360,7 +360,7 @@ module wt_dma_c2h
       end else if (close) begin
         buf_valid <= 1'b0;
         seg_bytes <= '0;
-        assembly <= '0;
+        assembly  <= '0;
       end
     end
   end
@@ -400,12 +400,12 @@ module wt_dma_c2h
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      job_wptr <= '0;
-      job_rptr <= '0;
+      job_wptr  <= '0;
+      job_rptr  <= '0;
       job_count <= '0;
     end else if (flush) begin
-      job_wptr <= '0;
-      job_rptr <= '0;
+      job_wptr  <= '0;
+      job_rptr  <= '0;
       job_count <= '0;
     end else begin
       job_wptr <= job_wptr + JOB_PTR_W'(push_data) + JOB_PTR_W'(push_status);
@@ -532,7 +532,7 @@ module wt_dma_c2h
         granted <= !(wr_pop && beats_left == 6'd1);
       end else if (wr_req.valid && chan_stop) begin
         wr_req.valid <= 1'b0;
-        beats_left <= '0;
+        beats_left   <= '0;
       end else if (load_head) begin
         wr_req.valid <= 1'b1;
         wr_req.addr <= {wb_addr[63:3], 3'b000};
@@ -557,19 +557,20 @@ module wt_dma_c2h
           wr_req.first_be <= 4'hf;
           wr_req.last_be <= 4'hf;
           wr_kind <= KIND_STATUS;
-          wr_payload <= {29'd0, job_user[job_rptr], job_eop[job_rptr], 1'b1,
-                         7'd0, job_count_bytes[job_rptr]};
+          wr_payload <= {
+            29'd0, job_user[job_rptr], job_eop[job_rptr], 1'b1, 7'd0, job_count_bytes[job_rptr]
+          };
         end
       end
 
       if (load_head || (load_job && job_kind[job_rptr] != KIND_DATA)) begin
-        beats_left <= 6'd1;
+        beats_left  <= 6'd1;
         dwords_left <= 11'd2;
       end else if (load_job) begin
-        beats_left <= head_words;
+        beats_left  <= head_words;
         dwords_left <= head_dwords;
       end else if (wr_pop) begin
-        beats_left <= beats_left - 6'd1;
+        beats_left  <= beats_left - 6'd1;
         dwords_left <= (dwords_left > 11'd8) ? (dwords_left - 11'd8) : 11'd0;
         if (beats_left == 6'd1) begin
           granted <= 1'b0;
@@ -598,7 +599,9 @@ module wt_dma_c2h
   // ASSERTIONS
   a_rd_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_req.valid && !rd_grant && !chan_stop && !flush |=> rd_req.valid && $stable(rd_req))
+      rd_req.valid && !rd_grant && !chan_stop && !flush |=> rd_req.valid && $stable(
+      rd_req
+  ))
   else $error("wt_dma_c2h: read request changed before its grant");
 
   a_rd_grant_valid :
@@ -607,7 +610,9 @@ module wt_dma_c2h
 
   a_wr_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wr_req.valid && !wr_grant && !chan_stop && !flush |=> wr_req.valid && $stable(wr_req))
+      wr_req.valid && !wr_grant && !chan_stop && !flush |=> wr_req.valid && $stable(
+      wr_req
+  ))
   else $error("wt_dma_c2h: write request changed before its grant");
 
   a_wr_grant_valid :

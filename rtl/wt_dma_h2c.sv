@@ -2,10 +2,10 @@
 module wt_dma_h2c
   import wt_pkg::*;
 #(
-    parameter type stream_t = wt_stream_t,
-    parameter int unsigned CHAN = 0,            // H2C index, 0 feeds the table loader
-    parameter int unsigned FIFO_WORDS = 128,    // 32-byte words of read data
-    parameter int unsigned INFO_DEPTH = 16,     // descriptors with data in flight
+    parameter type         stream_t   = wt_stream_t,
+    parameter int unsigned CHAN       = 0,            // H2C index, 0 feeds the table loader
+    parameter int unsigned FIFO_WORDS = 128,          // 32-byte words of read data
+    parameter int unsigned INFO_DEPTH = 16,           // descriptors with data in flight
     parameter int unsigned DESC_DEPTH = 8
 ) (
     input logic clk,
@@ -54,7 +54,7 @@ module wt_dma_h2c
   localparam int unsigned INFO_CNT_W = INFO_PTR_W + 1;
   localparam int unsigned READ_WORDS_W = 6;
   localparam int unsigned OUTSTANDING_W = 7;
-  localparam int unsigned RECORD_BYTES = 16;      // table-write record on H2C0
+  localparam int unsigned RECORD_BYTES = 16;  // table-write record on H2C0
   localparam int unsigned BEAT_BYTES = WT_BEAT_BYTES;
 
   // RING
@@ -184,14 +184,14 @@ module wt_dma_h2c
       rd_req.valid <= 1'b0;
     end else if (fetch_take) begin
       rd_req.valid <= 1'b1;
-      rd_req.addr <= fetch_addr;
+      rd_req.addr  <= fetch_addr;
       rd_req.bytes <= fetch_bytes;
-      rd_req.desc <= 1'b1;
+      rd_req.desc  <= 1'b1;
     end else if (data_take) begin
       rd_req.valid <= 1'b1;
-      rd_req.addr <= cur_addr;
+      rd_req.addr  <= cur_addr;
       rd_req.bytes <= read_bytes;
-      rd_req.desc <= 1'b0;
+      rd_req.desc  <= 1'b0;
     end
   end
 
@@ -202,13 +202,13 @@ module wt_dma_h2c
       cur_left <= '0;
       outstanding <= '0;
     end else if (flush) begin
-      cur_valid <= 1'b0;
+      cur_valid   <= 1'b0;
       outstanding <= '0;
     end else begin
       if (desc_pop && !desc_length_bad) begin
         cur_valid <= 1'b1;
-        cur_addr <= desc_addr;
-        cur_left <= desc_len;
+        cur_addr  <= desc_addr;
+        cur_left  <= desc_len;
       end else if (data_take) begin
         cur_addr <= cur_addr + 64'(read_bytes);
         cur_left <= cur_left - 25'(read_bytes);
@@ -244,16 +244,16 @@ module wt_dma_h2c
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      info_wptr <= '0;
-      info_rptr <= '0;
+      info_wptr  <= '0;
+      info_rptr  <= '0;
       info_count <= '0;
     end else if (flush) begin
-      info_wptr <= '0;
-      info_rptr <= '0;
+      info_wptr  <= '0;
+      info_rptr  <= '0;
       info_count <= '0;
     end else begin
-      info_wptr <= info_wptr + INFO_PTR_W'(info_push);
-      info_rptr <= info_rptr + INFO_PTR_W'(info_pop);
+      info_wptr  <= info_wptr + INFO_PTR_W'(info_push);
+      info_rptr  <= info_rptr + INFO_PTR_W'(info_pop);
       info_count <= info_count + INFO_CNT_W'(info_push) - INFO_CNT_W'(info_pop);
     end
   end
@@ -363,7 +363,7 @@ module wt_dma_h2c
     end
   end
 
-  assign info_pop = emit && pack_last;
+  assign info_pop  = emit && pack_last;
   assign desc_done = info_pop;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -380,7 +380,7 @@ module wt_dma_h2c
         pack_left <= info_len[info_rptr];
       end
     end else if (emit) begin
-      pack_pos <= 5'(pos_next);
+      pack_pos  <= 5'(pos_next);
       pack_left <= pack_left - 25'(take_bytes);
       if (pack_last) begin
         pack_active <= 1'b0;
@@ -395,10 +395,10 @@ module wt_dma_h2c
       h2c <= '0;
     end else if (emit) begin
       h2c.valid <= 1'b1;
-      h2c.data <= beat_data;
-      h2c.keep <= beat_keep;
-      h2c.last <= pack_last && info_eop[info_rptr];
-      h2c.user <= 1'b0;
+      h2c.data  <= beat_data;
+      h2c.keep  <= beat_keep;
+      h2c.last  <= pack_last && info_eop[info_rptr];
+      h2c.user  <= 1'b0;
     end else if (h2c_ready) begin
       h2c.valid <= 1'b0;
     end
@@ -457,7 +457,9 @@ module wt_dma_h2c
   // ASSERTIONS
   a_rd_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_req.valid && !rd_grant && !chan_stop && !flush |=> rd_req.valid && $stable(rd_req))
+      rd_req.valid && !rd_grant && !chan_stop && !flush |=> rd_req.valid && $stable(
+      rd_req
+  ))
   else $error("wt_dma_h2c: read request changed before its grant");
 
   a_rd_grant_valid :
@@ -471,7 +473,9 @@ module wt_dma_h2c
 
   a_wr_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wr_req.valid && !wr_grant && !chan_stop && !flush |=> wr_req.valid && $stable(wr_req))
+      wr_req.valid && !wr_grant && !chan_stop && !flush |=> wr_req.valid && $stable(
+      wr_req
+  ))
   else $error("wt_dma_h2c: write request changed before its grant");
 
   a_wr_pop_owned :
@@ -494,7 +498,9 @@ module wt_dma_h2c
 
   a_stream_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      h2c.valid && !h2c_ready && !flush |=> h2c.valid && $stable(h2c))
+      h2c.valid && !h2c_ready && !flush |=> h2c.valid && $stable(
+      h2c
+  ))
   else $error("wt_dma_h2c: stream beat changed before it was taken");
 
   a_window_count :

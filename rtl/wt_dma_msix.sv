@@ -9,7 +9,7 @@ module wt_dma_msix
     input logic rst_n,
 
     input wt_link_t       link,
-    input logic     [9:0] tick_cycles,  // host cycles per microsecond
+    input logic     [9:0] tick_cycles, // host cycles per microsecond
 
     // COALESCING
     input logic [VECTORS-1:0]       events,
@@ -47,32 +47,36 @@ module wt_dma_msix
       addr_high <= '0;
       message <= '0;
       masked <= '1;
-    end else if (table_write && (32'(table_entry) < VECTORS)) begin
-      if (!table_word) begin
-        if (table_be[0]) begin
-          addr_low[table_entry] <= table_wdata[31:2];
-        end
-        if (table_be[4]) begin
-          addr_high[table_entry] <= table_wdata[63:32];
-        end
-      end else begin
-        if (table_be[0]) begin
-          message[table_entry] <= table_wdata[31:0];
-        end
-        if (table_be[4]) begin
-          masked[table_entry] <= table_wdata[32];
+    end else begin
+      for (int v = 0; v < VECTORS; v++) begin
+        if (table_write && (table_entry == ENTRY_W'(v))) begin
+          if (!table_word) begin
+            if (table_be[0]) begin
+              addr_low[v] <= table_wdata[31:2];
+            end
+            if (table_be[4]) begin
+              addr_high[v] <= table_wdata[63:32];
+            end
+          end else begin
+            if (table_be[0]) begin
+              message[v] <= table_wdata[31:0];
+            end
+            if (table_be[4]) begin
+              masked[v] <= table_wdata[32];
+            end
+          end
         end
       end
     end
   end
 
+  // Entries are picked by compare, because 9 entries leave 4-bit indexes out of range.
   always_comb begin
     table_rdata = '0;
-    if (32'(table_entry) < VECTORS) begin
-      if (!table_word) begin
-        table_rdata = {addr_high[table_entry], addr_low[table_entry], 2'b00};
-      end else begin
-        table_rdata = {31'd0, masked[table_entry], message[table_entry]};
+    for (int v = 0; v < VECTORS; v++) begin
+      if (table_entry == ENTRY_W'(v)) begin
+        table_rdata = table_word ? {31'd0, masked[v], message[v]}
+            : {addr_high[v], addr_low[v], 2'b00};
       end
     end
   end
@@ -128,9 +132,8 @@ module wt_dma_msix
   assign send = pick_valid && link.msix_enable && !link.msix_mask && !busy;
 
   always_comb begin
-    sent = '0;
-    if (send) begin
-      sent[pick] = 1'b1;
+    for (int v = 0; v < VECTORS; v++) begin
+      sent[v] = send && (pick == ENTRY_W'(v));
     end
   end
 
@@ -169,6 +172,19 @@ module wt_dma_msix
   // MESSAGE WRITE
   logic [31:0] send_data;
   logic active;
+  logic [63:0] pick_addr;
+  logic [31:0] pick_message;
+
+  always_comb begin
+    pick_addr = '0;
+    pick_message = '0;
+    for (int v = 0; v < VECTORS; v++) begin
+      if (sent[v]) begin
+        pick_addr = {addr_high[v], addr_low[v], 2'b00};
+        pick_message = message[v];
+      end
+    end
+  end
 
   assign busy = wr_req.valid || active;
 
@@ -185,11 +201,11 @@ module wt_dma_msix
         active <= 1'b0;
       end else if (send) begin
         wr_req.valid <= 1'b1;
-        wr_req.addr <= {addr_high[pick], addr_low[pick], 2'b00};
+        wr_req.addr <= pick_addr;
         wr_req.dwords <= 11'd1;
         wr_req.first_be <= 4'hf;
         wr_req.last_be <= 4'h0;
-        send_data <= message[pick];
+        send_data <= pick_message;
       end
     end
   end
@@ -200,7 +216,9 @@ module wt_dma_msix
   // ASSERTIONS
   a_wr_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wr_req.valid && !wr_grant |=> wr_req.valid && $stable(wr_req))
+      wr_req.valid && !wr_grant |=> wr_req.valid && $stable(
+      wr_req
+  ))
   else $error("wt_dma_msix: write request changed before its grant");
 
   a_wr_grant_valid :
@@ -214,7 +232,7 @@ module wt_dma_msix
 
   a_send_allowed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      send |-> pending[pick] && !masked[pick] && link.msix_enable && !link.msix_mask)
+      send |-> ((sent & pending & ~masked) != '0) && link.msix_enable && !link.msix_mask)
   else $error("wt_dma_msix: message sent while masked or not pending");
 
   a_send_one :

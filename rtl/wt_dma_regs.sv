@@ -28,7 +28,7 @@ module wt_dma_regs
     output logic [CHANS-1:0]       abort_cmd,
     output logic [CHANS-1:0]       clear_cmd,
     output logic [CHANS-1:0]       head_we,
-    output logic [      15:0]      head_wdata,
+    output logic [     15:0]       head_wdata,
 
     // CHANNEL STATUS
     input logic          [CHANS-1:0][15:0] head,
@@ -37,11 +37,11 @@ module wt_dma_regs
     input logic          [CHANS-1:0][ 5:0] tags,
 
     // GLOBAL
-    output wt_dma_cfg_t        cfg,
-    output logic               err_enable,
-    output logic        [15:0] err_count,
-    output logic        [15:0] err_time,
-    input  wt_dma_stat_t       stat,
+    output wt_dma_cfg_t         cfg,
+    output logic                err_enable,
+    output logic         [15:0] err_count,
+    output logic         [15:0] err_time,
+    input  wt_dma_stat_t        stat,
 
     // MSI-X TABLE
     output logic               table_write,
@@ -97,30 +97,19 @@ module wt_dma_regs
   localparam logic [9:0] TICK_RESET = 10'd250;
   localparam logic [5:0] QUOTA_RESET = 6'd16;
 
-  // ACCESS STAGE
+  // ACCESS
+  // Writes take effect and reads are answered in the cycle after the access.
   logic req_valid;
   logic req_write;
   logic [13:0] req_addr;
   logic [7:0] req_be;
   logic [63:0] req_data;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      req_valid <= 1'b0;
-      req_write <= 1'b0;
-      req_addr <= '0;
-      req_be <= '0;
-      req_data <= '0;
-    end else begin
-      req_valid <= reg_req.valid;
-      if (reg_req.valid) begin
-        req_write <= reg_req.write;
-        req_addr <= 14'(reg_req.addr);
-        req_be <= reg_req.be;
-        req_data <= reg_req.data;
-      end
-    end
-  end
+  assign req_valid = reg_req.valid;
+  assign req_write = reg_req.write;
+  assign req_addr = 14'(reg_req.addr);
+  assign req_be = reg_req.be;
+  assign req_data = reg_req.data;
 
   // DECODE
   logic hit_chan;
@@ -213,7 +202,7 @@ module wt_dma_regs
   always_comb begin
     abort_cmd = '0;
     clear_cmd = '0;
-    head_we = '0;
+    head_we   = '0;
     if (chan_write && low_written && (word == R_CONTROL)) begin
       abort_cmd[chan] = req_data[C_ABORT];
       clear_cmd[chan] = req_data[C_CLEAR];
@@ -328,7 +317,7 @@ module wt_dma_regs
       reg_rsp <= '0;
     end else begin
       reg_rsp.valid <= req_valid;
-      reg_rsp.data <= (req_valid && !req_write) ? rdata : 64'd0;
+      reg_rsp.data  <= (req_valid && !req_write) ? rdata : 64'd0;
     end
   end
 
@@ -338,7 +327,7 @@ module wt_dma_regs
   else $error("wt_dma_regs: access valid for more than one cycle");
 
   a_answer :
-  assert property (@(posedge clk) disable iff (!rst_n) reg_req.valid |-> ##2 reg_rsp.valid)
+  assert property (@(posedge clk) disable iff (!rst_n) reg_req.valid |=> reg_rsp.valid)
   else $error("wt_dma_regs: access not answered");
 
   a_aligned :
@@ -348,7 +337,7 @@ module wt_dma_regs
   else $error("wt_dma_regs: unaligned access or unsupported byte enables");
 
   a_no_spurious :
-  assert property (@(posedge clk) disable iff (!rst_n) reg_rsp.valid |-> $past(req_valid))
+  assert property (@(posedge clk) disable iff (!rst_n) reg_rsp.valid |-> $past(reg_req.valid))
   else $error("wt_dma_regs: answer without an access");
 
 endmodule

@@ -2,8 +2,8 @@
 module wt_dma_ring
   import wt_pkg::*;
 #(
-    parameter  int unsigned DESC_DEPTH = 8,    // prefetched descriptors
-    parameter  int unsigned FETCH_MAX  = 4,    // descriptors per fetch, one 64-byte group
+    parameter int unsigned DESC_DEPTH = 8,  // prefetched descriptors
+    parameter int unsigned FETCH_MAX = 4,  // descriptors per fetch, one 64-byte group
     localparam int unsigned DESC_PTR_W = $clog2(DESC_DEPTH),
     localparam int unsigned DESC_CNT_W = DESC_PTR_W + 1
 ) (
@@ -32,12 +32,12 @@ module wt_dma_ring
     output logic        stop,
 
     // DESCRIPTOR FETCH
-    output logic                        fetch_valid,
-    output logic [                63:0] fetch_addr,
-    output logic [  WT_DMA_READ_W-1:0] fetch_bytes,
-    input  logic                        fetch_take,
-    input  logic                        desc_beat,    // rd_data is a descriptor beat of this channel
-    input  wt_dma_rd_data_t             rd_data,
+    output logic fetch_valid,
+    output logic [63:0] fetch_addr,
+    output logic [WT_DMA_READ_W-1:0] fetch_bytes,
+    input logic fetch_take,
+    input logic desc_beat,  // rd_data is a descriptor beat of this channel
+    input wt_dma_rd_data_t rd_data,
 
     // DESCRIPTORS TO THE DATA SIDE
     output logic        desc_valid,
@@ -45,7 +45,7 @@ module wt_dma_ring
     output logic [24:0] desc_len,
     output logic        desc_irq,
     output logic        desc_eop,
-    output logic        desc_bad,     // length 0 or above 2^24
+    output logic        desc_bad,    // length 0 or above 2^24
     output logic [15:0] desc_index,
     input  logic        desc_pop,
     input  logic        desc_error,
@@ -70,12 +70,13 @@ module wt_dma_ring
   localparam int unsigned DESC_BYTES = 16;
   localparam int unsigned FETCH_W = $clog2(FETCH_MAX) + 1;
   localparam logic [31:0] LEN_MAX = 32'h0100_0000;
-  localparam int unsigned STOP_SETTLE = 3;   // cycles of stop before drained is trusted
+  localparam int unsigned STOP_SETTLE = 3;  // cycles of stop before drained is trusted
 
   ring_state_e state_q;
   logic stopping;
   logic [1:0] stop_age;
   logic [15:0] mask;
+  logic [15:0] head_next;
   logic [15:0] fetch_index;
   logic [15:0] consume_index;
   logic [15:0] tail_masked;
@@ -111,6 +112,7 @@ module wt_dma_ring
   // RING ARITHMETIC
   assign mask = 16'((17'd1 << ring_size) - 17'd1);
   assign tail_masked = tail & mask;
+  assign head_next = ((head & mask) + 16'd1) & mask;
   assign available = (tail_masked - fetch_index) & mask;
   assign group_left = FETCH_W'(FETCH_MAX) - FETCH_W'(fetch_index & 16'(FETCH_MAX - 1));
   assign fetch_count = (available < 16'(group_left)) ? FETCH_W'(available) : group_left;
@@ -138,26 +140,26 @@ module wt_dma_ring
   always_ff @(posedge clk) begin
     if (push_count != 2'd0) begin
       store_addr[write_ptr] <= first_desc[63:0];
-      store_len[write_ptr] <= first_desc[88:64];
-      store_irq[write_ptr] <= first_desc[96];
-      store_eop[write_ptr] <= first_desc[97];
-      store_bad[write_ptr] <= desc_len_bad(first_desc);
+      store_len[write_ptr]  <= first_desc[88:64];
+      store_irq[write_ptr]  <= first_desc[96];
+      store_eop[write_ptr]  <= first_desc[97];
+      store_bad[write_ptr]  <= desc_len_bad(first_desc);
     end
     if (push_count == 2'd2) begin
       store_addr[write_ptr+1'b1] <= second_desc[63:0];
-      store_len[write_ptr+1'b1] <= second_desc[88:64];
-      store_irq[write_ptr+1'b1] <= second_desc[96];
-      store_eop[write_ptr+1'b1] <= second_desc[97];
-      store_bad[write_ptr+1'b1] <= desc_len_bad(second_desc);
+      store_len[write_ptr+1'b1]  <= second_desc[88:64];
+      store_irq[write_ptr+1'b1]  <= second_desc[96];
+      store_eop[write_ptr+1'b1]  <= second_desc[97];
+      store_bad[write_ptr+1'b1]  <= desc_len_bad(second_desc);
     end
   end
 
   assign desc_valid = (count != '0) && (state_q != ST_IDLE) && (state_q != ST_HALTED) && !stopping;
-  assign desc_addr = store_addr[read_ptr];
-  assign desc_len = store_len[read_ptr];
-  assign desc_irq = store_irq[read_ptr];
-  assign desc_eop = store_eop[read_ptr];
-  assign desc_bad = store_bad[read_ptr];
+  assign desc_addr  = store_addr[read_ptr];
+  assign desc_len   = store_len[read_ptr];
+  assign desc_irq   = store_irq[read_ptr];
+  assign desc_eop   = store_eop[read_ptr];
+  assign desc_bad   = store_bad[read_ptr];
   assign desc_index = consume_index;
 
   // STATE
@@ -254,16 +256,16 @@ module wt_dma_ring
       read_ptr <= '0;
     end else begin
       if (state_q == ST_IDLE && head_we) begin
-        head <= head_wdata & mask;
+        head <= head_wdata;
       end else if (desc_done) begin
-        head <= (head + 16'd1) & mask;
+        head <= head_next;
       end
 
       if (state_q == ST_IDLE || flush) begin
         fetch_index <= (state_q == ST_IDLE && head_we) ? (head_wdata & mask)
-            : (desc_done ? ((head + 16'd1) & mask) : head);
+            : (desc_done ? head_next : (head & mask));
         consume_index <= (state_q == ST_IDLE && head_we) ? (head_wdata & mask)
-            : (desc_done ? ((head + 16'd1) & mask) : head);
+            : (desc_done ? head_next : (head & mask));
         count <= '0;
         reserved <= '0;
         write_ptr <= '0;
@@ -298,8 +300,7 @@ module wt_dma_ring
   else $error("wt_dma_ring: fetch taken while none offered");
 
   a_count_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      32'(count) + 32'(reserved) <= DESC_DEPTH)
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(count) + 32'(reserved) <= DESC_DEPTH)
   else $error("wt_dma_ring: prefetch queue overflow");
 
   a_fetch_group :
@@ -308,8 +309,7 @@ module wt_dma_ring
   else $error("wt_dma_ring: fetch size out of range");
 
   a_stop_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      state_q == ST_HALTED |-> stopping)
+  assert property (@(posedge clk) disable iff (!rst_n) state_q == ST_HALTED |-> stopping)
   else $error("wt_dma_ring: halted without stop");
 
   a_done_not_idle :

@@ -201,13 +201,20 @@ module tb_wt_dma_chan;
         end else begin
           e = h2c_expect[c].pop_front();
           if (h2c[c].keep !== e.keep || h2c[c].last !== e.last || h2c[c].user !== 1'b0) begin
-            fail($sformatf("H2C%0d: keep %b last %b, expected keep %b last %b", c, h2c[c].keep,
-                           h2c[c].last, e.keep, e.last));
+            fail($sformatf(
+                 "H2C%0d: keep %b last %b, expected keep %b last %b",
+                 c,
+                 h2c[c].keep,
+                 h2c[c].last,
+                 e.keep,
+                 e.last
+                 ));
           end
           for (int b = 0; b < 8; b++) begin
             if (e.keep[b] && h2c[c].data[8*b+:8] !== e.data[8*b+:8]) begin
-              fail($sformatf("H2C%0d: byte %0d is %h, expected %h", c, b, h2c[c].data[8*b+:8],
-                             e.data[8*b+:8]));
+              fail($sformatf(
+                   "H2C%0d: byte %0d is %h, expected %h", c, b, h2c[c].data[8*b+:8], e.data[8*b+:8]
+                   ));
               break;
             end
           end
@@ -246,8 +253,9 @@ module tb_wt_dma_chan;
         void'(c2h_queue[c].pop_front());
         c2h[c].valid = 1'b0;
       end
-      if (!c2h[c].valid && c2h_queue[c].size() > 0
-          && $urandom_range(99, 0) < c2h_valid_pct[c]) begin
+      if (!c2h[c].valid && c2h_queue[c].size() > 0 && $urandom_range(
+              99, 0
+          ) < c2h_valid_pct[c]) begin
         c2h[c] = c2h_queue[c][0];
         c2h[c].valid = 1'b1;
       end
@@ -315,7 +323,7 @@ module tb_wt_dma_chan;
         len = (len + 15) / 16 * 16;
       end
       addr = aligned ? next : next + longint'($urandom_range(63, 0));
-      eop = (i == count - 1) || ($urandom_range(2, 0) == 0);
+      eop  = (i == count - 1) || ($urandom_range(2, 0) == 0);
       fill_random(addr, len);
       put_desc(c, i, addr, len, (i % 3) == 1, eop);
       expect_h2c(c, addr, len, eop);
@@ -342,9 +350,9 @@ module tb_wt_dma_chan;
   function automatic void model_close(input int c, input logic eop, input logic user);
     closed_t b;
     b.bytes = c2h_open_fill[c];
-    b.eop = eop;
-    b.user = user;
-    b.data = c2h_open_data[c];
+    b.eop   = eop;
+    b.user  = user;
+    b.data  = c2h_open_data[c];
     c2h_model[c].push_back(b);
     c2h_open_fill[c] = 0;
     c2h_open_data[c].delete();
@@ -390,9 +398,9 @@ module tb_wt_dma_chan;
     end
   endfunction
 
-  function automatic void c2h_traffic(input int c, input int units, input int min_packet,
+  function automatic void c2h_traffic(input int c, input int records, input int min_packet,
                                       input int max_packet);
-    for (int u = 0; u < units; u++) begin
+    for (int u = 0; u < records; u++) begin
       logic [7:0] bytes[$];
       logic user;
       int len;
@@ -402,7 +410,7 @@ module tb_wt_dma_chan;
       end else if (c == 1) begin
         len = 32 * $urandom_range(8, 1);
       end else begin
-        len = $urandom_range(max_packet, min_packet);
+        len  = $urandom_range(max_packet, min_packet);
         user = $urandom_range(1, 0);
       end
       for (int i = 0; i < len; i++) begin
@@ -459,8 +467,16 @@ module tb_wt_dma_chan;
       end
       for (int k = 0; k < b.bytes; k++) begin
         if (read_byte(c2h_buf_addr[c][i] + longint'(k)) !== b.data[k]) begin
-          fail($sformatf("C2H%0d buffer %0d byte %0d: %h, expected %h", c, i, k,
-                         read_byte(c2h_buf_addr[c][i] + longint'(k)), b.data[k]));
+          fail($sformatf(
+               "C2H%0d buffer %0d byte %0d: %h, expected %h",
+               c,
+               i,
+               k,
+               read_byte(
+                   c2h_buf_addr[c][i] + longint'(k)
+               ),
+               b.data[k]
+               ));
           break;
         end
       end
@@ -636,13 +652,20 @@ module tb_wt_dma_chan;
     for (int c = 0; c < DIR; c++) begin
       check_c2h(c, c2h_model[c].size());
       if (read_word(64'h0000_0003_0000_0000 + longint'(64 * c)) != 64'(h2c_count[c])) begin
-        fail($sformatf("H2C%0d head write-back %0d", c,
-                       read_word(64'h0000_0003_0000_0000 + longint'(64 * c))));
+        fail($sformatf(
+             "H2C%0d head write-back %0d", c, read_word(64'h0000_0003_0000_0000 + longint'(64 * c))
+             ));
       end
-      if (read_word(64'h0000_0003_0000_0000 + longint'(64 * (DIR + c)))
-          != 64'(c2h_model[c].size())) begin
-        fail($sformatf("C2H%0d head write-back %0d", c,
-                       read_word(64'h0000_0003_0000_0000 + longint'(64 * (DIR + c)))));
+      if (read_word(
+              64'h0000_0003_0000_0000 + longint'(64 * (DIR + c))
+          ) != 64'(c2h_model[c].size())) begin
+        fail($sformatf(
+             "C2H%0d head write-back %0d",
+             c,
+             read_word(
+                 64'h0000_0003_0000_0000 + longint'(64 * (DIR + c))
+             )
+             ));
       end
       expect_reg(chan_reg(c, R_STATUS), 64'(ST_RUNNING), "H2C still running");
     end
@@ -926,8 +949,8 @@ module tb_wt_dma_chan;
       waited++;
     end
     if (!reg_rsp.valid || reg_rsp.data != 64'd0) begin
-      fail($sformatf("first access after the reset: valid %b data %h", reg_rsp.valid,
-                     reg_rsp.data));
+      fail($sformatf("first access after the reset: valid %b data %h", reg_rsp.valid, reg_rsp.data
+           ));
     end
     expect_reg(chan_reg(1, R_HEAD), 64'd0, "HEAD after the host reset");
     expect_reg(chan_reg(1, R_CONTROL), 64'd0, "CONTROL after the host reset");

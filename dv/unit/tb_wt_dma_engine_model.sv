@@ -40,9 +40,9 @@ package tb_dma_host_pkg;
   write_log_t write_log[$];
 
   // Knobs
-  int read_latency = 250;       // cycles from grant to first data beat
-  int latency_spread = 0;       // extra random cycles per read
-  int fail_chan = -1;           // channel whose next read fails
+  int read_latency = 250;  // cycles from grant to first data beat
+  int latency_spread = 0;  // extra random cycles per read
+  int fail_chan = -1;  // channel whose next read fails
   logic [3:0] fail_cause = 4'd2;
   longint unsigned reads_granted[8];
   longint unsigned read_bytes[8];
@@ -155,10 +155,10 @@ module wt_dma_engine
       now++;
       rd_grant = '0;
       wr_grant = '0;
-      wr_pop = '0;
-      rd_data = '0;
+      wr_pop   = '0;
+      rd_data  = '0;
       chan_err = '0;
-      rq_busy = 1'b0;
+      rq_busy  = 1'b0;
 
       // Error recovery: stop high then low
       for (int c = 0; c < WT_DMA_CHANS; c++) begin
@@ -166,7 +166,7 @@ module wt_dma_engine
           stop_seen[c] = 1'b1;
         end
         if (errored[c] && stop_seen[c] && !chan_stop[c]) begin
-          errored[c] = 1'b0;
+          errored[c]   = 1'b0;
           stop_seen[c] = 1'b0;
         end
       end
@@ -191,10 +191,10 @@ module wt_dma_engine
             wr_dword_index = 0;
             wr_beats_left = (int'(wr_req[p].dwords) + 7) / 8;
             write_log.push_back('{p, wr_req[p].addr, int'(wr_req[p].dwords), wr_beat[p].data[31:0],
-                                  now});
+                                now});
             wr_pop[p] = 1'b1;
             take_beat();
-            rq_rr = (p + 1) % (WT_DMA_SOURCES + WT_DMA_CHANS);
+            rq_rr   = (p + 1) % (WT_DMA_SOURCES + WT_DMA_CHANS);
             rq_busy = 1'b1;
           end else if (p >= WT_DMA_SOURCES && usable_read(p - WT_DMA_SOURCES)) begin
             read_t r;
@@ -204,8 +204,8 @@ module wt_dma_engine
             r.addr = rd_req[c].addr;
             r.bytes = int'(rd_req[c].bytes);
             r.desc = rd_req[c].desc;
-            r.due = now + longint'(read_latency) + longint'(latency_spread > 0 ?
-                $urandom_range(latency_spread, 0) : 0);
+            r.due = now + longint'(read_latency) +
+                longint'(latency_spread > 0 ? $urandom_range(latency_spread, 0) : 0);
             r.fail = (fail_chan == c);
             if (r.fail) begin
               fail_chan = -1;
@@ -218,7 +218,7 @@ module wt_dma_engine
             live++;
             reads_granted[c]++;
             read_bytes[c] += longint'(r.bytes);
-            rq_rr = (p + 1) % (WT_DMA_SOURCES + WT_DMA_CHANS);
+            rq_rr   = (p + 1) % (WT_DMA_SOURCES + WT_DMA_CHANS);
             rq_busy = 1'b1;
           end
         end
@@ -239,10 +239,10 @@ module wt_dma_engine
               chan_err[c].cause = wt_dma_cause_e'(fail_cause);
               errored[c] = 1'b1;
             end else if (!chan_stop[c] && !errored[c]) begin
-              dl_chan = c;
-              dl_read = r;
+              dl_chan  = c;
+              dl_read  = r;
               dl_block = r.addr & ~longint'(31);
-              dl_end = r.addr + longint'(r.bytes);
+              dl_end   = r.addr + longint'(r.bytes);
               dl_first = 1'b1;
             end
           end
@@ -253,8 +253,8 @@ module wt_dma_engine
           dl_chan = -1;
         end else begin
           rd_data.valid = 1'b1;
-          rd_data.chan = WT_DMA_CHAN_W'(dl_chan);
-          rd_data.desc = dl_read.desc;
+          rd_data.chan  = WT_DMA_CHAN_W'(dl_chan);
+          rd_data.desc  = dl_read.desc;
           rd_data.first = dl_first;
           for (int i = 0; i < 32; i++) begin
             longint unsigned a;
