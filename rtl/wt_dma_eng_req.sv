@@ -149,10 +149,32 @@ module wt_dma_eng_req
   wt_dma_wr_req_t write;
   logic [WT_DMA_BEAT_W-1:0] write_beats;
 
+  wt_dma_wr_beat_t write_beat;
+  wt_dma_wr_beat_t stream_beat;
+  logic [DataCreditW-1:0] write_cost;
+
   assign write_src = (pick >= SrcW'(WT_DMA_CHANS)) ? $bits(
       write_src
   )'(pick - SrcW'(WT_DMA_CHANS)) : '0;
-  assign write = wr_req[write_src];
+
+  // Selects by compare, so no index passes the nine sources
+  always_comb begin
+    write = '0;
+    write_beat = '0;
+    write_cost = '0;
+    stream_beat = '0;
+    for (int unsigned s = 0; s < WT_DMA_SOURCES; s++) begin
+      if (write_src == $bits(write_src)'(s)) begin
+        write = wr_req[s];
+        write_beat = wr_beat[s];
+        write_cost = wr_cost[s];
+      end
+      if (wr_src_q == $bits(wr_src_q)'(s)) begin
+        stream_beat = wr_beat[s];
+      end
+    end
+  end
+
   assign write_beats = WT_DMA_BEAT_W'((DwordW'(write.dwords) + DwordW'(7)) >> 3);
 
   // BEAT
@@ -172,9 +194,11 @@ module wt_dma_eng_req
     if (rq_free && wr_active_q) begin
       rq_d.valid = 1'b1;
       rq_d.eop = wr_left_q == WT_DMA_BEAT_W'(1);
-      rq_d.dw_keep = wr_beat[wr_src_q].dw_keep;
-      rq_d.data = wr_beat[wr_src_q].data;
-      wr_pop[wr_src_q] = 1'b1;
+      rq_d.dw_keep = stream_beat.dw_keep;
+      rq_d.data = stream_beat.data;
+      for (int unsigned s = 0; s < WT_DMA_SOURCES; s++) begin
+        wr_pop[s] = wr_src_q == $bits(wr_src_q)'(s);
+      end
     end else if (pick_read) begin
       rq_d.valid = 1'b1;
       rq_d.sop = 1'b1;
@@ -198,8 +222,8 @@ module wt_dma_eng_req
       rq_d.valid = 1'b1;
       rq_d.sop = 1'b1;
       rq_d.eop = write_beats == WT_DMA_BEAT_W'(1);
-      rq_d.dw_keep = wr_beat[write_src].dw_keep;
-      rq_d.data = wr_beat[write_src].data;
+      rq_d.dw_keep = write_beat.dw_keep;
+      rq_d.data = write_beat.data;
       rq_d.hdr.kind = WT_TLP_MWR;
       rq_d.hdr.addr = write.addr;
       rq_d.hdr.dwords = write.dwords;
@@ -207,9 +231,11 @@ module wt_dma_eng_req
       rq_d.hdr.last_be = write.last_be;
       rq_d.hdr.requester_id = link.requester_id;
       cost_d.posted_hdr = 1'b1;
-      cost_d.posted_data = wr_cost[write_src];
-      wr_grant[write_src] = 1'b1;
-      wr_pop[write_src] = 1'b1;
+      cost_d.posted_data = write_cost;
+      for (int unsigned s = 0; s < WT_DMA_SOURCES; s++) begin
+        wr_grant[s] = write_src == $bits(write_src)'(s);
+        wr_pop[s]   = write_src == $bits(write_src)'(s);
+      end
     end
   end
 
@@ -273,16 +299,18 @@ module wt_dma_eng_req
   assert property (@(posedge clk) disable iff (!rst_n) (rd_grant != '0) || (wr_grant != '0) |-> link_ok)
   else $error("wt_dma_eng_req: request issued while the link is down or bus mastering is off");
 
-  a_eop_last :
-  assert property (@(posedge clk) disable iff (!rst_n) rq.valid && rq.eop && rq_ready |=> !wr_active_q)
-  else $error("wt_dma_eng_req: write still streaming after its last beat");
+  a_no_grant_streaming :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_active_q |-> !pick_valid)
+  else $error("wt_dma_eng_req: request granted while a write is streaming");
 
   for (genvar c = 0; c < WT_DMA_CHANS; c++) begin : g_assert_read
+    // A stopped or failed channel may withdraw its request.
     a_rd_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
-        rd_req[c].valid && !rd_grant[c] |=> rd_req[c].valid && $stable(
+        rd_req[c].valid && !rd_grant[c] && !chan_block[c] |=>
+        chan_block[c] || (rd_req[c].valid && $stable(
         rd_req[c]
-    ))
+    )))
     else $error("wt_dma_eng_req: read request %0d changed before its grant", c);
 
     a_rd_size :
@@ -302,12 +330,23 @@ module wt_dma_eng_req
   end
 
   for (genvar s = 0; s < WT_DMA_SOURCES; s++) begin : g_assert_write
-    a_wr_stable :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        wr_req[s].valid && !wr_grant[s] |=> wr_req[s].valid && $stable(
-        wr_req[s]
-    ))
-    else $error("wt_dma_eng_req: write request %0d changed before its grant", s);
+    // A stopped or failed channel may withdraw its request.
+    if (s < WT_DMA_CHANS) begin : g_chan
+      a_wr_stable :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          wr_req[s].valid && !wr_grant[s] && !chan_block[s] |=>
+          chan_block[s] || (wr_req[s].valid && $stable(
+          wr_req[s]
+      )))
+      else $error("wt_dma_eng_req: write request %0d changed before its grant", s);
+    end else begin : g_msix
+      a_wr_stable :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          wr_req[s].valid && !wr_grant[s] |=> wr_req[s].valid && $stable(
+          wr_req[s]
+      ))
+      else $error("wt_dma_eng_req: write request %0d changed before its grant", s);
+    end
 
     a_wr_size :
     assert property (@(posedge clk) disable iff (!rst_n)
