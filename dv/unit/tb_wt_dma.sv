@@ -110,6 +110,7 @@ module tb_wt_dma;
   string first_error = "";
   longint cycle = 0;
   string phase = "start";
+  bit trace = 1'b0;
 
   // HOST MEMORY
   // Bytes never written read as a hash of their address, so buffers need no fill.
@@ -318,6 +319,11 @@ module tb_wt_dma;
       if (errors <= 30) begin
         $display("[cycle %0d, %s] error: %s", cycle, phase, message);
       end
+    endfunction
+
+    static function automatic void enter(input string name);
+      phase = name;
+      $display("[cycle %0d] %s", cycle, name);
     endfunction
 
     static function automatic void check(input bit condition, input string message);
@@ -704,6 +710,10 @@ module tb_wt_dma;
           amb: 1'b0
       };
       idx_read[index] = id;
+      if (trace) begin
+        $display("[cycle %0d] MRd tag %h %s %s at %h, %0d bytes", cycle, h.tag, cname(k), desc ? "descriptors" : "data",
+                 start, bytes);
+      end
       chan_reads[k].push_back(id);
       prune(k);
       plan_read(id);
@@ -1008,6 +1018,10 @@ module tb_wt_dma;
     static function automatic void delivered(input part_t p);
       int id = p.id;
       cpl_sent++;
+      if (trace) begin
+        $display("[cycle %0d] completion tag %h at %h, %0d bytes, byte count %0d, kind %0d", cycle, p.tag, p.addr, p.len,
+                 p.byte_count, p.kind);
+      end
       if (id < 0) begin
         int index = p.tag[WT_DMA_TAG_W-1:0];
         int cur = idx_read[index];
@@ -1540,7 +1554,7 @@ module tb_wt_dma;
     // TESTS
     static task automatic test_registers();
       int unmapped[8] = '{'h1248, 'h1300, 'h1ff8, 'h2090, 'h27f8, 'h2808, 'h2ff8, 'h1fc0};
-      phase = "registers";
+      enter("registers");
       for (int k = 0; k < CHANS; k++) begin
         expect_reg(creg(k, R_RING_BASE), 64'h0, {cname(k), " RING_BASE reset"});
         expect_reg(creg(k, R_RING_SIZE), 64'h4, {cname(k), " RING_SIZE reset"});
@@ -1659,14 +1673,14 @@ module tb_wt_dma;
     endtask
 
     static task automatic test_basic();
-      phase = "basic";
+      enter("basic");
       start_all(8, 1'b0, 1'b1);
       traffic(6, 1'b0, 200000);
       counters_check("basic traffic");
     endtask
 
     static task automatic test_random(input int rounds);
-      phase = "random";
+      enter("random");
       reorder = 1'b1;
       jitter = 400;
       part_gap = 30;
@@ -1694,7 +1708,7 @@ module tb_wt_dma;
 
     // Credits held at zero stop every request; the credit check runs on every TLP.
     static task automatic test_credits();
-      phase = "credits";
+      enter("credits");
       ph_max = 4;
       pd_max = 40;
       nph_max = 2;
@@ -1775,7 +1789,7 @@ module tb_wt_dma;
       int first;
       int second;
       int prior = newest_read(1, 1'b0);
-      phase = "M1";
+      enter("M1");
       hold_data[1] = 1'b1;
       post(1, 512, 1'b0, 1'b0);
       post(1, 512, 1'b0, 1'b1);
@@ -1799,7 +1813,7 @@ module tb_wt_dma;
 
     static task automatic test_m2();
       int id;
-      phase = "M2";
+      enter("M2");
       one_read(512, 0, id);
       resplit(id, '{0, 256});
       set_kind(id, 0, PART_POISON);
@@ -1827,7 +1841,7 @@ module tb_wt_dma;
       int id;
       int issues;
       int index;
-      phase = "M3";
+      enter("M3");
       set_engine(4, 2, 250);
       one_read(512, 0, id);
       index = rd[id].tag[WT_DMA_TAG_W-1:0];
@@ -1854,7 +1868,7 @@ module tb_wt_dma;
 
     static task automatic test_m4();
       int id;
-      phase = "M4";
+      enter("M4");
       set_engine(4, 2, 250);
       one_read(512, 0, id);
       resplit(id, '{0, 256});
@@ -1873,7 +1887,7 @@ module tb_wt_dma;
     static task automatic test_m5();
       int id;
       int cause;
-      phase = "M5";
+      enter("M5");
       set_engine(3, 1, 250);
       m5_matched = -1;
       one_read(512, 0, id);
@@ -1912,7 +1926,7 @@ module tb_wt_dma;
 
     static task automatic test_p1();
       int id;
-      phase = "P1";
+      enter("P1");
       // 32 then 64 bytes, one beat then two, on consecutive cycles
       one_read(96, 32, id);
       resplit(id, '{0, 32});
@@ -1954,7 +1968,7 @@ module tb_wt_dma;
       logic [63:0] prior;
       logic [63:0] later;
       int timed_out = 0;
-      phase = "P2";
+      enter("P2");
       set_engine(2, 1, 25);
       desc_latency = 4;
       for (int d = 20; d < 64; d++) begin
@@ -1987,7 +2001,7 @@ module tb_wt_dma;
       int a;
       int b;
       int cause;
-      phase = "P3";
+      enter("P3");
       set_engine(2, 1, 25);
       desc_latency = 4;
       latency = 4;
@@ -2020,7 +2034,7 @@ module tb_wt_dma;
     static task automatic test_abort();
       int cause;
       int msgs;
-      phase = "abort";
+      enter("abort");
       set_engine(8, 2, 250);
       stop_chan(1);
       h2c_flush(1);
@@ -2057,7 +2071,7 @@ module tb_wt_dma;
     // Completions of H2C1 go unanswered while the others run on.
     static task automatic test_timeout_isolation();
       int cause;
-      phase = "timeout isolation";
+      enter("timeout isolation");
       set_engine(6, 2, 250);
       err_chans = 8'b0000_0010;
       drop_pct = 300;
@@ -2094,7 +2108,7 @@ module tb_wt_dma;
       int state;
       int cause;
       int tags;
-      phase = "errors";
+      enter("errors");
       set_engine(10, 2, 250);
       for (int round = 0; round < 3; round++) begin
         err_chans = 8'b0000_1000;
@@ -2127,7 +2141,7 @@ module tb_wt_dma;
     // Length 0 and lengths above 2^24 halt the channel with cause 7.
     static task automatic test_desc_error();
       int cause;
-      phase = "descriptor error";
+      enter("descriptor error");
       post(2, 0, 1'b0, 1'b1);
       void'(h2c_exp[2].pop_back());
       doorbell(2);
@@ -2162,7 +2176,7 @@ module tb_wt_dma;
       logic [63:0] pba;
       int base;
       longint t0;
-      phase = "MSI-X";
+      enter("MSI-X");
       pkt_max = 300;
       // coalescing by count
       stop_chan(6);
@@ -2246,7 +2260,7 @@ module tb_wt_dma;
 
     static task automatic test_host_reset();
       logic [63:0] v;
-      phase = "host reset";
+      enter("host reset");
       reorder = 1'b1;
       jitter = 300;
       for (int k = 0; k < 4; k++) begin
@@ -2546,7 +2560,7 @@ module tb_wt_dma;
     real h2c_gbps;
     real c2h_gbps;
     int window = 25000;
-    phase = "throughput";
+    Tb::enter("throughput");
     link.max_read = 3'd2;
     link.max_payload = 3'd1;
     latency = 250;
@@ -2595,6 +2609,7 @@ module tb_wt_dma;
       mode = "full";
     end
     void'($urandom(seed));
+    trace = $test$plusargs("trace");
     $display("tb_wt_dma: seed %0d, mode %s", seed, mode);
 
     rst_n = 1'b1;
