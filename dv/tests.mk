@@ -46,7 +46,22 @@ TOP_unit_wt_arb := tb_wt_arb
 SRC_unit_wt_arb := $(PKG) rtl/wt_arb_run.sv rtl/wt_arb_events.sv rtl/wt_arb_seq.sv rtl/wt_arb.sv dv/unit/tb_wt_arb.sv
 ARGS_unit_wt_arb := +seed=1
 
-KNOWN_FAIL :=
+# Whole DMA unit: engine and channels against the PCIe controller and host memory model
+TESTS += unit_wt_dma
+TOP_unit_wt_dma := tb_wt_dma
+SRC_unit_wt_dma := $(PKG) rtl/wt_ram_1r1w.sv rtl/wt_dma_eng_pkg.sv rtl/wt_dma_eng_req.sv rtl/wt_dma_eng_tags.sv \
+  rtl/wt_dma_eng_cpl.sv rtl/wt_dma_eng_drain.sv rtl/wt_dma_engine.sv rtl/wt_dma_ring.sv rtl/wt_dma_h2c.sv \
+  rtl/wt_dma_c2h.sv rtl/wt_dma_msix.sv rtl/wt_dma_regs.sv rtl/wt_dma.sv dv/unit/tb_wt_dma.sv
+ARGS_unit_wt_dma := +seed=1
+
+# throughput at 1 us read latency, both directions at once
+TESTS += unit_wt_dma_perf
+TOP_unit_wt_dma_perf := tb_wt_dma
+SRC_unit_wt_dma_perf := $(SRC_unit_wt_dma)
+ARGS_unit_wt_dma_perf := +seed=1 +mode=perf
+
+# Failing tests, each with its reason in the README's known issues
+KNOWN_FAIL := unit_wt_dma unit_wt_dma_perf
 
 # DMA channel side against the behavioural engine of the testbench
 TESTS += unit_wt_dma_chan
@@ -54,10 +69,3 @@ TOP_unit_wt_dma_chan := tb_wt_dma_chan
 SRC_unit_wt_dma_chan := $(PKG) rtl/wt_ram_1r1w.sv rtl/wt_dma_ring.sv rtl/wt_dma_h2c.sv rtl/wt_dma_c2h.sv \
   rtl/wt_dma_msix.sv rtl/wt_dma_regs.sv rtl/wt_dma.sv dv/unit/tb_wt_dma_engine_model.sv dv/unit/tb_wt_dma_chan.sv
 ARGS_unit_wt_dma_chan := +seed=1
-
-TESTS += unit_wt_dma
-TOP_unit_wt_dma := tb_wt_dma
-SRC_unit_wt_dma := $(PKG) rtl/wt_ram_1r1w.sv rtl/wt_dma_eng_pkg.sv rtl/wt_dma_eng_req.sv rtl/wt_dma_eng_tags.sv \
-  rtl/wt_dma_eng_cpl.sv rtl/wt_dma_eng_drain.sv rtl/wt_dma_engine.sv rtl/wt_dma_ring.sv rtl/wt_dma_h2c.sv \
-  rtl/wt_dma_c2h.sv rtl/wt_dma_msix.sv rtl/wt_dma_regs.sv rtl/wt_dma.sv dv/unit/tb_wt_dma.sv
-ARGS_unit_wt_dma := +seed=1

@@ -111,6 +111,8 @@ module tb_wt_dma;
   longint cycle = 0;
   string phase = "start";
   bit trace = 1'b0;
+  int phase_errors = 0;
+  int phase_shown = 0;
 
   // HOST MEMORY
   // Bytes never written read as a hash of their address, so buffers need no fill.
@@ -316,13 +318,19 @@ module tb_wt_dma;
         first_error = message;
       end
       errors++;
-      if (errors <= 30) begin
+      phase_shown++;
+      if (phase_shown <= 8) begin
         $display("[cycle %0d, %s] error: %s", cycle, phase, message);
       end
     endfunction
 
     static function automatic void enter(input string name);
+      if (errors != phase_errors) begin
+        $display("[cycle %0d] %0d errors in phase %s", cycle, errors - phase_errors, phase);
+      end
       phase = name;
+      phase_errors = errors;
+      phase_shown = 0;
       $display("[cycle %0d] %s", cycle, name);
     endfunction
 
@@ -1814,6 +1822,8 @@ module tb_wt_dma;
     static task automatic test_m2();
       int id;
       enter("M2");
+      // the last part waits while every other index cycles, well inside the timeout
+      set_engine(2000, 4, 250);
       one_read(512, 0, id);
       resplit(id, '{0, 256});
       set_kind(id, 0, PART_POISON);
@@ -1835,6 +1845,7 @@ module tb_wt_dma;
       check_state(1, ST_HALTED, 3, "M2");
       counters_check("M2");
       restart(1);
+      set_engine(50, 4, 250);
     endtask
 
     static task automatic test_m3();
@@ -2290,10 +2301,9 @@ module tb_wt_dma;
     static task automatic reset_pulse(input int cycles);
       reset_first_value = '1;
       reset_request = cycles;
-      while (reset_request != 0 || in_reset) begin
+      while (reset_request != 0 || in_reset || reg_busy) begin
         @(posedge clk);
       end
-      wait_cycles(2);
       check(reset_first_value == 64'h4, $sformatf("access in the first cycle after reset read %h",
                                                   reset_first_value));
     endtask
@@ -2640,7 +2650,10 @@ module tb_wt_dma;
     reset_count = 10;
 
     wait (!in_reset);
-    Tb::wait_cycles(3);
+    Tb::wait_cycles(1);
+    while (reg_busy) begin
+      @(posedge clk);
+    end
     Tb::check(reset_first_value == 64'h4, $sformatf("access in the first cycle out of reset read %h",
                                                     reset_first_value));
     if (mode == "perf") begin
@@ -2670,6 +2683,7 @@ module tb_wt_dma;
       Tb::test_basic();
     end
 
+    Tb::enter("end");
     if (errors == 0 && checks > 0) begin
       $display("PASS tb_wt_dma (%0d checks, %0d reads, %0d writes, %0d completions, seed %0d)", checks, rd_tlps,
                wr_tlps, cpl_sent, seed);
