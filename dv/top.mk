@@ -41,7 +41,7 @@ $(TOP_DIR)/obj/Vwt_top.mk: $(TOP_RTL) $(RTL_F)
 	  > $(TOP_DIR)/verilate.log 2>&1 || { tail -40 $(TOP_DIR)/verilate.log; exit 1; }
 
 $(TOP_BIN): $(TOP_DIR)/obj/Vwt_top.mk $(TOP_MODEL_SRC) $(TOP_TB_SRC) $(TOP_HDR)
-	$(MAKE) -C $(TOP_DIR)/obj -f Vwt_top.mk -j 4 Vwt_top > $(TOP_DIR)/build.log 2>&1 \
+	$(MAKE) -C $(TOP_DIR)/obj -f Vwt_top.mk -j 3 Vwt_top > $(TOP_DIR)/build.log 2>&1 \
 	  || { tail -40 $(TOP_DIR)/build.log; exit 1; }
 
 # $(1) test name

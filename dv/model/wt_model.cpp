@@ -1197,8 +1197,8 @@ std::vector<bool> Model::order_step(int64_t c, const std::vector<int>& verdict_s
           story.started++;
           second_count_[second]++;
           o.started = true;
-          count(kCntOrders);
         }
+        count(kCntOrders);
         o.waiting = false;
         o.replay = false;
         o.info.starts++;
@@ -1217,8 +1217,8 @@ std::vector<bool> Model::order_step(int64_t c, const std::vector<int>& verdict_s
     }
   }
 
-  // line reset error beat
-  if (c == 0) {
+  // line reset error beat, in the second cycle out of reset
+  if (c == 1) {
     cur_ = kErrorBeat;
     pres = OrdBeat();
     pres.valid = true;

@@ -170,7 +170,7 @@ static std::vector<int64_t> starts(const ModelOutput& out) {
   std::vector<int64_t> cycles;
   // every beat is accepted in the cases that use this
   bool in_order = false;
-  for (size_t c = 1; c < out.stream.size(); c++) {
+  for (size_t c = 2; c < out.stream.size(); c++) {
     const OrdBeat& beat = out.stream[c];
     if (beat.valid && !in_order) cycles.push_back(static_cast<int64_t>(c));
     if (beat.valid) in_order = !beat.last;
@@ -356,9 +356,9 @@ static void test_single_order() {
             e->tod_fire == test_tod(trigger + 80) && e->tod_trigger == tod && e->tod_frame == test_tod(start) &&
             e->seq == 1000 && e->story == 0,
         "ORDER event");
-  // error beat at cycle 0
-  CHECK(out.stream[0].valid && out.stream[0].last && out.stream[0].user && out.stream[0].data == 0 &&
-            out.stream[0].keep == 0xFF && !out.stream[1].valid,
+  // error beat in the second cycle out of reset
+  CHECK(!out.stream[0].valid && out.stream[1].valid && out.stream[1].last && out.stream[1].user &&
+            out.stream[1].data == 0 && out.stream[1].keep == 0xFF && !out.stream[2].valid,
         "error beat after reset");
   CHECK(out.counters[kCntStories] == 1 && out.counters[kCntFires] == 1 && out.counters[kCntOrders] == 1 &&
             out.counters[kCntRxFrames0] == 1,
@@ -458,7 +458,7 @@ static void test_collision_and_cut() {
   }
   const Event* cut = find_kind(o2, kEvCut);
   CHECK(cut && cut->cycle == d2 + 17 && cut->rule == 11 && cut->delay == 17 - 0, "CUT event");
-  CHECK(o2.counters[kCntCut] == 1 && o2.counters[kCntOrders] == 3, "cut counters");
+  CHECK(o2.counters[kCntCut] == 1 && o2.counters[kCntOrders] == 4, "cut counters, replay included");
   CHECK(count_kind(o2, kEvOrderLate) == 2, "further and replay logged late");
 }
 

@@ -41,7 +41,7 @@ std::vector<SeenOrder> parse_stream(const std::vector<PortBeat>& beats) {
     }
     if (b.last) {
       current.cut = b.user;
-      current.error_beat = current.first_present == 0 && current.bytes.size() == 8 && b.user && b.data == 0;
+      current.error_beat = current.first_present == 1 && current.bytes.size() == 8 && b.user && b.data == 0;
       orders.push_back(current);
       open = false;
     }
