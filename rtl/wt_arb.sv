@@ -26,7 +26,7 @@ module wt_arb
     output logic       [WT_COUNTERS-1:0][1:0] count
 );
 
-  localparam int unsigned EVENT_SOURCES = 2 * WT_LANES + 1;
+  localparam int unsigned EVENT_SOURCES = 3 * WT_LANES + 1;
   localparam int unsigned EVENT_DEPTH = 8;
 
   // SEQUENCE STATE
@@ -95,20 +95,24 @@ module wt_arb
   end
 
   // LANES
-  logic       [WT_LANES-1:0] frame_open;
-  logic       [WT_LANES-1:0] frame_win;
-  wt_story_t  [WT_LANES-1:0] frame_story;
-  logic       [WT_LANES-1:0] headline_started;
-  logic       [WT_LANES-1:0] headline_done;
+  logic       [WT_LANES-1:0]               frame_open;
+  logic       [WT_LANES-1:0]               frame_win;
+  wt_story_t  [WT_LANES-1:0]               frame_story;
+  logic       [WT_LANES-1:0]               headline_started;
+  logic       [WT_LANES-1:0]               headline_done;
+  wt_feed_t   [WT_LANES-1:0]               frame_feed;
+  logic       [WT_LANES-1:0][WT_SEQ_W-1:0] frame_seq;
+  logic       [WT_LANES-1:0][WT_SID_W-1:0] frame_story_id;
+  wt_tod_t    [WT_LANES-1:0]               frame_tod;
 
-  logic       [WT_LANES-1:0] lane_win;
-  wt_story_t  [WT_LANES-1:0] lane_story;
-  logic       [WT_LANES-1:0] headline;
-  logic       [WT_LANES-1:0] headline_end;
-  logic       [WT_LANES-1:0] truncated;
-  story_rec_t [WT_LANES-1:0] story_d;
-  lane_beat_t [WT_LANES-1:0] lane_beat_d;
-  verdict_t   [WT_LANES-1:0] verdict_d;
+  logic       [WT_LANES-1:0]               lane_win;
+  wt_story_t  [WT_LANES-1:0]               lane_story;
+  logic       [WT_LANES-1:0]               headline;
+  logic       [WT_LANES-1:0]               headline_end;
+  logic       [WT_LANES-1:0]               truncated;
+  story_rec_t [WT_LANES-1:0]               story_d;
+  lane_beat_t [WT_LANES-1:0]               lane_beat_d;
+  verdict_t   [WT_LANES-1:0]               verdict_d;
 
   always_comb begin
     for (int l = 0; l < WT_LANES; l++) begin
@@ -155,6 +159,10 @@ module wt_arb
       frame_open <= '0;
       frame_win <= '0;
       frame_story <= '0;
+      frame_feed <= '0;
+      frame_seq <= '0;
+      frame_story_id <= '0;
+      frame_tod <= '0;
       headline_started <= '0;
       headline_done <= '0;
       story <= '0;
@@ -170,6 +178,10 @@ module wt_arb
           frame_open[l] <= 1'b1;
           frame_win[l] <= win[l];
           frame_story[l] <= win_story[l];
+          frame_feed[l] <= rx_beat[l].fields.feed;
+          frame_seq[l] <= rx_beat[l].fields.seq;
+          frame_story_id[l] <= rx_beat[l].fields.story_id;
+          frame_tod[l] <= rx_beat[l].tod_frame;
           headline_started[l] <= headline[l];
           headline_done[l] <= headline[l] && headline_end[l];
         end else if (headline[l]) begin
@@ -199,6 +211,38 @@ module wt_arb
     end
   end
 
+  // TRUNCATED STORIES
+  // The header fields are taken from the header beat when the frame ends on it.
+  event_t trunc_event[WT_LANES];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int l = 0; l < WT_LANES; l++) begin
+        trunc_event[l] <= '0;
+      end
+    end else begin
+      for (int l = 0; l < WT_LANES; l++) begin
+        trunc_event[l] <= '0;
+        trunc_event[l].valid <= verdict_d[l].valid && truncated[l];
+        trunc_event[l].event_rec.kind <= WT_EV_TRUNC;
+        trunc_event[l].event_rec.lane <= 1'(l);
+        trunc_event[l].event_rec.story <= lane_story[l];
+        trunc_event[l].event_rec.cycle <= rx_beat[l].stamp;
+        if (rx_beat[l].hdr) begin
+          trunc_event[l].event_rec.feed <= rx_beat[l].fields.feed;
+          trunc_event[l].event_rec.seq <= rx_beat[l].fields.seq;
+          trunc_event[l].event_rec.story_id <= rx_beat[l].fields.story_id;
+          trunc_event[l].event_rec.tod_frame <= rx_beat[l].tod_frame;
+        end else begin
+          trunc_event[l].event_rec.feed <= frame_feed[l];
+          trunc_event[l].event_rec.seq <= frame_seq[l];
+          trunc_event[l].event_rec.story_id <= frame_story_id[l];
+          trunc_event[l].event_rec.tod_frame <= frame_tod[l];
+        end
+      end
+    end
+  end
+
   // EVENTS
   event_t event_push[EVENT_SOURCES];
   logic event_overflow;
@@ -207,6 +251,7 @@ module wt_arb
     for (int l = 0; l < WT_LANES; l++) begin
       event_push[l] = gap_event[l];
       event_push[WT_LANES+1+l] = revert_event[l];
+      event_push[2*WT_LANES+1+l] = trunc_event[l];
     end
     event_push[WT_LANES] = move_event;
   end
@@ -234,7 +279,7 @@ module wt_arb
       count_d[WT_CNT_STALE]     = count_d[WT_CNT_STALE] + 2'(drop_stale[l]);
       count_d[WT_CNT_GAP]       = count_d[WT_CNT_GAP] + 2'(gap_event[l].valid);
       count_d[WT_CNT_REVERT]    = count_d[WT_CNT_REVERT] + 2'(revert_event[l].valid);
-      count_d[WT_CNT_TRUNC]     = count_d[WT_CNT_TRUNC] + 2'(verdict_d[l].valid && truncated[l]);
+      count_d[WT_CNT_TRUNC]     = count_d[WT_CNT_TRUNC] + 2'(trunc_event[l].valid);
     end
     count_d[WT_CNT_GAP] = count_d[WT_CNT_GAP] + 2'(move_event.valid);
   end

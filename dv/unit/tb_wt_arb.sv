@@ -148,6 +148,7 @@ module tb_wt_arb;
   wt_verdict_t m_verdict_q[LANES];
   int m_frame_feed[LANES];  // story open on each lane
   u64 m_frame_seq[LANES];
+  u64 m_frame_sid[LANES];
   bit m_frame_prov[LANES];
   wt_decide_t m_decide_q[LANES];
   bit m_adv_valid;
@@ -162,6 +163,7 @@ module tb_wt_arb;
   int got_count[WT_COUNTERS];
   won_t wins[$];
   string all_events[$];  // events of the current phase, for directed checks
+  wt_event_t all_records[$];  // whole records of the current phase
 
   // Model paths taken, printed at the end so a run that misses a case shows it
   typedef enum int {
@@ -230,6 +232,7 @@ module tb_wt_arb;
       m_verdict_q[l] = '0;
       m_frame_feed[l] = 0;
       m_frame_seq[l] = 0;
+      m_frame_sid[l] = 0;
       m_frame_prov[l] = 0;
       m_decide_q[l] = '0;
       exp_story[l] = '0;
@@ -578,6 +581,7 @@ module tb_wt_arb;
       if (hv[l]) begin
         m_frame_feed[l] = f[l];
         m_frame_seq[l]  = s[l];
+        m_frame_sid[l]  = b[l].fields.story_id;
         m_frame_prov[l] = pwin[l];
       end
     end
@@ -643,6 +647,8 @@ module tb_wt_arb;
         if (cut) begin
           covered[C_TRUNC]++;
           expect_count(WT_CNT_TRUNC, now);
+          expect_event(WT_EV_TRUNC, l, m_frame_feed[l], current, m_frame_seq[l], m_frame_sid[l],
+                       b[l].stamp, now);
         end
       end
 
@@ -915,6 +921,7 @@ module tb_wt_arb;
         );
         got_events.push_back(key);
         all_events.push_back(key);
+        all_records.push_back(event_out.event_rec);
       end
       for (int c = 0; c < WT_COUNTERS; c++) begin
         got_count[c] += int'(count[c]);
@@ -1014,6 +1021,7 @@ module tb_wt_arb;
     reset_request = 1'b0;
     phase_wins = wins.size();
     all_events.delete();
+    all_records.delete();
   endtask
 
   function automatic int count_wins(int feed, u64 seq, int lane);
@@ -1617,6 +1625,86 @@ module tb_wt_arb;
     close_mode = 0;
   endtask
 
+  // Truncated winners log one TRUNC record each, stamped with the frame's last beat; a
+  // truncated copy that loses logs nothing.
+  task automatic test_trunc_event();
+    longint    t;
+    longint    first;
+    frame_t    cut;
+    frame_t    copy;
+    frame_t    bare;
+    wt_event_t expected[$];
+    wt_event_t record;
+    int        found;
+    line_reset(2);
+    close_mode = 1;
+    t = tb_cycle + 5;
+    void'(send(0, t, 1, 500));
+
+    cut = frame(1, 501);
+    cut.hl_length = 40;
+    cut.pre = 1;
+    cut.hl_in_hdr = 1'b0;
+    cut.trunc_at = 1;
+    first = t + 10;
+    void'(put(1, first, cut));
+    record = '0;
+    record.kind = WT_EV_TRUNC;
+    record.lane = 1'b1;
+    record.feed = 2'd1;
+    record.story = 8'd1;
+    record.seq = 501;
+    record.story_id = cut.story_id;
+    record.tod_frame = cut.tod;
+    record.cycle = wt_stamp_t'(first + frame_beats(cut) - 1 - 2);
+    expected.push_back(record);
+
+    copy = cut;
+    copy.story_id = rnd64();
+    void'(put(0, t + 30, copy));
+
+    bare = frame(2, 7);
+    bare.pre = 2;
+    bare.trunc_at = -2;
+    first = t + 50;
+    void'(put(0, first, bare));
+    record = '0;
+    record.kind = WT_EV_TRUNC;
+    record.lane = 1'b0;
+    record.feed = 2'd2;
+    record.story = 8'd2;
+    record.seq = 7;
+    record.story_id = bare.story_id;
+    record.tod_frame = bare.tod;
+    record.cycle = wt_stamp_t'(first + 2 - 2);
+    expected.push_back(record);
+
+    wait_cycles(80);
+    expect_wins("truncated winner", 1, 501, 1, 1);
+    expect_wins("truncated copy", 1, 501, 0, 0);
+    expect_wins("truncated at header", 2, 7, 0, 1);
+    found = 0;
+    foreach (all_records[k]) begin
+      if (all_records[k].kind == WT_EV_TRUNC) begin
+        int match[$];
+        found++;
+        match = expected.find_first_index(x) with (x == all_records[k]);
+        if (match.size() == 0) begin
+          fail($sformatf("trunc event: unexpected record %p", all_records[k]));
+        end else begin
+          expected.delete(match[0]);
+        end
+      end
+    end
+    foreach (expected[k]) begin
+      fail($sformatf("trunc event: record missing %p", expected[k]));
+    end
+    if (found != 2) begin
+      fail($sformatf("trunc event: %0d TRUNC records, expected 2", found));
+    end
+    close_mode = 0;
+  endtask
+
   task automatic test_scrub();
     longint t;
     line_reset(2);
@@ -1676,6 +1764,7 @@ module tb_wt_arb;
     test_jump();
     test_shapes();
     test_scrub();
+    test_trunc_event();
     test_place();
     test_late_decide();
     test_long_story();
