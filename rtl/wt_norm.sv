@@ -32,9 +32,11 @@ module wt_norm
   localparam int unsigned WORDS = CODES / LANES;  // map words per feed
   localparam int unsigned WORD_W = $clog2(WORDS);
   localparam int unsigned COUNT_W = $clog2(LANES + 1);
+  localparam int unsigned SLOT_W = $clog2(LANES);
   localparam int unsigned MAP_ADDR_W = WT_FEED_W + WORD_W;
 
   typedef logic [COUNT_W-1:0] count_t;
+  typedef logic [SLOT_W-1:0] slot_t;
 
   if (FEEDS > (1 << WT_FEED_W)) begin : g_feeds_check
     $error("wt_norm: more feeds than the feed field holds");
@@ -116,12 +118,24 @@ module wt_norm
     end
   end
 
+  // Registered, so a story record shows one cycle late. The loader waits 8 cycles after a
+  // commit before it writes, which covers that cycle.
+  wt_busy_t busy_d;
+
   always_comb begin
-    busy = '0;
+    busy_d = '0;
     for (int version = 0; version < VERSIONS; version++) begin
-      busy.map[version] = (pending_valid && (pending_version == 1'(version)))
+      busy_d.map[version] = (pending_valid && (pending_version == 1'(version)))
           || (active && (current_version == 1'(version)))
           || (story.valid && (story.ver.map == 1'(version)));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy <= '0;
+    end else begin
+      busy <= busy_d;
     end
   end
 
@@ -327,7 +341,7 @@ module wt_norm
           hold_stamp <= r2_stamp;
           hold_story <= r2_story;
           if (!tail_is_hold) begin
-            hold_symbol <= r2_symbol[r2_count-1'b1];
+            hold_symbol <= r2_symbol[slot_t'(r2_count-1'b1)];
           end
         end
       end else if (idle_release) begin

@@ -118,6 +118,9 @@ module tb_wt_norm;
   bit inflight_version = 0;
   bit record_now = 0;
   bit record_version = 0;
+  bit was_inflight = 0;
+  bit was_inflight_version = 0;
+  bit was_record = 0;
 
   function automatic void fail(input string message);
     errors++;
@@ -131,13 +134,17 @@ module tb_wt_norm;
   always @(posedge clk) begin
     if (rst_n) begin
       if (sym.valid != 0 || sym.start || sym.last) observed[tb_cycle] = sym;
-      if (inflight && !busy.map[inflight_version])
+      // busy is registered, so it shows the stimulus of the cycle before
+      if (was_inflight && !busy.map[was_inflight_version])
         fail("map version of the story in flight not busy");
-      if (!inflight && !record_now && busy.map != 2'b00)
+      if (!was_inflight && !was_record && busy.map != 2'b00)
         fail($sformatf("busy %b without a story", busy.map));
       if (busy.image != 0 || busy.rules != 0 || busy.tmpl != 0)
         fail("busy bits of other tables set");
     end
+    was_inflight = inflight;
+    was_inflight_version = inflight_version;
+    was_record = rst_n && record_now;
   end
 
   function automatic void compare_all();
