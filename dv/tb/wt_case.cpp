@@ -169,7 +169,12 @@ bool load_case(const std::string& path, Case* c, std::string* error) {
       line >> c->kill_segment >> c->kill_at;
     } else if (word == "tready") {
       std::string mode;
-      line >> mode >> c->tready_low_percent >> c->tready_seed;
+      line >> mode;
+      if (mode == "stall") {
+        line >> c->tready_stall_at >> c->tready_stall_cycles;
+      } else {
+        line >> c->tready_low_percent >> c->tready_seed;
+      }
     } else if (word == "drain") {
       line >> c->drain;
     } else if (word == "bar0_errors") {
@@ -226,7 +231,11 @@ bool Mac::segment_done(int segment) const {
 
 // PATTERNS AND TIME
 
-bool ReadyPattern::ready(int64_t period) const {
+bool ReadyPattern::ready(int64_t period, int64_t segment_base) const {
+  if (stall_at_ >= 0 && segment_base >= 0 && period >= segment_base + stall_at_ &&
+      period < segment_base + stall_at_ + stall_cycles_) {
+    return false;
+  }
   if (low_ <= 0) return true;
   uint64_t x = static_cast<uint64_t>(period) * 0x9E3779B97F4A7C15ull + seed_;
   x ^= x >> 31;

@@ -35,6 +35,8 @@ struct Case {
   int64_t kill_at = -1;
   int tready_low_percent = 0;
   uint32_t tready_seed = 1;
+  int64_t tready_stall_at = -1;     // segment 0 line cycle of a long ord_tready stall
+  int64_t tready_stall_cycles = 0;
   int64_t drain = 3000;
   bool bar0_errors = false;
 };
@@ -63,12 +65,16 @@ class Mac {
 // ord_tready pattern, the same for every run of a case
 class ReadyPattern {
  public:
-  ReadyPattern(int low_percent, uint32_t seed) : low_(low_percent), seed_(seed) {}
-  bool ready(int64_t period) const;
+  ReadyPattern(int low_percent, uint32_t seed, int64_t stall_at = -1, int64_t stall_cycles = 0)
+      : low_(low_percent), seed_(seed), stall_at_(stall_at), stall_cycles_(stall_cycles) {}
+  // segment_base is the line period of segment 0's cycle 0, -1 before it starts
+  bool ready(int64_t period, int64_t segment_base) const;
 
  private:
   int low_;
   uint32_t seed_;
+  int64_t stall_at_;
+  int64_t stall_cycles_;
 };
 
 // Time source: seconds and nanoseconds advancing by the line period, near a second boundary

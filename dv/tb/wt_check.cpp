@@ -20,6 +20,21 @@ static std::string beat_text(bool valid, uint64_t data, uint8_t keep, bool last,
   return buffer;
 }
 
+std::string Report::figures() const {
+  std::string text = "first_orders=" + std::to_string(first_orders) + " exact_n=" + std::to_string(exact_n) +
+                     " flagged=" + std::to_string(late) + " (collision " + std::to_string(late - late_tready) +
+                     ", tready " + std::to_string(late_tready) + ") delays=";
+  bool any = false;
+  for (const auto& d : delays) {
+    text += (any ? "," : "") + std::to_string(d.first) + "x" + std::to_string(d.second);
+    any = true;
+  }
+  if (!any) text += "none";
+  text += " latency=" + std::to_string(latency_min) + ".." + std::to_string(latency_max) +
+          " further=" + std::to_string(further_orders);
+  return text;
+}
+
 // STREAM
 
 std::vector<SeenOrder> parse_stream(const std::vector<PortBeat>& beats) {
@@ -94,6 +109,11 @@ void check_stream(const Epoch& epoch, const TimeSource& time, const std::vector<
   if (mismatches > 8) report->fail("order port: " + std::to_string(mismatches) + " mismatching cycles in all");
 
   // invariants on the DUT's own bytes
+  std::set<int64_t> dropped_at;  // pick cycles of orders dropped by a cap or the kill switch
+  for (const wtm::Event& e : model.events) {
+    if (e.kind == wtm::kEvCapStory || e.kind == wtm::kEvCapSecond || e.kind == wtm::kEvKilled) dropped_at.insert(e.cycle);
+  }
+  std::map<int, int> rule_complete;  // complete orders of each rule
   std::map<std::pair<uint64_t, int>, std::vector<const wtm::OrderInfo*>> by_key;
   for (const wtm::OrderInfo& o : model.orders) by_key[{o.story_id, o.rule}].push_back(&o);
   std::map<std::pair<uint64_t, int>, int> complete;
@@ -116,7 +136,10 @@ void check_stream(const Epoch& epoch, const TimeSource& time, const std::vector<
     }
     if (!f.valid) continue;
     auto key = std::make_pair(f.story_id, f.rule);
-    if (!o.cut) complete[key]++;
+    if (!o.cut) {
+      complete[key]++;
+      rule_complete[f.rule]++;
+    }
     auto it = by_key.find(key);
     if (it == by_key.end()) {
       report->fail("order without a fire in the model: line cycle " + std::to_string(o.first_accept) + ", story ID " +
@@ -139,11 +162,24 @@ void check_stream(const Epoch& epoch, const TimeSource& time, const std::vector<
                    std::to_string(f.rule) + " measured " + std::to_string(latency) + ", model " +
                    std::to_string(wtm::kN + first->delay));
     }
+    if (report->latency_min < 0 || latency < report->latency_min) report->latency_min = latency;
+    report->latency_max = std::max(report->latency_max, latency);
     if (delay == 0) {
       report->exact_n++;
     } else {
       report->late++;
+      report->delays[delay]++;
       report->max_delay = std::max(report->max_delay, delay);
+
+      // a first order waits only behind another order's beats or a low ord_tready
+      for (int64_t c = first->due; c < o.first_present && c < end; c++) {
+        if (!epoch.port[c].valid && !dropped_at.count(c)) {
+          report->fail("first order waited on an idle stream: story ID " + hex64(f.story_id) + " rule " +
+                       std::to_string(f.rule) + " due at line cycle " + std::to_string(first->due) +
+                       ", stream idle at " + std::to_string(c));
+          break;
+        }
+      }
       bool stalled = false;
       for (int64_t c = first->due - 16; c < o.first_accept; c++) {
         int64_t p = epoch.base_period + c;
@@ -158,6 +194,18 @@ void check_stream(const Epoch& epoch, const TimeSource& time, const std::vector<
                    " expected at line cycle " + std::to_string(m.start_accept));
     }
   }
+  // a one-shot rule completes at most once per arming: the ARM write and each automatic re-arm
+  for (const auto& item : rule_complete) {
+    const wtm::Rule& rule = epoch.input.config.rules[item.first];
+    if (rule.rearm) continue;
+    int armings = static_cast<int>((epoch.input.config.arm[item.first / 64] >> (item.first % 64)) & 1);
+    for (const wtm::Event& e : model.events) armings += e.kind == wtm::kEvRetracted && e.rule == item.first;
+    if (item.second > armings) {
+      report->fail("one-shot rule fired more often than armed: rule " + std::to_string(item.first) + " completed " +
+                   std::to_string(item.second) + " orders, armed " + std::to_string(armings) + " times");
+    }
+  }
+
   // each (story, rule) at most once, unless the model has two stories of one story ID
   for (auto& item : complete) {
     int allowed = 0;

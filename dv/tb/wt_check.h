@@ -60,6 +60,9 @@ struct Report {
   int late = 0;
   int64_t max_delay = 0;
   int late_tready = 0;              // late first orders with ord_tready low in their wait
+  std::map<int64_t, int> delays;    // late first orders by delay
+  int64_t latency_min = -1;         // first orders, trigger beat to first beat accepted
+  int64_t latency_max = -1;
   int further_orders = 0;
   int orders_seen = 0;
   int events_read = 0;
@@ -68,6 +71,7 @@ struct Report {
     std::string key = text.substr(0, text.find_first_of("0123456789"));
     if (++categories[key] <= 4) failures.push_back(text);
   }
+  std::string figures() const;     // first-order figures of the RESULT line
   int count() const {
     int n = 0;
     for (const auto& c : categories) n += c.second;

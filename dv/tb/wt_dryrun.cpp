@@ -47,10 +47,10 @@ int main(int argc, char** argv) {
     bool more = !macs[0].done() || !macs[1].done();
     quiet = busy || more ? 0 : quiet + 1;
   }
-  ReadyPattern pattern(c.tready_low_percent, c.tready_seed);
+  ReadyPattern pattern(c.tready_low_percent, c.tready_seed, c.tready_stall_at, c.tready_stall_cycles);
   std::vector<bool> ready(period);
-  for (int64_t p = 0; p < period; p++) ready[p] = pattern.ready(p);
-  epoch.input.ord_ready = [&](int64_t cycle) { return pattern.ready(cycle); };
+  for (int64_t p = 0; p < period; p++) ready[p] = pattern.ready(p, base[0]);
+  epoch.input.ord_ready = [&](int64_t cycle) { return static_cast<bool>(ready[cycle]); };
   epoch.input.tod = [&](int64_t cycle) { return time.tod(cycle); };
   epoch.input.end_cycle = period;
   epoch.input.config_from = 100;
@@ -82,9 +82,7 @@ int main(int argc, char** argv) {
   std::map<std::string, int> fates;
   for (const wtm::OrderInfo& o : out.orders) fates[o.fate]++;
   for (auto& f : fates) printf("  fate %-12s %d\n", f.first.c_str(), f.second);
-  printf("RESULT %s model first_orders=%d exact_n=%d late=%d max_delay=%lld late_tready=%d further=%d\n",
-         c.name.c_str(), report.first_orders, report.exact_n, report.late, static_cast<long long>(report.max_delay),
-         report.late_tready, report.further_orders);
+  printf("RESULT %s model %s\n", c.name.c_str(), report.figures().c_str());
   for (const std::string& f : report.failures) printf("  %s\n", f.c_str());
   if (!report.failures.empty()) {
     printf("FAIL dryrun %s: %d failures\n", c.name.c_str(), report.count());

@@ -168,7 +168,8 @@ class Harness {
     top_ = std::make_unique<Vwt_top>(context_, "top");
     macs_ = {Mac(&case_.frames[0]), Mac(&case_.frames[1])};
     segment_base_.assign(case_.segments, -1);
-    pattern_ = std::make_unique<ReadyPattern>(case_.tready_low_percent, case_.tready_seed);
+    pattern_ = std::make_unique<ReadyPattern>(case_.tready_low_percent, case_.tready_seed, case_.tready_stall_at,
+                                              case_.tready_stall_cycles);
   }
   int run();
 
@@ -208,6 +209,7 @@ class Harness {
   std::array<bool, 2> mac_presented_{};
   std::array<wtm::RxBeat, 2> mac_beat_{};
   std::vector<bool> ready_;
+  bool ord_ready_driven_ = true;
   int64_t kill_period_ = -1;
   int64_t last_activity_ = 0;
   int64_t last_progress_ = 0;             // line period of the last accepted request or completion
@@ -266,7 +268,7 @@ void Harness::line_sample() {
   int64_t p = line_period_;
   bool ready_now = line_ready();
   if (static_cast<int64_t>(ready_.size()) <= p) ready_.resize(p + 1, true);
-  ready_[p] = pattern_->ready(p);
+  ready_[p] = ord_ready_driven_;
 
   // rx ports are ready out of reset except in line cycle 0
   bool rx_ready = ready_now && p > epoch().base_period;
@@ -379,7 +381,8 @@ void Harness::line_drive() {
   top_->rx1_tlast = mac_beat_[1].last;
   top_->rx1_tuser = mac_beat_[1].user;
 
-  top_->ord_tready = pattern_->ready(p);
+  ord_ready_driven_ = pattern_->ready(p, segment_base_[0]);
+  top_->ord_tready = ord_ready_driven_;
   top_->tod = time_.tod(p);
 
   if (!traffic_done_ && macs_[0].done() && macs_[1].done() && segment_base_.back() >= 0 &&
@@ -999,9 +1002,7 @@ int Harness::run() {
          last.stories.size(), last.orders.size(), last.events.size(), report_.events_read, report_.events_matched,
          static_cast<long long>(last.positions_checked));
   for (const std::string& n : report_.notes) printf("NOTE %s\n", n.c_str());
-  printf("RESULT %s first_orders=%d exact_n=%d late=%d max_delay=%lld late_tready=%d further=%d\n", case_.name.c_str(),
-         report_.first_orders, report_.exact_n, report_.late, static_cast<long long>(report_.max_delay),
-         report_.late_tready, report_.further_orders);
+  printf("RESULT %s %s\n", case_.name.c_str(), report_.figures().c_str());
   for (const auto& c : report_.categories) printf("FAILURES %6d x %s\n", c.second, c.first.c_str());
   for (const std::string& f : report_.failures) printf("  %s\n", f.c_str());
   if (!report_.failures.empty()) {
