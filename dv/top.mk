@@ -15,7 +15,8 @@ TOP_VFLAGS := --cc --exe -O2 --assert --x-assign unique --x-initial unique \
   -CFLAGS "$(TOP_CXXFLAGS)" -LDFLAGS -lz
 
 # test name and its fixed seed
-TOP_TESTS := uc1_directed uc1_random uc1_random2 uc1_errors uc1_line_reset uc1_host_reset uc1_tready
+TOP_TESTS := uc1_directed uc1_random uc1_random2 uc1_errors uc1_line_reset uc1_host_reset uc1_tready \
+  uc1_replay uc1_wrap uc1_trunc
 TOP_SEED_uc1_directed := 1
 TOP_SEED_uc1_random := 2
 TOP_SEED_uc1_random2 := 3
@@ -23,6 +24,9 @@ TOP_SEED_uc1_errors := 4
 TOP_SEED_uc1_line_reset := 5
 TOP_SEED_uc1_host_reset := 6
 TOP_SEED_uc1_tready := 7
+TOP_SEED_uc1_replay := 8
+TOP_SEED_uc1_wrap := 9
+TOP_SEED_uc1_trunc := 10
 
 .PHONY: top-tests top-build top-model top-dryrun top-cases $(addprefix top-,$(TOP_TESTS))
 

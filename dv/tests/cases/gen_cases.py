@@ -560,6 +560,99 @@ def case_host_reset():
     return case
 
 
+def case_replay():
+    case = Case("uc1_replay", 61, "First orders closer than one order length with long further orders.")
+    standard_filters(case)
+    rng = case.rng
+    firsts = ["kf" + c for c in "abcdefgh"]
+    furthers = ["zp" + c for c in "abcdefgh"]
+    for i, w in enumerate(firsts):
+        add_keyword(case, 1 + i, w)
+        add_rule(case, 1 + i, [1 + i], length=rng.randint(25, 32))
+    for i, w in enumerate(furthers):
+        add_keyword(case, 200 + i, w)
+        add_rule(case, 200 + i, [200 + i], length=128)
+    flush_frames(case)
+    for n in range(150):
+        for line, feed in ((0, 0), (1, 2)):
+            seq, sid = case.next_story(feed)
+            words = [rng.choice(firsts)] + rng.sample(furthers, rng.choice([1, 2, 2, 3]))
+            text = " ".join(words).encode()[:16].ljust(16, b" ")
+            # line 1 runs 7 cycles behind, so first orders come about every 7 cycles
+            case.add(line, frame(message(feed, 5, seq, sid, text), GROUPS[feed]), gap=7 if n == 0 and line else 0)
+    case.extra.append("drain 3000")
+    return case
+
+
+def case_wrap():
+    case = Case("uc1_wrap", 71, "16-byte headlines, story numbers wrap during a long ord_tready stall.")
+    standard_filters(case)
+    texts = keyword_set(case)
+    random_rules(case)
+    flush_frames(case)
+    rng = case.rng
+    for _ in range(420):
+        for line, feed in ((0, 0), (1, 2)):
+            seq, sid = case.next_story(feed)
+            text = headline(case, texts, rng.choice([1, 1, 2]), 16).ljust(16, b" ")
+            case.add(line, frame(message(feed, rng.randrange(63), seq, sid, text), GROUPS[feed]),
+                     bad_fcs=rng.random() < 0.05)
+    case.extra.append("tready stall 1500 5000")
+    case.extra.append("drain 4000")
+    return case
+
+
+def case_trunc():
+    case = Case("uc1_trunc", 81, "Truncated frames: TRUNC events, fires on the bytes received, no at-end fire.")
+    standard_filters(case)
+    texts = keyword_set(case)
+    random_rules(case)
+    add_rule(case, 250, [], at_end=True, mask=1 << 62)      # fires at the end of every category-62 headline
+    flush_frames(case)
+    at = [200]
+    kw = texts[221].encode()
+    text = b"xq " + kw + b" zz " + texts[222].encode() + b" and the rest of it"
+
+    def story(line, feed, cut=None, category=62, before=0, bad=False, seq=None, step=300):
+        if seq is None:
+            seq, sid = case.next_story(feed)
+        else:
+            sid = 0x7700 + seq
+        data = frame(message(feed, category, seq, sid, text, before=before), GROUPS[feed])
+        head = 14 + 20 + 8 + 32 + before                      # first headline byte
+        data = data if cut is None else data[:head + cut]
+        case.add(line, data, start=at[0], bad_fcs=bad)
+        at[0] += step
+        return seq
+
+    story(0, 0)                                               # whole headline, at-end fire
+    for line in (0, 1):
+        story(line, line, cut=3 + len(kw))                    # cut just after the keyword
+        story(line, line, cut=3 + len(kw) - 1)                # cut on the keyword's last byte
+        story(line, line, cut=2)                              # before the keyword
+        story(line, line, cut=0)                              # ends with the header
+        story(line, line, cut=0, before=12)                   # ends between header and headline
+        story(line, line, cut=len(text) - 1)                  # one byte short
+        story(line, line, cut=3 + len(kw) + 8, bad=True)      # bad FCS after its fire
+    seq = story(0, 2)                                         # whole copy wins
+    at[0] -= 300
+    story(1, 2, cut=5, seq=seq)                               # truncated copy is a duplicate
+    seq, _ = case.next_story(3)
+    at[0] += 0
+    story(0, 3, cut=3 + len(kw) + 2, seq=seq, step=0)         # truncated copy wins
+    story(1, 3, seq=seq)                                      # whole copy in the same cycle, duplicate
+    at[0] += 300
+    for line, feed in ((0, 1), (1, 2)):                       # both lanes truncated in one cycle
+        story(line, feed, cut=3 + len(kw) + 1, step=0)
+    at[0] += 300
+    for _ in range(30):
+        line = rng_line = case.rng.randrange(2)
+        story(rng_line, case.rng.randrange(3), cut=case.rng.choice([None, case.rng.randrange(len(text))]),
+              category=case.rng.choice([5, 62]), step=case.rng.choice([40, 120, 300]))
+    case.extra.append("drain 3000")
+    return case
+
+
 def main():
     parser = argparse.ArgumentParser(description="Writes the pcap and case files of the top-level tests.")
     parser.add_argument("cases", nargs="*", help="case names, all when empty")
@@ -573,6 +666,9 @@ def main():
         "uc1_errors": case_errors,
         "uc1_line_reset": case_line_reset,
         "uc1_host_reset": case_host_reset,
+        "uc1_replay": case_replay,
+        "uc1_wrap": case_wrap,
+        "uc1_trunc": case_trunc,
     }
     for name in args.cases or makers:
         makers[name]().write()
