@@ -44,3 +44,6 @@ TOOL_SYNTH = $(GATESYN) --run-record $(SYNTH_RECORD) tools/synth.tcl -threads $(
 
 # simulation of one testbench file list: $(1) file list, $(2) top, $(3) seed
 TOOL_SIM = $(POPPY) sim -f $(1) --top $(2) --seed $(3)
+
+# top-level harness built by the simulator's Verilator interface (TOP_SIM=simulator)
+TOOL_VERILATE = $(POPPY) verilate
