@@ -2,7 +2,15 @@
 # Use case 1 on wt_top: a C++ harness built once under Verilator, checked against the reference
 # model. Each test ends with PASS or FAIL and prints its RESULT line.
 
+# TOP_SIM=simulator builds the same harness with the simulator instead of Verilator, in its own folder
+TOP_SIM ?= verilator
+ifeq ($(TOP_SIM),simulator)
+TOP_DIR := $(BUILD)/top-simulator
+TOP_VERILATE = $(TOOL_VERILATE)
+else
 TOP_DIR := $(BUILD)/top
+TOP_VERILATE = $(VERILATOR)
+endif
 TOP_BIN := $(TOP_DIR)/obj/Vwt_top
 TOP_CASES := dv/tests/cases
 TOP_RTL := $(shell grep -v '^[#+]' $(RTL_F))
@@ -41,7 +49,7 @@ top-build: $(TOP_BIN)
 # the harness alone.
 $(TOP_DIR)/obj/Vwt_top.mk: $(TOP_RTL) $(RTL_F)
 	mkdir -p $(TOP_DIR)
-	$(VERILATOR) $(TOP_VFLAGS) -Mdir $(TOP_DIR)/obj -f $(RTL_F) $(abspath $(TOP_MODEL_SRC) $(TOP_TB_SRC)) \
+	$(TOP_VERILATE) $(TOP_VFLAGS) -Mdir $(TOP_DIR)/obj -f $(RTL_F) $(abspath $(TOP_MODEL_SRC) $(TOP_TB_SRC)) \
 	  > $(TOP_DIR)/verilate.log 2>&1 || { tail -40 $(TOP_DIR)/verilate.log; exit 1; }
 
 $(TOP_BIN): $(TOP_DIR)/obj/Vwt_top.mk $(TOP_MODEL_SRC) $(TOP_TB_SRC) $(TOP_HDR)
