@@ -36,6 +36,8 @@ TOP_SEED_uc1_replay := 8
 TOP_SEED_uc1_wrap := 9
 TOP_SEED_uc1_trunc := 10
 
+FORCE:
+
 .PHONY: top-tests top-build top-model top-dryrun top-cases $(addprefix top-,$(TOP_TESTS))
 
 top-tests: top-model top-build
@@ -52,7 +54,9 @@ $(TOP_DIR)/obj/Vwt_top.mk: $(TOP_RTL) $(RTL_F)
 	$(TOP_VERILATE) $(TOP_VFLAGS) -Mdir $(TOP_DIR)/obj -f $(RTL_F) $(abspath $(TOP_MODEL_SRC) $(TOP_TB_SRC)) \
 	  > $(TOP_DIR)/verilate.log 2>&1 || { tail -40 $(TOP_DIR)/verilate.log; exit 1; }
 
-$(TOP_BIN): $(TOP_DIR)/obj/Vwt_top.mk $(TOP_MODEL_SRC) $(TOP_TB_SRC) $(TOP_HDR)
+# Always handed to the generated makefile, which keeps the object dependencies, so a source
+# edited during a build is still picked up by the next one.
+$(TOP_BIN): $(TOP_DIR)/obj/Vwt_top.mk FORCE
 	$(MAKE) -C $(TOP_DIR)/obj -f Vwt_top.mk -j 3 Vwt_top > $(TOP_DIR)/build.log 2>&1 \
 	  || { tail -40 $(TOP_DIR)/build.log; exit 1; }
 
