@@ -1185,110 +1185,150 @@ Orders and due cycles
 ~~~~~~~~~~~~~~~~~~~~~
 
 A fire record with trigger beat stamp ``T`` reaches the order unit in cycle
-``T + 77``. Each of its orders is due in cycle ``d = T + 80``. The first
+``r = T + 77``. Each of its orders is due in cycle ``d = T + 80``. The first
 order of a story is the order of the lowest-numbered rule in the story's
 first fire record. Every other order is a further order, and a cut order
-waiting to be sent again is a replay.
+waiting to be sent again is the replay.
 
 A first order keeps its role when it is not created or is dropped, and
 no other order of the story takes its place.
 
-An order starts in the cycle its first beat is presented on the stream.
-Its next beats follow in the cycles after each accepted beat. The stream is
-free in cycle ``c`` when no beat is presented at ``c`` other than the first
-beat of a starting order, that is when the last beat presented before was
-accepted before ``c``.
+The order unit decides two cycles ahead of the port. In cycle ``i`` it
+issues at most one beat into a 4-beat output buffer, and a beat issued in
+cycle ``i`` can be presented from cycle ``i + 2``, which we call its slot.
+With ``ord_tready`` high every beat is presented in its slot, so the rules
+below, which are stated in slots, are then rules of the port. "Stream
+stalls" gives what a low ``ord_tready`` changes.
+
+An order is picked for slot ``c`` in cycle ``c - 2`` and issues its first
+beat then. It starts in the cycle its first beat is presented. The stream is
+free for slot ``c`` when every order picked earlier has issued its last beat,
+or its cut beat, before cycle ``c - 2``.
 
 Queue
 ~~~~~
 
-The order queue holds orders that wait to start, in 8 entries for first
+The order queue holds orders that wait to be picked, in 8 entries for first
 orders and 24 for further orders. An order takes an entry from its creation
-until it starts or is dropped. The order on the stream and the pending
-replay are held apart and take no entry. Queued orders do not expire.
+until it is picked or dropped. The orders being sent and the replay take no
+entry. Each part of the queue is a FIFO in creation order.
 
-- A first order is created in cycle ``T + 77`` if fewer than 8 first orders
-  wait.
-- The other orders of a fire record are created by an expander of the
-  lane, one order per cycle in rule order. A further order is created if
-  fewer than 24 further orders wait. In a cycle where both lanes create,
-  lane A's order is created first.
-- Each lane holds up to 4 fire records that wait for its expander. When
-  all 4 are held, the orders that a new fire record leaves to the expander
-  are dropped together, with one ``QUEUE_FULL`` event and one count.
-- Both checks use the number of waiting orders at the start of the cycle.
-  An order that is not created is logged as ``QUEUE_FULL`` in the cycle it
-  would have been created.
+- A first order is created in cycle ``r`` if fewer than 8 first orders wait
+  at the start of that cycle, lane A's first order of the same cycle
+  counting for lane B. Otherwise it is logged as ``QUEUE_FULL`` in cycle
+  ``r``.
+- The other orders of a fire record are created by the expander of its
+  lane, one order per cycle in rule order. The expander works off one
+  record at a time, and up to 4 more records wait for it. A record reaches
+  the expander in cycle ``r + 1``. In every cycle the expander takes up the
+  record it is working off, else the oldest waiting record, else the record
+  that reaches it in that cycle, and creates the next order of that record.
+- A further order is created if fewer than 24 further orders wait at the
+  start of the cycle, lane A's order of the same cycle counting for lane B.
+  Otherwise it is logged as ``QUEUE_FULL`` in that cycle.
+- A record that reaches the expander and is not taken up waits if fewer
+  than 4 records wait after the take-up of that cycle. Otherwise the orders
+  it leaves to the expander are dropped together, with one ``QUEUE_FULL``
+  record (naming its lowest such rule) and one count, in cycle ``r + 1``.
+- A record of a story whose FCS verdict is bad goes through the expander in
+  the same way, and each of its orders is logged as ``RETRACTED`` instead of
+  created (see "FCS retraction").
 
 Start rules
 ~~~~~~~~~~~
 
-In every cycle ``c`` in which the stream is free, one order is picked, in
-this priority:
+For every slot ``c`` that is free, and in whose cycle ``c - 2`` the output
+buffer has room (see "Stream stalls"), one order is picked in cycle
+``c - 2``, in this priority:
 
 1. the first order with the earliest due cycle among those with
    ``d <= c``, lane A before lane B for equal due cycles;
 2. the replay;
-3. the oldest further order (in creation order) with ``d <= c``.
+3. the oldest further order with ``d <= c``, among the further orders
+   created in cycle ``c - 2`` or earlier.
 
-Neither a replay nor a further order is picked in cycle ``c`` when a first
-order is due in cycle ``c + 1``.
+Neither a replay nor a further order is picked for slot ``c`` when a first
+order that waits in cycle ``c - 2`` is due in slot ``c + 1``. The pick sees
+the fire records, verdicts and kill state of cycle ``c - 2`` and earlier.
 
-The picked order is then checked, in this order, against the kill switch,
-the per-story cap and the per-second cap (a replay only against the kill
-switch). If a check fails, the order is dropped and logged (``KILLED``,
-``CAP_STORY`` or ``CAP_SECOND``) in cycle ``c``, nothing is presented in
-cycle ``c``, and the next pick is made in cycle ``c+1``. Otherwise its
-first beat is presented in cycle ``c``.
+The picked order is then checked, in this order, for a bad verdict of its
+story (``RETRACTED``), for age (``QUEUE_FULL``, see "Story age"), against
+the kill switch (``KILLED``), the per-story cap (``CAP_STORY``) and the
+per-second cap (``CAP_SECOND``). A replay is checked only for a bad verdict,
+age and the kill switch. If a check fails, the order is dropped and logged
+in cycle ``c``, nothing is issued for slot ``c``, and the next pick is made
+for slot ``c + 1``. Otherwise its first beat is issued for slot ``c``.
 
 It follows that a first order whose stream is free leaves exactly at its
-due cycle, and further orders of one fire leave back to back in rule
-order, each no earlier than its due cycle.
+due cycle, and that further orders of one fire leave back to back in rule
+order, each no earlier than its due cycle, whenever the stream is free.
 
 Cut and replay
 ~~~~~~~~~~~~~~
 
-When a first order is due in cycle ``d`` and a further order or a replay is
-on the stream in cycle ``d-1`` with more beats to come, that order is cut:
+When a first order is picked for slot ``c`` while a further order that is
+not a replay has beats left to issue, that further order is cut:
 
-- the beat it presents in cycle ``d-1`` is its last, with ``tlast`` and
-  ``tuser`` set and its own data and ``tkeep`` all ones;
-- if the beat presented in ``d-1`` is a held beat (it was not accepted in
-  ``d-2``), the cut falls on a later beat (see "Stream stalls"), and the
-  first order starts after it and is late;
-- the cut order becomes the replay and is sent again whole, after the
-  first orders that are due, with the same template version and the same
-  client order ID;
+- its latest issued beat, the one in slot ``c - 1``, is its last, with
+  ``tlast`` and ``tuser`` set and its own data and ``tkeep`` all ones;
+- the cut order becomes the replay and is sent again whole, with the same
+  template version and the same client order ID;
 - a ``CUT`` event is logged and counted when the cut beat is accepted.
 
-A first order is never cut by another first order. When a first order is on
-the stream at the due cycle of another, the later one waits and is late. A
-replay can be cut again by a later first order, and a further order can be
-cut any number of times, each with a ``CUT`` event, until it completes.
+A first order and the replay are never cut for a first order. A first order
+that is due while another first order or the replay is being sent waits
+and is late. A further order is therefore cut at most once, and there is at
+most one replay. Because the replay is picked before any further order, a
+further order that waits either leaves or is dropped within the age bound of
+"Story age" even while first orders come closer than one order length apart.
 
 Late orders
 ~~~~~~~~~~~
 
-A first order whose first beat is accepted in cycle ``a`` has a delay of
-``a - d``. The delay of a further order or a replay runs from ``d`` to the
-cycle its first beat would have been presented had it not waited for room
-in the output buffer (see "Stream stalls"). With a delay above zero an
+An order whose first beat is accepted in cycle ``a`` has a delay of
+``a - d`` (for a replay, ``d`` of its order). With a delay above zero an
 order is logged as ``ORDER_LATE`` with the delay and counts in
 ``ORDERS_LATE``, otherwise it is logged as ``ORDER``. ``ORDERS`` counts
-every order that starts, replays included. Every start of a replay is
-logged as ``ORDER_LATE``.
+every order that starts, replays included. Every start of a replay is logged
+as ``ORDER_LATE`` and does not count in ``ORDERS_LATE`` again.
+
+Story age
+~~~~~~~~~
+
+Story numbers are 8 bits, so the order unit bounds how long an order can
+keep one. Let ``n`` be the newest story number seen at the order unit (lane
+B's when both lanes start a story in one cycle). An order or fire record of
+story ``s`` is stale from the cycle in which ``(n - s) mod 256`` is 96 or
+more.
+
+- A stale order that waits, in the queue or as the replay, is dropped when it
+  is picked, and in every cycle in which no order is picked from its part of
+  the queue a stale order at the head of that part is dropped. The replay is
+  dropped in the cycle it becomes stale. Each is logged as ``QUEUE_FULL`` in
+  the cycle it is dropped (for a pick, slot ``c``).
+- A stale fire record in an expander, or one that arrives stale, is dropped
+  whole when the expander would take it up, with one ``QUEUE_FULL`` record
+  naming its next rule, and a stale first order is not created.
+- A verdict does not act on a stale order, and a stale order does not count
+  for a per-story cap. An order being sent when it becomes stale goes on.
+
+A stale order waits at most until the orders ahead of it in its part of the
+queue have left, and they are stale too within 96 more stories, so every
+waiting order is started or dropped before its story number comes round
+again, at most 24 cycles after the orders ahead of it are stale. A story
+number is never shared by two stories inside the order unit.
 
 Caps
 ~~~~
 
 - The per-story cap (``story_cap``) limits the orders of one story that
   start. The count covers every order of the story, whatever the lane, and
-  lives until the story's last order has left the queue. A replay does not
-  count again.
+  lives until the story's number is used again. A replay does not count
+  again.
 - The per-second cap (``second_cap``) limits orders that start in one
   second of the ToD. The count restarts when the seconds field of ``tod``
   changes: if ``tod[63:32]`` of cycle ``t`` differs from that of cycle
-  ``t-1``, orders presented in cycle ``t+3`` or later count in the new
+  ``t-1``, orders picked for slot ``t+3`` or later count in the new
   second.
 - A cap of 0 lets no order start. Both caps are active settings and change
   only at a commit with the settings flag. Both are 0 after a line reset.
@@ -1302,16 +1342,15 @@ low. Let ``k`` be the first cycle at whose closing edge the synchronizer
 captures the pin high. Then:
 
 - kill is active from cycle ``k+3`` (visible in the KILL register);
-- no first beat of an order is presented in cycle ``k+4`` or later while it
-  stays active, and every order picked for those cycles is dropped and
-  logged as ``KILLED`` (see "Stream stalls" for an order whose first beat
-  was already issued);
-- an order on the stream whose last beat has not been presented by cycle
-  ``k+3`` presents its next new beat, in cycle ``k+4`` when ``tready`` is
-  high, with ``tlast`` and ``tuser`` and is logged as ``KILLED`` when that
-  beat is accepted. It is not replayed.
+- every order picked for slot ``k+4`` or later while it stays active is
+  dropped and logged as ``KILLED`` in its slot;
+- an order that has issued a beat and whose own last beat has not been
+  presented by cycle ``k+3`` issues no more beats. Its latest issued beat is
+  its last, with ``tlast`` and ``tuser``, and it is logged as ``KILLED`` when
+  that beat is accepted. It is not replayed. With ``ord_tready`` high the
+  cut beat is the one in slot ``k+4``.
 
-A KILL register set acts the same way with ``k+3`` replaced by the cycle
+A KILL register set acts the same way with ``k+2`` replaced by the cycle
 the set reaches the line domain.
 
 FCS retraction
@@ -1324,24 +1363,29 @@ go on. With a bad FCS:
 - an order of the story is complete when its own last beat (not a cut
   beat) was presented in cycle ``v`` or earlier. If any order of the story
   is complete, the decision is close, else revert. Each complete order is
-  logged as ``UNRETRACTABLE`` and counts once;
-- an order of the story on the stream that is not complete presents its
-  next new beat (in cycle ``v+1`` when its previous beat was accepted) with
-  ``tlast`` and ``tuser``, and is not replayed (see "Stream stalls" for an
-  order whose first beat was already issued);
-- the story's queued orders and its replay are dropped;
-- every fire of the story that arrives after ``v`` gives no order;
-- each order cut or dropped this way is logged as ``RETRACTED`` and counts
-  once. A dropped order is logged in cycle ``v`` or, for a later fire, in
-  its arrival cycle ``r``, and an order on the stream when its cut beat is
-  accepted. If its rule is one-shot, its armed flag is set again for every
-  fire from cycle ``r + 3`` on (``r = v`` for orders that existed at
-  ``v``).
+  logged as ``UNRETRACTABLE`` in cycle ``v`` and counts once;
+- an order of the story that has issued a beat and is not complete issues
+  no more beats, and its latest issued beat is its last, with ``tlast`` and
+  ``tuser``. With ``ord_tready`` high that is its beat in slot ``v+1``, or
+  its first beat when it was picked in cycle ``v-1`` or ``v-2``. It is
+  logged as ``RETRACTED`` when that beat is accepted and is not replayed;
+- the story's queued orders and its replay are dropped when they are picked,
+  each logged as ``RETRACTED`` in its slot;
+- the orders of the story's fire records in an expander, and of every fire
+  record of the story that arrives after ``v``, are logged as ``RETRACTED``
+  by the expander, one order per cycle, with cycle ``v`` or, for a later
+  fire, its arrival cycle ``r``;
+- if the rule of a retracted order is one-shot, its armed flag is set again
+  for every fire from cycle ``x + 3`` on, where ``x`` is ``v`` for orders
+  that existed at ``v`` and ``r`` for later fires.
 
-Each queued order carries its 8-bit story number and whether its story's
-verdict has arrived. A verdict acts only on orders of its own story that
-still await one, so a story number or slot that is reused cannot take a
-verdict meant for another story.
+The order unit keeps the fields of up to 8 complete orders per lane for the
+story whose frame is still arriving. ``UNRETRACTABLE`` records of further
+complete orders are counted and dropped as if the event queue were full.
+
+Each order carries its 8-bit story number. A verdict acts only on the
+orders of its own story, because a story number is never shared by two
+stories inside the order unit (see "Story age").
 
 When several causes cut one order on the same beat, one event is logged,
 ``RETRACTED`` before ``KILLED`` before ``CUT``. Only an order logged as
@@ -1351,16 +1395,29 @@ Stream stalls
 ~~~~~~~~~~~~~
 
 ``ord_tready`` should stay high. When it is low, the presented beat is held
-and no beat is lost. Orders delayed by it are late by the rules above, and
-the scheduling rules still apply cycle by cycle. A held beat is never
-changed.
+and no beat is lost, and a held beat is never changed. The output buffer
+presents beats in issue order, each in its slot or, when older beats still
+wait, as soon as they have been accepted.
 
-The order unit issues beats into a short output buffer ahead of the port,
-and issue stops while the buffer has no room. A cut marks the latest beat
-issued for the order as its last, with ``tlast`` and ``tuser``. While
-``ord_tready`` is low that can be a beat behind the held one. If the first
-beat of the cut order has been issued but not yet presented, the order is
-sent as that one beat with ``tlast`` and ``tuser``.
+The output buffer has room in cycle ``i`` when fewer than 4 beats issued
+before ``i`` have not been accepted before ``i``. A beat, of a new order or
+of the order being sent, is issued only in a cycle with room. With
+``ord_tready`` high there is always room. The line-reset beat (see "Line
+reset") counts as an issued beat.
+
+All scheduling rules act at issue, so with ``ord_tready`` low:
+
+- a pick waits for a cycle with room, so picks and slots shift by the
+  cycles without room, and an order picked for slot ``c`` may start later;
+- every order whose first beat is accepted after its due cycle is late, with
+  the delay of "Late orders";
+- a cut (for a first order, a kill or a bad verdict) marks the order's
+  latest issued beat as its last, which can be a beat behind the held one.
+  If that is the order's first beat, the order is sent as that one beat
+  with ``tlast`` and ``tuser``;
+- no order is dropped because of a stall. Orders that wait are dropped only
+  by the rules above, and a long stall can make them stale (see "Story
+  age").
 
 Line reset
 ~~~~~~~~~~
@@ -1478,9 +1535,11 @@ specified, and the ``cycle`` field of each record places it.
 
 Fields a kind does not use are zero. Order events carry ``lane``, ``feed``,
 ``story``, ``rule``, ``tmpl``, ``seq``, ``story_id``, ``tod_frame`` and
-``tod_trigger`` of their order, and ``delay`` is the event's cycle minus the
-due cycle (0 if the event comes before the due cycle). For ``ORDER`` and
-``ORDER_LATE`` it is the order's delay (see "Late orders").
+``tod_trigger`` of their order, and only ``ORDER`` and ``ORDER_LATE`` carry
+``tod_fire``. The ``delay`` of an order event is its ``cycle`` minus the
+order's due cycle, modulo 2^16, and 0 when that difference is 2^15 or more
+(the event comes before the due cycle). For ``ORDER`` and ``ORDER_LATE`` it
+is the order's delay (see "Late orders").
 
 .. list-table::
    :header-rows: 1
@@ -1500,29 +1559,31 @@ due cycle (0 if the event comes before the due cycle). For ``ORDER`` and
      - acceptance cycle, ``tod_fire``
    * - ``CUT``
      - 2
-     - further order or replay cut for a first order
+     - further order cut for a first order
      - acceptance cycle of the cut beat
    * - ``CAP_STORY``
      - 3
      - order dropped by the per-story cap
-     - pick cycle
+     - slot of the pick
    * - ``CAP_SECOND``
      - 4
      - order dropped by the per-second cap
-     - pick cycle
+     - slot of the pick
    * - ``KILLED``
      - 5
      - order dropped or cut by the kill switch
-     - pick cycle or acceptance cycle of the cut beat
+     - slot of the pick or acceptance cycle of the cut beat
    * - ``QUEUE_FULL``
      - 6
-     - order not created, or orders of a fire record dropped at the
-       expander
-     - cycle the order would have been created
+     - order not created, orders of a fire record dropped at the
+       expander, or a stale order dropped (see "Story age")
+     - cycle the order would have been created, the cycle the record
+       reached the expander, or the cycle or slot of the drop
    * - ``RETRACTED``
      - 7
      - order cut or dropped for a bad FCS
-     - ``v``, the fire's arrival cycle or acceptance cycle of the cut beat
+     - ``v``, the fire's arrival cycle, the slot of the pick or the
+       acceptance cycle of the cut beat
    * - ``UNRETRACTABLE``
      - 8
      - complete order of a story with a bad FCS
@@ -3083,10 +3144,14 @@ Where requests meet
      - lane A's orders are created first
    * - two first orders due in one cycle
      - lane A's leaves, lane B's follows and is late
-   * - a first order due while a further order or replay is on the stream
-     - the other order is cut at ``d-1`` and replayed
-   * - a first order due while another first order is on the stream
+   * - a first order due while a further order is being sent
+     - the further order is cut in slot ``d-1`` and replayed once
+   * - a first order due while another first order or the replay is
+       being sent
      - it waits and is late
+   * - further orders of both lanes created in one cycle
+     - lane A's takes the entry first, and lane B's finds the queue full
+       when only one entry is free
    * - a verdict and a fire of one story in one cycle
      - the verdict acts first, the fire gives no order if the FCS is bad
    * - an FCS cut and a kill cut on one beat
@@ -3094,8 +3159,8 @@ Where requests meet
    * - a kill cut and a cut for a first order on one beat
      - one cut beat, logged ``KILLED``, no replay
    * - a verdict for a story number held by an older story's queued orders
-     - acts only on orders still awaiting a verdict, never on the older
-       story's orders
+     - cannot happen, the older orders are stale and dropped first (see
+       "Story age")
    * - a table write to a shadow copy in use
      - waits until the copy is free, later records wait behind it
    * - a commit behind queued table writes
