@@ -38,14 +38,12 @@ module wt_arb_seq
   localparam int unsigned PAST = 48;  // next expected sits this far above the base after a slide
   localparam int unsigned PROVS = WT_FEEDS * WT_LANES;
   localparam int unsigned PROV_W = $clog2(PROVS);
-  localparam int unsigned SLOTS = 2 ** WT_SLOT_W;
 
   typedef logic [HI_W-1:0] hi_t;
   typedef logic [LO_W-1:0] lo_t;
   typedef logic [OFF_W-1:0] off_t;
   typedef logic [WT_SEQ_W-1:0] seq_t;
   typedef logic [PROV_W-1:0] prov_index_t;
-  typedef logic [WT_SLOT_W-1:0] slot_index_t;
 
   typedef enum logic [1:0] {
     SEQ_MISSING  = 2'd0,
@@ -101,11 +99,18 @@ module wt_arb_seq
     return value ^ ones;
   endfunction
 
+  function automatic hi_t increment_two(input hi_t value);
+    hi_t half;
+    half = increment({1'b0, value[HI_W-1:1]});
+    return {half[HI_W-2:0], value[0]};
+  endfunction
+
   // STATE
   logic [WT_FEEDS-1:0] feed_init;
   logic [WT_FEEDS-1:0] feed_starting;  // first header last cycle, upper base being filled in
   hi_t [WT_FEEDS-1:0] base_hi;
   hi_t [WT_FEEDS-1:0] base_hi_next;
+  hi_t [WT_FEEDS-1:0] base_hi_next2;  // base_hi_next plus one, from the cycle before
   lo_t [WT_FEEDS-1:0] base_lo;
   off_t [WT_FEEDS-1:0] next_off;  // next expected minus base
   seq_state_e state[WT_FEEDS][WINDOW];
@@ -113,8 +118,6 @@ module wt_arb_seq
   prov_state_e prov_state[PROVS];
   seq_t prov_seq[PROVS];
   wt_story_t prov_story[PROVS];
-
-  slot_t slot[SLOTS];
 
   // Story open on each lane, for its verdict
   wt_feed_t [WT_LANES-1:0] frame_feed;
@@ -128,15 +131,6 @@ module wt_arb_seq
   off_t [WT_FEEDS-1:0] slide_count;
   lo_t [WT_FEEDS-1:0] slide_from;
   logic [WT_FEEDS-1:0][WINDOW-1:0] slide_mask;
-
-  logic adv_valid;
-  prov_index_t adv_entry;
-  logic adv_inside;
-  logic adv_above;
-  logic adv_quiet;
-  hi_t adv_move_hi;  // base after a move, seq + 1 - PAST
-  hi_t adv_move_hi_next;
-  lo_t adv_move_lo;
 
   // PENDING SLIDE AND NEXT EXPECTED
   // Entries at or past next expected, looked up by a header instead of subtracting its offset
@@ -152,8 +146,6 @@ module wt_arb_seq
   end
 
   // HEADER COMPARES
-  // Each header is compared against every feed and the feed field picks the results late, so
-  // the feed does not steer the wide base registers.
   logic [WT_LANES-1:0][WT_FEEDS-1:0] feed_in_window;
   logic [WT_LANES-1:0][WT_FEEDS-1:0] feed_above;
   logic [WT_LANES-1:0][WT_FEEDS-1:0] feed_missing;
@@ -162,43 +154,44 @@ module wt_arb_seq
   logic [WT_LANES-1:0][WT_FEEDS-1:0] feed_carry;
   logic [WT_LANES-1:0][WT_FEEDS-1:0] feed_ahead;
   lo_t  [WT_LANES-1:0][WT_FEEDS-1:0] feed_offset;
+  logic [WT_FEEDS-1:0][  WINDOW-1:0] missing;
+  logic [   PROVS-1:0]               prov_held;
 
   always_comb begin
-    for (int l = 0; l < WT_LANES; l++) begin
-      hi_t seq_hi;
-      lo_t seq_lo;
-      seq_hi = hdr_seq[l][WT_SEQ_W-1:LO_W];
-      seq_lo = hdr_seq[l][LO_W-1:0];
-      for (int g = 0; g < WT_FEEDS; g++) begin
-        seq_state_e entry;
-        feed_in_window[l][g] = covers(hdr_seq[l], base_hi[g], base_hi_next[g], base_lo[g]);
-        feed_start_hit[l][g] = hdr_seq[l] == {base_hi[g], base_lo[g]};
-        feed_above[l][g] = seq_hi > base_hi[g];
-        feed_offset[l][g] = seq_lo - base_lo[g];
-        feed_ahead[l][g] = ahead_mask[g][seq_lo];
-        // A slide to this header wraps the low base if the new low base is below the old one
-        feed_carry[l][g] = lo_t'(seq_lo + lo_t'(1) - lo_t'(PAST)) < base_lo[g];
-
-        entry = state[g][seq_lo];
-        for (int m = 0; m < WT_LANES; m++) begin
-          if (mark_valid[m] && mark_feed[m] == wt_feed_t'(g) && mark_index[m] == seq_lo) begin
-            entry = SEQ_ACTIVE;
-          end
-        end
-        if (slide_mask[g][seq_lo]) begin
-          entry = SEQ_MISSING;
-        end
-        feed_missing[l][g]  = entry == SEQ_MISSING;
-
-        feed_prov_hit[l][g] = 1'b0;
-        for (int m = 0; m < WT_LANES; m++) begin
-          if (prov_state[g*WT_LANES+m] != PROV_FREE && prov_seq[g*WT_LANES+m] == hdr_seq[l]) begin
-            feed_prov_hit[l][g] = 1'b1;
-          end
-        end
+    for (int g = 0; g < WT_FEEDS; g++) begin
+      for (int i = 0; i < WINDOW; i++) begin
+        missing[g][i] = state[g][i] == SEQ_MISSING;
       end
     end
+    for (int p = 0; p < PROVS; p++) begin
+      prov_held[p] = prov_state[p] != PROV_FREE;
+    end
   end
+
+  wt_arb_cmp #(
+      .PAST(PAST)
+  ) u_cmp (
+      .hdr_seq(hdr_seq),
+      .base_hi(base_hi),
+      .base_hi_next(base_hi_next),
+      .base_lo(base_lo),
+      .missing(missing),
+      .mark_valid(mark_valid),
+      .mark_feed(mark_feed),
+      .mark_index(mark_index),
+      .slide_mask(slide_mask),
+      .ahead_mask(ahead_mask),
+      .prov_held(prov_held),
+      .prov_seq(prov_seq),
+      .feed_in_window(feed_in_window),
+      .feed_above(feed_above),
+      .feed_missing(feed_missing),
+      .feed_prov_hit(feed_prov_hit),
+      .feed_start_hit(feed_start_hit),
+      .feed_carry(feed_carry),
+      .feed_ahead(feed_ahead),
+      .feed_offset(feed_offset)
+  );
 
   // HEADER DECISION
   logic [WT_LANES-1:0] in_window;
@@ -267,13 +260,38 @@ module wt_arb_seq
   end
 
   // VERDICTS AND ANSWERS
-  // A verdict is for the story open on its lane; its slot record is written then, because a
-  // long frame can outlive sixteen story numbers of the other lane.
-  slot_t [WT_LANES-1:0] decide_slot;
-  logic  [WT_LANES-1:0] decide_match;
-  logic  [WT_LANES-1:0] settle;
-  logic  [WT_LANES-1:0] received;
-  logic  [WT_LANES-1:0] received_prov;
+  slot_t     [WT_LANES-1:0] decide_slot;
+  logic      [WT_LANES-1:0] decide_match;
+  logic      [WT_LANES-1:0] settle;
+  logic      [WT_LANES-1:0] received;
+  logic      [WT_LANES-1:0] received_prov;
+  logic      [WT_LANES-1:0] slot_fcs_bad;
+  wt_story_t [WT_LANES-1:0] slot_story;
+  wt_feed_t  [WT_LANES-1:0] slot_feed;
+  seq_t      [WT_LANES-1:0] slot_seq;
+  logic      [WT_LANES-1:0] slot_provisional;
+  logic      [WT_LANES-1:0] slot_line;
+
+  wt_arb_slots u_slots (
+      .clk(clk),
+      .rst_n(rst_n),
+      .verdict_valid(verdict_valid),
+      .verdict_story(verdict_story),
+      .verdict_fcs_bad(verdict_fcs_bad),
+      .frame_feed(frame_feed),
+      .frame_seq(frame_seq),
+      .frame_provisional(frame_provisional),
+      .decide_valid(decide_valid),
+      .decide_story(decide_story),
+      .decide_match(decide_match),
+      .slot_fcs_bad(slot_fcs_bad),
+      .slot_story(slot_story),
+      .slot_feed(slot_feed),
+      .slot_seq(slot_seq),
+      .slot_provisional(slot_provisional),
+      .slot_line(slot_line)
+  );
+
 
   always_comb begin
     for (int l = 0; l < WT_LANES; l++) begin
@@ -285,98 +303,69 @@ module wt_arb_seq
       received_prov[l] = verdict_valid[l] && !verdict_fcs_bad[l] && frame_provisional[l] &&
           prov_state[index] == PROV_ACTIVE && prov_seq[index] == frame_seq[l];
 
-      decide_slot[l] = slot[slot_index_t'(decide_story[l])];
-      decide_match[l] = decide_valid[l] && decide_slot[l].outstanding &&
-          decide_slot[l].story == decide_story[l];
-      settle[l] = decide_match[l] && decide_slot[l].fcs_bad;
+      decide_slot[l] = '{
+          outstanding: decide_match[l],
+          fcs_bad: slot_fcs_bad[l],
+          story: slot_story[l],
+          feed: slot_feed[l],
+          seq: slot_seq[l],
+          provisional: slot_provisional[l],
+          line: slot_line[l]
+      };
+      settle[l] = decide_match[l] && slot_fcs_bad[l];
     end
   end
 
-  // ADVANCE ENGINE
-  // A provisional entry with a good FCS is placed while no header of its feed is decided in
-  // the cycle it is examined or the cycle it is applied, so the base cannot move in between.
-  logic        [WT_FEEDS-1:0] quiet;
-  logic                       any_good;
-  prov_index_t                pick;
-  wt_feed_t                   pick_feed;
-  logic                       pick_inside;
-  logic                       pick_above;
-  seq_t                       pick_seq;
-  logic                       pick_borrow;
-  logic                       adv_apply;
-  wt_feed_t                   adv_feed;
-  seq_t                       adv_seq;
-  lo_t                        adv_offset;
-  logic                       adv_ahead;
-  logic                       adv_move;
-  off_t                       move_distance;
+
+  // PLACEMENT
+  logic        [PROVS-1:0] prov_good;
+  logic                    adv_apply;
+  prov_index_t             adv_entry;
+  wt_feed_t                adv_feed;
+  seq_t                    adv_seq;
+  logic                    adv_inside;
+  lo_t                     adv_offset;
+  logic                    adv_ahead;
+  logic                    adv_move;
+  off_t                    move_distance;
+  hi_t                     adv_move_hi;
+  hi_t                     adv_move_hi_next;
+  hi_t                     adv_move_hi_next2;
+  lo_t                     adv_move_lo;
 
   always_comb begin
-    for (int g = 0; g < WT_FEEDS; g++) begin
-      quiet[g] = 1'b1;
-      for (int l = 0; l < WT_LANES; l++) begin
-        if (hdr_valid[l] && hdr_feed[l] == wt_feed_t'(g)) begin
-          quiet[g] = 1'b0;
-        end
-      end
-    end
-
-    any_good = 1'b0;
-    pick = '0;
-    for (int p = PROVS - 1; p >= 0; p--) begin
-      if (prov_state[p] == PROV_GOOD) begin
-        any_good = 1'b1;
-        pick = prov_index_t'(p);
-      end
-    end
-    pick_feed = pick[PROV_W-1:1];
-    pick_seq = prov_seq[pick];
-    pick_inside = covers(pick_seq, base_hi[pick_feed], base_hi_next[pick_feed], base_lo[pick_feed]);
-    pick_above = !pick_inside && pick_seq[WT_SEQ_W-1:LO_W] > base_hi[pick_feed];
-    pick_borrow = pick_seq[LO_W-1:0] < lo_t'(PAST - 1);
-
-    adv_feed = adv_entry[PROV_W-1:1];
-    adv_seq = prov_seq[adv_entry];
-    adv_apply = adv_valid && adv_quiet && quiet[adv_feed];
-    adv_offset = adv_seq[LO_W-1:0] - base_lo[adv_feed];
-    adv_ahead = adv_apply && adv_inside && {1'b0, adv_offset} >= next_off[adv_feed];
-    adv_move = adv_apply && adv_above;
-
-    if ((adv_move_hi == base_hi[adv_feed]) ||
-        (adv_move_hi == base_hi_next[adv_feed] && adv_move_lo < base_lo[adv_feed])) begin
-      move_distance = {1'b0, adv_move_lo - base_lo[adv_feed]};
-    end else begin
-      move_distance = off_t'(WINDOW);
+    for (int p = 0; p < PROVS; p++) begin
+      prov_good[p] = prov_state[p] == PROV_GOOD;
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      adv_valid        <= 1'b0;
-      adv_entry        <= '0;
-      adv_inside       <= 1'b0;
-      adv_above        <= 1'b0;
-      adv_quiet        <= 1'b0;
-      adv_move_hi      <= '0;
-      adv_move_hi_next <= '0;
-      adv_move_lo      <= '0;
-    end else if (adv_apply) begin
-      adv_valid <= 1'b0;
-    end else begin
-      adv_valid <= any_good;
-      adv_entry <= pick;
-      adv_inside <= pick_inside;
-      adv_above <= pick_above;
-      adv_quiet <= quiet[pick_feed];
-      adv_move_lo <= pick_seq[LO_W-1:0] - lo_t'(PAST - 1);
-      adv_move_hi <= pick_borrow ? ~increment(
-          ~pick_seq[WT_SEQ_W-1:LO_W]
-      ) : pick_seq[WT_SEQ_W-1:LO_W];
-      adv_move_hi_next <= pick_borrow ? pick_seq[WT_SEQ_W-1:LO_W] : increment(
-          pick_seq[WT_SEQ_W-1:LO_W]
-      );
-    end
-  end
+  wt_arb_place #(
+      .PAST(PAST)
+  ) u_place (
+      .clk(clk),
+      .rst_n(rst_n),
+      .hdr_valid(hdr_valid),
+      .hdr_feed(hdr_feed),
+      .prov_good(prov_good),
+      .prov_seq(prov_seq),
+      .base_hi(base_hi),
+      .base_hi_next(base_hi_next),
+      .base_lo(base_lo),
+      .next_off(next_off),
+      .adv_apply(adv_apply),
+      .adv_entry(adv_entry),
+      .adv_feed(adv_feed),
+      .adv_seq(adv_seq),
+      .adv_inside(adv_inside),
+      .adv_offset(adv_offset),
+      .adv_ahead(adv_ahead),
+      .adv_move(adv_move),
+      .move_distance(move_distance),
+      .adv_move_hi(adv_move_hi),
+      .adv_move_hi_next(adv_move_hi_next),
+      .adv_move_hi_next2(adv_move_hi_next2),
+      .adv_move_lo(adv_move_lo)
+  );
 
   // WINDOW WRITES
   // Verdicts, answers, closed provisional entries and placed provisional entries
@@ -455,11 +444,13 @@ module wt_arb_seq
   // FEED UPDATE
   hi_t        [WT_FEEDS-1:0] base_hi_d;
   hi_t        [WT_FEEDS-1:0] base_hi_next_d;
+  hi_t        [WT_FEEDS-1:0] base_hi_next2_d;
+  logic       [WT_FEEDS-1:0] carry;
   lo_t        [WT_FEEDS-1:0] base_lo_d;
   off_t       [WT_FEEDS-1:0] next_off_d;
   off_t       [WT_FEEDS-1:0] slide_count_d;
   logic       [WT_FEEDS-1:0] feed_init_d;
-  seq_state_e                state_d        [WT_FEEDS][WINDOW];
+  seq_state_e                state_d         [WT_FEEDS][WINDOW];
 
   always_comb begin
     for (int g = 0; g < WT_FEEDS; g++) begin
@@ -469,12 +460,15 @@ module wt_arb_seq
 
       base_hi_d[g] = base_hi[g];
       base_hi_next_d[g] = base_hi_next[g];
+      base_hi_next2_d[g] = increment(base_hi_next[g]);
+      carry[g] = 1'b0;
       base_lo_d[g] = base_lo[g];
       next_off_d[g] = next_off[g];
       slide_count_d[g] = '0;
       feed_init_d[g] = feed_init[g];
       if (feed_starting[g]) begin
-        base_hi_next_d[g] = increment(base_hi[g]);
+        base_hi_next_d[g]  = increment(base_hi[g]);
+        base_hi_next2_d[g] = increment_two(base_hi[g]);
       end
 
       // Winners ahead of next expected, the farther one when both lanes have one
@@ -488,8 +482,9 @@ module wt_arb_seq
           slide_count_d[g] = cand_shift[pick_b];
           base_lo_d[g] = cand_lo[pick_b];
           if (cand_carry[pick_b]) begin
+            carry[g] = 1'b1;
             base_hi_d[g] = base_hi_next[g];
-            base_hi_next_d[g] = increment(base_hi_next[g]);
+            base_hi_next_d[g] = base_hi_next2[g];
           end
         end else begin
           next_off_d[g] = cand_next[pick_b];
@@ -500,8 +495,9 @@ module wt_arb_seq
           slide_count_d[g] = adv_shift;
           base_lo_d[g] = adv_lo_sum[LO_W-1:0];
           if (adv_lo_sum[LO_W]) begin
+            carry[g] = 1'b1;
             base_hi_d[g] = base_hi_next[g];
-            base_hi_next_d[g] = increment(base_hi_next[g]);
+            base_hi_next_d[g] = base_hi_next2[g];
           end
         end else begin
           next_off_d[g] = adv_next;
@@ -523,6 +519,7 @@ module wt_arb_seq
       if (move_here) begin
         base_hi_d[g] = adv_move_hi;
         base_hi_next_d[g] = adv_move_hi_next;
+        base_hi_next2_d[g] = adv_move_hi_next2;
         base_lo_d[g] = adv_move_lo;
         next_off_d[g] = off_t'(PAST);
       end
@@ -562,6 +559,7 @@ module wt_arb_seq
       feed_starting     <= '0;
       base_hi           <= '0;
       base_hi_next      <= '0;
+      base_hi_next2     <= '0;
       base_lo           <= '0;
       next_off          <= '0;
       slide_count       <= '0;
@@ -582,6 +580,7 @@ module wt_arb_seq
       feed_starting <= feed_init_d & ~feed_init;
       base_hi       <= base_hi_d;
       base_hi_next  <= base_hi_next_d;
+      base_hi_next2 <= base_hi_next2_d;
       base_lo       <= base_lo_d;
       next_off      <= next_off_d;
       slide_count   <= slide_count_d;
@@ -648,46 +647,12 @@ module wt_arb_seq
     end
   end
 
-  // STORY SLOTS
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int k = 0; k < SLOTS; k++) begin
-        slot[k] <= '0;
-      end
-    end else begin
-      for (int l = 0; l < WT_LANES; l++) begin
-        if (decide_match[l]) begin
-          slot[slot_index_t'(decide_story[l])].outstanding <= 1'b0;
-        end
-      end
-      for (int l = 0; l < WT_LANES; l++) begin
-        if (verdict_valid[l]) begin
-          slot[slot_index_t'(verdict_story[l])] <= '{
-              outstanding: 1'b1,
-              fcs_bad: verdict_fcs_bad[l],
-              story: verdict_story[l],
-              feed: frame_feed[l],
-              seq: frame_seq[l],
-              provisional: frame_provisional[l],
-              line: 1'(l)
-          };
-        end
-      end
-    end
-  end
-
   // EVENTS
   // Header gap runs end at the winner: from next expected, or from just above the nearer
   // winner when both lanes win ahead on one feed. Only the run length is worked out in the
   // decision cycle.
-  logic      [WT_LANES-1:0] gap_valid;
-  wt_feed_t  [WT_LANES-1:0] gap_feed;
-  wt_story_t [WT_LANES-1:0] gap_story;
-  wt_stamp_t                gap_cycle;
-  seq_t      [WT_LANES-1:0] gap_end;
-  off_t      [WT_LANES-1:0] gap_length;
-  logic      [WT_LANES-1:0] gap_valid_d;
-  off_t      [WT_LANES-1:0] gap_length_d;
+  logic [WT_LANES-1:0] gap_valid_d;
+  off_t [WT_LANES-1:0] gap_length_d;
 
   always_comb begin
     for (int l = 0; l < WT_LANES; l++) begin
@@ -703,101 +668,51 @@ module wt_arb_seq
     end
   end
 
-  // The first sequence is the winner's minus the run, one 32-bit half a cycle
-  localparam int unsigned HALF_W = WT_SEQ_W / 2;
+  // Gap and revert records
+  logic      [WT_LANES-1:0] revert_valid;
+  logic      [WT_LANES-1:0] revert_line;
+  wt_feed_t  [WT_LANES-1:0] revert_feed;
+  wt_story_t [WT_LANES-1:0] revert_story;
+  seq_t      [WT_LANES-1:0] revert_seq;
 
-  logic      [WT_LANES-1:0]             half_valid;
-  wt_feed_t  [WT_LANES-1:0]             half_feed;
-  wt_story_t [WT_LANES-1:0]             half_story;
-  wt_stamp_t                            half_cycle;
-  off_t      [WT_LANES-1:0]             half_length;
-  logic      [WT_LANES-1:0][HALF_W-1:0] half_end_hi;
-  logic      [WT_LANES-1:0][  HALF_W:0] half_first_lo;  // with the borrow on top
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gap_valid     <= '0;
-      gap_feed      <= '0;
-      gap_story     <= '0;
-      gap_cycle     <= '0;
-      gap_end       <= '0;
-      gap_length    <= '0;
-      half_valid    <= '0;
-      half_feed     <= '0;
-      half_story    <= '0;
-      half_cycle    <= '0;
-      half_length   <= '0;
-      half_end_hi   <= '0;
-      half_first_lo <= '0;
-    end else begin
-      gap_valid   <= gap_valid_d;
-      gap_feed    <= hdr_feed;
-      gap_story   <= win_story;
-      gap_cycle   <= cycle;
-      gap_end     <= hdr_seq;
-      gap_length  <= gap_length_d;
-      half_valid  <= gap_valid;
-      half_feed   <= gap_feed;
-      half_story  <= gap_story;
-      half_cycle  <= gap_cycle;
-      half_length <= gap_length;
-      for (int l = 0; l < WT_LANES; l++) begin
-        half_end_hi[l]   <= gap_end[l][WT_SEQ_W-1:HALF_W];
-        half_first_lo[l] <= {1'b0, gap_end[l][HALF_W-1:0]} - (HALF_W + 1)'(gap_length[l]);
-      end
+  always_comb begin
+    for (int l = 0; l < WT_LANES; l++) begin
+      revert_valid[l] = settle[l] && !decide_close[l] && !decide_slot[l].provisional;
+      revert_line[l]  = decide_slot[l].line;
+      revert_feed[l]  = decide_slot[l].feed;
+      revert_story[l] = decide_slot[l].story;
+      revert_seq[l]   = decide_slot[l].seq;
     end
   end
 
-  // Runs found by a placed provisional entry
-  wt_arb_run #(
+  wt_arb_gap #(
       .event_t(event_t)
-  ) u_run (
+  ) u_gap (
       .clk(clk),
       .rst_n(rst_n),
+      .cycle(cycle),
+      .gap_valid(gap_valid_d),
+      .gap_length(gap_length_d),
+      .hdr_feed(hdr_feed),
+      .hdr_seq(hdr_seq),
+      .win_story(win_story),
       .run_valid(adv_move || (adv_ahead && {1'b0, adv_offset} != next_off[adv_feed])),
       .run_lane(adv_entry[0]),
       .run_feed(adv_feed),
       .run_story(prov_story[adv_entry]),
-      .run_cycle(cycle),
       .run_first(base_plus(
           base_hi[adv_feed], base_hi_next[adv_feed], base_lo[adv_feed], next_off[adv_feed]
       )),
       .run_end(adv_seq),
-      .gap_event(move_event)
+      .revert_valid(revert_valid),
+      .revert_line(revert_line),
+      .revert_feed(revert_feed),
+      .revert_story(revert_story),
+      .revert_seq(revert_seq),
+      .gap_event(gap_event),
+      .move_event(move_event),
+      .revert_event(revert_event)
   );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int l = 0; l < WT_LANES; l++) begin
-        gap_event[l]    <= '0;
-        revert_event[l] <= '0;
-      end
-    end else begin
-      for (int l = 0; l < WT_LANES; l++) begin
-        gap_event[l] <= '0;
-        gap_event[l].valid <= half_valid[l];
-        gap_event[l].event_rec.kind <= WT_EV_GAP;
-        gap_event[l].event_rec.lane <= 1'(l);
-        gap_event[l].event_rec.feed <= half_feed[l];
-        gap_event[l].event_rec.story <= half_story[l];
-        gap_event[l].event_rec.cycle <= half_cycle;
-        gap_event[l].event_rec.seq <= {
-          half_end_hi[l] - HALF_W'(half_first_lo[l][HALF_W]), half_first_lo[l][HALF_W-1:0]
-        };
-        gap_event[l].event_rec.story_id <= WT_SID_W'(half_length[l]);
-
-        revert_event[l] <= '0;
-        revert_event[l].valid <= settle[l] && !decide_close[l] && !decide_slot[l].provisional;
-        revert_event[l].event_rec.kind <= WT_EV_REVERT;
-        revert_event[l].event_rec.lane <= decide_slot[l].line;
-        revert_event[l].event_rec.feed <= decide_slot[l].feed;
-        revert_event[l].event_rec.story <= decide_slot[l].story;
-        revert_event[l].event_rec.cycle <= cycle;
-        revert_event[l].event_rec.seq <= decide_slot[l].seq;
-        revert_event[l].event_rec.story_id <= WT_SID_W'(1);
-      end
-    end
-  end
 
   // ASSERTIONS
   for (genvar l = 0; l < WT_LANES; l++) begin : g_lane_assert
@@ -807,10 +722,6 @@ module wt_arb_seq
       mark_valid[l] && !slide_mask[mark_feed[l]][mark_index[l]]
       |-> state[mark_feed[l]][mark_index[l]] == SEQ_MISSING)
     else $error("wt_arb_seq: lane %0d won an entry that was not missing", l);
-
-    a_decide_outstanding :
-    assert property (@(posedge clk) disable iff (!rst_n) decide_valid[l] |-> decide_match[l])
-    else $error("wt_arb_seq: decide on port %0d without an outstanding verdict", l);
 
     a_one_decision :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -824,17 +735,19 @@ module wt_arb_seq
     else $error("wt_arb_seq: lane %0d provisional entry lost before its verdict", l);
   end
 
-  a_two_decides_one_story :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    decide_valid[0] && decide_valid[1] |-> decide_story[0] != decide_story[1])
-  else $error("wt_arb_seq: two decides for one story");
-
   for (genvar g = 0; g < WT_FEEDS; g++) begin : g_feed_assert
     a_provisional_unique :
     assert property (@(posedge clk) disable iff (!rst_n)
       !(prov_state[2*g] != PROV_FREE && prov_state[2*g+1] != PROV_FREE &&
         prov_seq[2*g] == prov_seq[2*g+1]))
     else $error("wt_arb_seq: feed %0d holds one sequence in two provisional entries", g);
+
+    // A slide wraps the low base at most once in four cycles, so the plus-one copy that trails
+    // the upper base by a cycle is current whenever a wrap takes it
+    a_carry_current :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      carry[g] |-> base_hi_next2[g] == hi_t'(base_hi_next[g] + hi_t'(1)))
+    else $error("wt_arb_seq: feed %0d upper base wrapped with a stale increment", g);
 
     a_next_in_window :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -8,6 +8,10 @@ rtl/wt_ram_2clk.sv
 rtl/wt_time.sv
 rtl/wt_rx.sv
 rtl/wt_arb_run.sv
+rtl/wt_arb_gap.sv
+rtl/wt_arb_cmp.sv
+rtl/wt_arb_place.sv
+rtl/wt_arb_slots.sv
 rtl/wt_arb_events.sv
 rtl/wt_arb_seq.sv
 rtl/wt_arb.sv

@@ -1,0 +1,78 @@
+// Header compares of the arbiter, every header against the window of every feed.
+module wt_arb_cmp
+  import wt_pkg::*;
+#(
+    parameter  int unsigned PAST   = 48,
+    localparam int unsigned WINDOW = 64,
+    localparam int unsigned LO_W   = $clog2(WINDOW),
+    localparam int unsigned HI_W   = WT_SEQ_W - LO_W,
+    localparam int unsigned PROVS  = WT_FEEDS * WT_LANES
+) (
+    input logic [WT_LANES-1:0][WT_SEQ_W-1:0] hdr_seq,
+    input logic [WT_FEEDS-1:0][HI_W-1:0] base_hi,
+    input logic [WT_FEEDS-1:0][HI_W-1:0] base_hi_next,
+    input logic [WT_FEEDS-1:0][LO_W-1:0] base_lo,
+    input logic [WT_FEEDS-1:0][WINDOW-1:0] missing,  // entry states before the marks
+    input logic [WT_LANES-1:0] mark_valid,
+    input wt_feed_t [WT_LANES-1:0] mark_feed,
+    input logic [WT_LANES-1:0][LO_W-1:0] mark_index,
+    input logic [WT_FEEDS-1:0][WINDOW-1:0] slide_mask,
+    input logic [WT_FEEDS-1:0][WINDOW-1:0] ahead_mask,
+    input logic [PROVS-1:0] prov_held,
+    input logic [WT_SEQ_W-1:0] prov_seq[PROVS],
+    output logic [WT_LANES-1:0][WT_FEEDS-1:0] feed_in_window,
+    output logic [WT_LANES-1:0][WT_FEEDS-1:0] feed_above,
+    output logic [WT_LANES-1:0][WT_FEEDS-1:0] feed_missing,
+    output logic [WT_LANES-1:0][WT_FEEDS-1:0] feed_prov_hit,
+    output logic [WT_LANES-1:0][WT_FEEDS-1:0] feed_start_hit,
+    output logic [WT_LANES-1:0][WT_FEEDS-1:0] feed_carry,
+    output logic [WT_LANES-1:0][WT_FEEDS-1:0] feed_ahead,
+    output logic [WT_LANES-1:0][WT_FEEDS-1:0][LO_W-1:0] feed_offset
+);
+
+  typedef logic [HI_W-1:0] hi_t;
+  typedef logic [LO_W-1:0] lo_t;
+
+  // COMPARES
+  // Each header is compared against every feed and the feed field picks the results late, so
+  // the feed does not steer the wide base registers.
+  always_comb begin
+    for (int l = 0; l < WT_LANES; l++) begin
+      hi_t seq_hi;
+      lo_t seq_lo;
+      seq_hi = hdr_seq[l][WT_SEQ_W-1:LO_W];
+      seq_lo = hdr_seq[l][LO_W-1:0];
+      for (int g = 0; g < WT_FEEDS; g++) begin
+        logic entry_missing;
+        feed_in_window[l][g] = (seq_hi == base_hi[g] && seq_lo >= base_lo[g]) ||
+            (seq_hi == base_hi_next[g] && seq_lo < base_lo[g]);
+        feed_start_hit[l][g] = hdr_seq[l] == {base_hi[g], base_lo[g]};
+        feed_above[l][g] = seq_hi > base_hi[g];
+        feed_offset[l][g] = seq_lo - base_lo[g];
+        feed_ahead[l][g] = ahead_mask[g][seq_lo];
+        // A slide to this header wraps the low base if the new low base is below the old one
+        feed_carry[l][g] = lo_t'(seq_lo + lo_t'(1) - lo_t'(PAST)) < base_lo[g];
+
+        // Marks of the last decision are forwarded, and a pending slide clears the entry
+        entry_missing = missing[g][seq_lo];
+        for (int m = 0; m < WT_LANES; m++) begin
+          if (mark_valid[m] && mark_feed[m] == wt_feed_t'(g) && mark_index[m] == seq_lo) begin
+            entry_missing = 1'b0;
+          end
+        end
+        if (slide_mask[g][seq_lo]) begin
+          entry_missing = 1'b1;
+        end
+        feed_missing[l][g]  = entry_missing;
+
+        feed_prov_hit[l][g] = 1'b0;
+        for (int m = 0; m < WT_LANES; m++) begin
+          if (prov_held[g*WT_LANES+m] && prov_seq[g*WT_LANES+m] == hdr_seq[l]) begin
+            feed_prov_hit[l][g] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+endmodule
