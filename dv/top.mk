@@ -7,7 +7,7 @@ TOP_BIN := $(TOP_DIR)/obj/Vwt_top
 TOP_CASES := dv/tests/cases
 TOP_RTL := $(shell grep -v '^[#+]' $(RTL_F))
 TOP_MODEL_SRC := dv/model/wt_model.cpp dv/model/wt_automaton.cpp
-TOP_TB_SRC := dv/tb/wt_tb.cpp dv/tb/wt_case.cpp dv/tb/wt_check.cpp
+TOP_TB_SRC := dv/tb/wt_tb.cpp dv/tb/wt_case.cpp dv/tb/wt_check.cpp dv/tb/wt_expect.cpp
 TOP_HDR := $(wildcard dv/model/*.h dv/tb/*.h)
 TOP_CXXFLAGS := -O2 -std=c++17 -I$(abspath dv/model) -I$(abspath dv/tb)
 TOP_VFLAGS := --cc --exe -O2 --assert --x-assign unique --x-initial unique \
@@ -24,6 +24,14 @@ TOP_SEED_uc1_line_reset := 5
 TOP_SEED_uc1_host_reset := 6
 TOP_SEED_uc1_tready := 7
 
+# use cases 2, 3 and 6 and resets, with the targets each case states in its expect lines
+TOP_TESTS += uc2_lines uc3_rules uc6_stamps rst_line_order rst_host_traffic
+TOP_SEED_uc2_lines := 21
+TOP_SEED_uc3_rules := 31
+TOP_SEED_uc6_stamps := 61
+TOP_SEED_rst_line_order := 71
+TOP_SEED_rst_host_traffic := 72
+
 .PHONY: top-tests top-build top-model top-dryrun top-cases $(addprefix top-,$(TOP_TESTS))
 
 top-tests: top-model top-build
@@ -33,9 +41,13 @@ top-tests: top-model top-build
 
 top-build: $(TOP_BIN)
 
-# The model of the RTL is generated only when the RTL changes, so a harness change recompiles
-# the harness alone.
-$(TOP_DIR)/obj/Vwt_top.mk: $(TOP_RTL) $(RTL_F)
+# The model of the RTL is generated only when the RTL or the list of harness sources changes,
+# so a harness change recompiles the harness alone.
+TOP_SOURCE_LIST := $(TOP_DIR)/sources.list
+TOP_SOURCES := $(TOP_MODEL_SRC) $(TOP_TB_SRC)
+$(shell mkdir -p $(TOP_DIR) && (echo '$(TOP_SOURCES)' | cmp -s - $(TOP_SOURCE_LIST) || echo '$(TOP_SOURCES)' > $(TOP_SOURCE_LIST)))
+
+$(TOP_DIR)/obj/Vwt_top.mk: $(TOP_RTL) $(RTL_F) $(TOP_SOURCE_LIST)
 	mkdir -p $(TOP_DIR)
 	$(VERILATOR) $(TOP_VFLAGS) -Mdir $(TOP_DIR)/obj -f $(RTL_F) $(abspath $(TOP_MODEL_SRC) $(TOP_TB_SRC)) \
 	  > $(TOP_DIR)/verilate.log 2>&1 || { tail -40 $(TOP_DIR)/verilate.log; exit 1; }

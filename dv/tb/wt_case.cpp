@@ -174,6 +174,12 @@ bool load_case(const std::string& path, Case* c, std::string* error) {
       line >> c->drain;
     } else if (word == "bar0_errors") {
       c->bar0_errors = true;
+    } else if (word == "expect") {
+      std::string rest;
+      std::getline(line, rest);
+      c->expects.push_back(rest);
+    } else if (word == "tod_step") {
+      line >> c->tod_step_segment >> c->tod_step_at >> c->tod_step_ps;
     } else {
       return fail("unknown directive " + word);
     }
@@ -237,6 +243,7 @@ bool ReadyPattern::ready(int64_t period) const {
 
 uint64_t TimeSource::tod(int64_t period) const {
   uint64_t ps = start_fraction_ps + static_cast<uint64_t>(period) * 2560ull;
+  if (step_period >= 0 && period >= step_period) ps += step_ps;
   uint64_t seconds = start_seconds + ps / 1000000000000ull;
   uint64_t ns = (ps % 1000000000000ull) / 1000ull;
   return (seconds << 32) | ns;
@@ -247,10 +254,14 @@ int64_t TimeSource::period_of(uint64_t value) const {
   uint64_t ns = value & 0xFFFFFFFFull;
   if (seconds < start_seconds || ns >= 1000000000ull) return -1;
   uint64_t ps = (seconds - start_seconds) * 1000000000000ull + ns * 1000ull;
-  if (ps + 2560 < start_fraction_ps) return -1;
-  int64_t guess = static_cast<int64_t>((ps + 2559 - start_fraction_ps) / 2560);
-  for (int64_t p = guess - 1; p <= guess + 1; p++) {
-    if (p >= 0 && tod(p) == value) return p;
+  // before the step, then after it
+  for (uint64_t shift : {uint64_t(0), step_ps}) {
+    if (shift && step_period < 0) break;
+    if (ps < shift || ps - shift + 2560 < start_fraction_ps) continue;
+    int64_t guess = static_cast<int64_t>((ps - shift + 2559 - start_fraction_ps) / 2560);
+    for (int64_t p = guess - 1; p <= guess + 1; p++) {
+      if (p >= 0 && tod(p) == value) return p;
+    }
   }
   return -1;
 }

@@ -37,6 +37,10 @@ struct Case {
   uint32_t tready_seed = 1;
   int64_t drain = 3000;
   bool bar0_errors = false;
+  std::vector<std::string> expects;   // use-case targets, see wt_expect.h
+  int tod_step_segment = -1;          // the ToD jumps forward from this segment-relative cycle
+  int64_t tod_step_at = 0;
+  int64_t tod_step_ps = 0;
 };
 
 bool load_case(const std::string& path, Case* result, std::string* error);
@@ -75,6 +79,8 @@ class ReadyPattern {
 struct TimeSource {
   uint64_t start_seconds = 1700000000ull;
   uint64_t start_fraction_ps = 999948800000ull;  // a second ends at period 20,000, inside the traffic
+  int64_t step_period = -1;                        // forward ToD step from this period on
+  uint64_t step_ps = 0;
   uint64_t tod(int64_t period) const;
   int64_t period_of(uint64_t tod) const;   // inverse of tod, -1 when no period gives it
 };

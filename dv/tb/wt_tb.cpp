@@ -12,6 +12,7 @@
 #include "verilated.h"
 #include "wt_case.h"
 #include "wt_check.h"
+#include "wt_expect.h"
 
 using namespace wtb;
 
@@ -169,6 +170,7 @@ class Harness {
     macs_ = {Mac(&case_.frames[0]), Mac(&case_.frames[1])};
     segment_base_.assign(case_.segments, -1);
     pattern_ = std::make_unique<ReadyPattern>(case_.tready_low_percent, case_.tready_seed);
+    time_.step_ps = static_cast<uint64_t>(case_.tod_step_ps);
   }
   int run();
 
@@ -357,6 +359,9 @@ void Harness::line_drive() {
       host_reset_at_ = p + 1;
       host_reset_length_ = r.cycles;
     }
+  }
+  if (case_.tod_step_segment >= 0 && segment_base_[case_.tod_step_segment] >= 0 && time_.step_period < 0) {
+    time_.step_period = segment_base_[case_.tod_step_segment] + case_.tod_step_at;
   }
   if (case_.kill_segment >= 0 && segment_base_[case_.kill_segment] >= 0 && kill_period_ < 0) {
     kill_period_ = segment_base_[case_.kill_segment] + case_.kill_at;
@@ -894,6 +899,7 @@ void Harness::finish() {
     return false;
   };
   check_events(epochs_, events_, optional, counters_[wtm::kCntEventsDropped], &report_);
+  check_expectations(case_, epochs_, kill_period_, counters_, time_, &report_);
 
   // sequences never fire twice: one story number per (feed, sequence) among order events
   std::map<std::pair<int, uint64_t>, std::set<int>> stories;

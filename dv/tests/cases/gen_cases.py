@@ -560,6 +560,299 @@ def case_host_reset():
     return case
 
 
+# USE CASES 2 TO 6
+
+SLOT = 45                  # line cycles of a frame with a 256-byte headline at line rate
+PLAIN_WORDS = range(218, 256)   # keywords that are no substring of another
+
+
+def found_keywords(case, data, entries=None):
+    folded = bytes(fold(data, entries or default_map()))
+    return {kid for kid, word in case.keywords.items() if bytes(word) in folded}
+
+
+def clean_text(case, length):
+    """Lower-case words of at most `length` bytes that hold no keyword."""
+    rng = case.rng
+    while True:
+        words, size = [], 0
+        while size <= length:
+            words.append("".join(rng.choice("bcdfgjkmpvwxz") for _ in range(rng.randint(2, 7))))
+            size += len(words[-1]) + 1
+        data = " ".join(words).encode()[:length]
+        if not found_keywords(case, data):
+            return data
+
+
+def headline_with(case, words, ends, length=256):
+    """A headline of `length` bytes whose keyword `words[i]` ends on byte ends[i], else no keyword."""
+    data = bytearray(clean_text(case, length))
+    for word, end in zip(words, ends):
+        text = word.encode()
+        data[end - len(text)] = 0x20
+        data[end - len(text) + 1:end + 1] = text
+        if end + 1 < length:
+            data[end + 1] = 0x20
+    return bytes(data)
+
+
+def expect(case, *words):
+    case.extra.append("expect " + " ".join(str(w) for w in words))
+
+
+class Slots:
+    """Frames of each line at fixed phases of the 45-cycle slot, so first orders never meet."""
+
+    def __init__(self, case, start, phase=(0, 12)):
+        self.case, self.cursor, self.phase = case, [start, start], phase
+
+    def put(self, line, data, bad=False, delay=0):
+        at = self.cursor[line] + delay
+        slot = -(-(at - self.phase[line]) // SLOT)
+        start = slot * SLOT + self.phase[line]
+        self.case.add(line, data, start=start, bad_fcs=bad)
+        self.cursor[line] = self.case.next_free[line]
+        return start
+
+
+def plain_rules(case, length=32):
+    for rid in range(256):
+        add_rule(case, rid, [rid], length=length)
+
+
+def case_uc2():
+    case = Case("uc2_lines", 61, "Both lines at line rate: copies, gaps, a gap fill, FCS errors, truncation.")
+    standard_filters(case)
+    texts = keyword_set(case)
+    plain_rules(case)
+    flush_frames(case)
+    rng = case.rng
+    feed = 1
+    slots = Slots(case, 300)
+
+    def story(kid=None, end=200, after=0, length=256):
+        seq, sid = case.next_story(feed)
+        kid = rng.choice(PLAIN_WORDS) if kid is None else kid
+        text = headline_with(case, [texts[kid]], [end], length)
+        assert found_keywords(case, text) == {kid}
+        data = frame(message(feed, 5, seq, sid, text, after=after), GROUPS[feed])
+        return seq, sid, data
+
+    # copies on both lines, sequences missing on one line, a gap on both and its fill
+    stories = [story() for _ in range(40)]
+    only1, only0, fill = {5, 17, 18}, {9, 25}, 30
+    for i, (seq, sid, data) in enumerate(stories):
+        if i not in only1 and i != fill:
+            slots.put(0, data)
+        if i not in only0 and i != fill:
+            slots.put(1, data)
+        if i == 36:
+            slots.put(1, stories[fill][2])      # gap fill, in the middle of a line 0 story
+        expect(case, "order", sid)
+
+    # bad FCS while the 16-beat order is on the stream: ended with tuser, sequence reverted
+    cut_kid = 250
+    case.templates[cut_kid]["length"] = 128
+    seq, sid = case.next_story(feed)
+    text = clean_text(case, 40) + b" " + texts[cut_kid].encode()
+    plain = len(frame(message(feed, 5, seq, sid, text), GROUPS[feed]))
+    trigger = (plain - 1) // 8
+    data = frame(message(feed, 5, seq, sid, text, after=8 * (trigger + 82) + 4 - plain), GROUPS[feed])
+    assert (len(data) - 1) // 8 == trigger + 82
+    slots.put(0, data, bad=True)
+    slots.put(1, data)                          # its good copy arrives while it is in progress
+    expect(case, "cut", sid)
+    for _ in range(4):
+        seq, sid, data = story()
+        slots.put(0, data)
+        slots.put(1, data)
+        expect(case, "order", sid)
+
+    # bad FCS long after the order left: unretractable, the sequence is closed
+    seq, sid, data = story(after=1400)
+    slots.put(0, data, bad=True)
+    slots.put(1, data)
+    expect(case, "order", sid)
+    for _ in range(4):
+        seq, sid, data = story()
+        slots.put(1, data)
+        slots.put(0, data)
+        expect(case, "order", sid)
+
+    # bit error in a sequence number: the copy wins a later sequence, fails its FCS and reverts
+    good = [story() for _ in range(6)]
+    seq, sid, data = good[0]
+    bent = bytearray(data)
+    bent[42 + 4 + 7] ^= 0x04 if not seq & 0x04 else 0x08   # a later sequence, in the window
+    assert (seq & 0x0C) != 0x0C
+    slots.put(0, data)
+    slots.put(1, bytes(bent), bad=True)
+    for seq, sid, data in good:
+        expect(case, "order", sid)
+    for seq, sid, data in good[1:]:
+        slots.put(0, data)
+        slots.put(1, data)
+
+    # truncated frames: after the keyword (fires on the bytes received), and before it on the
+    # late copy only (the whole copy has already won)
+    seq, sid, data = story(end=120)
+    slots.put(0, data[:74 + 160])
+    slots.put(1, data)
+    expect(case, "order", sid)
+    seq, sid, data = story(end=200)
+    slots.put(1, data)
+    slots.put(0, data[:74 + 100], delay=SLOT)
+    expect(case, "order", sid)
+    for _ in range(6):
+        seq, sid, data = story()
+        slots.put(0, data)
+        slots.put(1, data)
+        expect(case, "order", sid)
+    expect(case, "late", 0)
+    case.extra.append("drain 3000")
+    return case
+
+
+def case_uc3():
+    case = Case("uc3_rules", 71, "AND and NOT rules, masks, at-end, one-shot and re-arming rules, caps and the kill pin.")
+    standard_filters(case)
+    texts = keyword_set(case)
+    w = lambda kid: texts[kid]
+    add_rule(case, 10, [218, 219], length=32)
+    add_rule(case, 11, [220, 221, 222], length=32)
+    add_rule(case, 12, [223], excluded=[224], length=32)
+    add_rule(case, 13, [225], mask=1 << 7, length=32)
+    add_rule(case, 14, [226], at_end=True, length=32)
+    add_rule(case, 15, [], at_end=True, mask=1 << 9, length=32)
+    add_rule(case, 16, [227], rearm=False, length=32)
+    add_rule(case, 17, [228], rearm=False, length=32)
+    case.arm[0] &= ~(1 << 17)                   # one-shot and never armed
+    add_rule(case, 18, [229], length=32)
+    add_rule(case, 19, [230], rearm=False, length=32)
+    for i in range(5):
+        add_rule(case, 20 + i, [231 + i], length=32)
+    add_rule(case, 30, [236], length=128)
+    case.caps = (3, 65535)
+    flush_frames(case)
+    at = [300]
+
+    def story(words, ends, category=5, length=120, after=0, bad=False, cut=None, expect_rules=None):
+        seq, sid = case.next_story(0)
+        text = headline_with(case, [w(k) for k in words], ends, length)
+        assert found_keywords(case, text) == set(words), (words, found_keywords(case, text))
+        data = frame(message(0, category, seq, sid, text, after=after), GROUPS[0])
+        if cut is not None:
+            data = data[:cut]
+        start = case.add(0, data, start=at[0], bad_fcs=bad)
+        at[0] += 300
+        if expect_rules is not None:
+            if expect_rules:
+                expect(case, "rules", sid, *expect_rules)
+            else:
+                expect(case, "none", sid)
+        return start, sid, data
+
+    story([218, 219], [30, 60], expect_rules=[10])          # AND
+    story([218], [30], expect_rules=[])
+    story([221, 222, 220], [20, 50, 90], expect_rules=[11])
+    story([223], [40], expect_rules=[12])                  # NOT
+    story([224, 223], [20, 60], expect_rules=[])
+    story([223, 224], [20, 60], expect_rules=[12])         # the excluded word comes too late
+    story([225], [40], category=7, expect_rules=[13])      # category mask
+    story([225], [40], category=3, expect_rules=[])
+    story([226], [40], expect_rules=[14])                  # at headline end
+    story([], [], category=9, expect_rules=[15])           # at-end rule on category alone
+    story([], [], category=9, length=200, cut=74 + 100, expect_rules=[])   # truncated: no at-end test
+    story([227], [40], expect_rules=[16])                  # one-shot
+    story([227], [40], expect_rules=[])
+    story([228], [40], expect_rules=[])                    # one-shot, not armed
+    story([229], [40], expect_rules=[18])                  # re-arming
+    story([229], [40], expect_rules=[18])
+    # one-shot rule whose order is retracted before it starts: the FCS verdict comes first,
+    # and the rule is armed again for the next story
+    story([230], [110], length=112, bad=True, expect_rules=[])
+    story([230], [40], expect_rules=[19])
+    # five rules of one story against a per-story cap of 3
+    story([231, 232, 233, 234, 235], [20, 40, 60, 80, 100], expect_rules=[20, 21, 22])
+    expect(case, "counter", 20, 2)                          # CAP_STORY
+    # kill pin while a 16-beat order is on the stream, 5 beats after its first
+    start, sid, data = story([236], [40])
+    trigger = (74 + 40) // 8
+    case.extra.append("kill 0 %d" % (start + trigger + 80 + 5))
+    expect(case, "cut", sid)
+    story([236], [40], expect_rules=[])
+    expect(case, "kill_stop", 4)
+    case.extra.append("drain 3000")
+    return case
+
+
+def case_uc6():
+    case = Case("uc6_stamps", 81, "Stamps across a forward ToD step and a second boundary, per-second cap.")
+    standard_filters(case)
+    texts = keyword_set(case)
+    random_rules(case)
+    case.caps = (255, 40)
+    flush_frames(case)
+    random_traffic(case, texts, 260)
+    # 1.5 s forward in mid-traffic: the seconds field moves by one and the fraction by half
+    case.extra.append("tod_step 0 %d %d" % (case.lines[0][120][1], 1_500_000_000_000))
+    case.extra.append("drain 3000")
+    return case
+
+
+def single_stories(case, texts, at, count, line=0, feed=0, step=SLOT * 2, length=32, segment=0):
+    """Stories of one plain keyword at byte 40, one a slot pair apart; returns (start, story ID)."""
+    out = []
+    for i in range(count):
+        seq, sid = case.next_story(feed)
+        kid = case.rng.choice(PLAIN_WORDS)
+        text = headline_with(case, [texts[kid]], [40], 120)
+        case.templates[kid]["length"] = length
+        start = case.add(line, frame(message(feed, 5, seq, sid, text), GROUPS[feed]), start=at + i * step,
+                         segment=segment)
+        out.append((start, sid))
+    return out
+
+
+def case_reset_line():
+    case = Case("rst_line_order", 91, "Line reset while an order is on the stream, a frame in the first cycle after it.")
+    standard_filters(case)
+    texts = keyword_set(case)
+    plain_rules(case, length=128)
+    flush_frames(case)
+    before = single_stories(case, texts, 300, 6, length=128)
+    for _, sid in before[:-1]:
+        expect(case, "order", sid)
+    expect(case, "none", before[-1][1])              # the reset cuts it, the error beat closes it
+    start = before[-1][0]
+    reset_at = start + (74 + 40) // 8 + 80 + 6          # 16-beat order, 6 beats in
+    case.extra.append("reset line 0 %d 20" % reset_at)
+    # frames on both lines through the reset, and one presented in the first cycle after it
+    case.add(1, frame(message(2, 5, 9, 9, texts[220].encode()), GROUPS[2]), start=reset_at - 3)
+    case.add(0, frame(message(2, 5, 10, 10, texts[221].encode()), GROUPS[2]), start=reset_at + 20 + 2)
+    for _, sid in single_stories(case, texts, 400, 6, line=1, feed=3, length=128, segment=1):
+        expect(case, "order", sid)
+    expect(case, "late", 0)
+    case.extra.append("drain 3000")
+    return case
+
+
+def case_reset_host():
+    case = Case("rst_host_traffic", 92, "Host reset in mid-traffic; the line path keeps firing at N.")
+    standard_filters(case)
+    texts = keyword_set(case)
+    plain_rules(case)
+    flush_frames(case)
+    stories = single_stories(case, texts, 300, 40, line=0, feed=0)
+    stories += single_stories(case, texts, 300 + SLOT, 40, line=1, feed=2)
+    for _, sid in stories:
+        expect(case, "order", sid)
+    expect(case, "late", 0)
+    case.extra.append("reset host 0 %d 60" % (300 + 20 * SLOT * 2 + 7))
+    case.extra.append("drain 3000")
+    return case
+
+
 def main():
     parser = argparse.ArgumentParser(description="Writes the pcap and case files of the top-level tests.")
     parser.add_argument("cases", nargs="*", help="case names, all when empty")
@@ -573,6 +866,11 @@ def main():
         "uc1_errors": case_errors,
         "uc1_line_reset": case_line_reset,
         "uc1_host_reset": case_host_reset,
+        "uc2_lines": case_uc2,
+        "uc3_rules": case_uc3,
+        "uc6_stamps": case_uc6,
+        "rst_line_order": case_reset_line,
+        "rst_host_traffic": case_reset_host,
     }
     for name in args.cases or makers:
         makers[name]().write()

@@ -1,0 +1,26 @@
+#pragma once
+
+#include <cstdint>
+#include <vector>
+
+#include "wt_case.h"
+#include "wt_check.h"
+
+namespace wtb {
+
+// Targets a case states with its expect lines, checked on the DUT's own stream and counters
+// without the reference model:
+//   order SID [COUNT]   COUNT complete orders (default 1) carry story ID SID
+//   cut SID             no complete order of SID, and at least one ended with tuser
+//   none SID            no order of SID at all
+//   rules SID R...      the complete orders of SID carry these rules, in this order
+//   late 0              the first order of every SID of an order line leaves exactly N
+//                       line cycles after its trigger beat
+//   counter INDEX VALUE a counter reads VALUE at the end
+//   kill_stop CYCLES    no beat is presented later than CYCLES after the kill cycle, and the
+//                       kill stopped an order that was due or on the stream
+// Prints the case's RESULT line of these figures.
+void check_expectations(const Case& c, const std::vector<Epoch>& epochs, int64_t kill_period,
+                        const std::array<uint64_t, 32>& counters, const TimeSource& time, Report* report);
+
+}  // namespace wtb
