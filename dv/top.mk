@@ -2,7 +2,15 @@
 # Use case 1 on wt_top: a C++ harness built once under Verilator, checked against the reference
 # model. Each test ends with PASS or FAIL and prints its RESULT line.
 
+# TOP_SIM=simulator builds the same harness with the simulator instead of Verilator, in its own folder
+TOP_SIM ?= verilator
+ifeq ($(TOP_SIM),simulator)
+TOP_DIR := $(BUILD)/top-simulator
+TOP_VERILATE = $(TOOL_VERILATE)
+else
 TOP_DIR := $(BUILD)/top
+TOP_VERILATE = $(VERILATOR)
+endif
 TOP_BIN := $(TOP_DIR)/obj/Vwt_top
 TOP_CASES := dv/tests/cases
 TOP_RTL := $(shell grep -v '^[#+]' $(RTL_F))
@@ -15,7 +23,8 @@ TOP_VFLAGS := --cc --exe -O2 --assert --x-assign unique --x-initial unique \
   -CFLAGS "$(TOP_CXXFLAGS)" -LDFLAGS -lz
 
 # test name and its fixed seed
-TOP_TESTS := uc1_directed uc1_random uc1_random2 uc1_errors uc1_line_reset uc1_host_reset uc1_tready
+TOP_TESTS := uc1_directed uc1_random uc1_random2 uc1_errors uc1_line_reset uc1_host_reset uc1_tready \
+  uc1_replay uc1_wrap uc1_trunc
 TOP_SEED_uc1_directed := 1
 TOP_SEED_uc1_random := 2
 TOP_SEED_uc1_random2 := 3
@@ -23,6 +32,9 @@ TOP_SEED_uc1_errors := 4
 TOP_SEED_uc1_line_reset := 5
 TOP_SEED_uc1_host_reset := 6
 TOP_SEED_uc1_tready := 7
+TOP_SEED_uc1_replay := 8
+TOP_SEED_uc1_wrap := 9
+TOP_SEED_uc1_trunc := 10
 
 # use cases 2, 3 and 6 and resets, with the targets each case states in its expect lines
 TOP_TESTS += uc2_lines uc3_rules uc6_stamps rst_line_order rst_host_traffic
@@ -49,11 +61,11 @@ $(shell mkdir -p $(TOP_DIR) && (echo '$(TOP_SOURCES)' | cmp -s - $(TOP_SOURCE_LI
 
 $(TOP_DIR)/obj/Vwt_top.mk: $(TOP_RTL) $(RTL_F) $(TOP_SOURCE_LIST)
 	mkdir -p $(TOP_DIR)
-	$(VERILATOR) $(TOP_VFLAGS) -Mdir $(TOP_DIR)/obj -f $(RTL_F) $(abspath $(TOP_MODEL_SRC) $(TOP_TB_SRC)) \
+	$(TOP_VERILATE) $(TOP_VFLAGS) -Mdir $(TOP_DIR)/obj -f $(RTL_F) $(abspath $(TOP_MODEL_SRC) $(TOP_TB_SRC)) \
 	  > $(TOP_DIR)/verilate.log 2>&1 || { tail -40 $(TOP_DIR)/verilate.log; exit 1; }
 
 $(TOP_BIN): $(TOP_DIR)/obj/Vwt_top.mk $(TOP_MODEL_SRC) $(TOP_TB_SRC) $(TOP_HDR)
-	$(MAKE) -C $(TOP_DIR)/obj -f Vwt_top.mk -j 4 Vwt_top > $(TOP_DIR)/build.log 2>&1 \
+	$(MAKE) -C $(TOP_DIR)/obj -f Vwt_top.mk -j 3 Vwt_top > $(TOP_DIR)/build.log 2>&1 \
 	  || { tail -40 $(TOP_DIR)/build.log; exit 1; }
 
 # $(1) test name
