@@ -211,6 +211,7 @@ module tb_wt_dispeq;
   int lane_free_at[2];  // first cycle a new headline's story record may use
   int story_counter = 0;
   bit slow_next = 1'b0;  // mark window 1 of the next headline slow
+  bit slow_every = 1'b0;  // mark every window of the next headlines slow
   int force_image = -1;
 
   function automatic wt_stamp_t stamp_of(int c);
@@ -256,6 +257,7 @@ module tb_wt_dispeq;
     h.image = (force_image >= 0) ? force_image : rnd(2);
     h.trunc = trunc;
     h.slow_window[1] = slow_next;
+    if (slow_every) for (int k = 0; k < 16; k++) h.slow_window[k] = 1'b1;
     beats = counts.size();
     pos = 0;
     for (int b = 0; b < beats; b++) begin
@@ -330,6 +332,7 @@ module tb_wt_dispeq;
       r.story_id = 64'(h.id * 3);
       r.ver.image = 1'(h.image);
       r.hl_length = 9'(h.n);
+      r.tod_frame = {32'(h.id + 7), 32'(h.id * 5 + 1)};
       sched_story[lane][first_group-4] = r;
     end
 
@@ -623,6 +626,19 @@ module tb_wt_dispeq;
   int dummies = 0;
   int early_frees = 0;
   bit strict = 1'b1;
+  int waited_loads = 0;  // window 0 loaded after waiting for a context
+  int disp_events = 0;
+  int eq_events = 0;
+  int disp_dropped = 0;
+  int eq_dropped = 0;
+  int nocontext_total = 0;
+  int late_total = 0;
+  int disp_dropped_all = 0;
+  int eq_dropped_all = 0;
+  int records_checked = 0;
+  int dropped_base = 0;
+  wt_event_t nocontext_records[$];
+  Win lost_list[$];
   wt_kw_set_t seen_expect[2];
   int busy_from[2];  // cycles in which wt_disp must report the lane's image busy
   int busy_to[2];
@@ -830,6 +846,7 @@ module tb_wt_dispeq;
           if (x.loaded || x.lost || x.warm != ctx_load[lane].warm) continue;
           if (x.expect_load == n || (!strict && !x.warm && x.expect_load < n)) begin
             w = x;
+            if (x.expect_load < n) waited_loads++;
             break;
           end
         end
@@ -896,6 +913,7 @@ module tb_wt_dispeq;
           end
           x.lost = 1'b1;
           lost_windows++;
+          lost_list.push_back(x);
           void'(expect_loads[lane].pop_front());
         end else begin
           break;
@@ -1078,15 +1096,35 @@ module tb_wt_dispeq;
 
     // events and counters
     if (disp_event.valid) begin
-      if (disp_event.event_rec.kind == WT_EV_NO_CONTEXT) nocontext_events++;
-      else fail("wt_disp event of an unexpected kind");
+      disp_events++;
+      if (disp_event.event_rec.kind == WT_EV_NO_CONTEXT) begin
+        nocontext_events++;
+        nocontext_records.push_back(disp_event.event_rec);
+      end else begin
+        fail("wt_disp event of an unexpected kind");
+      end
     end
     if (eq_event.valid) begin
+      eq_events++;
       if (eq_event.event_rec.kind == WT_EV_LATE_HIT) late_events++;
       else fail("wt_eq event of an unexpected kind");
     end
     nocontext_counted += int'(disp_count[WT_CNT_NO_CONTEXT]);
     late_counted += int'(eq_count[WT_CNT_LATE_HIT]);
+    nocontext_total += int'(disp_count[WT_CNT_NO_CONTEXT]);
+    late_total += int'(eq_count[WT_CNT_LATE_HIT]);
+    disp_dropped += int'(disp_count[WT_CNT_EVENTS_DROPPED]);
+    eq_dropped += int'(eq_count[WT_CNT_EVENTS_DROPPED]);
+    disp_dropped_all += int'(disp_count[WT_CNT_EVENTS_DROPPED]);
+    eq_dropped_all += int'(eq_count[WT_CNT_EVENTS_DROPPED]);
+    for (int i = 0; i < WT_COUNTERS; i++) begin
+      if (i != WT_CNT_NO_CONTEXT && i != WT_CNT_EVENTS_DROPPED && disp_count[i] != '0) begin
+        fail($sformatf("wt_disp counts counter %0d", i));
+      end
+      if (i != WT_CNT_LATE_HIT && i != WT_CNT_EVENTS_DROPPED && eq_count[i] != '0) begin
+        fail($sformatf("wt_eq counts counter %0d", i));
+      end
+    end
 
     // image in use from the story record to the headline's last group
     for (int lane = 0; lane < 2; lane++) begin
@@ -1150,6 +1188,92 @@ module tb_wt_dispeq;
     twr_queue.delete();
     res_data_next = '0;
     ctx_free_next = '0;
+    disp_events = 0;
+    eq_events = 0;
+    disp_dropped = 0;
+    eq_dropped = 0;
+    nocontext_total = 0;
+    late_total = 0;
+    nocontext_records.delete();
+    lost_list.delete();
+    dropped_base = 0;
+  endfunction
+
+  // EVENT ACCOUNTING
+  // Every counted event leaves its unit or is counted as dropped, once the unit is idle.
+  function automatic void check_event_balance(string where);
+    if (disp_events + disp_dropped != nocontext_total) begin
+      fail($sformatf("%s: wt_disp %0d events and %0d dropped for %0d counted",
+                     where, disp_events, disp_dropped, nocontext_total));
+    end
+    if (eq_events + eq_dropped != late_total) begin
+      fail($sformatf("%s: wt_eq %0d events and %0d dropped for %0d counted",
+                     where, eq_events, eq_dropped, late_total));
+    end
+  endfunction
+
+  function automatic wt_event_t nocontext_record(Win w);
+    wt_event_t r;
+    Headline h;
+    h = headlines[w.hl];
+    r = '0;
+    r.kind = WT_EV_NO_CONTEXT;
+    r.lane = 1'(w.lane);
+    r.feed = wt_feed_t'(w.lane + 1);
+    r.story = wt_story_t'(h.story);
+    r.cycle = stamp_of(h.beat[w.first_pos]);
+    r.seq = 64'(h.id);
+    r.story_id = 64'(h.id * 3);
+    r.tod_frame = {32'(h.id + 7), 32'(h.id * 5 + 1)};
+    return r;
+  endfunction
+
+  // Each NO_CONTEXT record names one lost window; the lost windows left over are the dropped
+  // records.
+  function automatic void match_nocontext(string where);
+    int unmatched;
+    unmatched = 0;
+    foreach (nocontext_records[i]) begin
+      int hit;
+      wt_event_t seen;
+      hit = -1;
+      // The delay field is left out: wt_disp gives window 0's wait there, which the
+      // specification does not list for NO_CONTEXT.
+      seen = nocontext_records[i];
+      seen.delay = '0;
+      foreach (lost_list[j]) begin
+        if (nocontext_record(lost_list[j]) == seen) begin
+          hit = j;
+          break;
+        end
+      end
+      if (hit < 0) begin
+        unmatched++;
+        if (unmatched <= 4) begin
+          wt_event_t r;
+          r = nocontext_records[i];
+          $display("  record %h", r);
+          fail($sformatf(
+               "%s: NO_CONTEXT record lane %0d feed %0d story %0d cycle %h seq %0d id %0d frame %h matches no lost window",
+               where, r.lane, r.feed, r.story, r.cycle, r.seq, r.story_id, r.tod_frame));
+          foreach (lost_list[j]) begin
+            if (lost_list[j].hl == int'(r.seq)) begin
+              $display("  lost window %0d: want %h", lost_list[j].k, nocontext_record(lost_list[j]));
+            end
+          end
+        end
+      end else begin
+        lost_list.delete(hit);
+        records_checked++;
+      end
+    end
+    if (unmatched == 0 && lost_list.size() != disp_dropped - dropped_base) begin
+      fail($sformatf("%s: %0d lost windows without a record, %0d records dropped",
+                     where, lost_list.size(), disp_dropped - dropped_base));
+    end
+    dropped_base = disp_dropped;
+    nocontext_records.delete();
+    lost_list.delete();
   endfunction
 
   // DRIVE
@@ -1308,6 +1432,7 @@ module tb_wt_dispeq;
            late_counted
            ));
     end
+    check_event_balance("late hits");
     $display("late-hit case done, errors %0d", errors);
 
     // no context: contexts linger after their last step until the array runs dry
@@ -1330,7 +1455,60 @@ module tb_wt_dispeq;
            nocontext_counted
            ));
     end
+    match_nocontext("no context");
+    check_event_balance("no context");
     $display("no-context case done (%0d windows lost), errors %0d", lost_windows, errors);
+
+    // window 0 waits: short headlines hold their contexts long, so the array runs dry and
+    // window 0 often gets a context within its wait
+    begin
+      int lost_before;
+      lost_before = lost_windows;
+      waited_loads = 0;
+      $assertoff;
+      strict = 1'b0;
+      linger = 400;
+      last_cycle = add_traffic(cyc + 10, 150, SHAPE_SHORT, 0, 0);
+      wait_until(last_cycle);
+      drain();
+      linger = 0;
+      repeat (600) @(posedge clk);
+      $asserton;
+      strict = 1'b1;
+      if (waited_loads == 0) fail("window 0 never waited for a context");
+      match_nocontext("window 0 wait");
+      check_event_balance("window 0 wait");
+      $display("window 0 wait case done (%0d loads after a wait, %0d windows lost), errors %0d",
+               waited_loads, lost_windows - lost_before, errors);
+    end
+
+    // late-hit burst: every window of full-rate headlines on both lanes answers late, so
+    // both lanes log a LATE_HIT in every cycle and the event queue overflows
+    begin
+      int late_before;
+      int events_before;
+      int dropped_before;
+      late_before = late_expected;
+      events_before = late_events;
+      dropped_before = eq_dropped;
+      $assertoff;
+      slow_every = 1'b1;
+      last_cycle = add_traffic(cyc + 10, 3, SHAPE_DENSE, 256, 0);
+      slow_every = 1'b0;
+      wait_until(last_cycle);
+      drain();
+      $asserton;
+      if (eq_dropped == dropped_before) fail("late-hit burst dropped no event");
+      if (late_events - events_before + eq_dropped - dropped_before !=
+          late_expected - late_before) begin
+        fail($sformatf("late-hit burst: %0d late releases, %0d events, %0d dropped",
+                       late_expected - late_before, late_events - events_before,
+                       eq_dropped - dropped_before));
+      end
+      check_event_balance("late-hit burst");
+      $display("late-hit burst done (%0d late releases, %0d records dropped), errors %0d",
+               late_expected - late_before, eq_dropped - dropped_before, errors);
+    end
 
     // reset in mid-traffic, then an access in the first cycle after reset
     last_cycle = add_traffic(cyc + 10, 20, SHAPE_RANDOM, 0, 5);
@@ -1371,6 +1549,7 @@ module tb_wt_dispeq;
     wait_until(last_cycle);
     drain();
     check_idle("after reset traffic");
+    check_event_balance("after reset traffic");
     $display("reset case done, errors %0d", errors);
 
     $display("measured: warm-window write %0d cycles after arrival, window 0 %0d",
@@ -1382,8 +1561,10 @@ module tb_wt_dispeq;
     $display("checked: %0d end marks, %0d early buffer frees, %0d late hits, %0d lost windows",
              dummies, early_frees, late_expected, lost_windows);
     $display("checked: %0d cycles of image busy", busy_checked);
+    $display("checked: %0d NO_CONTEXT records, %0d and %0d records dropped by wt_disp and wt_eq",
+             records_checked, disp_dropped_all, eq_dropped_all);
     if (releases_checked == 0 || symbols_checked == 0 || busy_checked == 0 || dummies == 0 ||
-        early_frees == 0) begin
+        early_frees == 0 || records_checked == 0) begin
       fail("a check never ran");
     end
     if (errors == 0) begin
