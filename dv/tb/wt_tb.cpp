@@ -404,16 +404,14 @@ void Harness::complete(const Completion& completion, const Request& request) {
 
 void Harness::host_sample() {
   bool ready_now = host_ready();
-  expect(get_bits(top_->rq, 380, 1) == 0, "rq.valid high while the DMA engine is not built");
-  uint64_t rc_ready = top_->rc_ready;
-  if (rc_ready != (ready_now ? 1u : 0u)) {
-    expect(false, "rc_ready " + std::to_string(rc_ready) + " in host period " + std::to_string(host_period_) +
-                      (ready_now ? " out of reset" : " in reset"));
+  // no DMA channel is started by these cases
+  expect(get_bits(top_->rq, 380, 1) == 0, "rq.valid high while no DMA channel runs");
+  expect(get_bits(top_->h2c1, 74, 1) == 0 && get_bits(top_->h2c2, 74, 1) == 0 && get_bits(top_->h2c3, 74, 1) == 0,
+         "h2c valid high while no DMA channel runs");
+  if (!ready_now) {
+    expect(!top_->rc_ready, "rc_ready high in host reset, host period " + std::to_string(host_period_));
+    expect(!top_->c2h2_ready && !top_->c2h3_ready, "c2h ready high in host reset, host period " + std::to_string(host_period_));
   }
-  for (int k = 0; k < 3; k++) {
-    expect(get_bits(top_->h2c, 75 * k + 74, 1) == 0, "h2c valid high in the current build");
-  }
-  expect(top_->c2h_ready == 0, "c2h ready high in the current build");
   if (!ready_now) {
     expect(!top_->cq_ready, "cq_ready high in host reset, host period " + std::to_string(host_period_));
     expect(get_bits(top_->cc, 341, 1) == 0, "cc.valid high in host reset");
@@ -934,7 +932,13 @@ int Harness::run() {
   top_->kill = 0;
   top_->ord_tready = 1;
   top_->cc_ready = 1;
-  top_->h2c_ready = 7;
+  top_->h2c1_ready = 1;
+  top_->h2c2_ready = 1;
+  top_->h2c3_ready = 1;
+  for (int w = 0; w < 3; w++) {
+    top_->c2h2[w] = 0;
+    top_->c2h3[w] = 0;
+  }
   top_->rq_ready = 1;
   top_->credit = (uint32_t(32) << 20) | (uint32_t(256) << 8) | 32;
   top_->link = (1u << 25) | (uint32_t(kCompleter) << 9) | (1u << 6) | (2u << 3) | (1u << 2);
