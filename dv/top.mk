@@ -2,12 +2,20 @@
 # Use case 1 on wt_top: a C++ harness built once under Verilator, checked against the reference
 # model. Each test ends with PASS or FAIL and prints its RESULT line.
 
+# TOP_SIM=simulator builds the same harness with the simulator instead of Verilator, in its own folder
+TOP_SIM ?= verilator
+ifeq ($(TOP_SIM),simulator)
+TOP_DIR := $(BUILD)/top-simulator
+TOP_VERILATE = $(TOOL_VERILATE)
+else
 TOP_DIR := $(BUILD)/top
+TOP_VERILATE = $(VERILATOR)
+endif
 TOP_BIN := $(TOP_DIR)/obj/Vwt_top
 TOP_CASES := dv/tests/cases
 TOP_RTL := $(shell grep -v '^[#+]' $(RTL_F))
 TOP_MODEL_SRC := dv/model/wt_model.cpp dv/model/wt_automaton.cpp
-TOP_TB_SRC := dv/tb/wt_tb.cpp dv/tb/wt_case.cpp dv/tb/wt_check.cpp
+TOP_TB_SRC := dv/tb/wt_tb.cpp dv/tb/wt_case.cpp dv/tb/wt_check.cpp dv/tb/wt_expect.cpp
 TOP_HDR := $(wildcard dv/model/*.h dv/tb/*.h)
 TOP_CXXFLAGS := -O2 -std=c++17 -I$(abspath dv/model) -I$(abspath dv/tb)
 TOP_VFLAGS := --cc --exe -O2 --assert --x-assign unique --x-initial unique \
@@ -15,7 +23,8 @@ TOP_VFLAGS := --cc --exe -O2 --assert --x-assign unique --x-initial unique \
   -CFLAGS "$(TOP_CXXFLAGS)" -LDFLAGS -lz
 
 # test name and its fixed seed
-TOP_TESTS := uc1_directed uc1_random uc1_random2 uc1_errors uc1_line_reset uc1_host_reset uc1_tready
+TOP_TESTS := uc1_directed uc1_random uc1_random2 uc1_errors uc1_line_reset uc1_host_reset uc1_tready \
+  uc1_replay uc1_wrap uc1_trunc
 TOP_SEED_uc1_directed := 1
 TOP_SEED_uc1_random := 2
 TOP_SEED_uc1_random2 := 3
@@ -23,6 +32,19 @@ TOP_SEED_uc1_errors := 4
 TOP_SEED_uc1_line_reset := 5
 TOP_SEED_uc1_host_reset := 6
 TOP_SEED_uc1_tready := 7
+TOP_SEED_uc1_replay := 8
+TOP_SEED_uc1_wrap := 9
+TOP_SEED_uc1_trunc := 10
+
+# use cases 2, 3 and 6 and resets, with the targets each case states in its expect lines
+TOP_TESTS += uc2_lines uc3_rules uc6_stamps rst_line_order rst_host_traffic
+TOP_SEED_uc2_lines := 21
+TOP_SEED_uc3_rules := 31
+TOP_SEED_uc6_stamps := 61
+TOP_SEED_rst_line_order := 71
+TOP_SEED_rst_host_traffic := 72
+
+FORCE:
 
 .PHONY: top-tests top-build top-model top-dryrun top-cases $(addprefix top-,$(TOP_TESTS))
 
@@ -33,15 +55,21 @@ top-tests: top-model top-build
 
 top-build: $(TOP_BIN)
 
-# The model of the RTL is generated only when the RTL changes, so a harness change recompiles
-# the harness alone.
-$(TOP_DIR)/obj/Vwt_top.mk: $(TOP_RTL) $(RTL_F)
+# The model of the RTL is generated only when the RTL or the list of harness sources changes,
+# so a harness change recompiles the harness alone.
+TOP_SOURCE_LIST := $(TOP_DIR)/sources.list
+TOP_SOURCES := $(TOP_MODEL_SRC) $(TOP_TB_SRC)
+$(shell mkdir -p $(TOP_DIR) && (echo '$(TOP_SOURCES)' | cmp -s - $(TOP_SOURCE_LIST) || echo '$(TOP_SOURCES)' > $(TOP_SOURCE_LIST)))
+
+$(TOP_DIR)/obj/Vwt_top.mk: $(TOP_RTL) $(RTL_F) $(TOP_SOURCE_LIST)
 	mkdir -p $(TOP_DIR)
-	$(VERILATOR) $(TOP_VFLAGS) -Mdir $(TOP_DIR)/obj -f $(RTL_F) $(abspath $(TOP_MODEL_SRC) $(TOP_TB_SRC)) \
+	$(TOP_VERILATE) $(TOP_VFLAGS) -Mdir $(TOP_DIR)/obj -f $(RTL_F) $(abspath $(TOP_MODEL_SRC) $(TOP_TB_SRC)) \
 	  > $(TOP_DIR)/verilate.log 2>&1 || { tail -40 $(TOP_DIR)/verilate.log; exit 1; }
 
-$(TOP_BIN): $(TOP_DIR)/obj/Vwt_top.mk $(TOP_MODEL_SRC) $(TOP_TB_SRC) $(TOP_HDR)
-	$(MAKE) -C $(TOP_DIR)/obj -f Vwt_top.mk -j 4 Vwt_top > $(TOP_DIR)/build.log 2>&1 \
+# Always handed to the generated makefile, which keeps the object dependencies, so a source
+# edited during a build is still picked up by the next one.
+$(TOP_BIN): $(TOP_DIR)/obj/Vwt_top.mk FORCE
+	$(MAKE) -C $(TOP_DIR)/obj -f Vwt_top.mk -j 3 Vwt_top > $(TOP_DIR)/build.log 2>&1 \
 	  || { tail -40 $(TOP_DIR)/build.log; exit 1; }
 
 # $(1) test name

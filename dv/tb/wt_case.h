@@ -35,8 +35,14 @@ struct Case {
   int64_t kill_at = -1;
   int tready_low_percent = 0;
   uint32_t tready_seed = 1;
+  int64_t tready_stall_at = -1;     // segment 0 line cycle of a long ord_tready stall
+  int64_t tready_stall_cycles = 0;
   int64_t drain = 3000;
   bool bar0_errors = false;
+  std::vector<std::string> expects;   // use-case targets, see wt_expect.h
+  int tod_step_segment = -1;          // the ToD jumps forward from this segment-relative cycle
+  int64_t tod_step_at = 0;
+  int64_t tod_step_ps = 0;
 };
 
 bool load_case(const std::string& path, Case* result, std::string* error);
@@ -63,18 +69,24 @@ class Mac {
 // ord_tready pattern, the same for every run of a case
 class ReadyPattern {
  public:
-  ReadyPattern(int low_percent, uint32_t seed) : low_(low_percent), seed_(seed) {}
-  bool ready(int64_t period) const;
+  ReadyPattern(int low_percent, uint32_t seed, int64_t stall_at = -1, int64_t stall_cycles = 0)
+      : low_(low_percent), seed_(seed), stall_at_(stall_at), stall_cycles_(stall_cycles) {}
+  // segment_base is the line period of segment 0's cycle 0, -1 before it starts
+  bool ready(int64_t period, int64_t segment_base) const;
 
  private:
   int low_;
   uint32_t seed_;
+  int64_t stall_at_;
+  int64_t stall_cycles_;
 };
 
 // Time source: seconds and nanoseconds advancing by the line period, near a second boundary
 struct TimeSource {
   uint64_t start_seconds = 1700000000ull;
   uint64_t start_fraction_ps = 999948800000ull;  // a second ends at period 20,000, inside the traffic
+  int64_t step_period = -1;                        // forward ToD step from this period on
+  uint64_t step_ps = 0;
   uint64_t tod(int64_t period) const;
   int64_t period_of(uint64_t tod) const;   // inverse of tod, -1 when no period gives it
 };
