@@ -2669,7 +2669,9 @@ ended (C2H0, C2H1), or at once (C2H2, C2H3), and writes back a buffer that
 holds data as done without EOP. Tags in flight complete as usual and the
 channel goes idle when drained. ABORT discards (above) and ends in halted
 with cause 1, also from idle. When a channel enters halted, the data it
-holds is discarded and a beat presented on its H2C port is withdrawn.
+holds is discarded and a beat presented on its H2C port is withdrawn. A C2H0
+or C2H1 record that was taken in part is dropped up to its ``last`` beat
+when the channel runs again.
 CLEAR returns a halted channel to idle with cause 0, and the channel runs
 again at once if RUN is still set. STATUS keeps the first cause. The causes
 are 0 none, 1 abort, 2 timeout, 3 poisoned, 4 UR, 5 CA, 6 malformed

@@ -171,6 +171,8 @@ module wt_dma_c2h
   logic in_push;
   logic in_pop;
   logic mid_record;
+  logic skip;
+  logic drop;
   stream_t beat;
 
   // While RUN is cleared a record already begun is taken to its end, so no record is cut.
@@ -190,17 +192,22 @@ module wt_dma_c2h
       in_wptr <= 1'b0;
       in_rptr <= 1'b0;
       mid_record <= 1'b0;
+      skip <= 1'b0;
     end else if (flush) begin
       in_count <= '0;
       in_wptr <= 1'b0;
       in_rptr <= 1'b0;
       mid_record <= 1'b0;
+      skip <= RECORDS && mid_record;
     end else begin
       in_count <= in_count + 2'(in_push) - 2'(in_pop);
       in_wptr  <= in_wptr ^ in_push;
       in_rptr  <= in_rptr ^ in_pop;
       if (in_push) begin
         mid_record <= !c2h.last;
+      end
+      if (drop && beat.last) begin
+        skip <= 1'b0;
       end
     end
   end
@@ -280,13 +287,16 @@ module wt_dma_c2h
 
   // One of three steps a cycle: take a beat, end the buffer before a record that does not fit,
   // or end it because RUN was cleared.
-  assign accept = buf_valid && (in_count != '0) && (!record_start || fits) && room && !chan_stop;
-  assign too_big = buf_valid && (in_count != '0) && record_start && !fits && (buf_fill == '0)
+  // A halt can leave a record half taken, so its rest is dropped when the channel runs again.
+  assign drop = skip && (in_count != '0) && !chan_stop;
+  assign accept = buf_valid && (in_count != '0) && !skip && (!record_start || fits) && room
       && !chan_stop;
+  assign too_big = buf_valid && (in_count != '0) && !skip && record_start && !fits
+      && (buf_fill == '0) && !chan_stop;
   assign close = buf_valid && room && !chan_stop && (buf_fill != '0) && (
-      ((in_count != '0) && record_start && !fits)
+      ((in_count != '0) && !skip && record_start && !fits)
       || (graceful && (in_count == '0) && (!RECORDS || !mid_record)));
-  assign in_pop = accept;
+  assign in_pop = accept || drop;
   assign desc_error = (desc_pop && buffer_bad) || too_big;
 
   always_comb begin

@@ -856,6 +856,34 @@ module tb_wt_dma_chan;
     end
     wait_state(4, ST_HALTED);
     expect_reg(chan_reg(4, R_STATUS), 64'h703, "C2H0 buffer below one record");
+    if (c2h_queue[0].size() == 0) begin
+      fail("C2H0 took the whole record before its descriptor error");
+    end
+
+    // after CLEAR the rest of the half-taken record is dropped, and new records fill the buffer
+    put_desc(4, 0, buffer_region(4), 128, 1'b0, 1'b0);
+    begin
+      logic [7:0] record[$];
+      for (int r = 0; r < 2; r++) begin
+        record.delete();
+        for (int i = 0; i < 64; i++) begin
+          record.push_back(8'(8'h80 + 64 * r + i));
+        end
+        queue_bytes(0, record, 1'b0);
+      end
+    end
+    reg_write(chan_reg(4, R_CONTROL), CTL_CLEAR | CTL_RUN);
+    wait_head(4, 1);
+    if (read_word(ring_addr(4) + 8) != 64'h1_0000_0080) begin
+      fail($sformatf("C2H0 after restart: status %h", read_word(ring_addr(4) + 8)));
+    end
+    for (int i = 0; i < 128; i++) begin
+      if (read_byte(buffer_region(4) + longint'(i)) != 8'(8'h80 + i)) begin
+        fail($sformatf(
+             "C2H0 after restart: byte %0d is %h", i, read_byte(buffer_region(4) + longint'(i))));
+        break;
+      end
+    end
     c2h_queue[0].delete();
   endtask
 
