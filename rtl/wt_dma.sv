@@ -175,6 +175,8 @@ module wt_dma
         .wb_addr(wb_addr[DIR_CHANS+c]),
         .head_we(head_we[DIR_CHANS+c]),
         .head_wdata(head_wdata),
+        .irq_time(irq_time[DIR_CHANS+c]),
+        .tick(tick),
         .head(head[DIR_CHANS+c]),
         .state(state[DIR_CHANS+c]),
         .cause(cause[DIR_CHANS+c]),
@@ -195,6 +197,7 @@ module wt_dma
   end
 
   // MSI-X
+  logic tick;
   logic [VECTORS-1:0] vector_events;
   logic [VECTORS-1:0] vector_enable;
   logic [VECTORS-1:0][15:0] vector_count;
@@ -218,6 +221,7 @@ module wt_dma
       .rst_n(rst_n),
       .link(link),
       .tick_cycles(cfg.tick),
+      .tick(tick),
       .events(vector_events),
       .irq_enable(vector_enable),
       .count_threshold(vector_count),

@@ -23,6 +23,8 @@ module wt_dma_c2h
     input logic     [63:0] wb_addr,
     input logic            head_we,
     input logic     [15:0] head_wdata,
+    input logic     [15:0] irq_time,    // microseconds, also the flush time of C2H0 and C2H1
+    input logic            tick,        // one cycle a microsecond
 
     // STATUS
     output logic          [15:0] head,
@@ -285,8 +287,28 @@ module wt_dma_c2h
   assign seg_end = buffer_end || seg_boundary;
   assign lane = buf_fill[4:3];
 
+  // FLUSH TIMER
+  // A C2H0 or C2H1 buffer that holds whole records is ended once no beat has come for the
+  // channel's IRQ time threshold, so a quiet log still reaches the host.
+  logic [15:0] idle_time;
+  logic [15:0] idle_limit;
+  logic idle_expired;
+
+  assign idle_limit   = (irq_time == 16'd0) ? 16'd1 : irq_time;
+  assign idle_expired = (idle_time >= idle_limit);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_time <= '0;
+    end else if (flush || accept || !buf_valid || (buf_fill == '0) || (in_count != '0)) begin
+      idle_time <= '0;
+    end else if (tick && !idle_expired) begin
+      idle_time <= idle_time + 16'd1;
+    end
+  end
+
   // One of three steps a cycle: take a beat, end the buffer before a record that does not fit,
-  // or end it because RUN was cleared.
+  // or end it because RUN was cleared or the log went quiet.
   // A halt can leave a record half taken, so its rest is dropped when the channel runs again.
   assign drop = skip && (in_count != '0) && !chan_stop;
   assign accept = buf_valid && (in_count != '0) && !skip && (!record_start || fits) && room
@@ -295,7 +317,8 @@ module wt_dma_c2h
       && (buf_fill == '0) && !chan_stop;
   assign close = buf_valid && room && !chan_stop && (buf_fill != '0) && (
       ((in_count != '0) && !skip && record_start && !fits)
-      || (graceful && (in_count == '0) && (!RECORDS || !mid_record)));
+      || (graceful && (in_count == '0) && (!RECORDS || !mid_record))
+      || (RECORDS && idle_expired && (in_count == '0) && !mid_record));
   assign in_pop = accept || drop;
   assign desc_error = (desc_pop && buffer_bad) || too_big;
 
@@ -599,7 +622,8 @@ module wt_dma_c2h
     end
   end
 
-  assign busy_write = granted || (wr_req.valid && wr_grant);
+  // Registers only, because the flush that follows fans out widely.
+  assign busy_write = granted || wr_req.valid;
   assign irq_event = (status_granted && wr_irq) || halt_event;
 
   assign quiet = (in_count == '0) && (!buf_valid || (buf_fill == '0)) && (job_count == '0)

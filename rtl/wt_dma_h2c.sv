@@ -449,7 +449,8 @@ module wt_dma_h2c
 
   assign wr_beat.dw_keep = 8'b0000_0011;
   assign wr_beat.data = {192'd0, 48'd0, wb_head};
-  assign busy_write = wb_active || (wr_req.valid && wr_grant && !wr_pop);
+  // Registers only, because the flush that follows fans out widely.
+  assign busy_write = wb_active || wr_req.valid;
 
   assign quiet = !cur_valid && (info_count == '0) && !pack_active && !h2c.valid
       && (outstanding == '0) && !rd_req.valid && !wb_pending && !wr_req.valid && !wb_active;

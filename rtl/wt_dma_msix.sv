@@ -8,8 +8,9 @@ module wt_dma_msix
     input logic clk,
     input logic rst_n,
 
-    input wt_link_t       link,
-    input logic     [9:0] tick_cycles, // host cycles per microsecond
+    input  wt_link_t       link,
+    input  logic     [9:0] tick_cycles,  // host cycles per microsecond
+    output logic           tick,
 
     // COALESCING
     input logic [VECTORS-1:0]       events,
@@ -83,7 +84,6 @@ module wt_dma_msix
 
   // MICROSECOND TICK
   logic [9:0] tick_count;
-  logic tick;
 
   assign tick = (tick_count == 10'd0);
 

@@ -199,20 +199,24 @@ module wt_dma_regs
   end
 
   // Pulses to the channels
-  always_comb begin
-    abort_cmd = '0;
-    clear_cmd = '0;
-    head_we   = '0;
-    if (chan_write && low_written && (word == R_CONTROL)) begin
-      abort_cmd[chan] = req_data[C_ABORT];
-      clear_cmd[chan] = req_data[C_CLEAR];
-    end
-    if (chan_write && low_written && (word == R_HEAD)) begin
-      head_we[chan] = 1'b1;
+  // They are registered, so the channel state machines never see a port-to-flop path.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_cmd  <= '0;
+      clear_cmd  <= '0;
+      head_we    <= '0;
+      head_wdata <= '0;
+    end else begin
+      for (int c = 0; c < CHANS; c++) begin
+        abort_cmd[c] <= chan_write && low_written && (word == R_CONTROL) && (chan == 3'(c))
+            && req_data[C_ABORT];
+        clear_cmd[c] <= chan_write && low_written && (word == R_CONTROL) && (chan == 3'(c))
+            && req_data[C_CLEAR];
+        head_we[c] <= chan_write && low_written && (word == R_HEAD) && (chan == 3'(c));
+      end
+      head_wdata <= req_data[15:0];
     end
   end
-
-  assign head_wdata = req_data[15:0];
 
   // GLOBAL REGISTERS
   logic [32:0] err_irq;

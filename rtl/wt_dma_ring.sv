@@ -234,7 +234,6 @@ module wt_dma_ring
             cause <= WT_DMA_CAUSE_NONE;
           end
         end
-        default: state_q <= ST_IDLE;
       endcase
     end
   end

@@ -630,6 +630,7 @@ module tb_wt_dma_chan;
     end
     link.max_read = 3'd1;  // 256-byte reads
     link.max_payload = 3'd0;  // 128-byte writes
+    reg_write(chan_reg(DIR, R_IRQ), 64'h03e8_0001);
     for (int c = 0; c < DIR; c++) begin
       reg_write(chan_reg(c, R_IRQ), 64'd1);
       start_ring(c, 5, h2c_count[c], CTL_RUN | CTL_IRQ_EN | CTL_WB_EN,
@@ -646,6 +647,10 @@ module tb_wt_dma_chan;
     end
     for (int c = 0; c < DIR; c++) begin
       wait_c2h_sent(c);
+      // C2H1 ends its last buffer once the log is quiet for 1 us, C2H0 waits 1000 us
+      if (c == 1 && c2h_open_fill[c] != 0) begin
+        model_close(c, 1'b0, 1'b0);
+      end
       wait_head(DIR + c, c2h_model[c].size());
     end
     repeat (300) @(posedge clk);
@@ -984,12 +989,48 @@ module tb_wt_dma_chan;
     expect_reg(chan_reg(1, R_CONTROL), 64'd0, "CONTROL after the host reset");
     expect_reg(chan_reg(6, R_RING_SIZE), 64'd4, "RING_SIZE after the host reset");
 
-    // the channel runs again from a new ring
+    // the channels run again from new rings, with 128-byte reads and 512-byte writes
+    link.max_read = 3'd0;
+    link.max_payload = 3'd2;
     h2c_bytes[1] = 0;
     n1 = build_h2c(1, 8, 100, 2000, 1'b0);
     start_ring(1, 4, n1, CTL_RUN);
+    build_c2h_ring(2, 16, 1024, 4096);
+    start_ring(6, 5, 16, CTL_RUN);
+    c2h_traffic(2, 6, 500, 3000);
     wait_h2c_empty(1);
     wait_head(1, n1);
+    wait_c2h_sent(2);
+    wait_head(6, c2h_model[2].size());
+    check_c2h(2, c2h_model[2].size());
+  endtask
+
+  // PHASE 7: A QUIET EVENT LOG ENDS ITS BUFFER AFTER THE IRQ TIME THRESHOLD
+  task automatic phase_quiet_log();
+    longint sent_at;
+    longint done_at;
+    logic [63:0] h;
+    $display("phase: quiet log");
+    reset_all();
+    build_c2h_ring(1, 4, 1024, 1024);
+    reg_write(chan_reg(DIR + 1, R_IRQ), 64'h0003_0001);
+    start_ring(DIR + 1, 4, 4, CTL_RUN);
+    c2h_traffic(1, 3, 1, 1);
+    wait_c2h_sent(1);
+    sent_at = cycle;
+    model_close(1, 1'b0, 1'b0);
+    do begin
+      reg_read(chan_reg(DIR + 1, R_HEAD), h);
+    end while (h[15:0] == 16'd0 && cycle < sent_at + 5000);
+    done_at = cycle;
+    if (done_at - sent_at < 2 * 250 || done_at - sent_at > 3 * 250 + 100) begin
+      fail($sformatf(
+           "quiet log: buffer ended %0d cycles after the last beat, expected 2 to 3 us",
+           done_at - sent_at
+           ));
+    end
+    repeat (50) @(posedge clk);
+    check_c2h(1, 1);
   endtask
 
   initial begin
@@ -999,6 +1040,7 @@ module tb_wt_dma_chan;
     phase_errors();
     phase_throughput();
     phase_reset();
+    phase_quiet_log();
     if (errors == 0) begin
       $display("PASS tb_wt_dma_chan");
     end else begin
