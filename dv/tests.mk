@@ -67,8 +67,7 @@ TOP_unit_wt_dma_perf := tb_wt_dma
 SRC_unit_wt_dma_perf := $(SRC_unit_wt_dma)
 ARGS_unit_wt_dma_perf := +seed=1 +mode=perf
 
-# Failing tests, each with its reason in the README's known issues
-KNOWN_FAIL := unit_wt_dma unit_wt_dma_perf
+KNOWN_FAIL :=
 
 # DMA channel side against the behavioural engine of the testbench
 TESTS += unit_wt_dma_chan

@@ -213,13 +213,13 @@ void Pcie::sample(const uint32_t* rq, bool rq_ready, const uint32_t* rc, bool rc
   }
   (void)rc;
 
-  // credits
+  // credits: the level falls in the cycle after the TLP, visible one cycle later
+  ph_ -= sent_ph_;
+  pd_ -= sent_pd_;
+  nph_ -= sent_nph_;
   sent_ph_ = now_ph_;
   sent_pd_ = now_pd_;
   sent_nph_ = now_nph_;
-  ph_ -= now_ph_;
-  pd_ -= now_pd_;
-  nph_ -= now_nph_;
   if (now_ph_ + now_nph_ > 0) {
     returns_.push_back({cycle_ + settings.credit_delay + roll(settings.credit_delay / 2 + 1), now_ph_, now_pd_,
                         now_nph_});

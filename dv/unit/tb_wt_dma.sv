@@ -171,6 +171,8 @@ module tb_wt_dma;
     longint issue;
     longint tmo_lo;  // earliest cycle of its timeout
     longint tmo_hi;  // latest cycle of its timeout
+    longint free_at;  // earliest reissue of its index after a timeout
+    longint quarantine;  // cycles of the quarantine after a malformed completion
     int next_seq;
     int parts;
     int sent;
@@ -680,13 +682,13 @@ module tb_wt_dma;
           end
         end
         if (rd[prev].how == HOW_TIMEOUT || (!rd[prev].retired && cycle >= rd[prev].tmo_lo)) begin
-          if (cycle < rd[prev].issue + longint'(timeout_us - 1 + quarantine * timeout_us) * tick - GRANT_SLACK) begin
+          if (cycle < rd[prev].free_at) begin
             fail($sformatf("index %0d reissued %0d cycles after its timed-out issue, inside the quarantine",
                            index, cycle - rd[prev].issue));
           end
         end
         if (rd[prev].how == HOW_MALFORMED
-            && cycle < rd[prev].retired_at + longint'((quarantine + 1) * timeout_us - 1) * tick - GRANT_SLACK) begin
+            && cycle < rd[prev].retired_at + rd[prev].quarantine) begin
           fail($sformatf("index %0d reissued %0d cycles after a malformed completion", index,
                          cycle - rd[prev].retired_at));
         end
@@ -708,6 +710,8 @@ module tb_wt_dma;
           issue: cycle,
           tmo_lo: cycle + longint'(timeout_us - 1) * tick - GRANT_SLACK,
           tmo_hi: cycle + longint'(timeout_us) * tick + 40,
+          free_at: cycle + longint'(timeout_us - 1 + quarantine * timeout_us) * tick - GRANT_SLACK,
+          quarantine: longint'((quarantine + 1) * timeout_us - 1) * tick - GRANT_SLACK,
           next_seq: 0,
           parts: 0,
           sent: 0,
@@ -1033,7 +1037,10 @@ module tb_wt_dma;
       if (id < 0) begin
         int index = p.tag[WT_DMA_TAG_W-1:0];
         int cur = idx_read[index];
-        if (cur >= 0 && rd[cur].tag == p.tag && !rd[cur].retired && p.byte_count == rd[cur].bytes
+        if (cur >= 0) begin
+          settle(cur);
+        end
+        if (cur >= 0 && rd[cur].tag == p.tag && !maybe_retired(cur) && p.byte_count == rd[cur].bytes
             && p.addr[6:0] == rd[cur].addr[6:0] && p.len == rd[cur].bytes) begin
           // residual limit: the stale part is taken as the data of the live read
           for (int i = 0; i < p.len; i++) begin
@@ -1668,10 +1675,10 @@ module tb_wt_dma;
         end
       end
       for (int j = 0; j < 4; j++) begin
-        for (int i = 0; i < ((j < 2) ? descs : 3 * descs); i++) begin
+        for (int i = 0; i < ((j < 2) ? 2 * descs : 3 * descs); i++) begin
           post(4 + j, (j < 2) ? 64 * $urandom_range(40, 5) : 8 * $urandom_range(400, 16), 1'b0, 1'b0);
         end
-        c2h_budget[j] = (j == 0) ? descs * 4 : (j == 1) ? descs * 2 : descs;
+        c2h_budget[j] = (j == 0) ? descs * 16 : (j == 1) ? descs * 6 : descs;
         c2h_on[j] = 1'b1;
       end
       for (int k = 0; k < CHANS; k++) begin
@@ -1700,7 +1707,7 @@ module tb_wt_dma;
       credit_delay = 60;
       for (int r = 0; r < rounds; r++) begin
         split256 = 1'($urandom);
-        traffic(5, 1'b1, 400000);
+        traffic(12, 1'b1, 800000);
         counters_check($sformatf("random round %0d", r));
       end
       reorder = 1'b0;
@@ -1853,7 +1860,7 @@ module tb_wt_dma;
       int issues;
       int index;
       enter("M3");
-      set_engine(4, 2, 250);
+      set_engine(8, 2, 250);
       one_read(512, 0, id);
       index = rd[id].tag[WT_DMA_TAG_W-1:0];
       resplit(id, '{0, 256});
@@ -1880,7 +1887,7 @@ module tb_wt_dma;
     static task automatic test_m4();
       int id;
       enter("M4");
-      set_engine(4, 2, 250);
+      set_engine(8, 2, 250);
       one_read(512, 0, id);
       resplit(id, '{0, 256});
       set_kind(id, 0, PART_MALFORMED);
@@ -1899,7 +1906,7 @@ module tb_wt_dma;
       int id;
       int cause;
       enter("M5");
-      set_engine(3, 1, 250);
+      set_engine(6, 1, 250);
       m5_matched = -1;
       one_read(512, 0, id);
       m5_index = rd[id].tag[WT_DMA_TAG_W-1:0];
@@ -1928,6 +1935,10 @@ module tb_wt_dma;
                                      m5_reissues));
       wait_parts(4000);
       check(m5_matched >= 0, "M5: the stale part was not taken by the eighth request");
+      if (m5_matched >= 0) begin
+        $display("[cycle %0d] M5: stale tag %h taken by the read at %h after %0d reissues of index %0d", cycle,
+                 m5_tag, rd[m5_matched].addr, m5_reissues, m5_index);
+      end
       wait_done(8'b0000_1100, 200000);
       m5_stage = 0;
       counters_check("M5 residual limit");
@@ -2002,6 +2013,7 @@ module tb_wt_dma;
         end
       end
       check(timed_out > 0 && timed_out < 44, $sformatf("P2: %0d of 44 sweeps timed out", timed_out));
+      $display("[cycle %0d] P2: %0d of 44 delays timed out, the others retired by their completion", cycle, timed_out);
       counters_check("P2");
       desc_latency = 250;
       set_engine(50, 4, 250);
@@ -2019,14 +2031,15 @@ module tb_wt_dma;
       for (int d = 0; d < 24; d++) begin
         int prior = newest_read(1, 1'b0);
         hold_data[1] = 1'b1;
-        post(1, 512, 1'b0, 1'b0);
-        post(1, 512, 1'b0, 1'b1);
-        post(1, 512, 1'b0, 1'b1);
+        post(1, 256, 1'b0, 1'b0);
+        post(1, 256, 1'b0, 1'b1);
+        post(1, 256, 1'b0, 1'b1);
         doorbell(1);
         wait_read(1, prior, a);
         wait_read(1, a, b);
         hold_data[1] = 1'b0;
         drop_parts_from(a, 0);
+        resplit(b, '{0});
         release_read(b, rd[a].issue + 20 + d, 0);
         if (d % 3 == 0) begin
           wr(creg(1, R_CONTROL), CTL_ABORT);
@@ -2046,7 +2059,7 @@ module tb_wt_dma;
       int cause;
       int msgs;
       enter("abort");
-      set_engine(8, 2, 250);
+      set_engine(20, 2, 250);
       stop_chan(1);
       h2c_flush(1);
       chan_start(1, 8, 1'b1, 1'b1);
@@ -2431,12 +2444,14 @@ module tb_wt_dma;
       rq_ready <= ($urandom_range(99) < rq_ready_pct);
 
       // CREDITS
+      // The level falls in the cycle after the TLP, visible one cycle later, so the requester
+      // covers the previous cycle's TLP itself.
+      ph_level -= sent_ph;
+      pd_level -= sent_pd;
+      nph_level -= sent_nph;
       sent_ph = now_ph;
       sent_pd = now_pd;
       sent_nph = now_nph;
-      ph_level -= now_ph;
-      pd_level -= now_pd;
-      nph_level -= now_nph;
       if (now_ph + now_nph > 0) begin
         credit_ret.push_back('{at: cycle + credit_delay + $urandom_range(credit_delay / 2), ph: now_ph, pd: now_pd,
                                nph: now_nph});
@@ -2677,7 +2692,7 @@ module tb_wt_dma;
       Tb::test_p3();
       Tb::test_m5();
       Tb::test_msix();
-      Tb::test_random(3);
+      Tb::test_random(4);
       Tb::test_host_reset();
       Tb::setup_after_reset();
       Tb::test_basic();
@@ -2685,8 +2700,9 @@ module tb_wt_dma;
 
     Tb::enter("end");
     if (errors == 0 && checks > 0) begin
-      $display("PASS tb_wt_dma (%0d checks, %0d reads, %0d writes, %0d completions, seed %0d)", checks, rd_tlps,
-               wr_tlps, cpl_sent, seed);
+      $display("PASS tb_wt_dma (%0d checks, %0d reads, %0d writes, %0d completions, %0d H2C bytes, %0d C2H bytes, seed %0d)",
+               checks, rd_tlps, wr_tlps, cpl_sent, h2c_bytes[0] + h2c_bytes[1] + h2c_bytes[2] + h2c_bytes[3],
+               c2h_bytes[0] + c2h_bytes[1] + c2h_bytes[2] + c2h_bytes[3], seed);
       $finish;
     end else begin
       $display("FAIL tb_wt_dma: %0d errors, first: %s", errors, first_error);
