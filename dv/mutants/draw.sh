@@ -42,6 +42,7 @@ for kind in control data; do
           wt_disp* | wt_eq) test=unit_wt_dispeq ;;
           wt_scan*) test=scan ;;
           wt_csr* | wt_cdc*) test=unit_wt_csr ;;
+          wt_dma*) test=unit_wt_dma ;;
           *) test=unit_$(basename "$f" .sv | sed 's/^\(wt_[a-z]*\).*/\1/') ;;
         esac
         printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\n' "$next" "$f" "$n" "$k" "$old" "$new" "$test" >> "$table"
