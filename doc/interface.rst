@@ -2540,16 +2540,16 @@ keeps one descriptor unused.
   bytes 8 to 15 of the descriptor: bits 31:0 bytes written, bit 32 DONE,
   bit 33 EOP (ended by ``last``), bit 34 USER (``user`` seen on the last
   beat), other bits zero.
-- **Quiet log.** A C2H0 or C2H1 buffer that holds data also ends when no
-  record is half taken and no beat has arrived for the time threshold of
-  the channel's IRQ register, or for 1 us when that threshold is 0, so
-  records reach the host while the log is quiet. The time is counted on
-  the tick of TICK host cycles, so the buffer can end up to 1 us early.
 - **C2H buffers and beats.** A C2H buffer address must be 32-byte aligned
   and a C2H buffer length a multiple of 8 bytes. The ``keep`` of a C2H beat
   is contiguous from byte 0, and only a beat with ``last`` may have fewer
   than 8 bytes. A C2H0 or C2H1 buffer that cannot hold the record that
   starts in it is a descriptor error.
+- **Quiet log.** A C2H0 or C2H1 buffer that holds data also ends when no
+  record is half taken and no beat has arrived for the time threshold of
+  the channel's IRQ register, or for 1 us when that threshold is 0, so
+  records reach the host while the log is quiet. The time is counted on
+  the tick of TICK host cycles, so the buffer can end up to 1 us early.
 - **Done.** An H2C descriptor is done when its last beat is presented on
   the port, and a C2H descriptor when its status write-back is issued. HEAD
   then advances by one.
