@@ -54,6 +54,7 @@ module wt_dma
   logic [CHANS-1:0][1:0] state;
   wt_dma_cause_e [CHANS-1:0] cause;
   logic [CHANS-1:0] irq_event;
+  logic tick;
   wt_dma_cfg_t cfg;
   wt_dma_stat_t stat;
   logic err_enable;
@@ -197,7 +198,6 @@ module wt_dma
   end
 
   // MSI-X
-  logic tick;
   logic [VECTORS-1:0] vector_events;
   logic [VECTORS-1:0] vector_enable;
   logic [VECTORS-1:0][15:0] vector_count;
