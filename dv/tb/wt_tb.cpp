@@ -12,6 +12,7 @@
 #include "verilated.h"
 #include "wt_case.h"
 #include "wt_check.h"
+#include "wt_expect.h"
 
 using namespace wtb;
 
@@ -168,7 +169,9 @@ class Harness {
     top_ = std::make_unique<Vwt_top>(context_, "top");
     macs_ = {Mac(&case_.frames[0]), Mac(&case_.frames[1])};
     segment_base_.assign(case_.segments, -1);
-    pattern_ = std::make_unique<ReadyPattern>(case_.tready_low_percent, case_.tready_seed);
+    pattern_ = std::make_unique<ReadyPattern>(case_.tready_low_percent, case_.tready_seed, case_.tready_stall_at,
+                                              case_.tready_stall_cycles);
+    time_.step_ps = static_cast<uint64_t>(case_.tod_step_ps);
   }
   int run();
 
@@ -208,6 +211,7 @@ class Harness {
   std::array<bool, 2> mac_presented_{};
   std::array<wtm::RxBeat, 2> mac_beat_{};
   std::vector<bool> ready_;
+  bool ord_ready_driven_ = true;
   int64_t kill_period_ = -1;
   int64_t last_activity_ = 0;
   int64_t last_progress_ = 0;             // line period of the last accepted request or completion
@@ -266,7 +270,7 @@ void Harness::line_sample() {
   int64_t p = line_period_;
   bool ready_now = line_ready();
   if (static_cast<int64_t>(ready_.size()) <= p) ready_.resize(p + 1, true);
-  ready_[p] = pattern_->ready(p);
+  ready_[p] = ord_ready_driven_;
 
   // rx ports are ready out of reset except in line cycle 0
   bool rx_ready = ready_now && p > epoch().base_period;
@@ -358,6 +362,9 @@ void Harness::line_drive() {
       host_reset_length_ = r.cycles;
     }
   }
+  if (case_.tod_step_segment >= 0 && segment_base_[case_.tod_step_segment] >= 0 && time_.step_period < 0) {
+    time_.step_period = segment_base_[case_.tod_step_segment] + case_.tod_step_at;
+  }
   if (case_.kill_segment >= 0 && segment_base_[case_.kill_segment] >= 0 && kill_period_ < 0) {
     kill_period_ = segment_base_[case_.kill_segment] + case_.kill_at;
   }
@@ -379,7 +386,8 @@ void Harness::line_drive() {
   top_->rx1_tlast = mac_beat_[1].last;
   top_->rx1_tuser = mac_beat_[1].user;
 
-  top_->ord_tready = pattern_->ready(p);
+  ord_ready_driven_ = pattern_->ready(p, segment_base_[0]);
+  top_->ord_tready = ord_ready_driven_;
   top_->tod = time_.tod(p);
 
   if (!traffic_done_ && macs_[0].done() && macs_[1].done() && segment_base_.back() >= 0 &&
@@ -396,16 +404,14 @@ void Harness::complete(const Completion& completion, const Request& request) {
 
 void Harness::host_sample() {
   bool ready_now = host_ready();
-  expect(get_bits(top_->rq, 380, 1) == 0, "rq.valid high while the DMA engine is not built");
-  uint64_t rc_ready = top_->rc_ready;
-  if (rc_ready != (ready_now ? 1u : 0u)) {
-    expect(false, "rc_ready " + std::to_string(rc_ready) + " in host period " + std::to_string(host_period_) +
-                      (ready_now ? " out of reset" : " in reset"));
+  // no DMA channel is started by these cases
+  expect(get_bits(top_->rq, 380, 1) == 0, "rq.valid high while no DMA channel runs");
+  expect(get_bits(top_->h2c1, 74, 1) == 0 && get_bits(top_->h2c2, 74, 1) == 0 && get_bits(top_->h2c3, 74, 1) == 0,
+         "h2c valid high while no DMA channel runs");
+  if (!ready_now) {
+    expect(!top_->rc_ready, "rc_ready high in host reset, host period " + std::to_string(host_period_));
+    expect(!top_->c2h2_ready && !top_->c2h3_ready, "c2h ready high in host reset, host period " + std::to_string(host_period_));
   }
-  for (int k = 0; k < 3; k++) {
-    expect(get_bits(top_->h2c, 75 * k + 74, 1) == 0, "h2c valid high in the current build");
-  }
-  expect(top_->c2h_ready == 0, "c2h ready high in the current build");
   if (!ready_now) {
     expect(!top_->cq_ready, "cq_ready high in host reset, host period " + std::to_string(host_period_));
     expect(get_bits(top_->cc, 341, 1) == 0, "cc.valid high in host reset");
@@ -894,6 +900,7 @@ void Harness::finish() {
     return false;
   };
   check_events(epochs_, events_, optional, counters_[wtm::kCntEventsDropped], &report_);
+  check_expectations(case_, epochs_, kill_period_, counters_, time_, &report_);
 
   // sequences never fire twice: one story number per (feed, sequence) among order events
   std::map<std::pair<int, uint64_t>, std::set<int>> stories;
@@ -925,7 +932,13 @@ int Harness::run() {
   top_->kill = 0;
   top_->ord_tready = 1;
   top_->cc_ready = 1;
-  top_->h2c_ready = 7;
+  top_->h2c1_ready = 1;
+  top_->h2c2_ready = 1;
+  top_->h2c3_ready = 1;
+  for (int w = 0; w < 3; w++) {
+    top_->c2h2[w] = 0;
+    top_->c2h3[w] = 0;
+  }
   top_->rq_ready = 1;
   top_->credit = (uint32_t(32) << 20) | (uint32_t(256) << 8) | 32;
   top_->link = (1u << 25) | (uint32_t(kCompleter) << 9) | (1u << 6) | (2u << 3) | (1u << 2);
@@ -999,9 +1012,7 @@ int Harness::run() {
          last.stories.size(), last.orders.size(), last.events.size(), report_.events_read, report_.events_matched,
          static_cast<long long>(last.positions_checked));
   for (const std::string& n : report_.notes) printf("NOTE %s\n", n.c_str());
-  printf("RESULT %s first_orders=%d exact_n=%d late=%d max_delay=%lld late_tready=%d further=%d\n", case_.name.c_str(),
-         report_.first_orders, report_.exact_n, report_.late, static_cast<long long>(report_.max_delay),
-         report_.late_tready, report_.further_orders);
+  printf("RESULT %s %s\n", case_.name.c_str(), report_.figures().c_str());
   for (const auto& c : report_.categories) printf("FAILURES %6d x %s\n", c.second, c.first.c_str());
   for (const std::string& f : report_.failures) printf("  %s\n", f.c_str());
   if (!report_.failures.empty()) {

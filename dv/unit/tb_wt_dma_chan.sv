@@ -201,13 +201,20 @@ module tb_wt_dma_chan;
         end else begin
           e = h2c_expect[c].pop_front();
           if (h2c[c].keep !== e.keep || h2c[c].last !== e.last || h2c[c].user !== 1'b0) begin
-            fail($sformatf("H2C%0d: keep %b last %b, expected keep %b last %b", c, h2c[c].keep,
-                           h2c[c].last, e.keep, e.last));
+            fail($sformatf(
+                 "H2C%0d: keep %b last %b, expected keep %b last %b",
+                 c,
+                 h2c[c].keep,
+                 h2c[c].last,
+                 e.keep,
+                 e.last
+                 ));
           end
           for (int b = 0; b < 8; b++) begin
             if (e.keep[b] && h2c[c].data[8*b+:8] !== e.data[8*b+:8]) begin
-              fail($sformatf("H2C%0d: byte %0d is %h, expected %h", c, b, h2c[c].data[8*b+:8],
-                             e.data[8*b+:8]));
+              fail($sformatf(
+                   "H2C%0d: byte %0d is %h, expected %h", c, b, h2c[c].data[8*b+:8], e.data[8*b+:8]
+                   ));
               break;
             end
           end
@@ -246,8 +253,9 @@ module tb_wt_dma_chan;
         void'(c2h_queue[c].pop_front());
         c2h[c].valid = 1'b0;
       end
-      if (!c2h[c].valid && c2h_queue[c].size() > 0
-          && $urandom_range(99, 0) < c2h_valid_pct[c]) begin
+      if (!c2h[c].valid && c2h_queue[c].size() > 0 && $urandom_range(
+              99, 0
+          ) < c2h_valid_pct[c]) begin
         c2h[c] = c2h_queue[c][0];
         c2h[c].valid = 1'b1;
       end
@@ -315,7 +323,7 @@ module tb_wt_dma_chan;
         len = (len + 15) / 16 * 16;
       end
       addr = aligned ? next : next + longint'($urandom_range(63, 0));
-      eop = (i == count - 1) || ($urandom_range(2, 0) == 0);
+      eop  = (i == count - 1) || ($urandom_range(2, 0) == 0);
       fill_random(addr, len);
       put_desc(c, i, addr, len, (i % 3) == 1, eop);
       expect_h2c(c, addr, len, eop);
@@ -342,9 +350,9 @@ module tb_wt_dma_chan;
   function automatic void model_close(input int c, input logic eop, input logic user);
     closed_t b;
     b.bytes = c2h_open_fill[c];
-    b.eop = eop;
-    b.user = user;
-    b.data = c2h_open_data[c];
+    b.eop   = eop;
+    b.user  = user;
+    b.data  = c2h_open_data[c];
     c2h_model[c].push_back(b);
     c2h_open_fill[c] = 0;
     c2h_open_data[c].delete();
@@ -390,9 +398,9 @@ module tb_wt_dma_chan;
     end
   endfunction
 
-  function automatic void c2h_traffic(input int c, input int units, input int min_packet,
+  function automatic void c2h_traffic(input int c, input int records, input int min_packet,
                                       input int max_packet);
-    for (int u = 0; u < units; u++) begin
+    for (int u = 0; u < records; u++) begin
       logic [7:0] bytes[$];
       logic user;
       int len;
@@ -402,7 +410,7 @@ module tb_wt_dma_chan;
       end else if (c == 1) begin
         len = 32 * $urandom_range(8, 1);
       end else begin
-        len = $urandom_range(max_packet, min_packet);
+        len  = $urandom_range(max_packet, min_packet);
         user = $urandom_range(1, 0);
       end
       for (int i = 0; i < len; i++) begin
@@ -459,8 +467,16 @@ module tb_wt_dma_chan;
       end
       for (int k = 0; k < b.bytes; k++) begin
         if (read_byte(c2h_buf_addr[c][i] + longint'(k)) !== b.data[k]) begin
-          fail($sformatf("C2H%0d buffer %0d byte %0d: %h, expected %h", c, i, k,
-                         read_byte(c2h_buf_addr[c][i] + longint'(k)), b.data[k]));
+          fail($sformatf(
+               "C2H%0d buffer %0d byte %0d: %h, expected %h",
+               c,
+               i,
+               k,
+               read_byte(
+                   c2h_buf_addr[c][i] + longint'(k)
+               ),
+               b.data[k]
+               ));
           break;
         end
       end
@@ -614,6 +630,7 @@ module tb_wt_dma_chan;
     end
     link.max_read = 3'd1;  // 256-byte reads
     link.max_payload = 3'd0;  // 128-byte writes
+    reg_write(chan_reg(DIR, R_IRQ), 64'h03e8_0001);
     for (int c = 0; c < DIR; c++) begin
       reg_write(chan_reg(c, R_IRQ), 64'd1);
       start_ring(c, 5, h2c_count[c], CTL_RUN | CTL_IRQ_EN | CTL_WB_EN,
@@ -630,19 +647,30 @@ module tb_wt_dma_chan;
     end
     for (int c = 0; c < DIR; c++) begin
       wait_c2h_sent(c);
+      // C2H1 ends its last buffer once the log is quiet for 1 us, C2H0 waits 1000 us
+      if (c == 1 && c2h_open_fill[c] != 0) begin
+        model_close(c, 1'b0, 1'b0);
+      end
       wait_head(DIR + c, c2h_model[c].size());
     end
     repeat (300) @(posedge clk);
     for (int c = 0; c < DIR; c++) begin
       check_c2h(c, c2h_model[c].size());
       if (read_word(64'h0000_0003_0000_0000 + longint'(64 * c)) != 64'(h2c_count[c])) begin
-        fail($sformatf("H2C%0d head write-back %0d", c,
-                       read_word(64'h0000_0003_0000_0000 + longint'(64 * c))));
+        fail($sformatf(
+             "H2C%0d head write-back %0d", c, read_word(64'h0000_0003_0000_0000 + longint'(64 * c))
+             ));
       end
-      if (read_word(64'h0000_0003_0000_0000 + longint'(64 * (DIR + c)))
-          != 64'(c2h_model[c].size())) begin
-        fail($sformatf("C2H%0d head write-back %0d", c,
-                       read_word(64'h0000_0003_0000_0000 + longint'(64 * (DIR + c)))));
+      if (read_word(
+              64'h0000_0003_0000_0000 + longint'(64 * (DIR + c))
+          ) != 64'(c2h_model[c].size())) begin
+        fail($sformatf(
+             "C2H%0d head write-back %0d",
+             c,
+             read_word(
+                 64'h0000_0003_0000_0000 + longint'(64 * (DIR + c))
+             )
+             ));
       end
       expect_reg(chan_reg(c, R_STATUS), 64'(ST_RUNNING), "H2C still running");
     end
@@ -833,6 +861,34 @@ module tb_wt_dma_chan;
     end
     wait_state(4, ST_HALTED);
     expect_reg(chan_reg(4, R_STATUS), 64'h703, "C2H0 buffer below one record");
+    if (c2h_queue[0].size() == 0) begin
+      fail("C2H0 took the whole record before its descriptor error");
+    end
+
+    // after CLEAR the rest of the half-taken record is dropped, and new records fill the buffer
+    put_desc(4, 0, buffer_region(4), 128, 1'b0, 1'b0);
+    begin
+      logic [7:0] record[$];
+      for (int r = 0; r < 2; r++) begin
+        record.delete();
+        for (int i = 0; i < 64; i++) begin
+          record.push_back(8'(8'h80 + 64 * r + i));
+        end
+        queue_bytes(0, record, 1'b0);
+      end
+    end
+    reg_write(chan_reg(4, R_CONTROL), CTL_CLEAR | CTL_RUN);
+    wait_head(4, 1);
+    if (read_word(ring_addr(4) + 8) != 64'h1_0000_0080) begin
+      fail($sformatf("C2H0 after restart: status %h", read_word(ring_addr(4) + 8)));
+    end
+    for (int i = 0; i < 128; i++) begin
+      if (read_byte(buffer_region(4) + longint'(i)) != 8'(8'h80 + i)) begin
+        fail($sformatf(
+             "C2H0 after restart: byte %0d is %h", i, read_byte(buffer_region(4) + longint'(i))));
+        break;
+      end
+    end
     c2h_queue[0].delete();
   endtask
 
@@ -883,12 +939,108 @@ module tb_wt_dma_chan;
     end
   endtask
 
+  // PHASE 6: HOST RESET IN MID-TRAFFIC AND AN ACCESS IN THE FIRST CYCLE AFTER IT
+  task automatic phase_reset();
+    int n1;
+    logic [63:0] v;
+    int waited;
+    $display("phase: host reset in mid-traffic");
+    reset_all();
+    n1 = build_h2c(1, 20, 500, 3000, 1'b0);
+    build_c2h_ring(2, 20, 256, 1024);
+    start_ring(1, 5, n1, CTL_RUN | CTL_WB_EN, 64'h0000_0003_0000_0000);
+    start_ring(6, 5, 20, CTL_RUN);
+    c2h_traffic(2, 10, 1, 600);
+    repeat (800) @(posedge clk);
+    #1;
+    rst_n = 1'b0;
+    for (int i = 0; i < 4; i++) begin
+      @(negedge clk);
+      if (h2c != '0 || c2h_ready != '0) begin
+        fail("H2C beat or C2H ready during the host reset");
+      end
+    end
+    for (int c = 0; c < DIR; c++) begin
+      h2c_expect[c].delete();
+      c2h_queue[c].delete();
+      c2h[c] = '0;
+    end
+    @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    reg_req.valid = 1'b1;
+    reg_req.write = 1'b0;
+    reg_req.addr = chan_reg(1, R_STATUS);
+    reg_req.be = 8'hff;
+    @(posedge clk);
+    #1;
+    reg_req.valid = 1'b0;
+    waited = 0;
+    while (!reg_rsp.valid && waited < 5) begin
+      @(posedge clk);
+      #1;
+      waited++;
+    end
+    if (!reg_rsp.valid || reg_rsp.data != 64'd0) begin
+      fail($sformatf("first access after the reset: valid %b data %h", reg_rsp.valid, reg_rsp.data
+           ));
+    end
+    expect_reg(chan_reg(1, R_HEAD), 64'd0, "HEAD after the host reset");
+    expect_reg(chan_reg(1, R_CONTROL), 64'd0, "CONTROL after the host reset");
+    expect_reg(chan_reg(6, R_RING_SIZE), 64'd4, "RING_SIZE after the host reset");
+
+    // the channels run again from new rings, with 128-byte reads and 512-byte writes
+    link.max_read = 3'd0;
+    link.max_payload = 3'd2;
+    h2c_bytes[1] = 0;
+    n1 = build_h2c(1, 8, 100, 2000, 1'b0);
+    start_ring(1, 4, n1, CTL_RUN);
+    build_c2h_ring(2, 16, 1024, 4096);
+    start_ring(6, 5, 16, CTL_RUN);
+    c2h_traffic(2, 6, 500, 3000);
+    wait_h2c_empty(1);
+    wait_head(1, n1);
+    wait_c2h_sent(2);
+    wait_head(6, c2h_model[2].size());
+    check_c2h(2, c2h_model[2].size());
+  endtask
+
+  // PHASE 7: A QUIET EVENT LOG ENDS ITS BUFFER AFTER THE IRQ TIME THRESHOLD
+  task automatic phase_quiet_log();
+    longint sent_at;
+    longint done_at;
+    logic [63:0] h;
+    $display("phase: quiet log");
+    reset_all();
+    build_c2h_ring(1, 4, 1024, 1024);
+    reg_write(chan_reg(DIR + 1, R_IRQ), 64'h0003_0001);
+    start_ring(DIR + 1, 4, 4, CTL_RUN);
+    c2h_traffic(1, 3, 1, 1);
+    wait_c2h_sent(1);
+    sent_at = cycle;
+    model_close(1, 1'b0, 1'b0);
+    do begin
+      reg_read(chan_reg(DIR + 1, R_HEAD), h);
+    end while (h[15:0] == 16'd0 && cycle < sent_at + 5000);
+    done_at = cycle;
+    if (done_at - sent_at < 2 * 250 || done_at - sent_at > 3 * 250 + 100) begin
+      fail($sformatf(
+           "quiet log: buffer ended %0d cycles after the last beat, expected 2 to 3 us",
+           done_at - sent_at
+           ));
+    end
+    repeat (50) @(posedge clk);
+    check_c2h(1, 1);
+  endtask
+
   initial begin
     phase_registers();
     phase_traffic();
     phase_msix();
     phase_errors();
     phase_throughput();
+    phase_reset();
+    phase_quiet_log();
     if (errors == 0) begin
       $display("PASS tb_wt_dma_chan");
     end else begin
