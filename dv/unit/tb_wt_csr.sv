@@ -2076,8 +2076,11 @@ module tb_wt_csr;
           capture_story(1, 20, 0, 20, 1'b0, 0, 1'b0);
         end
       join
+      // an H2C0 record waiting when the reset ends is taken and discarded
+      h2c_record({$urandom, $urandom}, h2c_meta(WT_TBL_RULE, 1), 1'b0);
       host_release();
-      repeat (20) @(posedge clk_host);
+      h2c_idle();
+      expect_read(WT_REG_LOADER, {32'd1, 32'd1}, "LOADER after an H2C0 record in the first cycle");
       bar_write(WT_REG_LOADER, 8, LOADER_RESUME);
       capture_story(0, 30, 0, 30, 1'b0, 0, 1'b0);
       repeat (50) @(posedge clk_host);
