@@ -235,6 +235,17 @@ module wt_dma_eng_drain
   end
 
   // ASSERTIONS
+  function automatic wt_dma_count_t held_of(input wt_dma_tag_t [WT_DMA_TAGS-1:0] e, input int c);
+    wt_dma_count_t n;
+    n = '0;
+    for (int unsigned i = 0; i < WT_DMA_TAGS; i++) begin
+      if (e[i].held && (e[i].owner == WT_DMA_CHAN_W'(c))) begin
+        n = n + 1'b1;
+      end
+    end
+    return n;
+  endfunction
+
   for (genvar c = 0; c < WT_DMA_CHANS; c++) begin : g_assert_chan
     a_queue_count :
     assert property (@(posedge clk) disable iff (!rst_n) 32'(count_q[c]) <= WT_DMA_TAGS)
@@ -264,16 +275,5 @@ module wt_dma_eng_drain
   assert property (@(posedge clk) disable iff (!rst_n)
       reader_take |-> (count_q[pick] != '0) && !discard[pick])
   else $error("wt_dma_eng_drain: delivery picked an empty or stopped channel");
-
-  function automatic wt_dma_count_t held_of(input wt_dma_tag_t [WT_DMA_TAGS-1:0] e, input int c);
-    wt_dma_count_t n;
-    n = '0;
-    for (int unsigned i = 0; i < WT_DMA_TAGS; i++) begin
-      if (e[i].held && (e[i].owner == WT_DMA_CHAN_W'(c))) begin
-        n = n + 1'b1;
-      end
-    end
-    return n;
-  endfunction
 
 endmodule

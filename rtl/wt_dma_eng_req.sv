@@ -56,22 +56,26 @@ module wt_dma_eng_req
   assign rq_free = !rq_q.valid || rq_ready;
 
   // CREDITS
-  // Levels less the TLP accepted in the previous cycle and the one still waiting on RQ.
+  // A TLP loaded now is sent next cycle at the earliest. By then the level may already show the
+  // TLP waiting on RQ, and the rule still takes it off as sent in the previous cycle, so the
+  // waiting TLP counts twice. The TLP sent in the previous cycle is taken off as well.
   cost_t pend;
   logic link_ok;
   logic nonposted_ok;
   logic posted_ok;
+  logic [HdrSumW-1:0] nonposted_used;
+  logic [HdrSumW-1:0] posted_used;
   logic [DataSumW-1:0] data_used;
   logic [WT_DMA_SOURCES-1:0][DataCreditW-1:0] wr_cost;
   logic [WT_DMA_SOURCES-1:0] data_ok;
 
   assign pend = (rq_q.valid && rq_q.sop) ? cost_q : '0;
   assign link_ok = link.link_up && link.bus_master;
-  assign nonposted_ok = HdrSumW'(credit.nonposted_hdr) >=
-      HdrSumW'(sent_q.nonposted_hdr) + HdrSumW'(pend.nonposted_hdr) + HdrSumW'(1);
-  assign posted_ok = HdrSumW'(credit.posted_hdr) >=
-      HdrSumW'(sent_q.posted_hdr) + HdrSumW'(pend.posted_hdr) + HdrSumW'(1);
-  assign data_used = DataSumW'(sent_q.posted_data) + DataSumW'(pend.posted_data);
+  assign nonposted_used = HdrSumW'(sent_q.nonposted_hdr) + HdrSumW'({pend.nonposted_hdr, 1'b0});
+  assign posted_used = HdrSumW'(sent_q.posted_hdr) + HdrSumW'({pend.posted_hdr, 1'b0});
+  assign nonposted_ok = HdrSumW'(credit.nonposted_hdr) >= nonposted_used + HdrSumW'(1);
+  assign posted_ok = HdrSumW'(credit.posted_hdr) >= posted_used + HdrSumW'(1);
+  assign data_used = DataSumW'(sent_q.posted_data) + DataSumW'({pend.posted_data, 1'b0});
 
   always_comb begin
     for (int unsigned s = 0; s < WT_DMA_SOURCES; s++) begin
@@ -284,16 +288,15 @@ module wt_dma_eng_req
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(wr_pop))
   else $error("wt_dma_eng_req: two write sources popped in one cycle");
 
-  a_nonposted_credit :
+  // The credit rule at the cycle a TLP is sent, for the credit types it takes
+  a_credit_rule :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_grant != '0 |-> 32'(credit.nonposted_hdr) > 32'(sent_q.nonposted_hdr) + 32'(pend.nonposted_hdr))
-  else $error("wt_dma_eng_req: read issued without a non-posted credit");
-
-  a_posted_credit :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      wr_grant != '0 |-> (32'(credit.posted_hdr) > 32'(sent_q.posted_hdr) + 32'(pend.posted_hdr)) &&
-      (32'(credit.posted_data) >= 32'(data_used) + 32'(cost_d.posted_data)))
-  else $error("wt_dma_eng_req: write issued without posted credits");
+      rq.valid && rq_ready && rq.sop |->
+      (!cost_q.nonposted_hdr || (32'(credit.nonposted_hdr) >= 32'(sent_q.nonposted_hdr) + 32'd1)) &&
+      (!cost_q.posted_hdr || (32'(credit.posted_hdr) >= 32'(sent_q.posted_hdr) + 32'd1)) &&
+      (32'(credit.posted_data) >= 32'(sent_q.posted_data) + 32'(cost_q.posted_data) ||
+       cost_q.posted_data == '0))
+  else $error("wt_dma_eng_req: TLP sent without the credits it needs");
 
   a_issue_link :
   assert property (@(posedge clk) disable iff (!rst_n) (rd_grant != '0) || (wr_grant != '0) |-> link_ok)

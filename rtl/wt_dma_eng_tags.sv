@@ -157,6 +157,18 @@ module wt_dma_eng_tags
   assign live_count = live_q;
 
   // ASSERTIONS
+  function automatic logic [WT_DMA_TAGS-1:0] entry_held(input wt_dma_tag_t [WT_DMA_TAGS-1:0] e);
+    for (int unsigned i = 0; i < WT_DMA_TAGS; i++) begin
+      entry_held[i] = e[i].held;
+    end
+  endfunction
+
+  function automatic logic [WT_DMA_TAGS-1:0] entry_live(input wt_dma_tag_t [WT_DMA_TAGS-1:0] e);
+    for (int unsigned i = 0; i < WT_DMA_TAGS; i++) begin
+      entry_live[i] = e[i].state == WT_TAG_LIVE;
+    end
+  endfunction
+
   function automatic wt_dma_count_t live_of(input wt_dma_tag_t [WT_DMA_TAGS-1:0] e, input int c);
     wt_dma_count_t n;
     n = '0;
@@ -179,7 +191,7 @@ module wt_dma_eng_tags
       issue.valid |-> (entry_q[issue.index].state == WT_TAG_FREE) && !entry_q[issue.index].held)
   else $error("wt_dma_eng_tags: issue of an index that is not free");
 
-  a_issue_lowest :
+  a_issue_any :
   assert property (@(posedge clk) disable iff (!rst_n) issue.valid |-> free_any)
   else $error("wt_dma_eng_tags: issue without a free index");
 
@@ -217,17 +229,5 @@ module wt_dma_eng_tags
       entry_q
   )) == '0)
   else $error("wt_dma_eng_tags: live index not held by its channel");
-
-  function automatic logic [WT_DMA_TAGS-1:0] entry_held(input wt_dma_tag_t [WT_DMA_TAGS-1:0] e);
-    for (int unsigned i = 0; i < WT_DMA_TAGS; i++) begin
-      entry_held[i] = e[i].held;
-    end
-  endfunction
-
-  function automatic logic [WT_DMA_TAGS-1:0] entry_live(input wt_dma_tag_t [WT_DMA_TAGS-1:0] e);
-    for (int unsigned i = 0; i < WT_DMA_TAGS; i++) begin
-      entry_live[i] = e[i].state == WT_TAG_LIVE;
-    end
-  endfunction
 
 endmodule
