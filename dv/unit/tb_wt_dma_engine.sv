@@ -571,20 +571,41 @@ module tb_wt_dma_engine;
     clear_channel(6);
   endtask
 
+  // Stage 1 reads of an index that stage 2 writes in the same cycle
+  int forward_seen = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.upd.valid && u_dut.u_cpl.s1_q.valid && u_dut.u_cpl.s1_q.sop &&
+        (u_dut.u_cpl.s1_index == u_dut.upd.index)) begin
+      forward_seen++;
+    end
+  end
+
   task automatic case_p1();
     logic [7:0] t;
     int errs;
+    int forwards;
     $display("case: P1 back-to-back parts of one read");
+    forwards = forward_seen;
     do_read(7, 64'h7_0000_0000, 512, 1'b1, t);
     send_split(t, 64'h7_0000_0000, 512, 64);
     wait_delivered(7, 1);
+    // one-beat parts on consecutive cycles
+    do_read(7, 64'h7_0000_0260, 96, 1'b1, t);
+    send_part(t, 64'h7_0000_0260, 96, 0, 32);
+    send_part(t, 64'h7_0000_0260, 96, 32, 32);
+    send_part(t, 64'h7_0000_0260, 96, 64, 32);
+    wait_delivered(7, 2);
+    check(forward_seen > forwards, "P1: no part met the stage 2 write of its index");
+    forwards = forward_seen;
     errs = err_count[7];
-    do_read(7, 64'h7_0000_0200, 128, 1'b0, t);
-    send_cpl(t, 64'h7_0000_0200, 128, 64, WT_CPL_SC, 1'b0, -1);
-    send_cpl(t, 64'h7_0000_0240, 64, 0, WT_CPL_UR, 1'b0, -1);
-    rc_drain();
+    do_read(7, 64'h7_0000_0400, 128, 1'b0, t);
+    send_cpl(t, 64'h7_0000_0400, 128, 32, WT_CPL_SC, 1'b0, -1);
+    send_cpl(t, 64'h7_0000_0420, 96, 0, WT_CPL_UR, 1'b0, -1);
     idle(6);
+    check(forward_seen > forwards, "P1: UR did not meet the stage 2 write of its index");
     check(err_count[7] == errs + 1 && err_last[7] == WT_DMA_CAUSE_UR, "P1: one UR retire");
+    check(stat.live == 0, "P1: UR left the tag live");
     check(chan_drained[7], "P1: channel not drained after UR");
     clear_channel(7);
   endtask
