@@ -9,7 +9,8 @@ module wt_dma_eng_drain
     input wt_dma_issue_t                    issue,
     input wt_dma_tag_t   [ WT_DMA_TAGS-1:0] entry,
     input logic          [ WT_DMA_TAGS-1:0] busy,
-    input logic          [WT_DMA_CHANS-1:0] discard, // stopped or in error
+    input logic          [WT_DMA_CHANS-1:0] discard,     // stopped or in error
+    input logic          [WT_DMA_CHANS-1:0] discard_now, // the same with the errors of this cycle
 
     output logic          [ WT_DMA_TAGS-1:0] release_mask,
     output wt_dma_count_t [WT_DMA_CHANS-1:0] queue_count,
@@ -210,15 +211,17 @@ module wt_dma_eng_drain
       read_q.last  <= reader_last;
       read_q.keep  <= keep_lo & keep_hi;
       out_q        <= read_q;
-      out_q.valid  <= read_q.valid && !discard[read_q.chan];
+      out_q.valid  <= read_q.valid && !discard_now[read_q.chan];
       out_q.data   <= ram_rdata;
     end
   end
 
-  // A channel that stops in the cycle its beat is registered still loses the beat.
+  // A channel that stops or fails in the cycle its beat is registered still loses the beat. The
+  // queues see an error one cycle late, which only delays a pop, and beats read meanwhile are
+  // dropped here.
   always_comb begin
     rd_data = out_q;
-    rd_data.valid = out_q.valid && !discard[out_q.chan];
+    rd_data.valid = out_q.valid && !discard_now[out_q.chan];
   end
 
   always_comb begin
