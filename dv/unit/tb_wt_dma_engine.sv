@@ -877,6 +877,76 @@ module tb_wt_dma_engine;
           "throughput: delivery slower than the completions");
   endtask
 
+  // A read held back by the quota, then by the link
+  int held_done = 0;
+  logic [7:0] held_tag;
+
+  task automatic held_read(input int c, input logic [63:0] addr);
+    fork
+      begin
+        logic [7:0] tag;
+        do_read(c, addr, 64, 1'b1, tag);
+        held_tag  = tag;
+        held_done = 1;
+      end
+    join_none
+  endtask
+
+  task automatic wait_held();
+    int guard;
+    guard = 0;
+    while ((held_done == 0) && (guard < 200)) begin
+      @(posedge clk);
+      guard++;
+    end
+    check(held_done == 1, "held read never issued");
+  endtask
+
+  task automatic case_masks();
+    logic [7:0] t0;
+    logic [7:0] t1;
+    int mrd_before;
+    int base;
+    $display("case: quota and link masks");
+    @(negedge clk);
+    cfg.quota = 6'd2;
+    base = delivered[2];
+    do_read(2, 64'hf_0000_0000, 64, 1'b1, t0);
+    do_read(2, 64'hf_0000_0200, 64, 1'b1, t1);
+    mrd_before = mrd_count;
+    held_done  = 0;
+    held_read(2, 64'hf_0000_0400);
+    idle(20);
+    check(mrd_count == mrd_before && held_done == 0, "quota: read issued over the quota");
+    check(chan_tags[2] == 2, "quota: chan_tags");
+    send_split(t1, 64'hf_0000_0200, 64, 64);
+    idle(10);
+    check(mrd_count == mrd_before, "quota: read issued while both tags are held");
+    send_split(t0, 64'hf_0000_0000, 64, 64);
+    wait_held();
+    send_split(held_tag, 64'hf_0000_0400, 64, 64);
+    wait_delivered(2, base + 3);
+    @(negedge clk);
+    cfg.quota = 6'd16;
+    for (int k = 0; k < 2; k++) begin
+      mrd_before = mrd_count;
+      held_done  = 0;
+      @(negedge clk);
+      if (k == 0) link.link_up = 1'b0;
+      else link.bus_master = 1'b0;
+      held_read(3, 64'hf_0001_0000 + 64'(512 * k));
+      idle(20);
+      check(mrd_count == mrd_before && held_done == 0,
+            "read issued while the link is down or not bus master");
+      @(negedge clk);
+      link.link_up = 1'b1;
+      link.bus_master = 1'b1;
+      wait_held();
+      send_split(held_tag, 64'hf_0001_0000 + 64'(512 * k), 64, 64);
+    end
+    idle(20);
+  endtask
+
   task automatic case_writes();
     $display("case: writes with credits");
     @(negedge clk);
@@ -1010,6 +1080,7 @@ module tb_wt_dma_engine;
     case_m4();
     case_m5();
     case_throughput();
+    case_masks();
     case_writes();
     case_random(12);
 
