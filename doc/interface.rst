@@ -2734,14 +2734,14 @@ with the entry of its index.
 A completion with status SC fits its entry when ``byte_count`` equals the
 bytes still expected, ``lower_addr`` equals the low seven bits of the address
 of the next expected byte, and ``dwords`` is at least 1 and no more than the
-dwords from ``lower_addr`` to the end of the read. It carries the rest of the
-read when ``dwords`` reaches that end, and otherwise ``4 * dwords -
-lower_addr[1:0]`` bytes. Any other completion of a live tag with the same
-generation is malformed, and so is a status other than SC, UR and CA.
-CPL_DROPPED counts dropped completions and POISONED counts poisoned, UR and
-CA completions of a live tag with the same generation. The channel error is
-raised (``chan_err``) at the completion or timeout that puts the channel into
-error, so a poisoned part raises it before its tag retires.
+dwords from the one holding ``lower_addr`` to the end of the read. It carries
+the rest of the read when ``dwords`` reaches that end, and otherwise
+``4 * dwords - lower_addr[1:0]`` bytes. Any other completion of a live tag
+with the same generation is malformed, and so is a status other than SC, UR
+and CA. CPL_DROPPED counts dropped completions, not reads, and POISONED counts
+poisoned, UR and CA completions of a live tag with the same generation. The
+channel goes into error in the cycle of the completion or timeout that causes
+it, so a poisoned part stops the channel before its tag retires.
 
 A poisoned completion does not retire its tag early. Its header is sound, so
 the remaining parts of the read are still expected and are counted normally.
@@ -2760,7 +2760,8 @@ and counts down on the 1 us tick, so the tag expires between T-1 and T us
 after the issue. When it expires the tag retires with error, its channel goes
 into error and the index is quarantined for Q ticks, where Q is QUARANTINE
 times TIMEOUT. Q is four timeout periods by default. The quarantine ends at
-the Q-th tick after the timeout, and at the first tick when Q is 0. The quarantine does not delay the channel's status.
+the Q-th tick after the timeout, and at the first tick when Q is 0. The
+quarantine does not delay the channel's status.
 
 **Residual limit.** The first issue after the quarantine uses the next
 generation. The timed-out generation comes back only after seven more issues
