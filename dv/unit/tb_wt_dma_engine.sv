@@ -334,8 +334,12 @@ module tb_wt_dma_engine;
   // arrive back to back.
   wt_cpl_beat_t rc_q[$];
 
+  bit rc_gaps = 1'b0;  // idle cycles between beats, also inside a completion
+
   always @(negedge clk) begin
-    if (rc_q.size() != 0) begin
+    if (rc_gaps && ($urandom_range(0, 3) == 0)) begin
+      rc = '0;
+    end else if (rc_q.size() != 0) begin
       rc = rc_q.pop_front();
     end else begin
       rc = '0;
@@ -991,6 +995,7 @@ module tb_wt_dma_engine;
   // Many channels at once, random splits
   task automatic case_random(input int reads);
     $display("case: random reads on all channels");
+    rc_gaps = 1'b1;
     fork
       for (int c = 0; c < CHANS; c++) begin
         automatic int ch = c;
@@ -1019,6 +1024,7 @@ module tb_wt_dma_engine;
       end
     join
     idle(reads * 200);
+    rc_gaps = 1'b0;
     for (int c = 0; c < CHANS; c++) begin
       check(expect_q[c].size() == 0, $sformatf(
             "random: channel %0d has %0d reads undelivered", c, expect_q[c].size()));
