@@ -53,7 +53,6 @@ module wt_dma_eng_cpl
   wt_dma_tag_t s1_entry;
 
   // INPUT
-  // Completions are never held back once out of reset.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ready_q <= 1'b0;

@@ -58,7 +58,8 @@ module wt_dma_engine
   end
 
   // TIMER LOADS
-  // The products follow register writes two cycles late, which no timer can observe.
+  // The products follow a register write two cycles late, and a timer loaded meanwhile takes
+  // the old value.
   logic [15:0] timeout_q;
   wt_dma_timer_t quarantine_ticks_q;
   wt_dma_timer_t malformed_ticks_q;
