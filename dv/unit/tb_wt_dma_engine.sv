@@ -108,6 +108,7 @@ module tb_wt_dma_engine;
 
   // RQ MONITOR
   logic [7:0] mrd_tag[logic [63:0]];
+  wt_req_hdr_t mrd_hdr[logic [63:0]];
   int mrd_count = 0;
   int mrd_cycle[$];
   int mwr_count = 0;
@@ -133,6 +134,7 @@ module tb_wt_dma_engine;
         join_none
         check(!mrd_tag.exists(rq.hdr.addr), "two MRd of one address in flight");
         mrd_tag[rq.hdr.addr] = rq.hdr.tag;
+        mrd_hdr[rq.hdr.addr] = rq.hdr;
         mrd_cycle.push_back(cycle);
         check(rq.hdr.requester_id == link.requester_id, "MRd requester ID");
         mrd_count++;
@@ -328,6 +330,34 @@ module tb_wt_dma_engine;
     while (!mrd_tag.exists(key)) @(negedge clk);
     tag = mrd_tag[key];
     mrd_tag.delete(key);
+    check_mrd(mrd_hdr[key], addr, bytes);
+  endtask
+
+  // MRd length and byte enables of a read of bytes at addr
+  task automatic check_mrd(input wt_req_hdr_t h, input logic [63:0] addr, input int bytes);
+    int dwords;
+    logic [3:0] first_be;
+    logic [3:0] last_be;
+    int last;
+    last = int'(addr[1:0]) + bytes - 1;
+    dwords = last / 4 + 1;
+    first_be = 4'b1111 << addr[1:0];
+    last_be = 4'b1111 >> (3 - last % 4);
+    if (dwords == 1) begin
+      first_be = first_be & last_be;
+      last_be  = 4'b0000;
+    end
+    check(
+        h.kind == WT_TLP_MRD && h.addr == {addr[63:2], 2'b00} && int'(h.dwords) == dwords &&
+          h.first_be == first_be && h.last_be == last_be,
+        $sformatf(
+        "MRd header for %0d bytes at %h: dwords %0d, be %b/%b",
+        bytes,
+        addr,
+        h.dwords,
+        h.first_be,
+        h.last_be
+        ));
   endtask
 
   // Completion beats wait in a queue and go out one a cycle, so completions pushed together
@@ -951,6 +981,31 @@ module tb_wt_dma_engine;
     idle(20);
   endtask
 
+  // Reads inside one dword, and TICK 0 acting as a tick every cycle
+  task automatic case_short();
+    logic [7:0] t;
+    int errs;
+    int start;
+    $display("case: one-dword reads and TICK 0");
+    for (int i = 0; i < 5; i++) begin
+      int bytes;
+      bytes = (i < 3) ? 3 - i : 2 + i;
+      do_read(6, 64'hf_1000_0001 + 64'(512 * i) + 64'(i), bytes, 1'b1, t);
+      send_split(t, 64'hf_1000_0001 + 64'(512 * i) + 64'(i), bytes, 64);
+    end
+    wait_delivered(6, delivered[6]);
+    set_timing(0, 20, 1);
+    errs  = err_count[6];
+    start = cycle;
+    do_read(6, 64'hf_1001_0000, 8, 1'b0, t);
+    while ((err_count[6] == errs) && (cycle - start < 100)) @(posedge clk);
+    check(err_last[6] == WT_DMA_CAUSE_TIMEOUT && cycle - start >= 20 && cycle - start < 30,
+          $sformatf("TICK 0: timeout after %0d cycles", cycle - start));
+    clear_channel(6);
+    set_timing(4, 100, 2);
+    idle(40);
+  endtask
+
   task automatic case_writes();
     $display("case: writes with credits");
     @(negedge clk);
@@ -1087,6 +1142,7 @@ module tb_wt_dma_engine;
     case_m5();
     case_throughput();
     case_masks();
+    case_short();
     case_writes();
     case_random(12);
 
