@@ -223,11 +223,9 @@ module wt_dma_eng_cpl
   always_comb begin
     busy  = '0;
     defer = '0;
+    // The head beat needs no mark, because its tag still reads live in this cycle.
     if (ctx_write_q) begin
       busy[ctx_index_q] = 1'b1;
-    end
-    if (beat_write) begin
-      busy[beat_index] = 1'b1;
     end
     if (s1_q.valid && s1_q.sop) begin
       defer[s1_index] = 1'b1;
@@ -260,6 +258,11 @@ module wt_dma_eng_cpl
   assert property (@(posedge clk) disable iff (!rst_n)
       take_data |-> (entry[s2_index].state == WT_TAG_LIVE) && entry[s2_index].held)
   else $error("wt_dma_eng_cpl: completion data for a tag that is not live");
+
+  a_write_hidden :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_write |-> busy[beat_index] || (entry[beat_index].state == WT_TAG_LIVE))
+  else $error("wt_dma_eng_cpl: slot written while the drain may read it");
 
   a_write_held :
   assert property (@(posedge clk) disable iff (!rst_n) beat_write |-> entry[beat_index].held)

@@ -38,7 +38,7 @@ module wt_dma_eng_drain
       info_desc_q  <= '0;
     end else if (issue.valid) begin
       info_start_q[issue.index] <= issue.offset;
-      info_end_q[issue.index]   <= issue.offset + WT_DMA_OFFSET_W'(issue.bytes - 1'b1);
+      info_end_q[issue.index]   <= issue.last;
       info_desc_q[issue.index]  <= issue.desc;
     end
   end

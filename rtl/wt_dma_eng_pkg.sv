@@ -58,6 +58,7 @@ package wt_dma_eng_pkg;
     wt_dma_chan_t chan;
     wt_dma_bytes_t bytes;
     wt_dma_offset_t offset;
+    wt_dma_offset_t last;  // slot offset of the last byte
     logic desc;
   } wt_dma_issue_t;
 

@@ -134,6 +134,15 @@ module wt_dma_eng_req
   logic [3:0] read_first_be;
   logic [3:0] read_last_be;
 
+  // Last byte of every request, ahead of the pick
+  wt_dma_offset_t [WT_DMA_CHANS-1:0] read_last;
+
+  always_comb begin
+    for (int unsigned c = 0; c < WT_DMA_CHANS; c++) begin
+      read_last[c] = rd_req[c].addr[WT_DMA_OFFSET_W-1:0] + WT_DMA_OFFSET_W'(rd_req[c].bytes - 1'b1);
+    end
+  end
+
   assign read_chan = WT_DMA_CHAN_W'(pick);
   assign read = rd_req[read_chan];
   assign read_dwords = (DwordW'(read.addr[1:0]) + DwordW'(read.bytes) + DwordW'(3)) >> 2;
@@ -221,6 +230,7 @@ module wt_dma_eng_req
       issue.chan = read_chan;
       issue.bytes = read.bytes;
       issue.offset = read.addr[WT_DMA_OFFSET_W-1:0];
+      issue.last = read_last[read_chan];
       issue.desc = read.desc;
     end else if (pick_write) begin
       rq_d.valid = 1'b1;
