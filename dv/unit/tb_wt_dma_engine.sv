@@ -108,6 +108,7 @@ module tb_wt_dma_engine;
 
   // RQ MONITOR
   logic [7:0] mrd_tag[logic [63:0]];
+  wt_req_hdr_t mrd_hdr[logic [63:0]];
   int mrd_count = 0;
   int mrd_cycle[$];
   int mwr_count = 0;
@@ -133,6 +134,7 @@ module tb_wt_dma_engine;
         join_none
         check(!mrd_tag.exists(rq.hdr.addr), "two MRd of one address in flight");
         mrd_tag[rq.hdr.addr] = rq.hdr.tag;
+        mrd_hdr[rq.hdr.addr] = rq.hdr;
         mrd_cycle.push_back(cycle);
         check(rq.hdr.requester_id == link.requester_id, "MRd requester ID");
         mrd_count++;
@@ -328,14 +330,46 @@ module tb_wt_dma_engine;
     while (!mrd_tag.exists(key)) @(negedge clk);
     tag = mrd_tag[key];
     mrd_tag.delete(key);
+    check_mrd(mrd_hdr[key], addr, bytes);
+  endtask
+
+  // MRd length and byte enables of a read of bytes at addr
+  task automatic check_mrd(input wt_req_hdr_t h, input logic [63:0] addr, input int bytes);
+    int dwords;
+    logic [3:0] first_be;
+    logic [3:0] last_be;
+    int last;
+    last = int'(addr[1:0]) + bytes - 1;
+    dwords = last / 4 + 1;
+    first_be = 4'b1111 << addr[1:0];
+    last_be = 4'b1111 >> (3 - last % 4);
+    if (dwords == 1) begin
+      first_be = first_be & last_be;
+      last_be  = 4'b0000;
+    end
+    check(
+        h.kind == WT_TLP_MRD && h.addr == {addr[63:2], 2'b00} && int'(h.dwords) == dwords &&
+          h.first_be == first_be && h.last_be == last_be,
+        $sformatf(
+        "MRd header for %0d bytes at %h: dwords %0d, be %b/%b",
+        bytes,
+        addr,
+        h.dwords,
+        h.first_be,
+        h.last_be
+        ));
   endtask
 
   // Completion beats wait in a queue and go out one a cycle, so completions pushed together
   // arrive back to back.
   wt_cpl_beat_t rc_q[$];
 
+  bit rc_gaps = 1'b0;  // idle cycles between beats, also inside a completion
+
   always @(negedge clk) begin
-    if (rc_q.size() != 0) begin
+    if (rc_gaps && ($urandom_range(0, 3) == 0)) begin
+      rc = '0;
+    end else if (rc_q.size() != 0) begin
       rc = rc_q.pop_front();
     end else begin
       rc = '0;
@@ -571,20 +605,41 @@ module tb_wt_dma_engine;
     clear_channel(6);
   endtask
 
+  // Stage 1 reads of an index that stage 2 writes in the same cycle
+  int forward_seen = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.upd.valid && u_dut.u_cpl.s1_q.valid && u_dut.u_cpl.s1_q.sop &&
+        (u_dut.u_cpl.s1_index == u_dut.upd.index)) begin
+      forward_seen++;
+    end
+  end
+
   task automatic case_p1();
     logic [7:0] t;
     int errs;
+    int forwards;
     $display("case: P1 back-to-back parts of one read");
+    forwards = forward_seen;
     do_read(7, 64'h7_0000_0000, 512, 1'b1, t);
     send_split(t, 64'h7_0000_0000, 512, 64);
     wait_delivered(7, 1);
+    // one-beat parts on consecutive cycles
+    do_read(7, 64'h7_0000_0260, 96, 1'b1, t);
+    send_part(t, 64'h7_0000_0260, 96, 0, 32);
+    send_part(t, 64'h7_0000_0260, 96, 32, 32);
+    send_part(t, 64'h7_0000_0260, 96, 64, 32);
+    wait_delivered(7, 2);
+    check(forward_seen > forwards, "P1: no part met the stage 2 write of its index");
+    forwards = forward_seen;
     errs = err_count[7];
-    do_read(7, 64'h7_0000_0200, 128, 1'b0, t);
-    send_cpl(t, 64'h7_0000_0200, 128, 64, WT_CPL_SC, 1'b0, -1);
-    send_cpl(t, 64'h7_0000_0240, 64, 0, WT_CPL_UR, 1'b0, -1);
-    rc_drain();
+    do_read(7, 64'h7_0000_0400, 128, 1'b0, t);
+    send_cpl(t, 64'h7_0000_0400, 128, 32, WT_CPL_SC, 1'b0, -1);
+    send_cpl(t, 64'h7_0000_0420, 96, 0, WT_CPL_UR, 1'b0, -1);
     idle(6);
+    check(forward_seen > forwards, "P1: UR did not meet the stage 2 write of its index");
     check(err_count[7] == errs + 1 && err_last[7] == WT_DMA_CAUSE_UR, "P1: one UR retire");
+    check(stat.live == 0, "P1: UR left the tag live");
     check(chan_drained[7], "P1: channel not drained after UR");
     clear_channel(7);
   endtask
@@ -856,6 +911,101 @@ module tb_wt_dma_engine;
           "throughput: delivery slower than the completions");
   endtask
 
+  // A read held back by the quota, then by the link
+  int held_done = 0;
+  logic [7:0] held_tag;
+
+  task automatic held_read(input int c, input logic [63:0] addr);
+    fork
+      begin
+        logic [7:0] tag;
+        do_read(c, addr, 64, 1'b1, tag);
+        held_tag  = tag;
+        held_done = 1;
+      end
+    join_none
+  endtask
+
+  task automatic wait_held();
+    int guard;
+    guard = 0;
+    while ((held_done == 0) && (guard < 200)) begin
+      @(posedge clk);
+      guard++;
+    end
+    check(held_done == 1, "held read never issued");
+  endtask
+
+  task automatic case_masks();
+    logic [7:0] t0;
+    logic [7:0] t1;
+    int mrd_before;
+    int base;
+    $display("case: quota and link masks");
+    @(negedge clk);
+    cfg.quota = 6'd2;
+    base = delivered[2];
+    do_read(2, 64'hf_0000_0000, 64, 1'b1, t0);
+    do_read(2, 64'hf_0000_0200, 64, 1'b1, t1);
+    mrd_before = mrd_count;
+    held_done  = 0;
+    held_read(2, 64'hf_0000_0400);
+    idle(20);
+    check(mrd_count == mrd_before && held_done == 0, "quota: read issued over the quota");
+    check(chan_tags[2] == 2, "quota: chan_tags");
+    send_split(t1, 64'hf_0000_0200, 64, 64);
+    idle(10);
+    check(mrd_count == mrd_before, "quota: read issued while both tags are held");
+    send_split(t0, 64'hf_0000_0000, 64, 64);
+    wait_held();
+    send_split(held_tag, 64'hf_0000_0400, 64, 64);
+    wait_delivered(2, base + 3);
+    @(negedge clk);
+    cfg.quota = 6'd16;
+    for (int k = 0; k < 2; k++) begin
+      mrd_before = mrd_count;
+      held_done  = 0;
+      @(negedge clk);
+      if (k == 0) link.link_up = 1'b0;
+      else link.bus_master = 1'b0;
+      held_read(3, 64'hf_0001_0000 + 64'(512 * k));
+      idle(20);
+      check(mrd_count == mrd_before && held_done == 0,
+            "read issued while the link is down or not bus master");
+      @(negedge clk);
+      link.link_up = 1'b1;
+      link.bus_master = 1'b1;
+      wait_held();
+      send_split(held_tag, 64'hf_0001_0000 + 64'(512 * k), 64, 64);
+    end
+    idle(20);
+  endtask
+
+  // Reads inside one dword, and TICK 0 acting as a tick every cycle
+  task automatic case_short();
+    logic [7:0] t;
+    int errs;
+    int start;
+    $display("case: one-dword reads and TICK 0");
+    for (int i = 0; i < 5; i++) begin
+      int bytes;
+      bytes = (i < 3) ? 3 - i : 2 + i;
+      do_read(6, 64'hf_1000_0001 + 64'(512 * i) + 64'(i), bytes, 1'b1, t);
+      send_split(t, 64'hf_1000_0001 + 64'(512 * i) + 64'(i), bytes, 64);
+    end
+    wait_delivered(6, delivered[6]);
+    set_timing(0, 20, 1);
+    errs  = err_count[6];
+    start = cycle;
+    do_read(6, 64'hf_1001_0000, 8, 1'b0, t);
+    while ((err_count[6] == errs) && (cycle - start < 100)) @(posedge clk);
+    check(err_last[6] == WT_DMA_CAUSE_TIMEOUT && cycle - start >= 20 && cycle - start < 30,
+          $sformatf("TICK 0: timeout after %0d cycles", cycle - start));
+    clear_channel(6);
+    set_timing(4, 100, 2);
+    idle(40);
+  endtask
+
   task automatic case_writes();
     $display("case: writes with credits");
     @(negedge clk);
@@ -900,6 +1050,7 @@ module tb_wt_dma_engine;
   // Many channels at once, random splits
   task automatic case_random(input int reads);
     $display("case: random reads on all channels");
+    rc_gaps = 1'b1;
     fork
       for (int c = 0; c < CHANS; c++) begin
         automatic int ch = c;
@@ -928,6 +1079,7 @@ module tb_wt_dma_engine;
       end
     join
     idle(reads * 200);
+    rc_gaps = 1'b0;
     for (int c = 0; c < CHANS; c++) begin
       check(expect_q[c].size() == 0, $sformatf(
             "random: channel %0d has %0d reads undelivered", c, expect_q[c].size()));
@@ -989,6 +1141,8 @@ module tb_wt_dma_engine;
     case_m4();
     case_m5();
     case_throughput();
+    case_masks();
+    case_short();
     case_writes();
     case_random(12);
 
