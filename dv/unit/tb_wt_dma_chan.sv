@@ -607,6 +607,43 @@ module tb_wt_dma_chan;
     reg_write(MSIX_TABLE + 14'h88, 64'h0000_0000_cafe_f00d, 8'h0f);
     expect_reg(MSIX_TABLE + 14'h88, 64'h0000_0001_cafe_f00d, "MSI-X data, mask kept");
     expect_reg(MSIX_TABLE + 14'h90, 64'd0, "past the table");
+    reg_write(G_TIMEOUT, 64'hffff_0077);
+    expect_reg(G_TIMEOUT, 64'h77, "TIMEOUT width");
+    reg_write(G_QUARANTINE, 64'h1ff);
+    expect_reg(G_QUARANTINE, 64'hff, "QUARANTINE width");
+    reg_write(G_TICK, 64'd0);
+    repeat (5) @(posedge clk);
+    reg_write(G_TICK, 64'h7ff);
+    expect_reg(G_TICK, 64'h3ff, "TICK width");
+
+    // upper dword alone leaves registers that live in the lower dword unchanged
+    reg_write(chan_reg(2, R_TAIL), 64'h5_0000_0005, 8'hf0);
+    reg_write(chan_reg(2, R_RING_SIZE), 64'h9_0000_0009, 8'hf0);
+    reg_write(chan_reg(2, R_CONTROL), 64'h1f_0000_001f, 8'hf0);
+    reg_write(chan_reg(2, R_IRQ), 64'h7_0000_0007, 8'hf0);
+    reg_write(chan_reg(2, R_HEAD), 64'h3_0000_0003, 8'hf0);
+    expect_reg(chan_reg(2, R_TAIL), 64'd0, "TAIL upper dword");
+    expect_reg(chan_reg(2, R_RING_SIZE), 64'd4, "RING_SIZE upper dword");
+    expect_reg(chan_reg(2, R_CONTROL), 64'd0, "CONTROL upper dword");
+    expect_reg(chan_reg(2, R_IRQ), 64'd1, "IRQ upper dword");
+    expect_reg(chan_reg(2, R_HEAD), 64'd0, "HEAD upper dword");
+    expect_reg(chan_reg(2, R_STATUS), 64'd0, "no command from the upper dword");
+    reg_write(G_TIMEOUT, 64'h5_0000_0005, 8'hf0);
+    reg_write(G_QUARANTINE, 64'h5_0000_0005, 8'hf0);
+    reg_write(G_TICK, 64'h5_0000_0005, 8'hf0);
+    reg_write(G_QUOTA, 64'h5_0000_0005, 8'hf0);
+    expect_reg(G_TIMEOUT, 64'h77, "TIMEOUT upper dword");
+    expect_reg(G_QUARANTINE, 64'hff, "QUARANTINE upper dword");
+    expect_reg(G_TICK, 64'h3ff, "TICK upper dword");
+    expect_reg(G_QUOTA, 64'd32, "QUOTA upper dword");
+    reg_write(MSIX_TABLE + 14'h40, 64'h1111_2222_3333_4444, 8'h0f);
+    reg_write(MSIX_TABLE + 14'h40, 64'h5555_6666_7777_8888, 8'hf0);
+    expect_reg(MSIX_TABLE + 14'h40, 64'h5555_6666_3333_4444, "MSI-X address by dwords");
+    reg_write(MSIX_TABLE + 14'h48, 64'h0000_0000_9999_aaaa, 8'hf0);
+    expect_reg(MSIX_TABLE + 14'h48, 64'h0000_0000_0000_0000, "MSI-X unmask alone");
+    // the halt of H2C1 above, with IRQ_EN set, waits behind the reset mask of entry 1
+    reg_write(MSIX_PBA, 64'h1ff);
+    expect_reg(MSIX_PBA, 64'h2, "PBA read-only, H2C1 halt pending");
     expect_reg(14'h1300, 64'd0, "unmapped");
     expect_reg(14'h1248, 64'd0, "past the globals");
     reg_read(14'h3000 - 14'd8, v);
@@ -828,6 +865,24 @@ module tb_wt_dma_chan;
     // clear and reuse H2C2
     reg_write(chan_reg(2, R_CONTROL), CTL_CLEAR);
     expect_reg(chan_reg(2, R_STATUS), 64'h0, "H2C2 cleared");
+
+    // ABORT while RUN is being cleared ends in halted with cause 1
+    read_latency = 1000;
+    reg_write(chan_reg(2, R_HEAD), 64'd0);
+    void'(build_h2c(2, 6, 3000, 4000, 1'b1));
+    start_ring(2, 5, 6, CTL_RUN);
+    repeat (1300) @(posedge clk);
+    reg_write(chan_reg(2, R_CONTROL), 64'd0);
+    reg_read(chan_reg(2, R_STATUS), s);
+    if (s[1:0] != 2'd2) begin
+      fail($sformatf("H2C2 status %h after RUN cleared with reads in flight", s));
+    end
+    reg_write(chan_reg(2, R_CONTROL), CTL_ABORT);
+    wait_state(2, ST_HALTED);
+    expect_reg(chan_reg(2, R_STATUS), 64'h103, "H2C2 aborted while draining");
+    h2c_expect[2].delete();
+    read_latency = 250;
+    reg_write(chan_reg(2, R_CONTROL), CTL_CLEAR);
 
     // H2C0 length not a multiple of 16, no data reaches the loader
     put_desc(0, 0, buffer_region(0), 24, 1'b0, 1'b1);
