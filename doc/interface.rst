@@ -3302,3 +3302,8 @@ Where requests meet
      - dropped by its generation, within the residual limit
    * - a TAIL doorbell against a HEAD advance
      - free, both indexes are read as they stand
+   * - ABORT or a completion error while a channel drains after RUN was
+       cleared
+     - the channel ends in halted with that cause
+   * - an MSI-X event in the cycle its vector is sent
+     - counted for the next message
