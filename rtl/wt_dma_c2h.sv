@@ -250,12 +250,17 @@ module wt_dma_c2h
   logic ram_we;
   logic [255:0] ram_wdata;
 
-  always_comb begin
-    unique case (link.max_payload)
-      3'd0: write_max = 9'd127;
-      3'd1: write_max = 9'd255;
-      default: write_max = 9'd511;
-    endcase
+  // The link setting is registered, because the segment end feeds the buffer step.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_max <= 9'd127;
+    end else begin
+      unique case (link.max_payload)
+        3'd0: write_max <= 9'd127;
+        3'd1: write_max <= 9'd255;
+        default: write_max <= 9'd511;
+      endcase
+    end
   end
 
   function automatic logic [3:0] keep_bytes(input logic [7:0] keep);
@@ -469,15 +474,18 @@ module wt_dma_c2h
   );
 
   // PREFETCH
-  // Two words ahead with one read in flight keep pops gapless at one a cycle.
-  logic [1:0][255:0] ahead;
+  // Three places ahead keep pops gapless at one a cycle while the read is decided from
+  // registers alone, so the engine's pop never reaches the RAM port.
+  localparam int unsigned AHEAD = 3;
+
+  logic [AHEAD-1:0][255:0] ahead;
   logic [1:0] ahead_count;
   logic read_inflight;
   logic word_pop;
   logic [1:0] after_pop;
 
   assign after_pop = ahead_count - 2'(word_pop);
-  assign ram_re = (stored != '0) && ((32'(after_pop) + 32'(read_inflight)) < 2) && !flush;
+  assign ram_re = (stored != '0) && ((32'(ahead_count) + 32'(read_inflight)) < AHEAD) && !flush;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -504,9 +512,10 @@ module wt_dma_c2h
   always_ff @(posedge clk) begin
     if (word_pop) begin
       ahead[0] <= ahead[1];
+      ahead[1] <= ahead[2];
     end
     if (read_inflight) begin
-      ahead[after_pop[0]] <= ram_rdata;
+      ahead[after_pop] <= ram_rdata;
     end
   end
 

@@ -150,12 +150,17 @@ module wt_dma_h2c
   logic data_take;
   logic [10:0] span;
 
-  always_comb begin
-    unique case (link.max_read)
-      3'd0: read_max = WT_DMA_READ_W'(128);
-      3'd1: read_max = WT_DMA_READ_W'(256);
-      default: read_max = WT_DMA_READ_W'(512);
-    endcase
+  // The link setting is registered, because the read size feeds the FIFO reservation.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_max <= WT_DMA_READ_W'(128);
+    end else begin
+      unique case (link.max_read)
+        3'd0: read_max <= WT_DMA_READ_W'(128);
+        3'd1: read_max <= WT_DMA_READ_W'(256);
+        default: read_max <= WT_DMA_READ_W'(512);
+      endcase
+    end
   end
 
   assign block_left = read_max - (WT_DMA_READ_W'(cur_addr) & (read_max - 1'b1));
@@ -283,15 +288,18 @@ module wt_dma_h2c
   );
 
   // WORD WINDOW
-  // Two words give every 8-byte beat whatever its offset in the first word.
-  logic [1:0][255:0] window;
+  // Two words give every 8-byte beat whatever its offset in the first word. A third place lets
+  // the RAM read be decided from registers alone, so the port's ready never reaches the RAM.
+  localparam int unsigned WINDOW = 3;
+
+  logic [WINDOW-1:0][255:0] window;
   logic [1:0] window_count;
   logic read_inflight;
   logic [1:0] word_pops;
   logic [1:0] after_pop;
 
   assign after_pop = window_count - word_pops;
-  assign ram_re = (stored != '0) && ((32'(after_pop) + 32'(read_inflight)) < 2) && !flush;
+  assign ram_re = (stored != '0) && ((32'(window_count) + 32'(read_inflight)) < WINDOW) && !flush;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -321,9 +329,12 @@ module wt_dma_h2c
   always_ff @(posedge clk) begin
     if (word_pops == 2'd1) begin
       window[0] <= window[1];
+      window[1] <= window[2];
+    end else if (word_pops == 2'd2) begin
+      window[0] <= window[2];
     end
     if (read_inflight) begin
-      window[after_pop[0]] <= ram_rdata;
+      window[after_pop] <= ram_rdata;
     end
   end
 
@@ -505,7 +516,7 @@ module wt_dma_h2c
   else $error("wt_dma_h2c: stream beat changed before it was taken");
 
   a_window_count :
-  assert property (@(posedge clk) disable iff (!rst_n) window_count <= 2'd2)
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(window_count) <= WINDOW)
   else $error("wt_dma_h2c: word window overflow");
 
   a_info_room :
