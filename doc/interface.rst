@@ -2784,6 +2784,13 @@ message address when ``msix_enable`` is set, ``msix_mask`` is clear and the
 entry is not masked, and the send clears the count. Until then its PBA bit
 is set.
 
+A message never overtakes the writes it signals, because writes go on RQ in
+grant order and an event is counted only after they are granted. The event
+of a done descriptor is counted once its status write-back (C2H) and, with
+WB_EN, the head write-back that carries its HEAD have been granted, and the
+event of a halt when STATUS shows halted. Events of descriptors done before
+a halt whose head write-back was not issued are counted at the halt.
+
 Events are counted whether or not the vector is enabled, up to 65535. The
 age of the oldest counted event advances on a tick every TICK host cycles,
 and the time threshold is met when the age reaches it, so a message can come
@@ -2941,8 +2948,8 @@ When a channel is aborted by its register, or goes into error because one of
 its tags retired with error, it issues nothing more. Its live tags still
 retire by completion or timeout, and the drain discards their data in issue
 order. Only when the queue is empty and the live count is zero does the channel
-report its status and raise its interrupt. Abort and error are separate status
-flags, so a channel that is aborted and then times out reports both. Other
+report its status and raise its interrupt. STATUS keeps the first cause, so a
+channel that is aborted and then times out reports cause 1 (abort). Other
 channels run on.
 
 Completion pipeline hazards

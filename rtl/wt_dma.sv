@@ -53,7 +53,7 @@ module wt_dma
   logic [CHANS-1:0][15:0] head;
   logic [CHANS-1:0][1:0] state;
   wt_dma_cause_e [CHANS-1:0] cause;
-  logic [CHANS-1:0] irq_event;
+  logic [CHANS-1:0][1:0] irq_events;
   logic tick;
   wt_dma_cfg_t cfg;
   wt_dma_stat_t stat;
@@ -142,7 +142,7 @@ module wt_dma
         .head(head[c]),
         .state(state[c]),
         .cause(cause[c]),
-        .irq_event(irq_event[c]),
+        .irq_events(irq_events[c]),
         .rd_req(rd_req[c]),
         .rd_grant(rd_grant[c]),
         .rd_data(rd_data),
@@ -181,7 +181,7 @@ module wt_dma
         .head(head[DIR_CHANS+c]),
         .state(state[DIR_CHANS+c]),
         .cause(cause[DIR_CHANS+c]),
-        .irq_event(irq_event[DIR_CHANS+c]),
+        .irq_events(irq_events[DIR_CHANS+c]),
         .rd_req(rd_req[DIR_CHANS+c]),
         .rd_grant(rd_grant[DIR_CHANS+c]),
         .rd_data(rd_data),
@@ -198,19 +198,19 @@ module wt_dma
   end
 
   // MSI-X
-  logic [VECTORS-1:0] vector_events;
+  logic [VECTORS-1:0][1:0] vector_events;
   logic [VECTORS-1:0] vector_enable;
   logic [VECTORS-1:0][15:0] vector_count;
   logic [VECTORS-1:0][15:0] vector_time;
 
   always_comb begin
     for (int c = 0; c < CHANS; c++) begin
-      vector_events[c] = irq_event[c];
+      vector_events[c] = irq_events[c];
       vector_enable[c] = irq_enable[c];
       vector_count[c]  = irq_count[c];
       vector_time[c]   = irq_time[c];
     end
-    vector_events[ERR_VECTOR] = err_event;
+    vector_events[ERR_VECTOR] = {1'b0, err_event};
     vector_enable[ERR_VECTOR] = err_enable;
     vector_count[ERR_VECTOR]  = err_count;
     vector_time[ERR_VECTOR]   = err_time;

@@ -30,7 +30,7 @@ module wt_dma_c2h
     output logic          [15:0] head,
     output logic          [ 1:0] state,
     output wt_dma_cause_e        cause,
-    output logic                 irq_event,
+    output logic          [ 1:0] irq_events,
 
     // ENGINE
     output wt_dma_rd_req_t  rd_req,
@@ -633,11 +633,47 @@ module wt_dma_c2h
 
   // Registers only, because the flush that follows fans out widely.
   assign busy_write = granted || wr_req.valid;
-  assign irq_event = (status_granted && wr_irq) || halt_event;
 
   assign quiet = (in_count == '0) && (!buf_valid || (buf_fill == '0)) && (job_count == '0)
       && !wr_req.valid && (beats_left == '0) && !wb_pending && (outstanding == '0)
       && !rd_req.valid;
+
+  // INTERRUPT EVENTS
+  // With WB_EN an event waits until the head write-back that follows its status write-back is
+  // granted, so the message can never overtake either on RQ. Events then leave one a cycle.
+  localparam int unsigned EVENT_W = 8;
+
+  logic [EVENT_W-1:0] owed;
+  logic [EVENT_W-1:0] covered;
+  logic [EVENT_W-1:0] release_count;
+  logic irq_done;
+  logic head_granted;
+
+  assign irq_done = status_granted && wr_irq;
+  assign head_granted = wr_req.valid && wr_grant && (wr_kind == KIND_HEAD);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed <= '0;
+      covered <= '0;
+      release_count <= '0;
+    end else if (flush) begin
+      owed <= '0;
+      covered <= '0;
+      release_count <= release_count + owed + covered - EVENT_W'(release_count != '0);
+    end else begin
+      if (load_head) begin
+        covered <= owed;
+        owed <= EVENT_W'(irq_done && wb_en);
+      end else begin
+        owed <= owed + EVENT_W'(irq_done && wb_en);
+      end
+      release_count <= release_count + EVENT_W'(irq_done && !wb_en)
+          + (head_granted ? covered : '0) - EVENT_W'(release_count != '0);
+    end
+  end
+
+  assign irq_events = 2'(release_count != '0) + 2'(halt_event);
 
   // ASSERTIONS
   a_rd_stable :

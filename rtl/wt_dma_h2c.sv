@@ -28,7 +28,7 @@ module wt_dma_h2c
     output logic          [15:0] head,
     output logic          [ 1:0] state,
     output wt_dma_cause_e        cause,
-    output logic                 irq_event,
+    output logic          [ 1:0] irq_events,
 
     // ENGINE
     output wt_dma_rd_req_t  rd_req,
@@ -415,7 +415,6 @@ module wt_dma_h2c
     end
   end
 
-  assign irq_event = (desc_done && info_irq[info_rptr]) || halt_event;
 
   // HEAD WRITE-BACK
   // Descriptors that finish while a write-back waits for its grant share the next one.
@@ -465,6 +464,43 @@ module wt_dma_h2c
 
   assign quiet = !cur_valid && (info_count == '0) && !pack_active && !h2c.valid
       && (outstanding == '0) && !rd_req.valid && !wb_pending && !wr_req.valid && !wb_active;
+
+  // INTERRUPT EVENTS
+  // With WB_EN an event waits until the head write-back that covers its descriptor is granted,
+  // so the message can never overtake it on RQ. Events then leave one a cycle.
+  localparam int unsigned EVENT_W = 8;
+
+  logic [EVENT_W-1:0] owed;
+  logic [EVENT_W-1:0] covered;
+  logic [EVENT_W-1:0] release_count;
+  logic irq_done;
+  logic wb_granted;
+
+  assign irq_done   = desc_done && info_irq[info_rptr];
+  assign wb_granted = wr_req.valid && wr_grant;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed <= '0;
+      covered <= '0;
+      release_count <= '0;
+    end else if (flush) begin
+      owed <= '0;
+      covered <= '0;
+      release_count <= release_count + owed + covered - EVENT_W'(release_count != '0);
+    end else begin
+      if (wb_load) begin
+        covered <= owed;
+        owed <= EVENT_W'(irq_done && wb_en);
+      end else begin
+        owed <= owed + EVENT_W'(irq_done && wb_en);
+      end
+      release_count <= release_count + EVENT_W'(irq_done && !wb_en)
+          + (wb_granted ? covered : '0) - EVENT_W'(release_count != '0);
+    end
+  end
+
+  assign irq_events = 2'(release_count != '0) + 2'(halt_event);
 
   // ASSERTIONS
   a_rd_stable :

@@ -13,7 +13,7 @@ module wt_dma_msix
     output logic           tick,
 
     // COALESCING
-    input logic [VECTORS-1:0]       events,
+    input logic [VECTORS-1:0][ 1:0] events,           // events of the cycle, up to two
     input logic [VECTORS-1:0]       irq_enable,
     input logic [VECTORS-1:0][15:0] count_threshold,
     input logic [VECTORS-1:0][15:0] time_threshold,
@@ -147,12 +147,13 @@ module wt_dma_msix
     end else begin
       for (int v = 0; v < VECTORS; v++) begin
         if (sent[v]) begin
-          count[v] <= events[v] ? 16'd1 : 16'd0;
+          count[v] <= 16'(events[v]);
           age[v] <= '0;
           pending[v] <= 1'b0;
         end else begin
-          if (events[v] && (count[v] != COUNT_MAX)) begin
-            count[v] <= count[v] + 16'd1;
+          if (events[v] != 2'd0) begin
+            count[v] <= (count[v] > COUNT_MAX - 16'(events[v])) ? COUNT_MAX
+                : (count[v] + 16'(events[v]));
           end
           if (count[v] == 16'd0) begin
             age[v] <= '0;

@@ -558,6 +558,32 @@ module tb_wt_dma_chan;
     return n;
   endfunction
 
+  // Every message of a channel's vector follows on RQ the head write-backs of the IRQ
+  // descriptors it signals (H2C descriptors 1, 4, 7 and so on, C2H buffers 0, 2, 4 and so on).
+  function automatic void check_msix_order(input int k, input longint unsigned wb_addr);
+    int head;
+    int covered;
+    int msgs;
+    head = 0;
+    msgs = 0;
+    foreach (write_log[i]) begin
+      if (write_log[i].source == k && write_log[i].addr == wb_addr) begin
+        head = int'(write_log[i].first_dword[15:0]);
+      end
+      if (write_log[i].source == 8 && write_log[i].addr == MSI_BASE + longint'(16 * k)) begin
+        msgs++;
+        covered = 0;
+        for (int d = 0; d < head; d++) begin
+          covered += ((k < DIR) ? (d % 3 == 1) : (d % 2 == 0)) ? 1 : 0;
+        end
+        if (covered < msgs) begin
+          fail($sformatf(
+               "vector %0d: message %0d on RQ before the head write-back of its event", k, msgs));
+        end
+      end
+    end
+  endfunction
+
   task automatic program_msix();
     for (int v = 0; v < 9; v++) begin
       reg_write(MSIX_TABLE + 14'(16 * v), MSI_BASE + longint'(16 * v));
@@ -718,6 +744,9 @@ module tb_wt_dma_chan;
     end
     if (msi_count(8) != 0) begin
       fail("message on vector 8 without events");
+    end
+    for (int k = 0; k < CHANS; k++) begin
+      check_msix_order(k, 64'h0000_0003_0000_0000 + longint'(64 * k));
     end
 
     // RUN cleared: the open buffer of C2H0 and C2H2 closes and the channels go idle
