@@ -640,7 +640,8 @@ module wt_dma_c2h
 
   // INTERRUPT EVENTS
   // With WB_EN an event waits until the head write-back that follows its status write-back is
-  // granted, so the message can never overtake either on RQ. Events then leave one a cycle.
+  // granted, so the message can never overtake either on RQ. The grant is registered first, to
+  // keep the engine's arbitration off this path, and events then leave one a cycle.
   localparam int unsigned EVENT_W = 8;
 
   logic [EVENT_W-1:0] owed;
@@ -650,18 +651,20 @@ module wt_dma_c2h
   logic head_granted;
 
   assign irq_done = status_granted && wr_irq;
-  assign head_granted = wr_req.valid && wr_grant && (wr_kind == KIND_HEAD);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       owed <= '0;
       covered <= '0;
       release_count <= '0;
+      head_granted <= 1'b0;
     end else if (flush) begin
+      head_granted <= 1'b0;
       owed <= '0;
       covered <= '0;
       release_count <= release_count + owed + covered - EVENT_W'(release_count != '0);
     end else begin
+      head_granted <= wr_req.valid && wr_grant && (wr_kind == KIND_HEAD);
       if (load_head) begin
         covered <= owed;
         owed <= EVENT_W'(irq_done && wb_en);

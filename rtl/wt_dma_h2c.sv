@@ -467,7 +467,8 @@ module wt_dma_h2c
 
   // INTERRUPT EVENTS
   // With WB_EN an event waits until the head write-back that covers its descriptor is granted,
-  // so the message can never overtake it on RQ. Events then leave one a cycle.
+  // so the message can never overtake it on RQ. The grant is registered first, to keep the
+  // engine's arbitration off this path, and events then leave one a cycle.
   localparam int unsigned EVENT_W = 8;
 
   logic [EVENT_W-1:0] owed;
@@ -476,19 +477,21 @@ module wt_dma_h2c
   logic irq_done;
   logic wb_granted;
 
-  assign irq_done   = desc_done && info_irq[info_rptr];
-  assign wb_granted = wr_req.valid && wr_grant;
+  assign irq_done = desc_done && info_irq[info_rptr];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       owed <= '0;
       covered <= '0;
       release_count <= '0;
+      wb_granted <= 1'b0;
     end else if (flush) begin
+      wb_granted <= 1'b0;
       owed <= '0;
       covered <= '0;
       release_count <= release_count + owed + covered - EVENT_W'(release_count != '0);
     end else begin
+      wb_granted <= wr_req.valid && wr_grant;
       if (wb_load) begin
         covered <= owed;
         owed <= EVENT_W'(irq_done && wb_en);
