@@ -215,7 +215,9 @@ module wt_dma_h2c
         cur_addr  <= desc_addr;
         cur_left  <= desc_len;
       end else if (data_take) begin
-        cur_addr <= cur_addr + 64'(read_bytes);
+        // Only the last read of a buffer ends before a block boundary, and cur_addr is not
+        // used after it, so the next address needs no read length.
+        cur_addr <= (cur_addr & ~64'(read_max - 1'b1)) + 64'(read_max);
         cur_left <= cur_left - 25'(read_bytes);
         if (cur_left == 25'(read_bytes)) begin
           cur_valid <= 1'b0;
