@@ -30,7 +30,7 @@ module wt_dma_c2h
     output logic          [15:0] head,
     output logic          [ 1:0] state,
     output wt_dma_cause_e        cause,
-    output logic                 irq_event,
+    output logic          [ 1:0] irq_events,
 
     // ENGINE
     output wt_dma_rd_req_t  rd_req,
@@ -250,12 +250,17 @@ module wt_dma_c2h
   logic ram_we;
   logic [255:0] ram_wdata;
 
-  always_comb begin
-    unique case (link.max_payload)
-      3'd0: write_max = 9'd127;
-      3'd1: write_max = 9'd255;
-      default: write_max = 9'd511;
-    endcase
+  // The link setting is registered, because the segment end feeds the buffer step.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_max <= 9'd127;
+    end else begin
+      unique case (link.max_payload)
+        3'd0: write_max <= 9'd127;
+        3'd1: write_max <= 9'd255;
+        default: write_max <= 9'd511;
+      endcase
+    end
   end
 
   function automatic logic [3:0] keep_bytes(input logic [7:0] keep);
@@ -469,15 +474,18 @@ module wt_dma_c2h
   );
 
   // PREFETCH
-  // Two words ahead with one read in flight keep pops gapless at one a cycle.
-  logic [1:0][255:0] ahead;
+  // Three places ahead keep pops gapless at one a cycle while the read is decided from
+  // registers alone, so the engine's pop never reaches the RAM port.
+  localparam int unsigned AHEAD = 3;
+
+  logic [AHEAD-1:0][255:0] ahead;
   logic [1:0] ahead_count;
   logic read_inflight;
   logic word_pop;
   logic [1:0] after_pop;
 
   assign after_pop = ahead_count - 2'(word_pop);
-  assign ram_re = (stored != '0) && ((32'(after_pop) + 32'(read_inflight)) < 2) && !flush;
+  assign ram_re = (stored != '0) && ((32'(ahead_count) + 32'(read_inflight)) < AHEAD) && !flush;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -504,9 +512,10 @@ module wt_dma_c2h
   always_ff @(posedge clk) begin
     if (word_pop) begin
       ahead[0] <= ahead[1];
+      ahead[1] <= ahead[2];
     end
     if (read_inflight) begin
-      ahead[after_pop[0]] <= ram_rdata;
+      ahead[after_pop] <= ram_rdata;
     end
   end
 
@@ -624,11 +633,50 @@ module wt_dma_c2h
 
   // Registers only, because the flush that follows fans out widely.
   assign busy_write = granted || wr_req.valid;
-  assign irq_event = (status_granted && wr_irq) || halt_event;
 
   assign quiet = (in_count == '0) && (!buf_valid || (buf_fill == '0)) && (job_count == '0)
       && !wr_req.valid && (beats_left == '0) && !wb_pending && (outstanding == '0)
       && !rd_req.valid;
+
+  // INTERRUPT EVENTS
+  // With WB_EN an event waits until the head write-back that follows its status write-back is
+  // granted, so the message can never overtake either on RQ. The grant is registered first, to
+  // keep the engine's arbitration off this path, and events then leave one a cycle.
+  localparam int unsigned EVENT_W = 8;
+
+  logic [EVENT_W-1:0] owed;
+  logic [EVENT_W-1:0] covered;
+  logic [EVENT_W-1:0] release_count;
+  logic irq_done;
+  logic head_granted;
+
+  assign irq_done = status_granted && wr_irq;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed <= '0;
+      covered <= '0;
+      release_count <= '0;
+      head_granted <= 1'b0;
+    end else if (flush) begin
+      head_granted <= 1'b0;
+      owed <= '0;
+      covered <= '0;
+      release_count <= release_count + owed + covered - EVENT_W'(release_count != '0);
+    end else begin
+      head_granted <= wr_req.valid && wr_grant && (wr_kind == KIND_HEAD);
+      if (load_head) begin
+        covered <= owed;
+        owed <= EVENT_W'(irq_done && wb_en);
+      end else begin
+        owed <= owed + EVENT_W'(irq_done && wb_en);
+      end
+      release_count <= release_count + EVENT_W'(irq_done && !wb_en)
+          + (head_granted ? covered : '0) - EVENT_W'(release_count != '0);
+    end
+  end
+
+  assign irq_events = 2'(release_count != '0) + 2'(halt_event);
 
   // ASSERTIONS
   a_rd_stable :
