@@ -15,7 +15,7 @@ TOP_BIN := $(TOP_DIR)/obj/Vwt_top
 TOP_CASES := dv/tests/cases
 TOP_RTL := $(shell grep -v '^[#+]' $(RTL_F))
 TOP_MODEL_SRC := dv/model/wt_model.cpp dv/model/wt_automaton.cpp
-TOP_TB_SRC := dv/tb/wt_tb.cpp dv/tb/wt_case.cpp dv/tb/wt_check.cpp dv/tb/wt_expect.cpp
+TOP_TB_SRC := dv/tb/wt_tb.cpp dv/tb/wt_case.cpp dv/tb/wt_check.cpp dv/tb/wt_expect.cpp dv/tb/wt_pcie.cpp
 TOP_HDR := $(wildcard dv/model/*.h dv/tb/*.h)
 TOP_CXXFLAGS := -O2 -std=c++17 -I$(abspath dv/model) -I$(abspath dv/tb)
 TOP_VFLAGS := --cc --exe -O2 --assert --x-assign unique --x-initial unique \
@@ -43,6 +43,12 @@ TOP_SEED_uc3_rules := 31
 TOP_SEED_uc6_stamps := 61
 TOP_SEED_rst_line_order := 71
 TOP_SEED_rst_host_traffic := 72
+
+# use case 5, the host path, against the PCIe controller and host memory model
+TOP_TESTS += uc5_dma uc5_host_reset uc5_host_reset2
+TOP_SEED_uc5_dma := 51
+TOP_SEED_uc5_host_reset := 52
+TOP_SEED_uc5_host_reset2 := 6
 
 FORCE:
 

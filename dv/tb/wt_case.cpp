@@ -179,6 +179,16 @@ bool load_case(const std::string& path, Case* c, std::string* error) {
       line >> c->drain;
     } else if (word == "bar0_errors") {
       c->bar0_errors = true;
+    } else if (word == "dma") {
+      std::string option;
+      while (line >> option) c->dma.push_back(option);
+    } else if (word == "include") {
+      // another case's directives, before this file's own; its name is overridden
+      std::string file;
+      line >> file;
+      std::string name = c->name;
+      if (!load_case(folder + file, c, error)) return false;
+      if (!name.empty()) c->name = name;
     } else if (word == "expect") {
       std::string rest;
       std::getline(line, rest);

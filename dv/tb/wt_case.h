@@ -39,6 +39,7 @@ struct Case {
   int64_t tready_stall_cycles = 0;
   int64_t drain = 3000;
   bool bar0_errors = false;
+  std::vector<std::string> dma;   // use case 5 options, empty without DMA
   std::vector<std::string> expects;   // use-case targets, see wt_expect.h
   int tod_step_segment = -1;          // the ToD jumps forward from this segment-relative cycle
   int64_t tod_step_at = 0;

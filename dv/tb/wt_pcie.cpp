@@ -353,18 +353,16 @@ void Pcie::plan(int id) {
     offset += len;
   }
   r.parts = seq;
-  if (!r.desc && ((settings.error_chans >> r.chan) & 1)) {
-    int pick = roll(1000);
+  if (!r.desc && ((settings.drop_chans >> r.chan) & 1) && roll(1000) < settings.drop_permille) {
     int victim = roll(seq);
-    if (pick < settings.drop_permille) {
-      for (auto it = parts_.begin(); it != parts_.end();) {
-        it = (it->read == id && it->seq >= victim) ? parts_.erase(it) : it + 1;
-      }
-      dropped_reads++;
-    } else if (pick < settings.drop_permille + settings.poison_permille) {
-      for (Part& p : parts_) {
-        if (p.read == id && p.seq == victim) p.poisoned = true;
-      }
+    for (auto it = parts_.begin(); it != parts_.end();) {
+      it = (it->read == id && it->seq >= victim) ? parts_.erase(it) : it + 1;
+    }
+    dropped_reads++;
+  } else if (!r.desc && ((settings.poison_chans >> r.chan) & 1) && roll(1000) < settings.poison_permille) {
+    int victim = roll(seq);
+    for (Part& p : parts_) {
+      if (p.read == id && p.seq == victim) p.poisoned = true;
     }
   }
 }
@@ -457,6 +455,200 @@ void Pcie::on_write() {
     }
   }
   fail("MWr at " + hex(start) + " outside every buffer, ring slot and write-back address");
+}
+
+// USE CASE 5 HOST
+
+namespace {
+
+constexpr uint16_t kRegControl = 0x0008;
+constexpr uint16_t kRegDma = 0x1000;
+constexpr uint16_t kRegTimeout = 0x1200;
+constexpr int kRingLog = 8;
+constexpr uint32_t kRecordBytes = 16;
+constexpr uint32_t kLoadBuffer = 4096;
+
+uint16_t chan_reg(int chan, int offset) { return static_cast<uint16_t>(kRegDma + 0x40 * chan + offset); }
+
+}  // namespace
+
+DmaHost::DmaHost(const std::vector<std::string>& options, uint32_t seed) : pcie(seed), rng_(seed * 7 + 1) {
+  for (size_t i = 0; i < options.size(); i++) {
+    const std::string& o = options[i];
+    auto number = [&]() { return i + 1 < options.size() ? std::stoi(options[++i]) : 0; };
+    if (o == "tables") {
+      tables = true;
+    } else if (o == "events") {
+      events = true;
+    } else if (o == "captures") {
+      captures = true;
+    } else if (o == "fifo") {
+      fifo_descs = number();
+    } else if (o == "drop") {
+      drop_chan = number();
+      pcie.settings.drop_chans = 1u << drop_chan;
+      pcie.settings.drop_permille = 300;
+    } else if (o == "poison") {
+      poison_chan = number();
+      pcie.settings.poison_chans = 1u << poison_chan;
+      pcie.settings.poison_permille = 300;
+    } else if (o == "reorder") {
+      pcie.settings.reorder = true;
+    } else if (o == "split") {
+      pcie.settings.split256 = false;
+    } else if (o == "jitter") {
+      pcie.settings.jitter = number();
+    } else if (o == "backpressure") {
+      pcie.settings.rq_ready_percent = 70;
+      pcie.settings.rc_valid_percent = 80;
+    } else {
+      errors.push_back("unknown dma option " + o);
+    }
+  }
+  pcie.settings.timeout_cycles = 20 * 250;
+  pcie.fail = [this](const std::string& text) { errors.push_back("DMA host: " + text); };
+  pcie.on_done = [this](int chan, const Descriptor& d, uint32_t bytes, bool eop, bool user) {
+    done(chan, d, bytes, eop, user);
+  };
+  pcie.on_head = [this](int chan, int head) {
+    if (chan == 0 && head == load_tail_) load_done_ = true;
+  };
+}
+
+std::vector<RegWrite> DmaHost::start_chan(int chan, bool wb) {
+  pcie.ring_reset(chan, kRingLog);
+  return {{chan_reg(chan, 0x00), Pcie::ring_addr(chan)},
+          {chan_reg(chan, 0x08), kRingLog},
+          {chan_reg(chan, 0x18), 0},
+          {chan_reg(chan, 0x10), 0},
+          {chan_reg(chan, 0x30), Pcie::wb_addr(chan)},
+          {chan_reg(chan, 0x20), wb ? 0x9u : 0x1u}};
+}
+
+// Channels after power-up or a host reset; the completion timeout is 20 us.
+std::vector<RegWrite> DmaHost::start() {
+  std::vector<RegWrite> w = {{kRegTimeout, 20}};
+  auto add = [&w](const std::vector<RegWrite>& more) { w.insert(w.end(), more.begin(), more.end()); };
+  if (tables) add(start_chan(0, true));
+  if (events) add(start_chan(4, true));
+  if (captures) add(start_chan(5, true));
+  for (int k = 1; k < 4 && fifo_descs > 0; k++) {
+    add(start_chan(k, true));
+    for (int i = 0; i < fifo_descs; i++) {
+      uint32_t len = 64 + 8 * (rng_() % 500);
+      pcie.post(k, pcie.alloc(k, len), len, false, (rng_() & 1) != 0);
+    }
+    w.push_back({chan_reg(k, 0x10), static_cast<uint64_t>(pcie.tail(k))});
+  }
+  add(refill());
+  w.push_back({kRegControl, (events ? 1u : 0u) | (captures ? 2u : 0u)});
+  started_ = true;
+  return w;
+}
+
+// Table records and a commit record in H2C0 buffers, then the doorbell.
+std::vector<RegWrite> DmaHost::load(const std::vector<std::array<uint64_t, 3>>& records) {
+  std::vector<std::array<uint64_t, 3>> all = records;
+  all.push_back({15, 0, 0x1f});
+  size_t per_buffer = kLoadBuffer / kRecordBytes;
+  for (size_t first = 0; first < all.size(); first += per_buffer) {
+    size_t n = std::min(per_buffer, all.size() - first);
+    uint64_t a = pcie.alloc(0, kLoadBuffer);
+    for (size_t i = 0; i < n; i++) {
+      const auto& r = all[first + i];
+      pcie.write64(a + 16 * i, r[2]);
+      pcie.write64(a + 16 * i + 8, (uint64_t(1) << 63) | (r[0] << 16) | (r[1] & 0xffff));
+    }
+    pcie.post(0, a, static_cast<uint32_t>(n * kRecordBytes), false, first + n == all.size());
+  }
+  load_tail_ = pcie.tail(0);
+  load_done_ = false;
+  loads++;
+  return {{chan_reg(0, 0x10), static_cast<uint64_t>(pcie.tail(0))}};
+}
+
+// Keeps 8 event buffers of 64 records and 8 capture buffers open.
+std::vector<RegWrite> DmaHost::refill() {
+  std::vector<RegWrite> w;
+  if (events && pcie.outstanding(4) < 8) {
+    while (pcie.outstanding(4) < 16) pcie.post(4, pcie.alloc(4, 4096), 4096, false, false);
+    w.push_back({chan_reg(4, 0x10), static_cast<uint64_t>(pcie.tail(4))});
+  }
+  if (captures && pcie.outstanding(5) < 8) {
+    while (pcie.outstanding(5) < 16) pcie.post(5, pcie.alloc(5, 512), 512, false, false);
+    w.push_back({chan_reg(5, 0x10), static_cast<uint64_t>(pcie.tail(5))});
+  }
+  return w;
+}
+
+// RUN cleared on C2H0 and C2H1 writes back their open buffers.
+std::vector<RegWrite> DmaHost::close_buffers() {
+  std::vector<RegWrite> w;
+  if (events) w.push_back({chan_reg(4, 0x20), 0x8});
+  if (captures) w.push_back({chan_reg(5, 0x20), 0x8});
+  return w;
+}
+
+std::vector<std::array<uint64_t, 7>> DmaHost::take_events() {
+  std::vector<std::array<uint64_t, 7>> out(events_.begin(), events_.end());
+  events_.clear();
+  return out;
+}
+
+// A load that finished before the reset stays done; the tables it wrote stay active.
+void DmaHost::host_reset() {
+  pcie.reset();
+  started_ = false;
+}
+
+void DmaHost::done(int chan, const Descriptor& d, uint32_t bytes, bool eop, bool user) {
+  (void)eop;
+  if (chan == 4) {
+    if (bytes % 64 != 0 || user) errors.push_back("C2H0 buffer of " + std::to_string(bytes) + " bytes");
+    for (uint32_t at = 0; at + 64 <= bytes; at += 64) {
+      std::array<uint64_t, 7> words{};
+      for (int w = 0; w < 7; w++) words[w] = pcie.read64(d.addr + at + 8 * w);
+      if (pcie.read64(d.addr + at + 56) != 0) errors.push_back("C2H0 event record with word 7 set");
+      events_.push_back(words);
+      events_seen++;
+    }
+  } else if (chan == 5) {
+    uint32_t at = 0;
+    while (at < bytes) {
+      Capture c;
+      for (int w = 0; w < 4; w++) c.words[w] = pcie.read64(d.addr + at + 8 * w);
+      uint32_t length = c.words[0] & 0x1ff;
+      uint32_t units = (c.words[0] >> 9) & 0x1f;
+      if (units != (32 + length + 31) / 32 || at + 32 * units > bytes || length > 256) {
+        errors.push_back("C2H1 capture header " + hex(c.words[0]) + " in a buffer of " + std::to_string(bytes) +
+                         " bytes");
+        break;
+      }
+      for (uint32_t i = 0; i < 32 * units - 32; i++) {
+        uint8_t b = pcie.read8(d.addr + at + 32 + i);
+        if (i < length) {
+          c.headline.push_back(b);
+        } else if (b != 0) {
+          errors.push_back("C2H1 capture padding not zero");
+          break;
+        }
+      }
+      captures_seen.push_back(c);
+      at += 32 * units;
+    }
+  }
+}
+
+std::vector<std::string> DmaHost::final_check() const {
+  std::vector<std::string> out = errors;
+  for (int k = 1; k < 4 && fifo_descs > 0; k++) {
+    if (k != drop_chan && k != poison_chan && pcie.outstanding(k) != 0) {
+      out.push_back("H2C" + std::to_string(k) + " has " + std::to_string(pcie.outstanding(k)) +
+                    " descriptors not delivered");
+    }
+  }
+  if (tables && !load_done_) out.push_back("H2C0 load not written back as done");
+  return out;
 }
 
 }  // namespace wtb

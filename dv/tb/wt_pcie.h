@@ -5,6 +5,7 @@
 #include <functional>
 #include <map>
 #include <random>
+#include <array>
 #include <string>
 #include <unordered_map>
 #include <vector>
@@ -19,9 +20,10 @@ struct PcieSettings {
   bool reorder = false;         // completions of different reads in any order
   int rq_ready_percent = 100;
   int rc_valid_percent = 100;
-  uint32_t error_chans = 0;     // data reads of these channels get the errors below
+  uint32_t poison_chans = 0;    // data reads of these channels may get a poisoned part
+  uint32_t drop_chans = 0;      // or lose their later parts, so they time out
   int poison_permille = 0;
-  int drop_permille = 0;        // the read's later parts never come, so it times out
+  int drop_permille = 0;
   int credit_delay = 40;
   int posted_hdr = 32;
   int posted_data = 512;        // 16-byte units
@@ -187,6 +189,55 @@ class Pcie {
   int now_nph_ = 0;
   uint32_t credit_seen_ = 0;
   bool ready_ = true;
+};
+
+struct RegWrite {
+  uint16_t addr;
+  uint64_t data;
+};
+
+// Use case 5 on the host side: tables over H2C0, event records over C2H0, captures over C2H1
+// and FIFO traffic on H2C1 to H2C3, with completions that misbehave on chosen channels
+class DmaHost {
+ public:
+  DmaHost(const std::vector<std::string>& options, uint32_t seed);
+
+  Pcie pcie;
+  bool tables = false;
+  bool events = false;
+  bool captures = false;
+  int drop_chan = -1;           // H2C channel whose reads lose parts and time out
+  int poison_chan = -1;         // H2C channel whose reads get poisoned parts
+  int fifo_descs = 0;           // descriptors on each of H2C1 to H2C3
+  std::vector<std::string> errors;
+
+  std::vector<RegWrite> start();
+  std::vector<RegWrite> load(const std::vector<std::array<uint64_t, 3>>& records);
+  std::vector<RegWrite> refill();
+  std::vector<RegWrite> close_buffers();
+  std::vector<std::array<uint64_t, 7>> take_events();
+  void host_reset();
+  bool started() const { return started_; }
+  bool load_done() const { return load_done_; }
+  std::vector<std::string> final_check() const;
+
+  struct Capture {
+    uint64_t words[4];
+    std::vector<uint8_t> headline;
+  };
+  std::vector<Capture> captures_seen;
+  int events_seen = 0;
+  int loads = 0;
+
+ private:
+  void done(int chan, const Descriptor& d, uint32_t bytes, bool eop, bool user);
+  std::vector<RegWrite> start_chan(int chan, bool wb);
+
+  bool started_ = false;
+  bool load_done_ = false;
+  int load_tail_ = -1;          // H2C0 head that ends the load
+  std::deque<std::array<uint64_t, 7>> events_;
+  std::mt19937 rng_;
 };
 
 }  // namespace wtb

@@ -12,6 +12,7 @@
 #include "verilated.h"
 #include "wt_case.h"
 #include "wt_check.h"
+#include "wt_pcie.h"
 #include "wt_expect.h"
 
 using namespace wtb;
@@ -172,6 +173,7 @@ class Harness {
     pattern_ = std::make_unique<ReadyPattern>(case_.tready_low_percent, case_.tready_seed, case_.tready_stall_at,
                                               case_.tready_stall_cycles);
     time_.step_ps = static_cast<uint64_t>(case_.tod_step_ps);
+    if (!case_.dma.empty()) dma_ = std::make_unique<DmaHost>(case_.dma, 5);
   }
   int run();
 
@@ -225,6 +227,7 @@ class Harness {
   std::array<uint64_t, 32> counters_{};
   bool counters_read_ = false;
   std::vector<std::string> access_log_;
+  std::unique_ptr<DmaHost> dma_;          // use case 5: PCIe controller and host memory
 
   // line domain
   void line_sample();
@@ -244,6 +247,10 @@ class Harness {
   void after_line_reset();
   void after_host_reset();
   void bar0_error_script();
+  void dma_sample();
+  void dma_drive();
+  void dma_event_loop();
+  int dma_idle_polls_ = 0;
   void expect(bool ok, const std::string& text) {
     if (!ok) report_.fail(text);
   }
@@ -348,6 +355,7 @@ void Harness::line_drive() {
     host_reset_at_ = -1;
     host_.clear();
     host_epoch_++;
+    if (dma_) dma_->host_reset();
   }
   if (p == kill_period_) top_->kill = 1;
 
@@ -404,10 +412,19 @@ void Harness::complete(const Completion& completion, const Request& request) {
 
 void Harness::host_sample() {
   bool ready_now = host_ready();
-  // no DMA channel is started by these cases
-  expect(get_bits(top_->rq, 380, 1) == 0, "rq.valid high while no DMA channel runs");
-  expect(get_bits(top_->h2c1, 74, 1) == 0 && get_bits(top_->h2c2, 74, 1) == 0 && get_bits(top_->h2c3, 74, 1) == 0,
-         "h2c valid high while no DMA channel runs");
+  // USE CASE 5 HOOK
+  if (dma_) {
+    if (ready_now) dma_sample();
+    if (!ready_now && (get_bits(top_->rq, 380, 1) || get_bits(top_->h2c1, 74, 1) || get_bits(top_->h2c2, 74, 1) ||
+                       get_bits(top_->h2c3, 74, 1))) {
+      expect(false, "rq or h2c valid in host reset, host period " + std::to_string(host_period_));
+    }
+  } else {
+    // no DMA channel is started by these cases
+    expect(get_bits(top_->rq, 380, 1) == 0, "rq.valid high while no DMA channel runs");
+    expect(get_bits(top_->h2c1, 74, 1) == 0 && get_bits(top_->h2c2, 74, 1) == 0 && get_bits(top_->h2c3, 74, 1) == 0,
+           "h2c valid high while no DMA channel runs");
+  }
   if (!ready_now) {
     expect(!top_->rc_ready, "rc_ready high in host reset, host period " + std::to_string(host_period_));
     expect(!top_->c2h2_ready && !top_->c2h3_ready, "c2h ready high in host reset, host period " + std::to_string(host_period_));
@@ -553,6 +570,87 @@ void Harness::host_drive() {
     put_bits(cq, 1, 3, r.bar);
   }
   top_->cc_ready = 1;
+  if (dma_) dma_drive();
+}
+
+// USE CASE 5 HOOK
+// The DMA ports go to the controller model; the H2C ports are checked against host memory.
+void Harness::dma_sample() {
+  dma_->pcie.sample(top_->rq.data(), top_->rq_ready, top_->rc.data(), top_->rc_ready, &top_->link);
+  const uint32_t* ports[3] = {top_->h2c1.data(), top_->h2c2.data(), top_->h2c3.data()};
+  for (int k = 1; k < 4; k++) {
+    if (get_bits(ports[k - 1], 74, 1)) {
+      dma_->pcie.h2c_beat(k, get_bits(ports[k - 1], 10, 64), static_cast<int>(get_bits(ports[k - 1], 2, 8)),
+                          get_bits(ports[k - 1], 1, 1), get_bits(ports[k - 1], 0, 1));
+    }
+  }
+  for (const std::string& e : dma_->errors) report_.fail(e);
+  dma_->errors.clear();
+}
+
+void Harness::dma_drive() {
+  bool ready = false;
+  uint32_t credit = 0;
+  if (host_ready()) {
+    dma_->pcie.drive(top_->rc.data(), &ready, &credit);
+  } else {
+    for (int w = 0; w < 11; w++) top_->rc[w] = 0;
+  }
+  top_->rq_ready = ready;
+  top_->credit = credit;
+}
+
+// Event records from C2H0 buffers, buffers kept open, and at the end the capture buffer closed.
+void Harness::dma_event_loop() {
+  std::vector<Step> s;
+  if (!dma_->started()) {
+    for (const RegWrite& w : dma_->start()) s.push_back(write_step(w.addr, w.data));
+  }
+  for (const RegWrite& w : dma_->refill()) s.push_back(write_step(w.addr, w.data));
+  int host_epoch = host_epoch_;
+  for (const auto& words : dma_->take_events()) {
+    ReadEvent record;
+    record.host_epoch = host_epoch;
+    for (int w = 0; w < 7; w++) record.words[w] = words[w];
+    events_.read.push_back(record);
+  }
+  auto count = std::make_shared<uint64_t>(0);
+  s.push_back(read_step(kRegEventStatus, [count](const Completion& c) { *count = c.data & 0x1FF; }));
+  s.push_back(barrier_step());
+  s.push_back(call_step([this, count] {
+    if (events_paused_) return;
+    bool idle = *count == 0 && dma_->pcie.quiet();
+    dma_idle_polls_ = idle ? dma_idle_polls_ + 1 : 0;
+    if (traffic_done_ && dma_idle_polls_ >= 3) {
+      std::vector<Step> t;
+      for (const RegWrite& w : dma_->close_buffers()) t.push_back(write_step(w.addr, w.data));
+      // a channel that lost completions or got poisoned data ends halted, with its first cause
+      for (int k : {dma_->drop_chan, dma_->poison_chan}) {
+        if (k < 1) continue;
+        t.push_back(read_step(static_cast<uint16_t>(0x1028 + 0x40 * k), [this, k](const Completion& c) {
+          access_log_.push_back("H2C" + std::to_string(k) + " STATUS " + hex64(c.data));
+          uint64_t cause = (c.data >> 8) & 0xF;
+          expect((c.data & 3) == 3 && (cause == 2 || cause == 3),
+                 "H2C" + std::to_string(k) + " not halted by its timeout or poisoned data: STATUS " + hex64(c.data));
+        }));
+      }
+      t.push_back(wait_step([this, until = host_period_ + 2000] { return host_period_ >= until; }));
+      t.push_back(call_step([this] {
+        for (const auto& words : dma_->take_events()) {
+          ReadEvent record;
+          record.host_epoch = host_epoch_;
+          for (int w = 0; w < 7; w++) record.words[w] = words[w];
+          events_.read.push_back(record);
+        }
+        final_script();
+      }));
+      host_.front(t);
+      return;
+    }
+    int64_t until = host_period_ + 200;
+    host_.front({wait_step([this, until] { return host_period_ >= until; }), call_step([this] { event_loop(); })});
+  }));
+  host_.front(s);
 }
 
 // SCRIPTS
@@ -598,7 +696,9 @@ std::vector<Step> Harness::config_script(int segment) {
   std::vector<wtm::TableRecord> records = wtm::config_records(case_.config, image_);
   int last_table = -1;
   int last_addr = -2;
+  bool by_dma = dma_ && dma_->tables;
   for (const wtm::TableRecord& r : records) {
+    if (by_dma) break;
     if (r.table != last_table || r.addr != ((last_addr + 1) & 0xFFFF)) {
       s.push_back(write_step(kRegTwAddr, (uint64_t(r.table) << 16) | r.addr));
     }
@@ -620,7 +720,21 @@ std::vector<Step> Harness::config_script(int segment) {
   s.push_back(call_step([this, epoch_ref] {
     epochs_[*epoch_ref].input.config_from = line_period_ - epochs_[*epoch_ref].base_period;
   }));
-  s.push_back(write_step(kRegCommit, 0x1F));
+  if (by_dma) {
+    // USE CASE 5 HOOK: the records and a commit record go over H2C0
+    auto table = std::make_shared<std::vector<std::array<uint64_t, 3>>>();
+    for (const wtm::TableRecord& r : records) table->push_back({uint64_t(r.table), uint64_t(r.addr), r.data});
+    s.push_back(call_step([this, table] {
+      std::vector<Step> t;
+      if (!dma_->started()) {
+        for (const RegWrite& w : dma_->start()) t.push_back(write_step(w.addr, w.data));
+      }
+      for (const RegWrite& w : dma_->load(*table)) t.push_back(write_step(w.addr, w.data));
+      host_.front(t);
+    }));
+  } else {
+    s.push_back(write_step(kRegCommit, 0x1F));
+  }
   auto after_commit = [this, epoch_ref, segment] {
     int epoch_index = *epoch_ref;
     std::vector<Step> t;
@@ -675,6 +789,10 @@ void Harness::event_loop() {
   if (case_.bar0_errors && !bar0_done_) {
     bar0_done_ = true;
     bar0_error_script();
+    return;
+  }
+  if (dma_) {
+    dma_event_loop();
     return;
   }
   auto count = std::make_shared<uint64_t>(0);
@@ -880,6 +998,7 @@ void Harness::finish() {
                static_cast<unsigned long long>(want));
       }
       if (i == wtm::kCntEventsDropped) continue;
+      if (dma_ && dma_->captures && i == wtm::kCntCaptureDropped) continue;  // checked with the captures
       if (counters_[i] != want) {
         report_.fail(std::string("counter ") + wtm::counter_name(i) + " is " + std::to_string(counters_[i]) +
                      ", model " + std::to_string(want));
@@ -900,6 +1019,38 @@ void Harness::finish() {
     return false;
   };
   check_events(epochs_, events_, optional, counters_[wtm::kCntEventsDropped], &report_);
+
+  // USE CASE 5 HOOK: captures against the model's stories, then the host model's own checks
+  if (dma_) {
+    std::set<std::array<uint64_t, 4>> seen;
+    size_t stories = 0;
+    for (const Epoch& ep : epochs_) stories += ep.expected.stories.size();
+    for (const DmaHost::Capture& c : dma_->captures_seen) {
+      std::array<uint64_t, 4> key = {(c.words[0] >> 16) & 1, (c.words[0] >> 17) & 3, c.words[1], c.words[2]};
+      bool known = false;
+      for (const Epoch& ep : epochs_) {
+        for (const wtm::StoryInfo& st : ep.expected.stories) {
+          if (uint64_t(st.lane) == key[0] && st.feed == key[1] && st.seq == key[2] && st.story_id == key[3]) known = true;
+        }
+      }
+      if (!known) report_.fail("capture record of no story: seq " + std::to_string(key[2]));
+      if (!seen.insert(key).second) report_.fail("two capture records of seq " + std::to_string(key[2]));
+    }
+    if (host_epoch_ == 0 && epochs_.size() == 1 && dma_->captures &&
+        dma_->captures_seen.size() + counters_[wtm::kCntCaptureDropped] != stories) {
+      report_.fail("captures " + std::to_string(dma_->captures_seen.size()) + " and CAPTURE_DROPPED " +
+                   std::to_string(counters_[wtm::kCntCaptureDropped]) + " for " + std::to_string(stories) + " stories");
+    }
+    for (const std::string& e : dma_->final_check()) report_.fail(e);
+    printf("RESULT %s dma reads=%llu completions=%llu dropped_reads=%llu poisoned_parts=%llu late_parts=%llu "
+           "events=%d captures=%zu loads=%d\n",
+           case_.name.c_str(), static_cast<unsigned long long>(dma_->pcie.reads),
+           static_cast<unsigned long long>(dma_->pcie.completions),
+           static_cast<unsigned long long>(dma_->pcie.dropped_reads),
+           static_cast<unsigned long long>(dma_->pcie.poisoned_parts),
+           static_cast<unsigned long long>(dma_->pcie.late_parts), dma_->events_seen, dma_->captures_seen.size(),
+           dma_->loads);
+  }
   check_expectations(case_, epochs_, kill_period_, counters_, time_, &report_);
 
   // sequences never fire twice: one story number per (feed, sequence) among order events
