@@ -56,22 +56,26 @@ module wt_dma_eng_req
   assign rq_free = !rq_q.valid || rq_ready;
 
   // CREDITS
-  // Levels less the TLP accepted in the previous cycle and the one still waiting on RQ.
+  // A TLP loaded now is sent next cycle at the earliest. By then the level may already show the
+  // TLP waiting on RQ, and the rule still takes it off as sent in the previous cycle, so the
+  // waiting TLP counts twice. The TLP sent in the previous cycle is taken off as well.
   cost_t pend;
   logic link_ok;
   logic nonposted_ok;
   logic posted_ok;
+  logic [HdrSumW-1:0] nonposted_used;
+  logic [HdrSumW-1:0] posted_used;
   logic [DataSumW-1:0] data_used;
   logic [WT_DMA_SOURCES-1:0][DataCreditW-1:0] wr_cost;
   logic [WT_DMA_SOURCES-1:0] data_ok;
 
   assign pend = (rq_q.valid && rq_q.sop) ? cost_q : '0;
   assign link_ok = link.link_up && link.bus_master;
-  assign nonposted_ok = HdrSumW'(credit.nonposted_hdr) >=
-      HdrSumW'(sent_q.nonposted_hdr) + HdrSumW'(pend.nonposted_hdr) + HdrSumW'(1);
-  assign posted_ok = HdrSumW'(credit.posted_hdr) >=
-      HdrSumW'(sent_q.posted_hdr) + HdrSumW'(pend.posted_hdr) + HdrSumW'(1);
-  assign data_used = DataSumW'(sent_q.posted_data) + DataSumW'(pend.posted_data);
+  assign nonposted_used = HdrSumW'(sent_q.nonposted_hdr) + HdrSumW'({pend.nonposted_hdr, 1'b0});
+  assign posted_used = HdrSumW'(sent_q.posted_hdr) + HdrSumW'({pend.posted_hdr, 1'b0});
+  assign nonposted_ok = HdrSumW'(credit.nonposted_hdr) >= nonposted_used + HdrSumW'(1);
+  assign posted_ok = HdrSumW'(credit.posted_hdr) >= posted_used + HdrSumW'(1);
+  assign data_used = DataSumW'(sent_q.posted_data) + DataSumW'({pend.posted_data, 1'b0});
 
   always_comb begin
     for (int unsigned s = 0; s < WT_DMA_SOURCES; s++) begin
@@ -149,10 +153,32 @@ module wt_dma_eng_req
   wt_dma_wr_req_t write;
   logic [WT_DMA_BEAT_W-1:0] write_beats;
 
+  wt_dma_wr_beat_t write_beat;
+  wt_dma_wr_beat_t stream_beat;
+  logic [DataCreditW-1:0] write_cost;
+
   assign write_src = (pick >= SrcW'(WT_DMA_CHANS)) ? $bits(
       write_src
   )'(pick - SrcW'(WT_DMA_CHANS)) : '0;
-  assign write = wr_req[write_src];
+
+  // Selects by compare, so no index passes the nine sources
+  always_comb begin
+    write = '0;
+    write_beat = '0;
+    write_cost = '0;
+    stream_beat = '0;
+    for (int unsigned s = 0; s < WT_DMA_SOURCES; s++) begin
+      if (write_src == $bits(write_src)'(s)) begin
+        write = wr_req[s];
+        write_beat = wr_beat[s];
+        write_cost = wr_cost[s];
+      end
+      if (wr_src_q == $bits(wr_src_q)'(s)) begin
+        stream_beat = wr_beat[s];
+      end
+    end
+  end
+
   assign write_beats = WT_DMA_BEAT_W'((DwordW'(write.dwords) + DwordW'(7)) >> 3);
 
   // BEAT
@@ -172,9 +198,11 @@ module wt_dma_eng_req
     if (rq_free && wr_active_q) begin
       rq_d.valid = 1'b1;
       rq_d.eop = wr_left_q == WT_DMA_BEAT_W'(1);
-      rq_d.dw_keep = wr_beat[wr_src_q].dw_keep;
-      rq_d.data = wr_beat[wr_src_q].data;
-      wr_pop[wr_src_q] = 1'b1;
+      rq_d.dw_keep = stream_beat.dw_keep;
+      rq_d.data = stream_beat.data;
+      for (int unsigned s = 0; s < WT_DMA_SOURCES; s++) begin
+        wr_pop[s] = wr_src_q == $bits(wr_src_q)'(s);
+      end
     end else if (pick_read) begin
       rq_d.valid = 1'b1;
       rq_d.sop = 1'b1;
@@ -198,8 +226,8 @@ module wt_dma_eng_req
       rq_d.valid = 1'b1;
       rq_d.sop = 1'b1;
       rq_d.eop = write_beats == WT_DMA_BEAT_W'(1);
-      rq_d.dw_keep = wr_beat[write_src].dw_keep;
-      rq_d.data = wr_beat[write_src].data;
+      rq_d.dw_keep = write_beat.dw_keep;
+      rq_d.data = write_beat.data;
       rq_d.hdr.kind = WT_TLP_MWR;
       rq_d.hdr.addr = write.addr;
       rq_d.hdr.dwords = write.dwords;
@@ -207,9 +235,11 @@ module wt_dma_eng_req
       rq_d.hdr.last_be = write.last_be;
       rq_d.hdr.requester_id = link.requester_id;
       cost_d.posted_hdr = 1'b1;
-      cost_d.posted_data = wr_cost[write_src];
-      wr_grant[write_src] = 1'b1;
-      wr_pop[write_src] = 1'b1;
+      cost_d.posted_data = write_cost;
+      for (int unsigned s = 0; s < WT_DMA_SOURCES; s++) begin
+        wr_grant[s] = write_src == $bits(write_src)'(s);
+        wr_pop[s]   = write_src == $bits(write_src)'(s);
+      end
     end
   end
 
@@ -258,16 +288,15 @@ module wt_dma_eng_req
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(wr_pop))
   else $error("wt_dma_eng_req: two write sources popped in one cycle");
 
-  a_nonposted_credit :
+  // The credit rule at the cycle a TLP is sent, for the credit types it takes
+  a_credit_rule :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_grant != '0 |-> 32'(credit.nonposted_hdr) > 32'(sent_q.nonposted_hdr) + 32'(pend.nonposted_hdr))
-  else $error("wt_dma_eng_req: read issued without a non-posted credit");
-
-  a_posted_credit :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      wr_grant != '0 |-> (32'(credit.posted_hdr) > 32'(sent_q.posted_hdr) + 32'(pend.posted_hdr)) &&
-      (32'(credit.posted_data) >= 32'(data_used) + 32'(cost_d.posted_data)))
-  else $error("wt_dma_eng_req: write issued without posted credits");
+      rq.valid && rq_ready && rq.sop |->
+      (!cost_q.nonposted_hdr || (32'(credit.nonposted_hdr) >= 32'(sent_q.nonposted_hdr) + 32'd1)) &&
+      (!cost_q.posted_hdr || (32'(credit.posted_hdr) >= 32'(sent_q.posted_hdr) + 32'd1)) &&
+      (32'(credit.posted_data) >= 32'(sent_q.posted_data) + 32'(cost_q.posted_data) ||
+       cost_q.posted_data == '0))
+  else $error("wt_dma_eng_req: TLP sent without the credits it needs");
 
   a_issue_link :
   assert property (@(posedge clk) disable iff (!rst_n) (rd_grant != '0) || (wr_grant != '0) |-> link_ok)
