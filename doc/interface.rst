@@ -2545,6 +2545,11 @@ keeps one descriptor unused.
   is contiguous from byte 0, and only a beat with ``last`` may have fewer
   than 8 bytes. A C2H0 or C2H1 buffer that cannot hold the record that
   starts in it is a descriptor error.
+- **Quiet log.** A C2H0 or C2H1 buffer that holds data also ends when no
+  record is half taken and no beat has arrived for the time threshold of
+  the channel's IRQ register, or for 1 us when that threshold is 0, so
+  records reach the host while the log is quiet. The time is counted on
+  the tick of TICK host cycles, so the buffer can end up to 1 us early.
 - **Done.** An H2C descriptor is done when its last beat is presented on
   the port, and a C2H descriptor when its status write-back is issued. HEAD
   then advances by one.
@@ -2669,7 +2674,9 @@ ended (C2H0, C2H1), or at once (C2H2, C2H3), and writes back a buffer that
 holds data as done without EOP. Tags in flight complete as usual and the
 channel goes idle when drained. ABORT discards (above) and ends in halted
 with cause 1, also from idle. When a channel enters halted, the data it
-holds is discarded and a beat presented on its H2C port is withdrawn.
+holds is discarded and a beat presented on its H2C port is withdrawn. A C2H0
+or C2H1 record that was taken in part is dropped up to its ``last`` beat
+when the channel runs again.
 CLEAR returns a halted channel to idle with cause 0, and the channel runs
 again at once if RUN is still set. STATUS keeps the first cause. The causes
 are 0 none, 1 abort, 2 timeout, 3 poisoned, 4 UR, 5 CA, 6 malformed

@@ -12,21 +12,21 @@ module wt_dma
     parameter type reg_req_t = wt_reg_req_t,
     parameter type reg_rsp_t = wt_reg_rsp_t
 ) (
-    input  logic                clk,
-    input  logic                rst_n,
-    output req_beat_t           rq,
-    input  logic                rq_ready,
-    input  cpl_beat_t           rc,
-    output logic                rc_ready,
-    input  wt_credit_t          credit,
-    input  wt_link_t            link,
-    input  reg_req_t            reg_req,
-    output reg_rsp_t            reg_rsp,
-    output stream_t       [3:0] h2c,
-    input  logic          [3:0] h2c_ready,
-    input  stream_t       [3:0] c2h,
-    output logic          [3:0] c2h_ready,
-    input  logic                err_event
+    input  logic             clk,
+    input  logic             rst_n,
+    output req_beat_t        rq,
+    input  logic             rq_ready,
+    input  cpl_beat_t        rc,
+    output logic             rc_ready,
+    input  wt_credit_t       credit,
+    input  wt_link_t         link,
+    input  reg_req_t         reg_req,
+    output reg_rsp_t         reg_rsp,
+    output stream_t    [3:0] h2c,
+    input  logic       [3:0] h2c_ready,
+    input  stream_t    [3:0] c2h,
+    output logic       [3:0] c2h_ready,
+    input  logic             err_event
 );
 
   localparam int unsigned CHANS = WT_DMA_CHANS;
@@ -54,6 +54,7 @@ module wt_dma
   logic [CHANS-1:0][1:0] state;
   wt_dma_cause_e [CHANS-1:0] cause;
   logic [CHANS-1:0] irq_event;
+  logic tick;
   wt_dma_cfg_t cfg;
   wt_dma_stat_t stat;
   logic err_enable;
@@ -175,6 +176,8 @@ module wt_dma
         .wb_addr(wb_addr[DIR_CHANS+c]),
         .head_we(head_we[DIR_CHANS+c]),
         .head_wdata(head_wdata),
+        .irq_time(irq_time[DIR_CHANS+c]),
+        .tick(tick),
         .head(head[DIR_CHANS+c]),
         .state(state[DIR_CHANS+c]),
         .cause(cause[DIR_CHANS+c]),
@@ -204,13 +207,13 @@ module wt_dma
     for (int c = 0; c < CHANS; c++) begin
       vector_events[c] = irq_event[c];
       vector_enable[c] = irq_enable[c];
-      vector_count[c] = irq_count[c];
-      vector_time[c] = irq_time[c];
+      vector_count[c]  = irq_count[c];
+      vector_time[c]   = irq_time[c];
     end
     vector_events[ERR_VECTOR] = err_event;
     vector_enable[ERR_VECTOR] = err_enable;
-    vector_count[ERR_VECTOR] = err_count;
-    vector_time[ERR_VECTOR] = err_time;
+    vector_count[ERR_VECTOR]  = err_count;
+    vector_time[ERR_VECTOR]   = err_time;
   end
 
   wt_dma_msix u_msix (
@@ -218,6 +221,7 @@ module wt_dma
       .rst_n(rst_n),
       .link(link),
       .tick_cycles(cfg.tick),
+      .tick(tick),
       .events(vector_events),
       .irq_enable(vector_enable),
       .count_threshold(vector_count),
@@ -264,7 +268,7 @@ module wt_dma
   );
 
   // ASSERTIONS
-  logic [CHANS-1:0] rd_asked;
+  logic [  CHANS-1:0] rd_asked;
   logic [SOURCES-1:0] wr_asked;
 
   always_comb begin

@@ -201,13 +201,20 @@ module tb_wt_dma_chan;
         end else begin
           e = h2c_expect[c].pop_front();
           if (h2c[c].keep !== e.keep || h2c[c].last !== e.last || h2c[c].user !== 1'b0) begin
-            fail($sformatf("H2C%0d: keep %b last %b, expected keep %b last %b", c, h2c[c].keep,
-                           h2c[c].last, e.keep, e.last));
+            fail($sformatf(
+                 "H2C%0d: keep %b last %b, expected keep %b last %b",
+                 c,
+                 h2c[c].keep,
+                 h2c[c].last,
+                 e.keep,
+                 e.last
+                 ));
           end
           for (int b = 0; b < 8; b++) begin
             if (e.keep[b] && h2c[c].data[8*b+:8] !== e.data[8*b+:8]) begin
-              fail($sformatf("H2C%0d: byte %0d is %h, expected %h", c, b, h2c[c].data[8*b+:8],
-                             e.data[8*b+:8]));
+              fail($sformatf(
+                   "H2C%0d: byte %0d is %h, expected %h", c, b, h2c[c].data[8*b+:8], e.data[8*b+:8]
+                   ));
               break;
             end
           end
@@ -246,8 +253,9 @@ module tb_wt_dma_chan;
         void'(c2h_queue[c].pop_front());
         c2h[c].valid = 1'b0;
       end
-      if (!c2h[c].valid && c2h_queue[c].size() > 0
-          && $urandom_range(99, 0) < c2h_valid_pct[c]) begin
+      if (!c2h[c].valid && c2h_queue[c].size() > 0 && $urandom_range(
+              99, 0
+          ) < c2h_valid_pct[c]) begin
         c2h[c] = c2h_queue[c][0];
         c2h[c].valid = 1'b1;
       end
@@ -315,7 +323,7 @@ module tb_wt_dma_chan;
         len = (len + 15) / 16 * 16;
       end
       addr = aligned ? next : next + longint'($urandom_range(63, 0));
-      eop = (i == count - 1) || ($urandom_range(2, 0) == 0);
+      eop  = (i == count - 1) || ($urandom_range(2, 0) == 0);
       fill_random(addr, len);
       put_desc(c, i, addr, len, (i % 3) == 1, eop);
       expect_h2c(c, addr, len, eop);
@@ -342,9 +350,9 @@ module tb_wt_dma_chan;
   function automatic void model_close(input int c, input logic eop, input logic user);
     closed_t b;
     b.bytes = c2h_open_fill[c];
-    b.eop = eop;
-    b.user = user;
-    b.data = c2h_open_data[c];
+    b.eop   = eop;
+    b.user  = user;
+    b.data  = c2h_open_data[c];
     c2h_model[c].push_back(b);
     c2h_open_fill[c] = 0;
     c2h_open_data[c].delete();
@@ -390,9 +398,9 @@ module tb_wt_dma_chan;
     end
   endfunction
 
-  function automatic void c2h_traffic(input int c, input int units, input int min_packet,
+  function automatic void c2h_traffic(input int c, input int records, input int min_packet,
                                       input int max_packet);
-    for (int u = 0; u < units; u++) begin
+    for (int u = 0; u < records; u++) begin
       logic [7:0] bytes[$];
       logic user;
       int len;
@@ -402,7 +410,7 @@ module tb_wt_dma_chan;
       end else if (c == 1) begin
         len = 32 * $urandom_range(8, 1);
       end else begin
-        len = $urandom_range(max_packet, min_packet);
+        len  = $urandom_range(max_packet, min_packet);
         user = $urandom_range(1, 0);
       end
       for (int i = 0; i < len; i++) begin
@@ -459,8 +467,16 @@ module tb_wt_dma_chan;
       end
       for (int k = 0; k < b.bytes; k++) begin
         if (read_byte(c2h_buf_addr[c][i] + longint'(k)) !== b.data[k]) begin
-          fail($sformatf("C2H%0d buffer %0d byte %0d: %h, expected %h", c, i, k,
-                         read_byte(c2h_buf_addr[c][i] + longint'(k)), b.data[k]));
+          fail($sformatf(
+               "C2H%0d buffer %0d byte %0d: %h, expected %h",
+               c,
+               i,
+               k,
+               read_byte(
+                   c2h_buf_addr[c][i] + longint'(k)
+               ),
+               b.data[k]
+               ));
           break;
         end
       end
@@ -591,6 +607,43 @@ module tb_wt_dma_chan;
     reg_write(MSIX_TABLE + 14'h88, 64'h0000_0000_cafe_f00d, 8'h0f);
     expect_reg(MSIX_TABLE + 14'h88, 64'h0000_0001_cafe_f00d, "MSI-X data, mask kept");
     expect_reg(MSIX_TABLE + 14'h90, 64'd0, "past the table");
+    reg_write(G_TIMEOUT, 64'hffff_0077);
+    expect_reg(G_TIMEOUT, 64'h77, "TIMEOUT width");
+    reg_write(G_QUARANTINE, 64'h1ff);
+    expect_reg(G_QUARANTINE, 64'hff, "QUARANTINE width");
+    reg_write(G_TICK, 64'd0);
+    repeat (5) @(posedge clk);
+    reg_write(G_TICK, 64'h7ff);
+    expect_reg(G_TICK, 64'h3ff, "TICK width");
+
+    // upper dword alone leaves registers that live in the lower dword unchanged
+    reg_write(chan_reg(2, R_TAIL), 64'h5_0000_0005, 8'hf0);
+    reg_write(chan_reg(2, R_RING_SIZE), 64'h9_0000_0009, 8'hf0);
+    reg_write(chan_reg(2, R_CONTROL), 64'h1f_0000_001f, 8'hf0);
+    reg_write(chan_reg(2, R_IRQ), 64'h7_0000_0007, 8'hf0);
+    reg_write(chan_reg(2, R_HEAD), 64'h3_0000_0003, 8'hf0);
+    expect_reg(chan_reg(2, R_TAIL), 64'd0, "TAIL upper dword");
+    expect_reg(chan_reg(2, R_RING_SIZE), 64'd4, "RING_SIZE upper dword");
+    expect_reg(chan_reg(2, R_CONTROL), 64'd0, "CONTROL upper dword");
+    expect_reg(chan_reg(2, R_IRQ), 64'd1, "IRQ upper dword");
+    expect_reg(chan_reg(2, R_HEAD), 64'd0, "HEAD upper dword");
+    expect_reg(chan_reg(2, R_STATUS), 64'd0, "no command from the upper dword");
+    reg_write(G_TIMEOUT, 64'h5_0000_0005, 8'hf0);
+    reg_write(G_QUARANTINE, 64'h5_0000_0005, 8'hf0);
+    reg_write(G_TICK, 64'h5_0000_0005, 8'hf0);
+    reg_write(G_QUOTA, 64'h5_0000_0005, 8'hf0);
+    expect_reg(G_TIMEOUT, 64'h77, "TIMEOUT upper dword");
+    expect_reg(G_QUARANTINE, 64'hff, "QUARANTINE upper dword");
+    expect_reg(G_TICK, 64'h3ff, "TICK upper dword");
+    expect_reg(G_QUOTA, 64'd32, "QUOTA upper dword");
+    reg_write(MSIX_TABLE + 14'h40, 64'h1111_2222_3333_4444, 8'h0f);
+    reg_write(MSIX_TABLE + 14'h40, 64'h5555_6666_7777_8888, 8'hf0);
+    expect_reg(MSIX_TABLE + 14'h40, 64'h5555_6666_3333_4444, "MSI-X address by dwords");
+    reg_write(MSIX_TABLE + 14'h48, 64'h0000_0000_9999_aaaa, 8'hf0);
+    expect_reg(MSIX_TABLE + 14'h48, 64'h0000_0000_0000_0000, "MSI-X unmask alone");
+    // the halt of H2C1 above, with IRQ_EN set, waits behind the reset mask of entry 1
+    reg_write(MSIX_PBA, 64'h1ff);
+    expect_reg(MSIX_PBA, 64'h2, "PBA read-only, H2C1 halt pending");
     expect_reg(14'h1300, 64'd0, "unmapped");
     expect_reg(14'h1248, 64'd0, "past the globals");
     reg_read(14'h3000 - 14'd8, v);
@@ -614,6 +667,7 @@ module tb_wt_dma_chan;
     end
     link.max_read = 3'd1;  // 256-byte reads
     link.max_payload = 3'd0;  // 128-byte writes
+    reg_write(chan_reg(DIR, R_IRQ), 64'h03e8_0001);
     for (int c = 0; c < DIR; c++) begin
       reg_write(chan_reg(c, R_IRQ), 64'd1);
       start_ring(c, 5, h2c_count[c], CTL_RUN | CTL_IRQ_EN | CTL_WB_EN,
@@ -630,19 +684,30 @@ module tb_wt_dma_chan;
     end
     for (int c = 0; c < DIR; c++) begin
       wait_c2h_sent(c);
+      // C2H1 ends its last buffer once the log is quiet for 1 us, C2H0 waits 1000 us
+      if (c == 1 && c2h_open_fill[c] != 0) begin
+        model_close(c, 1'b0, 1'b0);
+      end
       wait_head(DIR + c, c2h_model[c].size());
     end
     repeat (300) @(posedge clk);
     for (int c = 0; c < DIR; c++) begin
       check_c2h(c, c2h_model[c].size());
       if (read_word(64'h0000_0003_0000_0000 + longint'(64 * c)) != 64'(h2c_count[c])) begin
-        fail($sformatf("H2C%0d head write-back %0d", c,
-                       read_word(64'h0000_0003_0000_0000 + longint'(64 * c))));
+        fail($sformatf(
+             "H2C%0d head write-back %0d", c, read_word(64'h0000_0003_0000_0000 + longint'(64 * c))
+             ));
       end
-      if (read_word(64'h0000_0003_0000_0000 + longint'(64 * (DIR + c)))
-          != 64'(c2h_model[c].size())) begin
-        fail($sformatf("C2H%0d head write-back %0d", c,
-                       read_word(64'h0000_0003_0000_0000 + longint'(64 * (DIR + c)))));
+      if (read_word(
+              64'h0000_0003_0000_0000 + longint'(64 * (DIR + c))
+          ) != 64'(c2h_model[c].size())) begin
+        fail($sformatf(
+             "C2H%0d head write-back %0d",
+             c,
+             read_word(
+                 64'h0000_0003_0000_0000 + longint'(64 * (DIR + c))
+             )
+             ));
       end
       expect_reg(chan_reg(c, R_STATUS), 64'(ST_RUNNING), "H2C still running");
     end
@@ -801,6 +866,24 @@ module tb_wt_dma_chan;
     reg_write(chan_reg(2, R_CONTROL), CTL_CLEAR);
     expect_reg(chan_reg(2, R_STATUS), 64'h0, "H2C2 cleared");
 
+    // ABORT while RUN is being cleared ends in halted with cause 1
+    read_latency = 1000;
+    reg_write(chan_reg(2, R_HEAD), 64'd0);
+    void'(build_h2c(2, 6, 3000, 4000, 1'b1));
+    start_ring(2, 5, 6, CTL_RUN);
+    repeat (1300) @(posedge clk);
+    reg_write(chan_reg(2, R_CONTROL), 64'd0);
+    reg_read(chan_reg(2, R_STATUS), s);
+    if (s[1:0] != 2'd2) begin
+      fail($sformatf("H2C2 status %h after RUN cleared with reads in flight", s));
+    end
+    reg_write(chan_reg(2, R_CONTROL), CTL_ABORT);
+    wait_state(2, ST_HALTED);
+    expect_reg(chan_reg(2, R_STATUS), 64'h103, "H2C2 aborted while draining");
+    h2c_expect[2].delete();
+    read_latency = 250;
+    reg_write(chan_reg(2, R_CONTROL), CTL_CLEAR);
+
     // H2C0 length not a multiple of 16, no data reaches the loader
     put_desc(0, 0, buffer_region(0), 24, 1'b0, 1'b1);
     fill_random(buffer_region(0), 64);
@@ -833,6 +916,34 @@ module tb_wt_dma_chan;
     end
     wait_state(4, ST_HALTED);
     expect_reg(chan_reg(4, R_STATUS), 64'h703, "C2H0 buffer below one record");
+    if (c2h_queue[0].size() == 0) begin
+      fail("C2H0 took the whole record before its descriptor error");
+    end
+
+    // after CLEAR the rest of the half-taken record is dropped, and new records fill the buffer
+    put_desc(4, 0, buffer_region(4), 128, 1'b0, 1'b0);
+    begin
+      logic [7:0] record[$];
+      for (int r = 0; r < 2; r++) begin
+        record.delete();
+        for (int i = 0; i < 64; i++) begin
+          record.push_back(8'(8'h80 + 64 * r + i));
+        end
+        queue_bytes(0, record, 1'b0);
+      end
+    end
+    reg_write(chan_reg(4, R_CONTROL), CTL_CLEAR | CTL_RUN);
+    wait_head(4, 1);
+    if (read_word(ring_addr(4) + 8) != 64'h1_0000_0080) begin
+      fail($sformatf("C2H0 after restart: status %h", read_word(ring_addr(4) + 8)));
+    end
+    for (int i = 0; i < 128; i++) begin
+      if (read_byte(buffer_region(4) + longint'(i)) != 8'(8'h80 + i)) begin
+        fail($sformatf(
+             "C2H0 after restart: byte %0d is %h", i, read_byte(buffer_region(4) + longint'(i))));
+        break;
+      end
+    end
     c2h_queue[0].delete();
   endtask
 
@@ -926,19 +1037,55 @@ module tb_wt_dma_chan;
       waited++;
     end
     if (!reg_rsp.valid || reg_rsp.data != 64'd0) begin
-      fail($sformatf("first access after the reset: valid %b data %h", reg_rsp.valid,
-                     reg_rsp.data));
+      fail($sformatf("first access after the reset: valid %b data %h", reg_rsp.valid, reg_rsp.data
+           ));
     end
     expect_reg(chan_reg(1, R_HEAD), 64'd0, "HEAD after the host reset");
     expect_reg(chan_reg(1, R_CONTROL), 64'd0, "CONTROL after the host reset");
     expect_reg(chan_reg(6, R_RING_SIZE), 64'd4, "RING_SIZE after the host reset");
 
-    // the channel runs again from a new ring
+    // the channels run again from new rings, with 128-byte reads and 512-byte writes
+    link.max_read = 3'd0;
+    link.max_payload = 3'd2;
     h2c_bytes[1] = 0;
     n1 = build_h2c(1, 8, 100, 2000, 1'b0);
     start_ring(1, 4, n1, CTL_RUN);
+    build_c2h_ring(2, 16, 1024, 4096);
+    start_ring(6, 5, 16, CTL_RUN);
+    c2h_traffic(2, 6, 500, 3000);
     wait_h2c_empty(1);
     wait_head(1, n1);
+    wait_c2h_sent(2);
+    wait_head(6, c2h_model[2].size());
+    check_c2h(2, c2h_model[2].size());
+  endtask
+
+  // PHASE 7: A QUIET EVENT LOG ENDS ITS BUFFER AFTER THE IRQ TIME THRESHOLD
+  task automatic phase_quiet_log();
+    longint sent_at;
+    longint done_at;
+    logic [63:0] h;
+    $display("phase: quiet log");
+    reset_all();
+    build_c2h_ring(1, 4, 1024, 1024);
+    reg_write(chan_reg(DIR + 1, R_IRQ), 64'h0003_0001);
+    start_ring(DIR + 1, 4, 4, CTL_RUN);
+    c2h_traffic(1, 3, 1, 1);
+    wait_c2h_sent(1);
+    sent_at = cycle;
+    model_close(1, 1'b0, 1'b0);
+    do begin
+      reg_read(chan_reg(DIR + 1, R_HEAD), h);
+    end while (h[15:0] == 16'd0 && cycle < sent_at + 5000);
+    done_at = cycle;
+    if (done_at - sent_at < 2 * 250 || done_at - sent_at > 3 * 250 + 100) begin
+      fail($sformatf(
+           "quiet log: buffer ended %0d cycles after the last beat, expected 2 to 3 us",
+           done_at - sent_at
+           ));
+    end
+    repeat (50) @(posedge clk);
+    check_c2h(1, 1);
   endtask
 
   initial begin
@@ -948,6 +1095,7 @@ module tb_wt_dma_chan;
     phase_errors();
     phase_throughput();
     phase_reset();
+    phase_quiet_log();
     if (errors == 0) begin
       $display("PASS tb_wt_dma_chan");
     end else begin
