@@ -191,6 +191,9 @@ std::string Event::text() const {
 
 namespace {
 
+constexpr int kStaleStories = 96;  // story age at which orders and fire records are stale
+constexpr int kStorySeenAt = 1;    // cycles from a header's decision to the order unit
+
 using KeywordSet = std::bitset<kKeywords>;
 
 enum Drop { kPass = 0, kDropFilter, kDropHeader, kDropRunt, kPending };
@@ -246,22 +249,33 @@ enum EndKind { kEndNone, kEndNatural, kEndCutFirst, kEndCutKill, kEndCutRetract 
 struct Order {
   OrderInfo info;
   bool waiting = false;      // holds a queue entry
-  bool on_stream = false;
-  bool started = false;
   bool replay = false;       // cut and waiting to be sent again
-  bool retract_pending = false;
-  bool pending_cut = false;
+  bool started = false;      // picked and issued at least once
+  int issued = 0;            // beats issued in the current send
+  bool issuing = false;      // beats left to issue in the current send
   int64_t complete_cycle = -1;
   int64_t created_cycle = -1;
   uint64_t order_id = 0;
   int beats = 0;
 };
 
+// A beat in the output buffer
+struct IssuedBeat {
+  int order = -1;            // -1 for the line-reset beat
+  int index = 0;
+  int64_t slot = 0;
+  bool presented = false;
+  bool first = false;        // first beat of a send
+  int end = kEndNone;        // set on the last beat of a send
+  OrdBeat beat;
+};
+
 // Fire record orders left to a lane's expander
 struct Expansion {
   FireRecord record;
   size_t next = 0;           // index into record.rules
-  int64_t from = 0;          // first cycle the expander may create
+  bool retract = false;      // its story's verdict was bad: orders are logged RETRACTED
+  int64_t retract_cycle = 0; // cycle field of those records
 };
 
 enum SeqState { kMissing = 0, kInProgress, kReceived, kClosed };
@@ -302,14 +316,18 @@ class Model {
   std::vector<Frame> frames_;
   std::vector<Story> stories_;
   std::vector<Order> orders_;
-  std::vector<int> live_;  // orders waiting, on the stream or pending as the replay, by creation
+  std::vector<int> first_queue_;    // waiting first orders, by creation
+  std::vector<int> further_queue_;  // waiting further orders, by creation
   std::map<int64_t, std::vector<std::pair<int, Header>>> headers_;   // decision cycle -> (lane, header)
   std::map<int64_t, std::vector<std::pair<int, int>>> releases_;     // cycle -> (story, release)
   std::map<int64_t, std::vector<int>> verdicts_;                     // order unit cycle v -> story
   std::map<int64_t, std::vector<std::pair<int, bool>>> answers_;     // cycle t+5 -> (story, close)
   std::map<int64_t, std::vector<FireRecord>> arrivals_;              // cycle -> fire records
   std::map<int64_t, std::vector<int>> arm_sets_;                     // fire cycle -> rules
-  std::array<std::deque<Expansion>, 2> expander_;
+  std::array<std::deque<Expansion>, 2> expander_;    // front is the record being worked off
+  std::array<std::map<int64_t, std::vector<Expansion>>, 2> expander_arrivals_;
+  std::map<int64_t, uint8_t> story_seen_;             // cycle -> newest story number
+  int newest_story_ = -1;
 
   // arbitration
   std::array<FeedWindow, 4> feeds_;
@@ -323,16 +341,12 @@ class Model {
   bool rules_enabled_ = false;
 
   // order unit
-  int cur_ = -1;
-  int cur_beat_ = -1;
-  int cur_end_ = kEndNone;
-  OrdBeat prev_;
-  bool prev_accepted_ = true;
-  bool start_pending_ = false;
-  int64_t start_presented_ = 0;
+  std::deque<IssuedBeat> buffer_;
+  int current_ = -1;                 // order with beats left to issue
+  int replay_ = -1;
   uint64_t next_order_id_ = 0;
   std::map<uint64_t, int> second_count_;
-  static constexpr int kErrorBeat = -2;
+  bool kill_applied_ = false;
 
   void error(const std::string& text) {
     if (out_.errors.size() < 50) out_.errors.push_back(text);
@@ -362,12 +376,16 @@ class Model {
   Event order_event(int kind, const Order& order, int64_t cycle) const;
   void rearm_later(const Order& order, int64_t cycle);
   OrdBeat beat_of(const Order& order, int index) const;
-  bool first_due(int64_t cycle) const;
-  void create_orders(int64_t cycle);
+  void build_bytes(Order& order);
+  void drop(Order& o, int kind, int64_t cycle);
+  bool stale(int story) const;
+  void end_send(int order, int kind);
+  void issue(int order, int64_t cycle);
   void new_order(Order& o, const FireRecord& record, size_t k, bool first);
   std::vector<bool> order_step(int64_t cycle, const std::vector<int>& verdict_stories);
-  void build_bytes(Order& order);
-  void retract(Order& o, int64_t cycle);
+  void fire_records(int64_t cycle);
+  void expanders(int64_t cycle);
+  void pick(int64_t cycle);
 };
 
 // FRAMES
@@ -590,6 +608,7 @@ int Model::create_story(int lane, const Header& header, int64_t decided, bool pr
   Story story;
   story.info.serial = static_cast<int>(stories_.size());
   story.info.number = story_number_++;
+  story_seen_[decided + kStorySeenAt] = story.info.number;  // lane B's wins within a cycle
   story.info.lane = lane;
   story.info.feed = header.feed;
   story.info.category = header.category;
@@ -885,7 +904,9 @@ Event Model::order_event(int kind, const Order& order, int64_t cycle) const {
   event.story = story.info.number;
   event.rule = static_cast<uint8_t>(order.info.rule);
   event.tmpl = static_cast<uint8_t>(order.info.tmpl);
-  event.delay = static_cast<uint16_t>(std::min<int64_t>(std::max<int64_t>(cycle - order.info.due, 0), 65535));
+  // cycle minus due cycle modulo 2^16, zero when that is 2^15 or more
+  int64_t delay = (cycle - order.info.due) & 0xFFFF;
+  event.delay = static_cast<uint16_t>(delay >= 0x8000 ? 0 : delay);
   event.cycle = cycle;
   event.seq = story.info.seq;
   event.story_id = story.info.story_id;
@@ -933,14 +954,6 @@ OrdBeat Model::beat_of(const Order& order, int index) const {
   return beat;
 }
 
-bool Model::first_due(int64_t cycle) const {
-  for (int index : live_) {
-    const Order& order = orders_[index];
-    if (order.waiting && order.info.first && order.info.due == cycle) return true;
-  }
-  return false;
-}
-
 void Model::new_order(Order& o, const FireRecord& record, size_t k, bool first) {
   o.info.serial = static_cast<int>(orders_.size());
   o.info.story = record.story;
@@ -953,139 +966,272 @@ void Model::new_order(Order& o, const FireRecord& record, size_t k, bool first) 
   o.info.story_id = stories_[record.story].info.story_id;
 }
 
-void Model::retract(Order& o, int64_t cycle) {
-  o.info.fate = "retracted";
-  count(kCntRetracted);
-  log(order_event(kEvRetracted, o, cycle));
+void Model::drop(Order& o, int kind, int64_t cycle) {
+  o.waiting = false;
+  o.replay = false;
+  static const std::map<int, std::pair<const char*, int>> fates = {
+      {kEvRetracted, {"retracted", kCntRetracted}}, {kEvQueueFull, {"queue_full", kCntQueueFull}},
+      {kEvKilled, {"killed", kCntKilled}},          {kEvCapStory, {"cap_story", kCntCapStory}},
+      {kEvCapSecond, {"cap_second", kCntCapSecond}}};
+  o.info.fate = fates.at(kind).first;
+  count(fates.at(kind).second);
+  log(order_event(kind, o, cycle));
 }
 
-// First orders at arrival, then one order per lane from each expander. Both checks use the
-// waiting counts at the start of the cycle.
-void Model::create_orders(int64_t c) {
-  int first_waiting = 0;
-  int further_waiting = 0;
-  for (int index : live_) {
-    const Order& o = orders_[index];
-    if (!o.waiting) continue;
-    (o.info.first ? first_waiting : further_waiting)++;
-  }
-  auto it = arrivals_.find(c);
-  if (it != arrivals_.end()) {
-    for (const FireRecord& record : it->second) {
-      Story& story = stories_[record.story];
-      bool first_record = !story.had_record;
-      story.had_record = true;
-      size_t k = 0;
-      if (first_record) {
-        Order o;
-        new_order(o, record, 0, true);
-        if (story.verdict == 2) {
-          retract(o, c);
-          rearm_later(o, c);
-        } else if (first_waiting < 8) {
-          o.waiting = true;
-          o.info.created = true;
-          o.created_cycle = c;
-          live_.push_back(o.info.serial);
-        } else {
-          o.info.fate = "queue_full";
-          count(kCntQueueFull);
-          log(order_event(kEvQueueFull, o, c));
-        }
-        story.orders.push_back(o.info.serial);
-        orders_.push_back(o);
-        k = 1;
-      }
-      if (k >= record.rules.size()) continue;
-      if (story.verdict == 2) {
-        for (; k < record.rules.size(); k++) {
-          Order o;
-          new_order(o, record, k, false);
-          retract(o, c);
-          rearm_later(o, c);
-          story.orders.push_back(o.info.serial);
-          orders_.push_back(o);
-        }
-        continue;
-      }
-      std::deque<Expansion>& queue = expander_[record.lane];
-      if (queue.size() >= 4) {
-        // the whole rest of the record is dropped with one event
-        Order o;
-        new_order(o, record, k, false);
-        o.info.fate = "queue_full";
-        count(kCntQueueFull);
-        log(order_event(kEvQueueFull, o, c));
-        story.orders.push_back(o.info.serial);
-        orders_.push_back(o);
-        continue;
-      }
-      queue.push_back({record, k, c + 1});
+bool Model::stale(int story) const {
+  if (newest_story_ < 0) return false;
+  return ((newest_story_ - stories_[story].info.number) & 0xFF) >= kStaleStories;
+}
+
+// The order issues no more beats and its latest issued beat ends it. The first cause to end a
+// beat stays unless a stronger one (retraction, then kill) meets it before acceptance.
+void Model::end_send(int order, int kind) {
+  Order& o = orders_[order];
+  for (auto it = buffer_.rbegin(); it != buffer_.rend(); ++it) {
+    if (it->order != order) continue;
+    if (it->end != kEndNone && it->end != kEndNatural && it->end >= kind) return;
+    if (it->end == kEndCutFirst && kind != kEndCutFirst && o.replay) {
+      o.replay = false;
+      if (replay_ == order) replay_ = -1;
     }
+    it->end = kind;
+    it->beat.last = true;
+    it->beat.user = true;
+    if (kind == kEndCutFirst) it->beat.keep = 0xFF;
+    break;
   }
+  if (current_ == order) current_ = -1;
+  o.issuing = false;
+}
+
+void Model::issue(int order, int64_t c) {
+  Order& o = orders_[order];
+  IssuedBeat b;
+  b.order = order;
+  b.index = o.issued;
+  b.slot = c + 2;
+  b.first = o.issued == 0;
+  b.beat = beat_of(o, o.issued);
+  o.issued++;
+  if (b.beat.last) {
+    b.end = kEndNatural;
+    o.issuing = false;
+    current_ = -1;
+  } else {
+    o.issuing = true;
+    current_ = order;
+  }
+  buffer_.push_back(b);
+}
+
+// First orders at arrival; the other orders go to the lane's expander one cycle later
+void Model::fire_records(int64_t c) {
+  auto it = arrivals_.find(c);
+  if (it == arrivals_.end()) return;
+  int first_waiting = static_cast<int>(first_queue_.size());
+  for (const FireRecord& record : it->second) {
+    Story& story = stories_[record.story];
+    bool first_record = !story.had_record;
+    story.had_record = true;
+    Expansion x;
+    x.record = record;
+    if (story.verdict == 2) {
+      x.retract = true;
+      x.retract_cycle = c;
+      for (int rule : record.rules) {
+        if (!cfg_.rules[rule].rearm) arm_sets_[c + 3].push_back(rule);
+      }
+      expander_arrivals_[record.lane][c + 1].push_back(x);
+      continue;
+    }
+    if (first_record) {
+      Order o;
+      new_order(o, record, 0, true);
+      story.orders.push_back(o.info.serial);
+      orders_.push_back(o);
+      Order& created = orders_.back();
+      if (stale(record.story) || first_waiting >= 8) {
+        drop(created, kEvQueueFull, c);
+      } else {
+        created.waiting = true;
+        created.info.created = true;
+        created.created_cycle = c;
+        first_queue_.push_back(created.info.serial);
+        first_waiting++;
+      }
+      x.next = 1;
+    }
+    if (x.next < record.rules.size()) expander_arrivals_[record.lane][c + 1].push_back(x);
+  }
+}
+
+void Model::expanders(int64_t c) {
+  int further_waiting = static_cast<int>(further_queue_.size());
   for (int lane = 0; lane < 2; lane++) {
     std::deque<Expansion>& queue = expander_[lane];
-    if (queue.empty() || queue.front().from > c) continue;
+    std::vector<Expansion> arriving;
+    auto a = expander_arrivals_[lane].find(c);
+    if (a != expander_arrivals_[lane].end()) {
+      arriving = a->second;
+      expander_arrivals_[lane].erase(a);
+    }
+    size_t take_arriving = arriving.size();
+    if (queue.empty() && !arriving.empty()) {
+      queue.push_back(arriving[0]);
+      take_arriving = 0;
+    }
+    for (size_t k = 0; k < arriving.size(); k++) {
+      if (k == take_arriving) continue;
+      if (queue.size() - 1 < 4) {
+        queue.push_back(arriving[k]);
+        continue;
+      }
+      Order o;
+      new_order(o, arriving[k].record, arriving[k].next, false);
+      stories_[o.info.story].orders.push_back(o.info.serial);
+      orders_.push_back(o);
+      drop(orders_.back(), kEvQueueFull, c);
+    }
+    if (queue.empty()) continue;
+
     Expansion& x = queue.front();
     Story& story = stories_[x.record.story];
     Order o;
     new_order(o, x.record, x.next, false);
-    if (further_waiting < kFurtherLimit) {
-      o.waiting = true;
-      o.info.created = true;
-      o.created_cycle = c;
-      live_.push_back(o.info.serial);
-    } else {
-      o.info.fate = "queue_full";
-      count(kCntQueueFull);
-      log(order_event(kEvQueueFull, o, c));
-    }
     story.orders.push_back(o.info.serial);
     orders_.push_back(o);
-    if (++x.next >= x.record.rules.size()) queue.pop_front();
+    Order& created = orders_.back();
+    bool whole = false;
+    if (stale(x.record.story)) {
+      drop(created, kEvQueueFull, c);
+      whole = true;
+    } else if (x.retract) {
+      drop(created, kEvRetracted, x.retract_cycle);  // its re-arm was set at the verdict or arrival
+    } else if (further_waiting >= kFurtherLimit) {
+      drop(created, kEvQueueFull, c);
+    } else {
+      created.waiting = true;
+      created.info.created = true;
+      created.created_cycle = c;
+      further_queue_.push_back(created.info.serial);
+      further_waiting++;
+    }
+    if (whole || ++x.next >= x.record.rules.size()) queue.pop_front();
+  }
+}
+
+void Model::pick(int64_t c) {
+  int64_t slot = c + 2;
+  bool room = buffer_.size() < 4;
+  bool free = current_ < 0;
+  bool cuttable = current_ >= 0 && !orders_[current_].info.first && orders_[current_].info.starts == 1;
+  int chosen = -1;
+  bool from_first = false;
+  bool from_further = false;
+  if (room && (free || cuttable)) {
+    for (int index : first_queue_) {
+      const Order& o = orders_[index];
+      if (o.info.due > slot) continue;
+      if (chosen < 0 || o.info.due < orders_[chosen].info.due ||
+          (o.info.due == orders_[chosen].info.due && o.info.lane < orders_[chosen].info.lane)) {
+        chosen = index;
+      }
+    }
+    from_first = chosen >= 0;
+  }
+  if (chosen < 0 && room && free) {
+    bool blocked = false;
+    for (int index : first_queue_) blocked |= orders_[index].info.due == slot + 1;
+    if (!blocked && replay_ >= 0) {
+      chosen = replay_;
+    } else if (!blocked) {
+      for (int index : further_queue_) {
+        const Order& o = orders_[index];
+        if (o.info.due <= slot && o.created_cycle <= c) {
+          chosen = index;
+          from_further = true;
+          break;
+        }
+      }
+    }
+  }
+
+  if (chosen >= 0) {
+    Order& o = orders_[chosen];
+    Story& story = stories_[o.info.story];
+    bool replay = chosen == replay_;
+    if (from_first && current_ >= 0) {
+      int cut = current_;
+      end_send(cut, kEndCutFirst);
+      orders_[cut].replay = true;
+      replay_ = cut;
+    }
+    if (from_first) first_queue_.erase(std::find(first_queue_.begin(), first_queue_.end(), chosen));
+    if (from_further) further_queue_.erase(std::find(further_queue_.begin(), further_queue_.end(), chosen));
+    if (replay) replay_ = -1;
+    uint64_t second = in_.tod(slot - 3) >> 32;
+    const Settings& settings = cfg_.settings;
+    bool is_stale = stale(o.info.story);
+    int dropped = -1;
+    if (!is_stale && story.verdict == 2) {
+      dropped = kEvRetracted;
+    } else if (is_stale) {
+      dropped = kEvQueueFull;
+    } else if (in_.kill_cycle >= 0 && slot >= in_.kill_cycle + 4) {
+      dropped = kEvKilled;
+    } else if (!replay && story.started >= settings.story_cap) {
+      dropped = kEvCapStory;
+    } else if (!replay && second_count_[second] >= settings.second_cap) {
+      dropped = kEvCapSecond;
+    }
+    if (dropped >= 0) {
+      drop(o, dropped, slot);
+    } else {
+      if (!replay) {
+        o.order_id = next_order_id_++;
+        build_bytes(o);
+        story.started++;
+        second_count_[second]++;
+      }
+      o.waiting = false;
+      o.replay = false;
+      o.started = true;
+      o.info.starts++;
+      o.issued = 0;
+      count(kCntOrders);
+      issue(chosen, c);
+      return;
+    }
+  } else if (current_ >= 0 && room) {
+    issue(current_, c);
+  }
+
+  // stale heads leave in cycles without a pick from their part
+  if (!from_first && !first_queue_.empty() && stale(orders_[first_queue_.front()].info.story)) {
+    drop(orders_[first_queue_.front()], kEvQueueFull, c);
+    first_queue_.erase(first_queue_.begin());
+  }
+  if (!from_further && !further_queue_.empty() && stale(orders_[further_queue_.front()].info.story)) {
+    drop(orders_[further_queue_.front()], kEvQueueFull, c);
+    further_queue_.erase(further_queue_.begin());
   }
 }
 
 // Returns, per story of the verdict list, whether a bad FCS closes its sequence
 std::vector<bool> Model::order_step(int64_t c, const std::vector<int>& verdict_stories) {
-  bool kill_now = in_.kill_cycle >= 0 && c >= in_.kill_cycle + 4;
+  // port
   OrdBeat pres;
-  int pres_end = kEndNone;
+  IssuedBeat* head = buffer_.empty() || buffer_.front().slot > c ? nullptr : &buffer_.front();
+  if (head) {
+    head->presented = true;
+    pres = head->beat;
+    if (head->order >= 0 && head->end == kEndNatural) orders_[head->order].complete_cycle = c;
+  }
 
-  // stream beat of an order in progress
-  if (cur_ != -1) {
-    if (prev_.valid && !prev_accepted_) {
-      pres = prev_;
-      pres_end = cur_end_;
-      if (cur_ >= 0) {
-        Order& o = orders_[cur_];
-        if (!o.info.first && pres_end == kEndNone && first_due(c + 1)) o.pending_cut = true;
-      }
-    } else if (cur_ >= 0) {
-      Order& o = orders_[cur_];
-      int index = cur_beat_ + 1;
-      pres = beat_of(o, index);
-      bool natural_last = pres.last;
-      if (o.retract_pending) {
-        pres.last = true;
-        pres.user = true;
-        pres_end = kEndCutRetract;
-      } else if (kill_now) {
-        pres.last = true;
-        pres.user = true;
-        pres_end = kEndCutKill;
-      } else if (!o.info.first && (o.pending_cut || (!natural_last && first_due(c + 1)))) {
-        pres.last = true;
-        pres.user = true;
-        pres.keep = 0xFF;
-        pres_end = kEndCutFirst;
-        o.pending_cut = false;
-      } else if (natural_last) {
-        pres_end = kEndNatural;
-        o.complete_cycle = c;
-      }
-      cur_beat_ = index;
-    }
+  // newest story number
+  while (!story_seen_.empty() && story_seen_.begin()->first <= c) {
+    newest_story_ = story_seen_.begin()->second;
+    story_seen_.erase(story_seen_.begin());
   }
 
   // verdicts
@@ -1099,183 +1245,117 @@ std::vector<bool> Model::order_step(int64_t c, const std::vector<int>& verdict_s
     }
     story.verdict = 2;
     bool any_complete = false;
+    int logged = 0;
     for (int index : story.orders) {
       Order& o = orders_[index];
       if (o.complete_cycle >= 0 && o.complete_cycle <= c) {
         any_complete = true;
         count(kCntUnretractable);
-        log(order_event(kEvUnretractable, o, c));
+        // fields of 8 complete orders per lane are kept, the records of more are dropped
+        if (logged++ < 8) {
+          log(order_event(kEvUnretractable, o, c));
+        } else {
+          count(kCntEventsDropped);
+        }
       }
     }
     decisions.push_back(any_complete);
     for (int index : story.orders) {
       Order& o = orders_[index];
-      if (!o.waiting && !o.on_stream && !o.replay) continue;
-      if (o.on_stream) {
-        if (o.complete_cycle >= 0 || pres_end == kEndCutKill || pres_end == kEndCutRetract) continue;
-        o.retract_pending = true;  // the cut beat, or the pending replay, is logged at acceptance
-      } else {
-        o.waiting = false;
-        o.replay = false;
-        retract(o, c);
+      if (stale(serial)) break;
+      bool sending = o.issuing;
+      bool cut_in_buffer = false;
+      for (const IssuedBeat& b : buffer_) cut_in_buffer |= b.order == index && b.end == kEndCutFirst;
+      bool complete = o.complete_cycle >= 0 && o.complete_cycle <= c;
+      bool unsent_end = false;
+      for (const IssuedBeat& b : buffer_) unsent_end |= b.order == index && b.end == kEndNatural && !complete;
+      if (sending || cut_in_buffer || unsent_end) {
+        end_send(index, kEndCutRetract);
+        rearm_later(o, c);
+      } else if (o.waiting || o.replay) {
+        rearm_later(o, c);  // dropped when picked
       }
-      rearm_later(o, c);
     }
-    // orders of the story still in an expander are dropped now
     for (auto& queue : expander_) {
-      for (auto x = queue.begin(); x != queue.end();) {
-        if (x->record.story != serial) {
-          ++x;
-          continue;
+      for (Expansion& x : queue) {
+        if (x.record.story != serial || x.retract) continue;
+        x.retract = true;
+        x.retract_cycle = c;
+        for (size_t k = x.next; k < x.record.rules.size(); k++) {
+          if (!cfg_.rules[x.record.rules[k]].rearm) arm_sets_[c + 3].push_back(x.record.rules[k]);
         }
-        for (size_t k = x->next; k < x->record.rules.size(); k++) {
-          Order o;
-          new_order(o, x->record, k, false);
-          retract(o, c);
-          rearm_later(o, c);
-          story.orders.push_back(o.info.serial);
-          orders_.push_back(o);
-        }
-        x = queue.erase(x);
       }
     }
-  }
-
-  // fire records and expanders
-  create_orders(c);
-
-  // pick
-  if (cur_ == -1) {
-    int pick = -1;
-    for (int index : live_) {
-      const Order& o = orders_[index];
-      if (!o.waiting || !o.info.first || o.info.due > c) continue;
-      if (pick < 0) {
-        pick = index;
-        continue;
-      }
-      const Order& best = orders_[pick];
-      if (o.info.due < best.info.due || (o.info.due == best.info.due && o.info.lane < best.info.lane)) pick = index;
-    }
-    if (pick < 0 && !first_due(c + 1)) {
-      for (int index : live_) {
-        if (orders_[index].replay) pick = index;
-      }
-      if (pick < 0) {
-        for (int index : live_) {
-          const Order& o = orders_[index];
-          if (o.waiting && !o.info.first && o.info.due <= c) {
-            pick = index;
-            break;
+    for (auto& lane : expander_arrivals_) {
+      for (auto& item : lane) {
+        for (Expansion& x : item.second) {
+          if (x.record.story != serial || x.retract) continue;
+          x.retract = true;
+          x.retract_cycle = c;
+          for (size_t k = x.next; k < x.record.rules.size(); k++) {
+            if (!cfg_.rules[x.record.rules[k]].rearm) arm_sets_[c + 3].push_back(x.record.rules[k]);
           }
         }
       }
     }
-    if (pick >= 0) {
-      Order& o = orders_[pick];
-      Story& story = stories_[o.info.story];
-      uint64_t second = in_.tod(c - 3) >> 32;
-      const Settings& settings = cfg_.settings;
-      int dropped = -1;
-      if (kill_now) {
-        dropped = kEvKilled;
-      } else if (!o.replay && story.started >= settings.story_cap) {
-        dropped = kEvCapStory;
-      } else if (!o.replay && second_count_[second] >= settings.second_cap) {
-        dropped = kEvCapSecond;
-      }
-      if (dropped >= 0) {
-        o.waiting = false;
-        o.replay = false;
-        o.info.fate = dropped == kEvKilled ? "killed" : dropped == kEvCapStory ? "cap_story" : "cap_second";
-        count(dropped == kEvKilled ? kCntKilled : dropped == kEvCapStory ? kCntCapStory : kCntCapSecond);
-        log(order_event(dropped, o, c));
-      } else {
-        if (!o.replay) {
-          o.order_id = next_order_id_++;
-          build_bytes(o);
-          story.started++;
-          second_count_[second]++;
-          o.started = true;
-        }
-        count(kCntOrders);
-        o.waiting = false;
-        o.replay = false;
-        o.info.starts++;
-        o.on_stream = true;
-        cur_ = pick;
-        cur_beat_ = 0;
-        start_pending_ = true;
-        start_presented_ = c;
-        pres = beat_of(o, 0);
-        pres_end = kEndNone;
-        if (pres.last) {
-          pres_end = kEndNatural;
-          o.complete_cycle = c;
-        }
-      }
-    }
   }
 
-  // line reset error beat, in the second cycle out of reset
-  if (c == 1) {
-    cur_ = kErrorBeat;
-    pres = OrdBeat();
-    pres.valid = true;
-    pres.keep = 0xFF;
-    pres.last = true;
-    pres.user = true;
-    pres_end = kEndNatural;
+  // kill: the orders whose own last beat has not been presented by k+3 stop
+  if (in_.kill_cycle >= 0 && c >= in_.kill_cycle + 3 && !kill_applied_) {
+    kill_applied_ = true;
+    std::set<int> stopping;
+    for (const IssuedBeat& b : buffer_) {
+      if (b.order >= 0 && !(b.end == kEndNatural && b.presented)) stopping.insert(b.order);
+    }
+    if (current_ >= 0) stopping.insert(current_);
+    for (int index : stopping) end_send(index, kEndCutKill);
   }
+
+  // the replay is dropped when it becomes stale
+  if (replay_ >= 0 && stale(orders_[replay_].info.story)) {
+    drop(orders_[replay_], kEvQueueFull, c);
+    replay_ = -1;
+  }
+
+  fire_records(c);
+  expanders(c);
+  pick(c);
 
   // acceptance
-  bool accepted = pres.valid && in_.ord_ready(c);
-  if (accepted && cur_ >= 0) {
-    Order& o = orders_[cur_];
-    if (start_pending_) {
-      start_pending_ = false;
-      bool replay = o.info.starts > 1;
-      int64_t delay = (o.info.first ? c : start_presented_) - o.info.due;
-      if (!replay) {
-        o.info.start_accept = c;
-        o.info.delay = delay;
-        if (delay > 0) count(kCntOrdersLate);
+  bool accepted = head && in_.ord_ready(c);
+  if (accepted) {
+    IssuedBeat b = buffer_.front();
+    buffer_.pop_front();
+    if (b.order >= 0) {
+      Order& o = orders_[b.order];
+      if (b.first) {
+        bool replay = o.info.starts > 1;
+        int64_t delay = c - o.info.due;
+        if (!replay) {
+          o.info.start_accept = c;
+          o.info.delay = delay;
+          if (delay > 0) count(kCntOrdersLate);
+        }
+        log(order_event(replay || delay > 0 ? kEvOrderLate : kEvOrder, o, c));
       }
-      Event event = order_event(replay || delay > 0 ? kEvOrderLate : kEvOrder, o, c);
-      event.delay = static_cast<uint16_t>(std::min<int64_t>(std::max<int64_t>(delay, 0), 65535));
-      log(event);
-    }
-    if (pres.last) {
-      o.on_stream = false;
-      if (pres_end == kEndCutFirst && !o.retract_pending) {
-        o.replay = true;
+      if (b.end == kEndNatural) {
+        o.info.fate = "sent";
+      } else if (b.end == kEndCutFirst) {
         o.info.fate = "replay";
         count(kCntCut);
         log(order_event(kEvCut, o, c));
-      } else if (pres_end == kEndNatural) {
-        o.info.fate = "sent";
-      } else if (pres_end == kEndCutKill) {
+      } else if (b.end == kEndCutKill) {
         o.info.fate = "killed";
         count(kCntKilled);
         log(order_event(kEvKilled, o, c));
-      } else {
-        retract(o, c);
+      } else if (b.end == kEndCutRetract) {
+        o.info.fate = "retracted";
+        count(kCntRetracted);
+        log(order_event(kEvRetracted, o, c));
       }
-      cur_ = -1;
     }
-  } else if (accepted && cur_ == kErrorBeat) {
-    cur_ = -1;
   }
-  live_.erase(std::remove_if(live_.begin(), live_.end(),
-                             [&](int index) {
-                               const Order& o = orders_[index];
-                               return !o.waiting && !o.on_stream && !o.replay;
-                             }),
-              live_.end());
   if (c < static_cast<int64_t>(out_.stream.size())) out_.stream[c] = pres;
-  prev_ = pres;
-  prev_accepted_ = accepted;
-  cur_end_ = pres_end;
   return decisions;
 }
 
@@ -1286,6 +1366,16 @@ ModelOutput Model::run() {
   next_order_id_ = cfg_.settings.order_id_base;
   for (int j = 0; j < kRules; j++) armed_[j] = (cfg_.arm[j / 64] >> (j % 64)) & 1;
   out_.stream.assign(std::max<int64_t>(in_.end_cycle, 0), OrdBeat());
+
+  // line-reset beat, presented from the second cycle out of reset
+  IssuedBeat reset_beat;
+  reset_beat.slot = 1;
+  reset_beat.end = kEndNatural;
+  reset_beat.beat.valid = true;
+  reset_beat.beat.keep = 0xFF;
+  reset_beat.beat.last = true;
+  reset_beat.beat.user = true;
+  buffer_.push_back(reset_beat);
   assemble_frames();
   for (size_t i = 0; i < frames_.size(); i++) parse_frame(static_cast<int>(i));
 

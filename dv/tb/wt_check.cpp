@@ -109,9 +109,12 @@ void check_stream(const Epoch& epoch, const TimeSource& time, const std::vector<
   if (mismatches > 8) report->fail("order port: " + std::to_string(mismatches) + " mismatching cycles in all");
 
   // invariants on the DUT's own bytes
-  std::set<int64_t> dropped_at;  // pick cycles of orders dropped by a cap or the kill switch
+  std::set<int64_t> dropped_at;  // slots of picked orders that were dropped
   for (const wtm::Event& e : model.events) {
-    if (e.kind == wtm::kEvCapStory || e.kind == wtm::kEvCapSecond || e.kind == wtm::kEvKilled) dropped_at.insert(e.cycle);
+    if (e.kind == wtm::kEvCapStory || e.kind == wtm::kEvCapSecond || e.kind == wtm::kEvKilled ||
+        e.kind == wtm::kEvRetracted || e.kind == wtm::kEvQueueFull) {
+      dropped_at.insert(e.cycle);
+    }
   }
   std::map<int, int> rule_complete;  // complete orders of each rule
   std::map<std::pair<uint64_t, int>, std::vector<const wtm::OrderInfo*>> by_key;
