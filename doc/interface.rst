@@ -1296,10 +1296,12 @@ Story age
 ~~~~~~~~~
 
 Story numbers are 8 bits, so the order unit bounds how long an order can
-keep one. Let ``n`` be the newest story number seen at the order unit (lane
-B's when both lanes start a story in one cycle). An order or fire record of
-story ``s`` is stale from the cycle in which ``(n - s) mod 256`` is 96 or
-more.
+keep one. A story's number reaches the order unit in cycle stamp + 3 of its
+header. Let ``n`` in cycle ``x`` be the newest story number that reached the
+order unit before ``x`` (lane B's when both lanes' numbers arrive in one
+cycle), so a header with stamp ``h`` sets ``n`` from cycle ``h + 4``. An
+order or fire record of story ``s`` is stale in every cycle in which
+``(n - s) mod 256`` is 96 or more. After a line reset ``n`` is 0.
 
 - A stale order that waits, in the queue or as the replay, is dropped when it
   is picked, and in every cycle in which no order is picked from its part of
