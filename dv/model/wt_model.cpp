@@ -192,7 +192,7 @@ std::string Event::text() const {
 namespace {
 
 constexpr int kStaleStories = 96;  // story age at which orders and fire records are stale
-constexpr int kStorySeenAt = 1;    // cycles from a header's decision to the order unit
+constexpr int kStorySeenAt = 2;    // cycles from a header's decision until its number counts
 
 using KeywordSet = std::bitset<kKeywords>;
 
@@ -327,7 +327,7 @@ class Model {
   std::array<std::deque<Expansion>, 2> expander_;    // front is the record being worked off
   std::array<std::map<int64_t, std::vector<Expansion>>, 2> expander_arrivals_;
   std::map<int64_t, uint8_t> story_seen_;             // cycle -> newest story number
-  int newest_story_ = -1;
+  int newest_story_ = 0;
 
   // arbitration
   std::array<FeedWindow, 4> feeds_;
@@ -979,7 +979,6 @@ void Model::drop(Order& o, int kind, int64_t cycle) {
 }
 
 bool Model::stale(int story) const {
-  if (newest_story_ < 0) return false;
   return ((newest_story_ - stories_[story].info.number) & 0xFF) >= kStaleStories;
 }
 

@@ -902,15 +902,23 @@ void Harness::finish() {
   check_events(epochs_, events_, optional, counters_[wtm::kCntEventsDropped], &report_);
   check_expectations(case_, epochs_, kill_period_, counters_, time_, &report_);
 
-  // sequences never fire twice: one story number per (feed, sequence) among order events
+  // sequences never fire twice: one story number per (feed, sequence) among order events, unless
+  // the model lets a reverted sequence win again from a gap fill
   std::map<std::pair<int, uint64_t>, std::set<int>> stories;
   for (const ReadEvent& r : events_.read) {
     int kind = static_cast<int>(r.words[0] >> 59);
     if (kind != wtm::kEvOrder && kind != wtm::kEvOrderLate) continue;
     stories[{static_cast<int>((r.words[0] >> 56) & 3), r.words[1]}].insert(static_cast<int>((r.words[0] >> 48) & 0xFF));
   }
+  std::map<std::pair<int, uint64_t>, std::set<std::pair<size_t, int>>> allowed;
+  for (size_t e = 0; e < epochs_.size(); e++) {
+    for (const wtm::Event& ev : epochs_[e].expected.events) {
+      if (ev.kind == wtm::kEvOrder || ev.kind == wtm::kEvOrderLate) allowed[{ev.feed, ev.seq}].insert({e, ev.story});
+    }
+  }
   for (auto& item : stories) {
-    if (item.second.size() > 1) {
+    size_t limit = std::max<size_t>(1, allowed[item.first].size());
+    if (item.second.size() > limit) {
       report_.fail("feed " + std::to_string(item.first.first) + " sequence " + std::to_string(item.first.second) +
                    " fired from " + std::to_string(item.second.size()) + " stories");
     }
