@@ -943,10 +943,12 @@ int Harness::run() {
   top_->h2c1_ready = 1;
   top_->h2c2_ready = 1;
   top_->h2c3_ready = 1;
+  // no completion and no C2H data: random initial state would otherwise show a valid beat
   for (int w = 0; w < 3; w++) {
     top_->c2h2[w] = 0;
     top_->c2h3[w] = 0;
   }
+  for (int w = 0; w < 11; w++) top_->rc[w] = 0;   // 342 bits
   top_->rq_ready = 1;
   top_->credit = (uint32_t(32) << 20) | (uint32_t(256) << 8) | 32;
   top_->link = (1u << 25) | (uint32_t(kCompleter) << 9) | (1u << 6) | (2u << 3) | (1u << 2);
