@@ -251,6 +251,7 @@ class Harness {
   bool host_ready() const { return !host_in_reset_ && host_period_ >= host_ready_from_; }
   Epoch& epoch() { return epochs_.back(); }
   void start_epoch(int64_t base);
+  void check_capture_dropped(uint64_t read);
   void finish();
 };
 
@@ -822,6 +823,27 @@ void Harness::final_script() {
 
 // RUN
 
+// Capture stays off, so only stories that win while the host domain is in reset count. The
+// line domain sees that reset through a crossing, so stories near its edges may count or not.
+void Harness::check_capture_dropped(uint64_t read) {
+  const int64_t margin = 16;
+  uint64_t least = 0;
+  uint64_t most = 0;
+  const Epoch& ep = epochs_.back();
+  for (const wtm::StoryInfo& st : ep.expected.stories) {
+    int64_t p = ep.base_period + st.header_stamp + 2;
+    for (auto& w : host_reset_windows_) {
+      int64_t end = w.second < 0 ? line_period_ : w.second;
+      least += p >= w.first + margin && p <= end - margin;
+      most += p >= w.first - margin && p <= end + margin;
+    }
+  }
+  if (read < least || read > most) {
+    report_.fail("counter CAPTURE_DROPPED is " + std::to_string(read) + ", stories won during the host reset " +
+                 std::to_string(least) + " to " + std::to_string(most));
+  }
+}
+
 void Harness::finish() {
   // model of every epoch
   for (size_t e = 0; e < epochs_.size(); e++) {
@@ -880,6 +902,10 @@ void Harness::finish() {
                static_cast<unsigned long long>(want));
       }
       if (i == wtm::kCntEventsDropped) continue;
+      if (i == wtm::kCntCaptureDropped) {
+        check_capture_dropped(counters_[i]);
+        continue;
+      }
       if (counters_[i] != want) {
         report_.fail(std::string("counter ") + wtm::counter_name(i) + " is " + std::to_string(counters_[i]) +
                      ", model " + std::to_string(want));
