@@ -1044,9 +1044,10 @@ int Harness::run() {
   for (const std::string& a : access_log_) printf("  %s\n", a.c_str());
   static const wtm::ModelOutput none;
   const wtm::ModelOutput& last = epochs_.empty() ? none : epochs_.back().expected;
-  printf("stories %zu orders %zu events expected %zu, read %d, matched %d, positions cross-checked %lld\n",
+  printf("stories %zu orders %zu events expected %zu, read %d, matched %d, positions cross-checked %lld, "
+         "most keyword hits released in one cycle %d\n",
          last.stories.size(), last.orders.size(), last.events.size(), report_.events_read, report_.events_matched,
-         static_cast<long long>(last.positions_checked));
+         static_cast<long long>(last.positions_checked), last.max_hits_per_cycle);
   for (const std::string& n : report_.notes) printf("NOTE %s\n", n.c_str());
   printf("RESULT %s %s\n", case_.name.c_str(), report_.figures().c_str());
   for (const auto& c : report_.categories) printf("FAILURES %6d x %s\n", c.second, c.first.c_str());
