@@ -110,6 +110,9 @@ module tb_wt_dma;
   string first_error = "";
   longint cycle = 0;
   string phase = "start";
+  bit trace = 1'b0;
+  int phase_errors = 0;
+  int phase_shown = 0;
 
   // HOST MEMORY
   // Bytes never written read as a hash of their address, so buffers need no fill.
@@ -168,6 +171,8 @@ module tb_wt_dma;
     longint issue;
     longint tmo_lo;  // earliest cycle of its timeout
     longint tmo_hi;  // latest cycle of its timeout
+    longint free_at;  // earliest reissue of its index after a timeout
+    longint quarantine;  // cycles of the quarantine after a malformed completion
     int next_seq;
     int parts;
     int sent;
@@ -315,9 +320,20 @@ module tb_wt_dma;
         first_error = message;
       end
       errors++;
-      if (errors <= 30) begin
+      phase_shown++;
+      if (phase_shown <= 8) begin
         $display("[cycle %0d, %s] error: %s", cycle, phase, message);
       end
+    endfunction
+
+    static function automatic void enter(input string name);
+      if (errors != phase_errors) begin
+        $display("[cycle %0d] %0d errors in phase %s", cycle, errors - phase_errors, phase);
+      end
+      phase = name;
+      phase_errors = errors;
+      phase_shown = 0;
+      $display("[cycle %0d] %s", cycle, name);
     endfunction
 
     static function automatic void check(input bit condition, input string message);
@@ -666,13 +682,13 @@ module tb_wt_dma;
           end
         end
         if (rd[prev].how == HOW_TIMEOUT || (!rd[prev].retired && cycle >= rd[prev].tmo_lo)) begin
-          if (cycle < rd[prev].issue + longint'(timeout_us - 1 + quarantine * timeout_us) * tick - GRANT_SLACK) begin
+          if (cycle < rd[prev].free_at) begin
             fail($sformatf("index %0d reissued %0d cycles after its timed-out issue, inside the quarantine",
                            index, cycle - rd[prev].issue));
           end
         end
         if (rd[prev].how == HOW_MALFORMED
-            && cycle < rd[prev].retired_at + longint'((quarantine + 1) * timeout_us - 1) * tick - GRANT_SLACK) begin
+            && cycle < rd[prev].retired_at + rd[prev].quarantine) begin
           fail($sformatf("index %0d reissued %0d cycles after a malformed completion", index,
                          cycle - rd[prev].retired_at));
         end
@@ -694,6 +710,8 @@ module tb_wt_dma;
           issue: cycle,
           tmo_lo: cycle + longint'(timeout_us - 1) * tick - GRANT_SLACK,
           tmo_hi: cycle + longint'(timeout_us) * tick + 40,
+          free_at: cycle + longint'(timeout_us - 1 + quarantine * timeout_us) * tick - GRANT_SLACK,
+          quarantine: longint'((quarantine + 1) * timeout_us - 1) * tick - GRANT_SLACK,
           next_seq: 0,
           parts: 0,
           sent: 0,
@@ -704,6 +722,10 @@ module tb_wt_dma;
           amb: 1'b0
       };
       idx_read[index] = id;
+      if (trace) begin
+        $display("[cycle %0d] MRd tag %h %s %s at %h, %0d bytes", cycle, h.tag, cname(k), desc ? "descriptors" : "data",
+                 start, bytes);
+      end
       chan_reads[k].push_back(id);
       prune(k);
       plan_read(id);
@@ -1008,10 +1030,17 @@ module tb_wt_dma;
     static function automatic void delivered(input part_t p);
       int id = p.id;
       cpl_sent++;
+      if (trace) begin
+        $display("[cycle %0d] completion tag %h at %h, %0d bytes, byte count %0d, kind %0d", cycle, p.tag, p.addr, p.len,
+                 p.byte_count, p.kind);
+      end
       if (id < 0) begin
         int index = p.tag[WT_DMA_TAG_W-1:0];
         int cur = idx_read[index];
-        if (cur >= 0 && rd[cur].tag == p.tag && !rd[cur].retired && p.byte_count == rd[cur].bytes
+        if (cur >= 0) begin
+          settle(cur);
+        end
+        if (cur >= 0 && rd[cur].tag == p.tag && !maybe_retired(cur) && p.byte_count == rd[cur].bytes
             && p.addr[6:0] == rd[cur].addr[6:0] && p.len == rd[cur].bytes) begin
           // residual limit: the stale part is taken as the data of the live read
           for (int i = 0; i < p.len; i++) begin
@@ -1540,7 +1569,7 @@ module tb_wt_dma;
     // TESTS
     static task automatic test_registers();
       int unmapped[8] = '{'h1248, 'h1300, 'h1ff8, 'h2090, 'h27f8, 'h2808, 'h2ff8, 'h1fc0};
-      phase = "registers";
+      enter("registers");
       for (int k = 0; k < CHANS; k++) begin
         expect_reg(creg(k, R_RING_BASE), 64'h0, {cname(k), " RING_BASE reset"});
         expect_reg(creg(k, R_RING_SIZE), 64'h4, {cname(k), " RING_SIZE reset"});
@@ -1646,10 +1675,10 @@ module tb_wt_dma;
         end
       end
       for (int j = 0; j < 4; j++) begin
-        for (int i = 0; i < ((j < 2) ? descs : 3 * descs); i++) begin
+        for (int i = 0; i < ((j < 2) ? 2 * descs : 3 * descs); i++) begin
           post(4 + j, (j < 2) ? 64 * $urandom_range(40, 5) : 8 * $urandom_range(400, 16), 1'b0, 1'b0);
         end
-        c2h_budget[j] = (j == 0) ? descs * 4 : (j == 1) ? descs * 2 : descs;
+        c2h_budget[j] = (j == 0) ? descs * 16 : (j == 1) ? descs * 6 : descs;
         c2h_on[j] = 1'b1;
       end
       for (int k = 0; k < CHANS; k++) begin
@@ -1659,14 +1688,14 @@ module tb_wt_dma;
     endtask
 
     static task automatic test_basic();
-      phase = "basic";
+      enter("basic");
       start_all(8, 1'b0, 1'b1);
       traffic(6, 1'b0, 200000);
       counters_check("basic traffic");
     endtask
 
     static task automatic test_random(input int rounds);
-      phase = "random";
+      enter("random");
       reorder = 1'b1;
       jitter = 400;
       part_gap = 30;
@@ -1678,7 +1707,7 @@ module tb_wt_dma;
       credit_delay = 60;
       for (int r = 0; r < rounds; r++) begin
         split256 = 1'($urandom);
-        traffic(5, 1'b1, 400000);
+        traffic(12, 1'b1, 800000);
         counters_check($sformatf("random round %0d", r));
       end
       reorder = 1'b0;
@@ -1694,7 +1723,7 @@ module tb_wt_dma;
 
     // Credits held at zero stop every request; the credit check runs on every TLP.
     static task automatic test_credits();
-      phase = "credits";
+      enter("credits");
       ph_max = 4;
       pd_max = 40;
       nph_max = 2;
@@ -1775,7 +1804,7 @@ module tb_wt_dma;
       int first;
       int second;
       int prior = newest_read(1, 1'b0);
-      phase = "M1";
+      enter("M1");
       hold_data[1] = 1'b1;
       post(1, 512, 1'b0, 1'b0);
       post(1, 512, 1'b0, 1'b1);
@@ -1799,7 +1828,9 @@ module tb_wt_dma;
 
     static task automatic test_m2();
       int id;
-      phase = "M2";
+      enter("M2");
+      // the last part waits while every other index cycles, well inside the timeout
+      set_engine(2000, 4, 250);
       one_read(512, 0, id);
       resplit(id, '{0, 256});
       set_kind(id, 0, PART_POISON);
@@ -1821,14 +1852,15 @@ module tb_wt_dma;
       check_state(1, ST_HALTED, 3, "M2");
       counters_check("M2");
       restart(1);
+      set_engine(50, 4, 250);
     endtask
 
     static task automatic test_m3();
       int id;
       int issues;
       int index;
-      phase = "M3";
-      set_engine(4, 2, 250);
+      enter("M3");
+      set_engine(8, 2, 250);
       one_read(512, 0, id);
       index = rd[id].tag[WT_DMA_TAG_W-1:0];
       resplit(id, '{0, 256});
@@ -1854,8 +1886,8 @@ module tb_wt_dma;
 
     static task automatic test_m4();
       int id;
-      phase = "M4";
-      set_engine(4, 2, 250);
+      enter("M4");
+      set_engine(8, 2, 250);
       one_read(512, 0, id);
       resplit(id, '{0, 256});
       set_kind(id, 0, PART_MALFORMED);
@@ -1873,8 +1905,8 @@ module tb_wt_dma;
     static task automatic test_m5();
       int id;
       int cause;
-      phase = "M5";
-      set_engine(3, 1, 250);
+      enter("M5");
+      set_engine(6, 1, 250);
       m5_matched = -1;
       one_read(512, 0, id);
       m5_index = rd[id].tag[WT_DMA_TAG_W-1:0];
@@ -1903,6 +1935,10 @@ module tb_wt_dma;
                                      m5_reissues));
       wait_parts(4000);
       check(m5_matched >= 0, "M5: the stale part was not taken by the eighth request");
+      if (m5_matched >= 0) begin
+        $display("[cycle %0d] M5: stale tag %h taken by the read at %h after %0d reissues of index %0d", cycle,
+                 m5_tag, rd[m5_matched].addr, m5_reissues, m5_index);
+      end
       wait_done(8'b0000_1100, 200000);
       m5_stage = 0;
       counters_check("M5 residual limit");
@@ -1912,7 +1948,7 @@ module tb_wt_dma;
 
     static task automatic test_p1();
       int id;
-      phase = "P1";
+      enter("P1");
       // 32 then 64 bytes, one beat then two, on consecutive cycles
       one_read(96, 32, id);
       resplit(id, '{0, 32});
@@ -1954,7 +1990,7 @@ module tb_wt_dma;
       logic [63:0] prior;
       logic [63:0] later;
       int timed_out = 0;
-      phase = "P2";
+      enter("P2");
       set_engine(2, 1, 25);
       desc_latency = 4;
       for (int d = 20; d < 64; d++) begin
@@ -1977,6 +2013,7 @@ module tb_wt_dma;
         end
       end
       check(timed_out > 0 && timed_out < 44, $sformatf("P2: %0d of 44 sweeps timed out", timed_out));
+      $display("[cycle %0d] P2: %0d of 44 delays timed out, the others retired by their completion", cycle, timed_out);
       counters_check("P2");
       desc_latency = 250;
       set_engine(50, 4, 250);
@@ -1987,21 +2024,22 @@ module tb_wt_dma;
       int a;
       int b;
       int cause;
-      phase = "P3";
+      enter("P3");
       set_engine(2, 1, 25);
       desc_latency = 4;
       latency = 4;
       for (int d = 0; d < 24; d++) begin
         int prior = newest_read(1, 1'b0);
         hold_data[1] = 1'b1;
-        post(1, 512, 1'b0, 1'b0);
-        post(1, 512, 1'b0, 1'b1);
-        post(1, 512, 1'b0, 1'b1);
+        post(1, 256, 1'b0, 1'b0);
+        post(1, 256, 1'b0, 1'b1);
+        post(1, 256, 1'b0, 1'b1);
         doorbell(1);
         wait_read(1, prior, a);
         wait_read(1, a, b);
         hold_data[1] = 1'b0;
         drop_parts_from(a, 0);
+        resplit(b, '{0});
         release_read(b, rd[a].issue + 20 + d, 0);
         if (d % 3 == 0) begin
           wr(creg(1, R_CONTROL), CTL_ABORT);
@@ -2020,8 +2058,8 @@ module tb_wt_dma;
     static task automatic test_abort();
       int cause;
       int msgs;
-      phase = "abort";
-      set_engine(8, 2, 250);
+      enter("abort");
+      set_engine(20, 2, 250);
       stop_chan(1);
       h2c_flush(1);
       chan_start(1, 8, 1'b1, 1'b1);
@@ -2057,7 +2095,7 @@ module tb_wt_dma;
     // Completions of H2C1 go unanswered while the others run on.
     static task automatic test_timeout_isolation();
       int cause;
-      phase = "timeout isolation";
+      enter("timeout isolation");
       set_engine(6, 2, 250);
       err_chans = 8'b0000_0010;
       drop_pct = 300;
@@ -2094,7 +2132,7 @@ module tb_wt_dma;
       int state;
       int cause;
       int tags;
-      phase = "errors";
+      enter("errors");
       set_engine(10, 2, 250);
       for (int round = 0; round < 3; round++) begin
         err_chans = 8'b0000_1000;
@@ -2127,7 +2165,7 @@ module tb_wt_dma;
     // Length 0 and lengths above 2^24 halt the channel with cause 7.
     static task automatic test_desc_error();
       int cause;
-      phase = "descriptor error";
+      enter("descriptor error");
       post(2, 0, 1'b0, 1'b1);
       void'(h2c_exp[2].pop_back());
       doorbell(2);
@@ -2162,7 +2200,7 @@ module tb_wt_dma;
       logic [63:0] pba;
       int base;
       longint t0;
-      phase = "MSI-X";
+      enter("MSI-X");
       pkt_max = 300;
       // coalescing by count
       stop_chan(6);
@@ -2246,7 +2284,7 @@ module tb_wt_dma;
 
     static task automatic test_host_reset();
       logic [63:0] v;
-      phase = "host reset";
+      enter("host reset");
       reorder = 1'b1;
       jitter = 300;
       for (int k = 0; k < 4; k++) begin
@@ -2276,10 +2314,9 @@ module tb_wt_dma;
     static task automatic reset_pulse(input int cycles);
       reset_first_value = '1;
       reset_request = cycles;
-      while (reset_request != 0 || in_reset) begin
+      while (reset_request != 0 || in_reset || reg_busy) begin
         @(posedge clk);
       end
-      wait_cycles(2);
       check(reset_first_value == 64'h4, $sformatf("access in the first cycle after reset read %h",
                                                   reset_first_value));
     endtask
@@ -2407,12 +2444,14 @@ module tb_wt_dma;
       rq_ready <= ($urandom_range(99) < rq_ready_pct);
 
       // CREDITS
+      // The level falls in the cycle after the TLP, visible one cycle later, so the requester
+      // covers the previous cycle's TLP itself.
+      ph_level -= sent_ph;
+      pd_level -= sent_pd;
+      nph_level -= sent_nph;
       sent_ph = now_ph;
       sent_pd = now_pd;
       sent_nph = now_nph;
-      ph_level -= now_ph;
-      pd_level -= now_pd;
-      nph_level -= now_nph;
       if (now_ph + now_nph > 0) begin
         credit_ret.push_back('{at: cycle + credit_delay + $urandom_range(credit_delay / 2), ph: now_ph, pd: now_pd,
                                nph: now_nph});
@@ -2546,7 +2585,7 @@ module tb_wt_dma;
     real h2c_gbps;
     real c2h_gbps;
     int window = 25000;
-    phase = "throughput";
+    Tb::enter("throughput");
     link.max_read = 3'd2;
     link.max_payload = 3'd1;
     latency = 250;
@@ -2595,6 +2634,7 @@ module tb_wt_dma;
       mode = "full";
     end
     void'($urandom(seed));
+    trace = $test$plusargs("trace");
     $display("tb_wt_dma: seed %0d, mode %s", seed, mode);
 
     rst_n = 1'b1;
@@ -2625,7 +2665,10 @@ module tb_wt_dma;
     reset_count = 10;
 
     wait (!in_reset);
-    Tb::wait_cycles(3);
+    Tb::wait_cycles(1);
+    while (reg_busy) begin
+      @(posedge clk);
+    end
     Tb::check(reset_first_value == 64'h4, $sformatf("access in the first cycle out of reset read %h",
                                                     reset_first_value));
     if (mode == "perf") begin
@@ -2649,15 +2692,17 @@ module tb_wt_dma;
       Tb::test_p3();
       Tb::test_m5();
       Tb::test_msix();
-      Tb::test_random(3);
+      Tb::test_random(4);
       Tb::test_host_reset();
       Tb::setup_after_reset();
       Tb::test_basic();
     end
 
+    Tb::enter("end");
     if (errors == 0 && checks > 0) begin
-      $display("PASS tb_wt_dma (%0d checks, %0d reads, %0d writes, %0d completions, seed %0d)", checks, rd_tlps,
-               wr_tlps, cpl_sent, seed);
+      $display("PASS tb_wt_dma (%0d checks, %0d reads, %0d writes, %0d completions, %0d H2C bytes, %0d C2H bytes, seed %0d)",
+               checks, rd_tlps, wr_tlps, cpl_sent, h2c_bytes[0] + h2c_bytes[1] + h2c_bytes[2] + h2c_bytes[3],
+               c2h_bytes[0] + c2h_bytes[1] + c2h_bytes[2] + c2h_bytes[3], seed);
       $finish;
     end else begin
       $display("FAIL tb_wt_dma: %0d errors, first: %s", errors, first_error);
