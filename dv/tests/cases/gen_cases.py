@@ -707,6 +707,11 @@ class Slots:
         self.cursor[line] = self.case.next_free[line]
         return start
 
+    def sync(self):
+        """Both lines continue from the same slot, line 1 twelve cycles after line 0."""
+        start = -(-max(self.cursor) // SLOT) * SLOT
+        self.cursor = [start, start + 1]
+
 
 def plain_rules(case, length=32):
     for rid in range(256):
@@ -752,6 +757,7 @@ def case_uc2():
     trigger = (plain - 1) // 8
     data = frame(message(feed, 5, seq, sid, text, after=8 * (trigger + 82) + 4 - plain), GROUPS[feed])
     assert (len(data) - 1) // 8 == trigger + 82
+    slots.sync()
     slots.put(0, data, bad=True)
     slots.put(1, data)                          # its good copy arrives while it is in progress
     expect(case, "cut", sid)
@@ -763,6 +769,7 @@ def case_uc2():
 
     # bad FCS long after the order left: unretractable, the sequence is closed
     seq, sid, data = story(after=1400)
+    slots.sync()
     slots.put(0, data, bad=True)
     slots.put(1, data)
     expect(case, "order", sid)
@@ -778,6 +785,7 @@ def case_uc2():
     bent = bytearray(data)
     bent[42 + 4 + 7] ^= 0x04 if not seq & 0x04 else 0x08   # a later sequence, in the window
     assert (seq & 0x0C) != 0x0C
+    slots.sync()
     slots.put(0, data)
     slots.put(1, bytes(bent), bad=True)
     for seq, sid, data in good:
@@ -789,10 +797,12 @@ def case_uc2():
     # truncated frames: after the keyword (fires on the bytes received), and before it on the
     # late copy only (the whole copy has already won)
     seq, sid, data = story(end=120)
+    slots.sync()
     slots.put(0, data[:74 + 160])
     slots.put(1, data)
     expect(case, "order", sid)
     seq, sid, data = story(end=200)
+    slots.sync()
     slots.put(1, data)
     slots.put(0, data[:74 + 100], delay=SLOT)
     expect(case, "order", sid)
