@@ -40,9 +40,9 @@ TOP_SEED_uc1_trunc := 10
 TOP_TESTS += uc2_lines uc3_rules uc6_stamps rst_line_order rst_host_traffic
 TOP_SEED_uc2_lines := 22
 TOP_SEED_uc3_rules := 31
-TOP_SEED_uc6_stamps := 61
+TOP_SEED_uc6_stamps := 63
 TOP_SEED_rst_line_order := 71
-TOP_SEED_rst_host_traffic := 72
+TOP_SEED_rst_host_traffic := 73
 
 .PHONY: top-tests top-build top-model top-dryrun top-cases $(addprefix top-,$(TOP_TESTS))
 

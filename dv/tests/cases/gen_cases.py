@@ -931,7 +931,8 @@ def case_reset_line():
     reset_at = start + (74 + 40) // 8 + 80 + 6          # 16-beat order, 6 beats in
     case.extra.append("reset line 0 %d 20" % reset_at)
     # frames on both lines through the reset, and one presented in the first cycle after it
-    case.add(1, frame(message(2, 5, 9, 9, texts[220].encode()), GROUPS[2]), start=reset_at - 3)
+    # the line 1 frame's tlast comes after the reset, so its port discards only the rest of it
+    case.add(1, frame(message(2, 5, 9, 9, clean_text(case, 240)), GROUPS[2]), start=reset_at - 3)
     case.add(0, frame(message(2, 5, 10, 10, texts[221].encode()), GROUPS[2]), start=reset_at + 20 + 2)
     for _, sid in single_stories(case, texts, 400, 6, line=1, feed=3, length=128, segment=1):
         expect(case, "order", sid)
