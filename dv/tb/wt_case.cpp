@@ -183,6 +183,8 @@ bool load_case(const std::string& path, Case* c, std::string* error) {
       std::string rest;
       std::getline(line, rest);
       c->expects.push_back(rest);
+    } else if (word == "kill_write") {
+      line >> c->kill_write_segment >> c->kill_write_at;
     } else if (word == "tod_step") {
       line >> c->tod_step_segment >> c->tod_step_at >> c->tod_step_ps;
     } else {

@@ -40,6 +40,8 @@ struct Case {
   int64_t drain = 3000;
   bool bar0_errors = false;
   std::vector<std::string> expects;   // use-case targets, see wt_expect.h
+  int kill_write_segment = -1;        // KILL register write, segment-relative line cycle
+  int64_t kill_write_at = -1;
   int tod_step_segment = -1;          // the ToD jumps forward from this segment-relative cycle
   int64_t tod_step_at = 0;
   int64_t tod_step_ps = 0;

@@ -1,5 +1,6 @@
 #include "wt_expect.h"
 
+#include <algorithm>
 #include <cstdio>
 #include <map>
 #include <sstream>
@@ -16,6 +17,35 @@ struct StoryOrders {
 };
 
 }  // namespace
+
+int64_t fit_register_kill(Epoch* epoch, int64_t from, int64_t span) {
+  for (int64_t arrival = from; arrival < from + span; arrival++) {
+    epoch->input.kill_cycle = arrival - 3;
+    wtm::ModelOutput out = wtm::run_model(epoch->input);
+    size_t end = std::min(out.stream.size(), epoch->port.size());
+    end = std::min<size_t>(end, static_cast<size_t>(std::max<int64_t>(epoch->end_cycle, 0)));
+    bool same = true;
+    for (size_t c = 0; c < end && same; c++) {
+      const wtm::OrdBeat& want = out.stream[c];
+      const PortBeat& seen = epoch->port[c];
+      same = want.valid == seen.valid;
+      if (same && want.valid) {
+        uint64_t mask = 0;
+        for (int i = 0; i < 8; i++) {
+          if ((want.keep >> i) & 1) mask |= uint64_t(0xFF) << (8 * i);
+        }
+        same = want.keep == seen.keep && want.last == seen.last && want.user == seen.user &&
+               (want.data & mask) == (seen.data & mask);
+      }
+    }
+    if (same) {
+      epoch->expected = out;
+      return arrival;
+    }
+  }
+  epoch->input.kill_cycle = -1;
+  return -1;
+}
 
 void check_expectations(const Case& c, const std::vector<Epoch>& epochs, int64_t kill_period,
                         const std::array<uint64_t, 32>& counters, const TimeSource& time, Report* report) {

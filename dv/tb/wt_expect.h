@@ -20,6 +20,10 @@ namespace wtb {
 //   kill_stop CYCLES    no beat is presented later than CYCLES after the kill cycle, and the
 //                       kill stopped an order that was due or on the stream
 // Prints the case's RESULT line of these figures.
+// Runs the model of an epoch with a KILL register set reaching the line domain in each cycle from
+// `from` on and keeps the first whose stream matches the DUT's. Returns that cycle, or -1.
+int64_t fit_register_kill(Epoch* epoch, int64_t from, int64_t span);
+
 void check_expectations(const Case& c, const std::vector<Epoch>& epochs, int64_t kill_period,
                         const std::array<uint64_t, 32>& counters, const TimeSource& time, Report* report);
 

@@ -213,6 +213,7 @@ class Harness {
   std::vector<bool> ready_;
   bool ord_ready_driven_ = true;
   int64_t kill_period_ = -1;
+  int64_t kill_write_period_ = -1;        // KILL register write issued
   int64_t last_activity_ = 0;
   int64_t last_progress_ = 0;             // line period of the last accepted request or completion
   int64_t lost_beats_ = 0;
@@ -364,6 +365,11 @@ void Harness::line_drive() {
   }
   if (case_.tod_step_segment >= 0 && segment_base_[case_.tod_step_segment] >= 0 && time_.step_period < 0) {
     time_.step_period = segment_base_[case_.tod_step_segment] + case_.tod_step_at;
+  }
+  if (case_.kill_write_segment >= 0 && segment_base_[case_.kill_write_segment] >= 0 && kill_write_period_ < 0 &&
+      p == segment_base_[case_.kill_write_segment] + case_.kill_write_at) {
+    kill_write_period_ = p;
+    host_.front({write_step(kRegKill, 1)});
   }
   if (case_.kill_segment >= 0 && segment_base_[case_.kill_segment] >= 0 && kill_period_ < 0) {
     kill_period_ = segment_base_[case_.kill_segment] + case_.kill_at;
@@ -812,7 +818,8 @@ void Harness::final_script() {
     expect((c.data & 0x1F) == 3, "STATUS at the end: " + hex64(c.data));
   }));
   s.push_back(read_step(kRegKill, [this](const Completion& c) {
-    expect((c.data & 1) == (case_.kill_segment >= 0 ? 1u : 0u), "KILL at the end: " + hex64(c.data));
+    bool killed = case_.kill_segment >= 0 || case_.kill_write_segment >= 0;
+    expect((c.data & 1) == (killed ? 1u : 0u), "KILL at the end: " + hex64(c.data));
   }));
   s.push_back(barrier_step());
   s.push_back(call_step([this] {
@@ -842,6 +849,17 @@ void Harness::finish() {
       ep.input.image = wtm::Image();
     }
     if (kill_period_ >= 0 && kill_period_ >= base) ep.input.kill_cycle = kill_period_ - base;
+    if (kill_write_period_ >= 0 && kill_write_period_ >= base) {
+      // the crossing latency is not specified: take the first arrival the stream agrees with
+      int64_t arrival = fit_register_kill(&ep, kill_write_period_ - base, 400);
+      if (arrival < 0) {
+        report_.fail("no arrival of the KILL register write within 400 cycles fits the stream");
+      } else {
+        kill_period_ = base + arrival - 3;
+        printf("RESULT %s kill_register_to_active=%lld\n", case_.name.c_str(),
+               static_cast<long long>(arrival - (kill_write_period_ - base)));
+      }
+    }
     ep.expected = wtm::run_model(ep.input);
     if (trace_) {
       for (const wtm::StoryInfo& st : ep.expected.stories) {

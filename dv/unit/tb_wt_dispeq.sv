@@ -1552,6 +1552,30 @@ module tb_wt_dispeq;
     check_event_balance("after reset traffic");
     $display("reset case done, errors %0d", errors);
 
+    // reset again, then full-rate headlines on both lanes whose story records arrive in the
+    // first cycle after it, so loads start as early as the lanes allow
+    @(negedge clk);
+    rst_n = 1'b0;
+    clear_model();
+    repeat (3) @(posedge clk);
+    #0.5;
+    force_image = int'(ver.image);
+    begin
+      int counts[$];
+      int forced[$];
+      for (int b = 0; b < 32; b++) counts.push_back(8);
+      void'(add_headline(0, cyc + 4, counts, 0, 1'b0, forced));
+      void'(add_headline(1, cyc + 4, counts, 0, 1'b0, forced));
+    end
+    last_cycle = add_traffic(cyc + 4, 3, SHAPE_DENSE, 256, 0);
+    force_image = -1;
+    rst_n = 1'b1;
+    wait_until(last_cycle);
+    drain();
+    check_idle("after the second reset");
+    check_event_balance("after the second reset");
+    $display("early traffic after reset done, errors %0d", errors);
+
     $display("measured: warm-window write %0d cycles after arrival, window 0 %0d",
              max_warm_latency, max_cold_latency);
     $display("measured: peak contexts %0d, result buffers %0d at full rate; %0d, %0d overall",

@@ -894,7 +894,7 @@ def case_uc6():
     standard_filters(case)
     texts = keyword_set(case)
     random_rules(case)
-    case.caps = (255, 40)
+    case.caps = (255, 400)                     # reached only after the step restarts the count
     flush_frames(case)
     random_traffic(case, texts, 260)
     # 1.5 s forward in mid-traffic: the seconds field moves by one and the fraction by half
@@ -957,6 +957,36 @@ def case_reset_host():
     return case
 
 
+def case_uc3_kill_register():
+    case = Case("uc3_kill_reg", 73, "Kill switch set by the KILL register while orders are on the stream.")
+    standard_filters(case)
+    texts = keyword_set(case)
+    for i in range(5):
+        add_rule(case, 20 + i, [231 + i], length=128)
+    flush_frames(case)
+    at = 300
+    for i in range(4):
+        seq, sid = case.next_story(0)
+        text = headline_with(case, [texts[231]], [40], 120)
+        case.add(0, frame(message(0, 5, seq, sid, text), GROUPS[0]), start=at)
+        expect(case, "order", sid)
+        at += 300
+    # five 16-beat orders back to back from trigger + 80; the register write lands among them
+    seq, sid = case.next_story(0)
+    words = [231, 232, 233, 234, 235]
+    text = headline_with(case, [texts[k] for k in words], [20, 30, 40, 50, 60], 120)
+    assert found_keywords(case, text) == set(words)
+    start = case.add(0, frame(message(0, 5, seq, sid, text), GROUPS[0]), start=at)
+    case.extra.append("kill_write 0 %d" % (start + (74 + 20) // 8 + 80 + 10))
+    seq, sid = case.next_story(0)
+    text = headline_with(case, [texts[231]], [40], 120)
+    case.add(0, frame(message(0, 5, seq, sid, text), GROUPS[0]), start=at + 600)
+    expect(case, "none", sid)
+    expect(case, "kill_stop", 4)
+    case.extra.append("drain 3000")
+    return case
+
+
 def main():
     parser = argparse.ArgumentParser(description="Writes the pcap and case files of the top-level tests.")
     parser.add_argument("cases", nargs="*", help="case names, all when empty")
@@ -978,6 +1008,7 @@ def main():
         "uc6_stamps": case_uc6,
         "rst_line_order": case_reset_line,
         "rst_host_traffic": case_reset_host,
+        "uc3_kill_reg": case_uc3_kill_register,
     }
     for name in args.cases or makers:
         makers[name]().write()
