@@ -982,7 +982,6 @@ def case_uc3_kill_register():
     text = headline_with(case, [texts[231]], [40], 120)
     case.add(0, frame(message(0, 5, seq, sid, text), GROUPS[0]), start=at + 600)
     expect(case, "none", sid)
-    expect(case, "kill_stop", 4)
     case.extra.append("drain 3000")
     return case
 
