@@ -707,6 +707,11 @@ class Slots:
         self.cursor[line] = self.case.next_free[line]
         return start
 
+    def sync(self):
+        """Both lines continue from the same slot, line 1 twelve cycles after line 0."""
+        start = -(-max(self.cursor) // SLOT) * SLOT
+        self.cursor = [start, start + 1]
+
 
 def plain_rules(case, length=32):
     for rid in range(256):
@@ -752,6 +757,7 @@ def case_uc2():
     trigger = (plain - 1) // 8
     data = frame(message(feed, 5, seq, sid, text, after=8 * (trigger + 82) + 4 - plain), GROUPS[feed])
     assert (len(data) - 1) // 8 == trigger + 82
+    slots.sync()
     slots.put(0, data, bad=True)
     slots.put(1, data)                          # its good copy arrives while it is in progress
     expect(case, "cut", sid)
@@ -763,6 +769,7 @@ def case_uc2():
 
     # bad FCS long after the order left: unretractable, the sequence is closed
     seq, sid, data = story(after=1400)
+    slots.sync()
     slots.put(0, data, bad=True)
     slots.put(1, data)
     expect(case, "order", sid)
@@ -778,6 +785,7 @@ def case_uc2():
     bent = bytearray(data)
     bent[42 + 4 + 7] ^= 0x04 if not seq & 0x04 else 0x08   # a later sequence, in the window
     assert (seq & 0x0C) != 0x0C
+    slots.sync()
     slots.put(0, data)
     slots.put(1, bytes(bent), bad=True)
     for seq, sid, data in good:
@@ -789,10 +797,12 @@ def case_uc2():
     # truncated frames: after the keyword (fires on the bytes received), and before it on the
     # late copy only (the whole copy has already won)
     seq, sid, data = story(end=120)
+    slots.sync()
     slots.put(0, data[:74 + 160])
     slots.put(1, data)
     expect(case, "order", sid)
     seq, sid, data = story(end=200)
+    slots.sync()
     slots.put(1, data)
     slots.put(0, data[:74 + 100], delay=SLOT)
     expect(case, "order", sid)
@@ -884,7 +894,7 @@ def case_uc6():
     standard_filters(case)
     texts = keyword_set(case)
     random_rules(case)
-    case.caps = (255, 40)
+    case.caps = (255, 400)                     # reached only after the step restarts the count
     flush_frames(case)
     random_traffic(case, texts, 260)
     # 1.5 s forward in mid-traffic: the seconds field moves by one and the fraction by half
@@ -921,7 +931,8 @@ def case_reset_line():
     reset_at = start + (74 + 40) // 8 + 80 + 6          # 16-beat order, 6 beats in
     case.extra.append("reset line 0 %d 20" % reset_at)
     # frames on both lines through the reset, and one presented in the first cycle after it
-    case.add(1, frame(message(2, 5, 9, 9, texts[220].encode()), GROUPS[2]), start=reset_at - 3)
+    # the line 1 frame's tlast comes after the reset, so its port discards only the rest of it
+    case.add(1, frame(message(2, 5, 9, 9, clean_text(case, 240)), GROUPS[2]), start=reset_at - 3)
     case.add(0, frame(message(2, 5, 10, 10, texts[221].encode()), GROUPS[2]), start=reset_at + 20 + 2)
     for _, sid in single_stories(case, texts, 400, 6, line=1, feed=3, length=128, segment=1):
         expect(case, "order", sid)
@@ -942,6 +953,35 @@ def case_reset_host():
         expect(case, "order", sid)
     expect(case, "late", 0)
     case.extra.append("reset host 0 %d 60" % (300 + 20 * SLOT * 2 + 7))
+    case.extra.append("drain 3000")
+    return case
+
+
+def case_uc3_kill_register():
+    case = Case("uc3_kill_reg", 73, "Kill switch set by the KILL register while orders are on the stream.")
+    standard_filters(case)
+    texts = keyword_set(case)
+    for i in range(5):
+        add_rule(case, 20 + i, [231 + i], length=128)
+    flush_frames(case)
+    at = 300
+    for i in range(4):
+        seq, sid = case.next_story(0)
+        text = headline_with(case, [texts[231]], [40], 120)
+        case.add(0, frame(message(0, 5, seq, sid, text), GROUPS[0]), start=at)
+        expect(case, "order", sid)
+        at += 300
+    # five 16-beat orders back to back from trigger + 80; the register write lands among them
+    seq, sid = case.next_story(0)
+    words = [231, 232, 233, 234, 235]
+    text = headline_with(case, [texts[k] for k in words], [20, 30, 40, 50, 60], 120)
+    assert found_keywords(case, text) == set(words)
+    start = case.add(0, frame(message(0, 5, seq, sid, text), GROUPS[0]), start=at)
+    case.extra.append("kill_write 0 %d" % (start + (74 + 20) // 8 + 80 + 10))
+    seq, sid = case.next_story(0)
+    text = headline_with(case, [texts[231]], [40], 120)
+    case.add(0, frame(message(0, 5, seq, sid, text), GROUPS[0]), start=at + 600)
+    expect(case, "none", sid)
     case.extra.append("drain 3000")
     return case
 
@@ -967,6 +1007,7 @@ def main():
         "uc6_stamps": case_uc6,
         "rst_line_order": case_reset_line,
         "rst_host_traffic": case_reset_host,
+        "uc3_kill_reg": case_uc3_kill_register,
     }
     for name in args.cases or makers:
         makers[name]().write()
