@@ -61,6 +61,11 @@ std::vector<SeenOrder> parse_stream(const std::vector<PortBeat>& beats) {
       open = false;
     }
   }
+  // an order still open when the epoch ends was cut by a line reset
+  if (open && current.first_accept >= 0) {
+    current.cut = true;
+    orders.push_back(current);
+  }
   return orders;
 }
 
