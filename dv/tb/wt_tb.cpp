@@ -215,6 +215,7 @@ class Harness {
   std::vector<bool> ready_;
   bool ord_ready_driven_ = true;
   int64_t kill_period_ = -1;
+  int64_t kill_write_period_ = -1;        // KILL register write issued
   int64_t last_activity_ = 0;
   int64_t last_progress_ = 0;             // line period of the last accepted request or completion
   int64_t lost_beats_ = 0;
@@ -258,6 +259,7 @@ class Harness {
   bool host_ready() const { return !host_in_reset_ && host_period_ >= host_ready_from_; }
   Epoch& epoch() { return epochs_.back(); }
   void start_epoch(int64_t base);
+  void check_capture_dropped(uint64_t read);
   void finish();
 };
 
@@ -372,6 +374,11 @@ void Harness::line_drive() {
   }
   if (case_.tod_step_segment >= 0 && segment_base_[case_.tod_step_segment] >= 0 && time_.step_period < 0) {
     time_.step_period = segment_base_[case_.tod_step_segment] + case_.tod_step_at;
+  }
+  if (case_.kill_write_segment >= 0 && segment_base_[case_.kill_write_segment] >= 0 && kill_write_period_ < 0 &&
+      p == segment_base_[case_.kill_write_segment] + case_.kill_write_at) {
+    kill_write_period_ = p;
+    host_.front({write_step(kRegKill, 1)});
   }
   if (case_.kill_segment >= 0 && segment_base_[case_.kill_segment] >= 0 && kill_period_ < 0) {
     kill_period_ = segment_base_[case_.kill_segment] + case_.kill_at;
@@ -928,7 +935,8 @@ void Harness::final_script() {
     expect((c.data & 0x1F) == 3, "STATUS at the end: " + hex64(c.data));
   }));
   s.push_back(read_step(kRegKill, [this](const Completion& c) {
-    expect((c.data & 1) == (case_.kill_segment >= 0 ? 1u : 0u), "KILL at the end: " + hex64(c.data));
+    bool killed = case_.kill_segment >= 0 || case_.kill_write_segment >= 0;
+    expect((c.data & 1) == (killed ? 1u : 0u), "KILL at the end: " + hex64(c.data));
   }));
   s.push_back(barrier_step());
   s.push_back(call_step([this] {
@@ -939,6 +947,27 @@ void Harness::final_script() {
 }
 
 // RUN
+
+// Capture stays off, so only stories that win while the host domain is in reset count. The
+// line domain sees that reset through a crossing, so stories near its edges may count or not.
+void Harness::check_capture_dropped(uint64_t read) {
+  const int64_t margin = 16;
+  uint64_t least = 0;
+  uint64_t most = 0;
+  const Epoch& ep = epochs_.back();
+  for (const wtm::StoryInfo& st : ep.expected.stories) {
+    int64_t p = ep.base_period + st.header_stamp + 2;
+    for (auto& w : host_reset_windows_) {
+      int64_t end = w.second < 0 ? line_period_ : w.second;
+      least += p >= w.first + margin && p <= end - margin;
+      most += p >= w.first - margin && p <= end + margin;
+    }
+  }
+  if (read < least || read > most) {
+    report_.fail("counter CAPTURE_DROPPED is " + std::to_string(read) + ", stories won during the host reset " +
+                 std::to_string(least) + " to " + std::to_string(most));
+  }
+}
 
 void Harness::finish() {
   // model of every epoch
@@ -958,6 +987,17 @@ void Harness::finish() {
       ep.input.image = wtm::Image();
     }
     if (kill_period_ >= 0 && kill_period_ >= base) ep.input.kill_cycle = kill_period_ - base;
+    if (kill_write_period_ >= 0 && kill_write_period_ >= base) {
+      // the crossing latency is not specified: take the first arrival the stream agrees with
+      int64_t arrival = fit_register_kill(&ep, kill_write_period_ - base, 400);
+      if (arrival < 0) {
+        report_.fail("no arrival of the KILL register write within 400 cycles fits the stream");
+      } else {
+        kill_period_ = base + arrival - 3;
+        printf("RESULT %s kill_register_to_active=%lld\n", case_.name.c_str(),
+               static_cast<long long>(arrival - (kill_write_period_ - base)));
+      }
+    }
     ep.expected = wtm::run_model(ep.input);
     if (trace_) {
       for (const wtm::StoryInfo& st : ep.expected.stories) {
@@ -998,7 +1038,11 @@ void Harness::finish() {
                static_cast<unsigned long long>(want));
       }
       if (i == wtm::kCntEventsDropped) continue;
-      if (dma_ && dma_->captures && i == wtm::kCntCaptureDropped) continue;  // checked with the captures
+      if (i == wtm::kCntCaptureDropped) {
+        // USE CASE 5 HOOK: with captures running the count is checked with the captures
+        if (!(dma_ && dma_->captures)) check_capture_dropped(counters_[i]);
+        continue;
+      }
       if (counters_[i] != want) {
         report_.fail(std::string("counter ") + wtm::counter_name(i) + " is " + std::to_string(counters_[i]) +
                      ", model " + std::to_string(want));
@@ -1053,15 +1097,23 @@ void Harness::finish() {
   }
   check_expectations(case_, epochs_, kill_period_, counters_, time_, &report_);
 
-  // sequences never fire twice: one story number per (feed, sequence) among order events
+  // sequences never fire twice: one story number per (feed, sequence) among order events, unless
+  // the model lets a reverted sequence win again from a gap fill
   std::map<std::pair<int, uint64_t>, std::set<int>> stories;
   for (const ReadEvent& r : events_.read) {
     int kind = static_cast<int>(r.words[0] >> 59);
     if (kind != wtm::kEvOrder && kind != wtm::kEvOrderLate) continue;
     stories[{static_cast<int>((r.words[0] >> 56) & 3), r.words[1]}].insert(static_cast<int>((r.words[0] >> 48) & 0xFF));
   }
+  std::map<std::pair<int, uint64_t>, std::set<std::pair<size_t, int>>> allowed;
+  for (size_t e = 0; e < epochs_.size(); e++) {
+    for (const wtm::Event& ev : epochs_[e].expected.events) {
+      if (ev.kind == wtm::kEvOrder || ev.kind == wtm::kEvOrderLate) allowed[{ev.feed, ev.seq}].insert({e, ev.story});
+    }
+  }
   for (auto& item : stories) {
-    if (item.second.size() > 1) {
+    size_t limit = std::max<size_t>(1, allowed[item.first].size());
+    if (item.second.size() > limit) {
       report_.fail("feed " + std::to_string(item.first.first) + " sequence " + std::to_string(item.first.second) +
                    " fired from " + std::to_string(item.second.size()) + " stories");
     }
@@ -1086,10 +1138,12 @@ int Harness::run() {
   top_->h2c1_ready = 1;
   top_->h2c2_ready = 1;
   top_->h2c3_ready = 1;
+  // no completion and no C2H data: random initial state would otherwise show a valid beat
   for (int w = 0; w < 3; w++) {
     top_->c2h2[w] = 0;
     top_->c2h3[w] = 0;
   }
+  for (int w = 0; w < 11; w++) top_->rc[w] = 0;   // 342 bits
   top_->rq_ready = 1;
   top_->credit = (uint32_t(32) << 20) | (uint32_t(256) << 8) | 32;
   top_->link = (1u << 25) | (uint32_t(kCompleter) << 9) | (1u << 6) | (2u << 3) | (1u << 2);
@@ -1159,9 +1213,10 @@ int Harness::run() {
   for (const std::string& a : access_log_) printf("  %s\n", a.c_str());
   static const wtm::ModelOutput none;
   const wtm::ModelOutput& last = epochs_.empty() ? none : epochs_.back().expected;
-  printf("stories %zu orders %zu events expected %zu, read %d, matched %d, positions cross-checked %lld\n",
+  printf("stories %zu orders %zu events expected %zu, read %d, matched %d, positions cross-checked %lld, "
+         "most keyword hits released in one cycle %d\n",
          last.stories.size(), last.orders.size(), last.events.size(), report_.events_read, report_.events_matched,
-         static_cast<long long>(last.positions_checked));
+         static_cast<long long>(last.positions_checked), last.max_hits_per_cycle);
   for (const std::string& n : report_.notes) printf("NOTE %s\n", n.c_str());
   printf("RESULT %s %s\n", case_.name.c_str(), report_.figures().c_str());
   for (const auto& c : report_.categories) printf("FAILURES %6d x %s\n", c.second, c.first.c_str());
