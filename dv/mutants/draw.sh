@@ -37,7 +37,8 @@ for kind in control data; do
     for op in $(printf '%s\n' "${!ops[@]}" | shuf --random-source=<(random_source)); do
       new=$(printf '%s\n' "$old" | sed "${ops[$op]}")
       if [ "$new" != "$old" ]; then
-        next=$(( $(tail -n +2 "$table" | wc -l) + 1 ))
+        # after the highest number, since rows whose line is gone leave the table
+        next=$(( $(tail -n +2 "$table" | cut -f1 | tr -d M | sed 's/^0*//' | sort -n | tail -1) + 1 ))
         case $(basename "$f" .sv) in
           wt_disp* | wt_eq) test=unit_wt_dispeq ;;
           wt_scan*) test=scan ;;
