@@ -133,9 +133,7 @@ module tb_wt_dma;
   int pd_max = 512;
   int nph_max = 32;
   bit credit_freeze = 1'b0;
-  longint credit_freeze_end = 0;
   bit [CHANS-1:0] hold_data = '0;  // data reads of these channels wait for the test
-  bit [CHANS-1:0] hold_desc = '0;
   bit [CHANS-1:0] err_chans = '0;
   int drop_pct = 0;
   int poison_pct = 0;
@@ -256,8 +254,6 @@ module tb_wt_dma;
   bit [CHANS-1:0] wb_en = '0;
   int head_wb[CHANS];
   int done_idx[CHANS];  // next descriptor to be written back
-  int desc_done[CHANS];
-  int irq_descs_done[CHANS];
   wt_stream_t h2c_prev[4];
   bit [3:0] h2c_prev_stall = '0;
 
@@ -295,8 +291,6 @@ module tb_wt_dma;
   longint reg_issue = 0;
   bit reset_access = 1'b0;  // an access in the first cycle out of reset
   bit in_reset = 1'b1;
-  longint reset_end = 0;
-  bit [7:0] err_pulses = '0;
   int err_pulse_req = 0;
 
   // M5 hook state
@@ -494,7 +488,7 @@ module tb_wt_dma;
       longint at;
       bit hold;
       longint unsigned a;
-      hold = rd[id].desc ? hold_desc[rd[id].chan] : hold_data[rd[id].chan];
+      hold = !rd[id].desc && hold_data[rd[id].chan];
       at = cycle + (rd[id].desc ? desc_latency : latency) + ((jitter > 0) ? $urandom_range(jitter) : 0);
       while (offset < rd[id].bytes) begin
         a = rd[id].addr + offset;
@@ -932,10 +926,6 @@ module tb_wt_dma;
         end
       end
       done_idx[k] = (d.idx + 1) % (1 << ring_log[k]);
-      desc_done[k]++;
-      if (d.irq) begin
-        irq_descs_done[k]++;
-      end
     endfunction
 
     static function automatic void on_head(input int k, input logic [63:0] word);
@@ -1239,8 +1229,6 @@ module tb_wt_dma;
         tail[k] = 0;
         head_wb[k] = 0;
         done_idx[k] = 0;
-        desc_done[k] = 0;
-        irq_descs_done[k] = 0;
       end
       for (int j = 0; j < 4; j++) begin
         h2c_exp[j].delete();
@@ -1742,7 +1730,6 @@ module tb_wt_dma;
       doorbell(6);
       wait_cycles(300);
       credit_freeze = 1'b1;
-      credit_freeze_end = cycle + 2000;
       wait_cycles(2000);
       credit_freeze = 1'b0;
       wait_done(8'b0100_0010, 100000);
@@ -2344,7 +2331,6 @@ module tb_wt_dma;
       if (reset_count == 0) begin
         rst_n <= 1'b1;
         in_reset = 1'b0;
-        reset_end = cycle + 1;
         reset_access = 1'b1;
         Tb::model_reset();
       end
