@@ -272,6 +272,11 @@ module tb_wt_dma;
   bit err_irq_en = 1'b0;
   int msix_msgs[VECTORS];
   longint msix_last[VECTORS];
+  int irq_wb[CHANS];  // write-backs of descriptors with IRQ set
+  bit [VECTORS-1:0] order_on = '0;  // each message must follow the write-backs it counts
+  int order_wb[VECTORS];
+  int order_msgs[VECTORS];
+  int order_thr[VECTORS];
   longint link_mask_at = 0;
 
   // REGISTER ACCESS
@@ -831,6 +836,10 @@ module tb_wt_dma;
       end
       msix_msgs[v]++;
       msix_last[v] = cycle;
+      if (order_on[v] && irq_wb[v] - order_wb[v] < order_thr[v] * (msix_msgs[v] - order_msgs[v])) begin
+        fail($sformatf("MSI-X vector %0d message %0d came before the write-back of its %0d-th event", v,
+                       msix_msgs[v] - order_msgs[v], order_thr[v] * (msix_msgs[v] - order_msgs[v])));
+      end
     endfunction
 
     static function automatic void on_writeback(input int k, input longint unsigned start,
@@ -926,6 +935,9 @@ module tb_wt_dma;
         end
       end
       done_idx[k] = (d.idx + 1) % (1 << ring_log[k]);
+      if (d.irq) begin
+        irq_wb[k]++;
+      end
     endfunction
 
     static function automatic void on_head(input int k, input logic [63:0] word);
@@ -1229,6 +1241,7 @@ module tb_wt_dma;
         tail[k] = 0;
         head_wb[k] = 0;
         done_idx[k] = 0;
+        irq_wb[k] = 0;
       end
       for (int j = 0; j < 4; j++) begin
         h2c_exp[j].delete();
@@ -2194,6 +2207,10 @@ module tb_wt_dma;
       chan_start(6, 8, 1'b1, 1'b1, 3, 0);
       wait_cycles(600);
       base = msix_msgs[6];
+      order_on[6] = 1'b1;
+      order_wb[6] = irq_wb[6];
+      order_msgs[6] = msix_msgs[6];
+      order_thr[6] = 3;
       c2h_events(2);
       check(msix_msgs[6] == base, "MSI-X: message before the count threshold");
       c2h_events(1);
@@ -2204,6 +2221,7 @@ module tb_wt_dma;
       wait_cycles(200);
       check(msix_msgs[6] == base + 3, $sformatf("MSI-X: %0d messages after 9 events, expected 3",
                                                 msix_msgs[6] - base));
+      order_on[6] = 1'b0;
 
       // coalescing by time
       wr(creg(6, R_IRQ), {32'h0, 16'd3, 16'd100});
