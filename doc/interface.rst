@@ -2245,7 +2245,8 @@ old or the new value, never a torn one.
      - orders dropped or cut by kill
    * - 23
      - ``QUEUE_FULL``
-     - orders not created, and fire records dropped at the expander
+     - orders not created, fire records dropped at the expander, and
+       stale orders dropped
    * - 24
      - ``RETRACTED``
      - orders cut or dropped for a bad FCS

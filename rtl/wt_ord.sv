@@ -47,11 +47,11 @@ module wt_ord
     output logic       [WT_COUNTERS-1:0][1:0] count
 );
 
-  localparam int unsigned Sources = 7;
+  localparam int unsigned Sources = 14;
   localparam int unsigned Events = WT_ORD_EVENTS;
   localparam int unsigned EventW = $clog2(Events);
-  localparam int unsigned CarryW = 4;
-  localparam logic [CarryW-1:0] CarryLimit = 12;
+  localparam int unsigned CarryW = 6;
+  localparam logic [CarryW-1:0] CarryLimit = 48;
 
   // KILL
   logic kill_sync;
@@ -68,7 +68,8 @@ module wt_ord
       .q(kill_sync)
   );
 
-  // A set and a clear in one cycle leave the kill on.
+  // A set and a clear in one cycle leave the kill on. Picks see the kill a cycle before
+  // the orders being sent are cut, so that both act on slot k+4.
   assign kill_now = kill_q || kill_sync || kill_set;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -81,10 +82,29 @@ module wt_ord
 
   assign kill_active = kill_q;
 
-  // The trigger ToD comes back one cycle after the fire.
-  always_comb begin
-    for (int unsigned l = 0; l < WT_LANES; l++) begin
-      hist_stamp[l] = fire[l].stamp;
+  // The stamp leaves through a register, so no path runs from a port to a port, and the
+  // trigger ToD comes back two cycles after the fire.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hist_stamp <= '0;
+    end else begin
+      for (int unsigned l = 0; l < WT_LANES; l++) begin
+        hist_stamp[l] <= fire[l].stamp;
+      end
+    end
+  end
+
+  // NEWEST STORY
+  // Lane B's story number is the later one when both lanes start a story in a cycle.
+  wt_story_t newest;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      newest <= '0;
+    end else if (story[1].valid) begin
+      newest <= story[1].story;
+    end else if (story[0].valid) begin
+      newest <= story[0].story;
     end
   end
 
@@ -96,28 +116,43 @@ module wt_ord
   logic [WT_LANES-1:0] first_bypass_valid;
   wt_ord_entry_t [WT_LANES-1:0] first_bypass;
   wt_ord_take_e first_take;
+  logic first_soon;
   logic further_head_valid;
   wt_ord_entry_t further_head;
   logic further_pop;
-  logic [WT_LANES-1:0] unret_valid;
-  wt_ord_vec_t [WT_LANES-1:0] unret_vec;
-  logic [WT_LANES-1:0] unret_lost;
+  logic further_new_valid;
+  wt_ord_entry_t further_new;
+  logic further_take_new;
   logic [WT_LANES-1:0] log_valid;
   wt_event_t [WT_LANES-1:0] log_event;
+  logic [WT_LANES-1:0] log_pending;
+  logic start_event_pending;
   logic [WT_LANES-1:0] overflow_valid;
   wt_event_t [WT_LANES-1:0] overflow_event;
+  logic [WT_LANES-1:0] full_valid;
+  wt_event_t [WT_LANES-1:0] full_event;
+  logic stale_valid;
+  wt_event_t stale_event;
+  logic stale_further_valid;
+  wt_event_t stale_further_event;
   logic [WT_RULES-1:0] queue_rearm;
   wt_busy_t queue_busy;
   logic complete_valid;
   wt_ord_entry_t complete_entry;
   logic first_event_valid;
   wt_event_t first_event;
+  logic first_event_replay;
   logic end_event_valid;
   wt_event_t end_event;
   logic start_event_valid;
   wt_event_t start_event;
+  logic replay_stale_valid;
+  wt_event_t replay_stale_event;
   logic [WT_RULES-1:0] stream_rearm;
   wt_busy_t stream_busy;
+  logic [WT_LANES-1:0] unret_valid;
+  wt_event_t [WT_LANES-1:0] unret_event;
+  logic [WT_LANES-1:0] unret_lost;
 
   wt_ord_queue #(
       .CFG(CFG),
@@ -134,10 +169,9 @@ module wt_ord
       .twr(twr),
       .ver(ver),
       .cycle(cycle),
+      .newest(newest),
       .hist_tod(hist_tod),
-      .unret_valid(unret_valid),
-      .unret_vec(unret_vec),
-      .unret_lost(unret_lost),
+      .first_soon(first_soon),
       .first_head_valid(first_head_valid),
       .first_head(first_head),
       .first_head_shape(first_head_shape),
@@ -148,10 +182,20 @@ module wt_ord
       .further_head_valid(further_head_valid),
       .further_head(further_head),
       .further_pop(further_pop),
+      .further_new_valid(further_new_valid),
+      .further_new(further_new),
+      .further_take_new(further_take_new),
       .log_valid(log_valid),
       .log_event(log_event),
+      .log_pending(log_pending),
       .overflow_valid(overflow_valid),
       .overflow_event(overflow_event),
+      .full_valid(full_valid),
+      .full_event(full_event),
+      .stale_valid(stale_valid),
+      .stale_event(stale_event),
+      .stale_further_valid(stale_further_valid),
+      .stale_further_event(stale_further_event),
       .rearm(queue_rearm),
       .busy(queue_busy)
   );
@@ -171,9 +215,13 @@ module wt_ord
       .ver(ver),
       .settings(settings),
       .kill(kill_now),
+      .kill_cut(kill_q),
       .second_tick(second_tick),
       .cycle(cycle),
       .tod_sampled(tod_sampled),
+      .newest(newest),
+      .first_soon(first_soon),
+      .hist_tod(hist_tod),
       .first_head_valid(first_head_valid),
       .first_head(first_head),
       .first_head_shape(first_head_shape),
@@ -184,6 +232,9 @@ module wt_ord
       .further_head_valid(further_head_valid),
       .further_head(further_head),
       .further_pop(further_pop),
+      .further_new_valid(further_new_valid),
+      .further_new(further_new),
+      .further_take_new(further_take_new),
       .ord_tdata(ord_tdata),
       .ord_tkeep(ord_tkeep),
       .ord_tvalid(ord_tvalid),
@@ -194,80 +245,35 @@ module wt_ord
       .complete_entry(complete_entry),
       .first_event_valid(first_event_valid),
       .first_event(first_event),
+      .first_event_replay(first_event_replay),
       .end_event_valid(end_event_valid),
       .end_event(end_event),
       .start_event_valid(start_event_valid),
       .start_event(start_event),
+      .start_event_pending(start_event_pending),
+      .replay_stale_valid(replay_stale_valid),
+      .replay_stale_event(replay_stale_event),
       .rearm(stream_rearm),
       .busy(stream_busy)
   );
 
-  // VERDICTS
-  // Each lane has one story whose frame is still arriving; its completed rules are kept
-  // so that a bad FCS can log every order it can no longer take back.
-  typedef struct packed {
-    logic valid;
-    wt_ord_story_t story;
-    wt_rule_set_t done;
-  } open_story_t;
-
-  open_story_t [WT_LANES-1:0] open;
-  wt_rule_set_t [WT_LANES-1:0] done_now;
-  logic [WT_LANES-1:0] verdict_match;
-
-  always_comb begin
-    for (int unsigned l = 0; l < WT_LANES; l++) begin
-      done_now[l] = open[l].done;
-      if (complete_valid && (complete_entry.story.lane == 1'(l)) &&
-          (complete_entry.story.story == open[l].story.story)) begin
-        done_now[l][complete_entry.rule] = 1'b1;
-      end
-      verdict_match[l] = verdict[l].valid && open[l].valid &&
-          (open[l].story.story == verdict[l].story);
-      unret_valid[l] = verdict_match[l] && verdict[l].fcs_bad && (done_now[l] != '0);
-      unret_vec[l] = '{
-          mode: WT_VEC_UNRETRACT,
-          drop_first: 1'b0,
-          rules: done_now[l],
-          story: open[l].story,
-          tod_trigger: '0,
-          stamp: '0
-      };
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      open   <= '0;
-      decide <= '0;
-    end else begin
-      for (int unsigned l = 0; l < WT_LANES; l++) begin
-        open[l].done <= done_now[l];
-        decide[l].valid <= verdict[l].valid;
-        decide[l].story <= verdict[l].story;
-        decide[l].close <= verdict_match[l] && (done_now[l] != '0);
-        if (verdict[l].valid) begin
-          open[l].valid <= 1'b0;
-        end
-        if (story[l].valid) begin
-          open[l] <= '{
-              valid: 1'b1,
-              story: '{
-                  story: story[l].story,
-                  lane: story[l].lane,
-                  feed: story[l].feed,
-                  seq: story[l].seq,
-                  story_id: story[l].story_id,
-                  tod_frame: story[l].tod_frame,
-                  bank: story[l].ver.rules,
-                  tver: story[l].ver.tmpl
-              },
-              done: '0
-          };
-        end
-      end
-    end
-  end
+  wt_ord_unret #(
+      .story_t(story_t),
+      .verdict_t(verdict_t),
+      .decide_t(decide_t)
+  ) u_unret (
+      .clk(clk),
+      .rst_n(rst_n),
+      .story(story),
+      .verdict(verdict),
+      .cycle(cycle),
+      .complete_valid(complete_valid),
+      .complete_entry(complete_entry),
+      .decide(decide),
+      .event_valid(unret_valid),
+      .event_rec(unret_event),
+      .lost(unret_lost)
+  );
 
   // REARM
   always_ff @(posedge clk or negedge rst_n) begin
@@ -285,18 +291,28 @@ module wt_ord
   // some come from the end of the start decision. The order of records is not specified.
   logic [Sources-1:0] source_valid;
   wt_event_t [Sources-1:0] source_event;
+  logic [Sources-1:0] source_pending;  // made from a held fire, trigger ToD still to come
+  logic [Sources-1:0] staged_pending;
   logic [Sources-1:0] staged_valid;
   wt_event_t [Sources-1:0] staged_event;
+  logic staged_replay;  // the order start record is a replay
   logic [WT_LANES-1:0] staged_lost;
   wt_event_t [Events-1:0] event_buffer;
   logic [EventW-1:0] event_read;
   logic [EventW-1:0] event_write;
   logic [EventW:0] event_count;
   logic [Sources-1:0] source_write;
-  logic [2:0] events_lost;
+  logic [4:0] events_lost;
   logic [EventW:0] events_written;
 
   assign source_valid = {
+    unret_valid[1],
+    unret_valid[0],
+    replay_stale_valid,
+    stale_further_valid,
+    stale_valid,
+    full_valid[1],
+    full_valid[0],
     overflow_valid[1],
     overflow_valid[0],
     log_valid[1],
@@ -305,7 +321,23 @@ module wt_ord
     end_event_valid,
     first_event_valid
   };
+  assign source_pending = {
+    5'b0,
+    2'b11,
+    2'b11,
+    log_pending[1],
+    log_pending[0],
+    start_event_pending,
+    2'b0
+  };
   assign source_event = {
+    unret_event[1],
+    unret_event[0],
+    replay_stale_event,
+    stale_further_event,
+    stale_event,
+    full_event[1],
+    full_event[0],
     overflow_event[1],
     overflow_event[0],
     log_event[1],
@@ -317,13 +349,17 @@ module wt_ord
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      staged_valid <= '0;
-      staged_event <= '0;
-      staged_lost  <= '0;
+      staged_valid  <= '0;
+      staged_event  <= '0;
+      staged_pending <= '0;
+      staged_replay <= 1'b0;
+      staged_lost   <= '0;
     end else begin
-      staged_valid <= source_valid;
-      staged_event <= source_event;
-      staged_lost  <= unret_lost;
+      staged_valid  <= source_valid;
+      staged_event  <= source_event;
+      staged_pending <= source_pending;
+      staged_replay <= first_event_replay;
+      staged_lost   <= unret_lost;
     end
   end
 
@@ -331,7 +367,7 @@ module wt_ord
     logic [EventW:0] space;
     space = (EventW + 1)'(Events) - event_count;
     events_written = '0;
-    events_lost = 3'(staged_lost[0]) + 3'(staged_lost[1]);
+    events_lost = 5'(staged_lost[0]) + 5'(staged_lost[1]);
     for (int unsigned s = 0; s < Sources; s++) begin
       source_write[s] = staged_valid[s] && (events_written < space);
       if (source_write[s]) begin
@@ -356,6 +392,9 @@ module wt_ord
       for (int unsigned s = 0; s < Sources; s++) begin
         if (source_write[s]) begin
           event_buffer[index] <= staged_event[s];
+          if (staged_pending[s]) begin
+            event_buffer[index].tod_trigger <= hist_tod[staged_event[s].lane];
+          end
           index = index + 1'b1;
         end
       end
@@ -383,7 +422,9 @@ module wt_ord
           WT_EV_ORDER: increment[WT_CNT_ORDERS] = increment[WT_CNT_ORDERS] + 1'b1;
           WT_EV_ORDER_LATE: begin
             increment[WT_CNT_ORDERS] = increment[WT_CNT_ORDERS] + 1'b1;
-            increment[WT_CNT_ORDERS_LATE] = increment[WT_CNT_ORDERS_LATE] + 1'b1;
+            if (!((s == 0) && staged_replay)) begin
+              increment[WT_CNT_ORDERS_LATE] = increment[WT_CNT_ORDERS_LATE] + 1'b1;
+            end
           end
           WT_EV_CUT: increment[WT_CNT_CUT] = increment[WT_CNT_CUT] + 1'b1;
           WT_EV_CAP_STORY: increment[WT_CNT_CAP_STORY] = increment[WT_CNT_CAP_STORY] + 1'b1;
@@ -400,6 +441,8 @@ module wt_ord
         endcase
       end
     end
+    increment[WT_CNT_UNRETRACTABLE] = increment[WT_CNT_UNRETRACTABLE] +
+        CarryW'(staged_lost[0]) + CarryW'(staged_lost[1]);
     increment[WT_CNT_EVENTS_DROPPED] = CarryW'(events_lost);
   end
 
@@ -424,12 +467,23 @@ module wt_ord
   else $error("wt_ord: event buffer over its size");
 
   a_counter_carry :
-  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |-> (carry[WT_CNT_RETRACTED] < CarryLimit))
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |->
+      (carry[WT_CNT_RETRACTED] < CarryLimit) && (carry[WT_CNT_QUEUE_FULL] < CarryLimit) &&
+      (carry[WT_CNT_EVENTS_DROPPED] < CarryLimit))
   else $error("wt_ord: counter carry near overflow");
 
-  a_decide_once :
-  assert property (@(posedge clk) disable iff (!rst_n) decide[0].valid |-> decide[0].story != decide[1].story || !decide[1].valid)
-  else $error("wt_ord: two verdicts for one story in one cycle");
+  a_event_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) event_out.valid |-> $past(event_count) != '0)
+  else $error("wt_ord: event record given from an empty buffer");
+
+  a_event_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(event_count) + 32'(events_written) <= Events)
+  else $error("wt_ord: event buffer written past its size");
+
+  a_kill_order :
+  assert property (@(posedge clk) disable iff (!rst_n) kill_q |-> kill_now)
+  else $error("wt_ord: kill active without blocking picks");
 
   a_template_loader :
   assert property (@(posedge clk) disable iff (!rst_n)

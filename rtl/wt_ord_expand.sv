@@ -11,20 +11,15 @@ module wt_ord_expand
 
     input verdict_t  [WT_LANES-1:0] verdict,
     input wt_stamp_t                cycle,
+    input wt_story_t                newest,
+    input wt_tod_t   [WT_LANES-1:0] hist_tod,  // trigger ToD of the fires two cycles back
 
     input logic [1:0][WT_RULES-1:0][WT_TMPL_W-1:0] map_tmpl,
     input logic [1:0][WT_RULES-1:0]                map_oneshot,
 
     // held stage of the intake
-    input wt_ord_entry_t [WT_LANES-1:0] fresh_first,
-    input logic          [WT_LANES-1:0] held_vec_valid,
-    input wt_ord_vec_t   [WT_LANES-1:0] fresh_vec,
-    input logic          [WT_LANES-1:0] first_share_full,
-
-    // unretractable logs from the verdict side
-    input  logic        [WT_LANES-1:0] unret_valid,
-    input  wt_ord_vec_t [WT_LANES-1:0] unret_vec,
-    output logic        [WT_LANES-1:0] unret_lost,
+    input logic        [WT_LANES-1:0] held_vec_valid,
+    input wt_ord_vec_t [WT_LANES-1:0] fresh_vec,
 
     // further order queue
     input  logic          [$clog2(CFG.order_queue-WT_ORD_FIRST_SHARE):0] further_count,
@@ -33,6 +28,7 @@ module wt_ord_expand
 
     output logic      [WT_LANES-1:0] log_valid,
     output wt_event_t [WT_LANES-1:0] log_event,
+    output logic      [WT_LANES-1:0] log_pending,  // trigger ToD still to be filled in
     output logic      [WT_LANES-1:0] overflow_valid,
     output wt_event_t [WT_LANES-1:0] overflow_event,
     output logic      [WT_RULES-1:0] rearm,
@@ -43,10 +39,9 @@ module wt_ord_expand
   localparam int unsigned Vectors = WT_ORD_VECTORS;
   localparam int unsigned VectorW = $clog2(Vectors);
 
-  typedef enum logic [2:0] {
+  typedef enum logic [1:0] {
     SRC_NONE,
     SRC_CURRENT,
-    SRC_UNRET,
     SRC_VECTOR,
     SRC_INTAKE
   } source_e;
@@ -62,34 +57,11 @@ module wt_ord_expand
     return found;
   endfunction
 
-  // INTAKE VECTORS
-  // A first order that finds its share full is logged through the expander.
-  logic [WT_LANES-1:0] fresh_vec_valid;
-  wt_ord_vec_t [WT_LANES-1:0] intake_vector;
-  wt_rule_set_t [WT_LANES-1:0] intake_first;  // one-hot
-
-  always_comb begin
-    for (int unsigned l = 0; l < WT_LANES; l++) begin
-      fresh_vec_valid[l] = held_vec_valid[l] || first_share_full[l];
-      intake_vector[l]   = fresh_vec[l];
-      if (first_share_full[l]) begin
-        intake_vector[l].rules[fresh_first[l].rule] = 1'b1;
-        intake_vector[l].drop_first = 1'b1;
-        if (!held_vec_valid[l]) begin
-          intake_vector[l].mode = fresh_first[l].retracted ? WT_VEC_RETRACT : WT_VEC_ENQUEUE;
-        end
-      end
-      intake_first[l] = wt_ord_first(intake_vector[l].rules);
-    end
-  end
-
   // EXPANDERS
   // Each lane turns one rule a cycle into a further-order entry or a log record, so the
   // line path never waits for the order stream.
   logic [WT_LANES-1:0] current_valid;
   wt_ord_vec_t [WT_LANES-1:0] current;
-  logic [WT_LANES-1:0] unret_held;
-  wt_ord_vec_t [WT_LANES-1:0] unret_q;
   wt_ord_vec_t [WT_LANES-1:0][Vectors-1:0] vectors;
   logic [WT_LANES-1:0][Vectors-1:0] vector_used;
   logic [WT_LANES-1:0][VectorW-1:0] vector_read;
@@ -98,7 +70,9 @@ module wt_ord_expand
 
   source_e [WT_LANES-1:0] source;
   wt_ord_vec_t [WT_LANES-1:0] work;
+  logic [WT_LANES-1:0] work_stale;
   wt_ord_vec_e [WT_LANES-1:0] work_mode;
+  wt_stamp_t [WT_LANES-1:0] work_at;
   wt_ord_entry_t [WT_LANES-1:0] work_entry;
   wt_rule_set_t [WT_LANES-1:0] work_rest;
   logic [WT_LANES-1:0] work_more;  // rules left after this one
@@ -113,53 +87,55 @@ module wt_ord_expand
       wt_rule_set_t first_rule;  // one-hot
       if (current_valid[l]) begin
         source[l] = SRC_CURRENT;
-        work[l]   = current[l];
-      end else if (unret_held[l]) begin
-        source[l] = SRC_UNRET;
-        work[l]   = unret_q[l];
+        work[l]   = wt_ord_resolve_vec(current[l], hist_tod);
       end else if (vector_count[l] != '0) begin
         source[l] = SRC_VECTOR;
-        work[l]   = vectors[l][vector_read[l]];
-      end else if (fresh_vec_valid[l]) begin
+        work[l]   = wt_ord_resolve_vec(vectors[l][vector_read[l]], hist_tod);
+      end else if (held_vec_valid[l]) begin
         source[l] = SRC_INTAKE;
-        work[l]   = intake_vector[l];
+        work[l]   = fresh_vec[l];
       end else begin
         source[l] = SRC_NONE;
-        work[l]   = intake_vector[l];
+        work[l]   = fresh_vec[l];
       end
+      work_stale[l] = wt_ord_stale(work[l].story.story, newest);
       work_mode[l] = work[l].mode;
-      if ((work[l].mode == WT_VEC_ENQUEUE) && story_hit(work[l].story.story, verdict)) begin
+      work_at[l] = work[l].at;
+      if ((work[l].mode == WT_VEC_ENQUEUE) && !work_stale[l] &&
+          story_hit(work[l].story.story, verdict)) begin
         work_mode[l] = WT_VEC_RETRACT;
+        work_at[l]   = cycle;
       end
       first_rule = wt_ord_first(work[l].rules);
       work_entry[l] = '{
           story: work[l].story,
           tod_trigger: work[l].tod_trigger,
+          tod_pending: work[l].tod_pending,
           stamp: work[l].stamp,
           rule: wt_ord_index(first_rule),
           tmpl: wt_ord_pick_tmpl(first_rule, map_tmpl[work[l].story.bank]),
           oneshot: (first_rule & map_oneshot[work[l].story.bank]) != '0,
           first: 1'b0,
-          retracted: work_mode[l] == WT_VEC_RETRACT
+          retracted: 1'b0
       };
       work_rest[l] = work[l].rules & ~first_rule;
-      work_more[l] = (work_rest[l] != '0);
-      enqueue_request[l] = (source[l] != SRC_NONE) && (work_mode[l] == WT_VEC_ENQUEUE) &&
-          !work[l].drop_first;
+      work_more[l] = (work_rest[l] != '0) && !work_stale[l];
+      enqueue_request[l] = (source[l] != SRC_NONE) && !work_stale[l] &&
+          (work_mode[l] == WT_VEC_ENQUEUE);
       vector_pop[l] = (source[l] == SRC_VECTOR);
-      vector_push[l] = fresh_vec_valid[l] && (source[l] != SRC_INTAKE) &&
+      vector_push[l] = held_vec_valid[l] && (source[l] != SRC_INTAKE) &&
           ((32'(vector_count[l]) < Vectors) || vector_pop[l]);
 
-      // rearm for vectors a verdict retracts now
-      if (current_valid[l] && (current[l].mode == WT_VEC_ENQUEUE) && story_hit(
-              current[l].story.story, verdict
-          )) begin
+      // rearm for records a verdict retracts now
+      if (current_valid[l] && (current[l].mode == WT_VEC_ENQUEUE) &&
+          !wt_ord_stale(current[l].story.story, newest) &&
+          story_hit(current[l].story.story, verdict)) begin
         vector_rearm = vector_rearm | (current[l].rules & map_oneshot[current[l].story.bank]);
       end
       for (int unsigned v = 0; v < Vectors; v++) begin
-        if (vector_used[l][v] && (vectors[l][v].mode == WT_VEC_ENQUEUE) && story_hit(
-                vectors[l][v].story.story, verdict
-            )) begin
+        if (vector_used[l][v] && (vectors[l][v].mode == WT_VEC_ENQUEUE) &&
+            !wt_ord_stale(vectors[l][v].story.story, newest) &&
+            story_hit(vectors[l][v].story.story, verdict)) begin
           vector_rearm = vector_rearm |
               (vectors[l][v].rules & map_oneshot[vectors[l][v].story.bank]);
         end
@@ -175,30 +151,33 @@ module wt_ord_expand
   // LOG RECORDS
   always_comb begin
     for (int unsigned l = 0; l < WT_LANES; l++) begin
-      wt_event_e kind;
+      wt_ord_vec_t arriving;
+      wt_rule_set_t arriving_first;
       log_valid[l] = (source[l] != SRC_NONE) && !enqueue[l];
-      case (work_mode[l])
-        WT_VEC_RETRACT: kind = WT_EV_RETRACTED;
-        WT_VEC_UNRETRACT: kind = WT_EV_UNRETRACTABLE;
-        WT_VEC_ENQUEUE: kind = WT_EV_QUEUE_FULL;
-        default: kind = WT_EV_QUEUE_FULL;
-      endcase
-      log_event[l] = wt_ord_event(kind, work_entry[l], '0, cycle, '0);
+      log_pending[l] = work[l].tod_pending;
+      if (!work_stale[l] && (work_mode[l] == WT_VEC_RETRACT)) begin
+        log_event[l] = wt_ord_event(WT_EV_RETRACTED, work_entry[l], work_at[l], '0);
+      end else begin
+        log_event[l] = wt_ord_event(WT_EV_QUEUE_FULL, work_entry[l], cycle, '0);
+      end
 
-      overflow_valid[l] = fresh_vec_valid[l] && (source[l] != SRC_INTAKE) && !vector_push[l];
+      // a record that finds 4 records waiting is dropped whole
+      arriving = fresh_vec[l];
+      arriving_first = wt_ord_first(arriving.rules);
+      overflow_valid[l] = held_vec_valid[l] && (source[l] != SRC_INTAKE) && !vector_push[l];
       overflow_event[l] = wt_ord_event(
-        (intake_vector[l].mode == WT_VEC_RETRACT) ? WT_EV_RETRACTED : WT_EV_QUEUE_FULL,
+        WT_EV_QUEUE_FULL,
         '{
-            story: intake_vector[l].story,
-            tod_trigger: intake_vector[l].tod_trigger,
-            stamp: intake_vector[l].stamp,
-            rule: wt_ord_index(intake_first[l]),
-            tmpl: wt_ord_pick_tmpl(intake_first[l], map_tmpl[intake_vector[l].story.bank]),
+            story: arriving.story,
+            tod_trigger: arriving.tod_trigger,
+            tod_pending: arriving.tod_pending,
+            stamp: arriving.stamp,
+            rule: wt_ord_index(arriving_first),
+            tmpl: wt_ord_pick_tmpl(arriving_first, map_tmpl[arriving.story.bank]),
             oneshot: 1'b0,
             first: 1'b0,
             retracted: 1'b0
         },
-        '0,
         cycle,
         '0
       );
@@ -210,8 +189,6 @@ module wt_ord_expand
     if (!rst_n) begin
       current_valid <= '0;
       current <= '0;
-      unret_held <= '0;
-      unret_q <= '0;
       vectors <= '0;
       vector_used <= '0;
       vector_read <= '0;
@@ -220,10 +197,15 @@ module wt_ord_expand
     end else begin
       for (int unsigned l = 0; l < WT_LANES; l++) begin
         for (int unsigned v = 0; v < Vectors; v++) begin
-          if (story_hit(
-                  vectors[l][v].story.story, verdict
-              ) && (vectors[l][v].mode == WT_VEC_ENQUEUE)) begin
+          if (vectors[l][v].tod_pending) begin
+            vectors[l][v].tod_trigger <= hist_tod[vectors[l][v].story.lane];
+            vectors[l][v].tod_pending <= 1'b0;
+          end
+          if ((vectors[l][v].mode == WT_VEC_ENQUEUE) &&
+              !wt_ord_stale(vectors[l][v].story.story, newest) &&
+              story_hit(vectors[l][v].story.story, verdict)) begin
             vectors[l][v].mode <= WT_VEC_RETRACT;
+            vectors[l][v].at   <= cycle;
           end
         end
 
@@ -232,15 +214,7 @@ module wt_ord_expand
           current[l] <= work[l];
           current[l].rules <= work_rest[l];
           current[l].mode <= work_mode[l];
-          current[l].drop_first <= 1'b0;
-        end
-
-        if (source[l] == SRC_UNRET) begin
-          unret_held[l] <= 1'b0;
-        end
-        if (unret_valid[l] && (!unret_held[l] || (source[l] == SRC_UNRET))) begin
-          unret_held[l] <= 1'b1;
-          unret_q[l] <= unret_vec[l];
+          current[l].at <= work_at[l];
         end
 
         if (vector_pop[l]) begin
@@ -248,7 +222,7 @@ module wt_ord_expand
           vector_read[l] <= vector_read[l] + 1'b1;
         end
         if (vector_push[l]) begin
-          vectors[l][vector_write[l]] <= intake_vector[l];
+          vectors[l][vector_write[l]] <= fresh_vec[l];
           vector_used[l][vector_write[l]] <= 1'b1;
           vector_write[l] <= vector_write[l] + 1'b1;
         end
@@ -258,8 +232,6 @@ module wt_ord_expand
     end
   end
 
-  assign unret_lost = unret_valid & unret_held & ~{source[1] == SRC_UNRET, source[0] == SRC_UNRET};
-
   // BUSY
   always_comb begin
     busy = '0;
@@ -267,9 +239,6 @@ module wt_ord_expand
       if (current_valid[l]) begin
         busy.rules[current[l].story.bank] = 1'b1;
         busy.tmpl[current[l].story.tver]  = 1'b1;
-      end
-      if (unret_held[l]) begin
-        busy.rules[unret_q[l].story.bank] = 1'b1;
       end
       for (int unsigned v = 0; v < Vectors; v++) begin
         if (vector_used[l][v]) begin
@@ -285,5 +254,28 @@ module wt_ord_expand
   assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |->
       (32'(vector_count[0]) <= Vectors) && (32'(vector_count[1]) <= Vectors))
   else $error("wt_ord_expand: fire vector buffer over its size");
+
+  a_vector_used :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |->
+      (unsigned'($countones(vector_used[0])) == 32'(vector_count[0])) &&
+      (unsigned'($countones(vector_used[1])) == 32'(vector_count[1])))
+  else $error("wt_ord_expand: fire vector count and used entries disagree");
+
+  a_vector_pop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (vector_pop[0] |-> vector_used[0][vector_read[0]]) and
+      (vector_pop[1] |-> vector_used[1][vector_read[1]]))
+  else $error("wt_ord_expand: fire vector taken from an empty slot");
+
+  a_vector_push :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (vector_push[0] && !vector_pop[0] |-> !vector_used[0][vector_write[0]]) and
+      (vector_push[1] && !vector_pop[1] |-> !vector_used[1][vector_write[1]]))
+  else $error("wt_ord_expand: fire vector written over a waiting one");
+
+  a_enqueue_lane_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      enqueue[1] && enqueue_request[0] |-> enqueue[0])
+  else $error("wt_ord_expand: lane B created a further order ahead of lane A");
 
 endmodule

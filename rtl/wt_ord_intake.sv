@@ -1,4 +1,4 @@
-// Fire intake of the order unit: story slots, first-order split and the held stage.
+// Fire intake of the order unit: story slots, first-order creation and the held stage.
 module wt_ord_intake
   import wt_pkg::*;
   import wt_ord_pkg::*;
@@ -10,19 +10,30 @@ module wt_ord_intake
     input logic clk,
     input logic rst_n,
 
-    input fire_t    [WT_LANES-1:0] fire,
-    input story_t   [WT_LANES-1:0] story,
-    input verdict_t [WT_LANES-1:0] verdict,
-    input wt_tod_t  [WT_LANES-1:0] hist_tod, // trigger ToD, one cycle after the fire
+    input fire_t     [WT_LANES-1:0] fire,
+    input story_t    [WT_LANES-1:0] story,
+    input verdict_t  [WT_LANES-1:0] verdict,
+    input wt_stamp_t                cycle,
+    input wt_story_t                newest,
 
     input logic [1:0][WT_RULES-1:0][WT_TMPL_W-1:0] map_tmpl,
     input logic [1:0][WT_RULES-1:0]                map_oneshot,
 
+    // first orders waiting in the queue at the start of the cycle
+    input logic [$clog2(WT_ORD_FIRST_SHARE):0] first_count,
+
+    // first order due two cycles after a pick made now
+    output logic first_soon,
+
     // held stage, one cycle after the fire
-    output logic          [WT_LANES-1:0] held_first_valid,
+    output logic          [WT_LANES-1:0] held_first_valid,  // created
     output wt_ord_entry_t [WT_LANES-1:0] fresh_first,
     output logic          [WT_LANES-1:0] held_vec_valid,
     output wt_ord_vec_t   [WT_LANES-1:0] fresh_vec,
+
+    // first orders not created, logged in the cycle of the fire
+    output logic      [WT_LANES-1:0] full_valid,
+    output wt_event_t [WT_LANES-1:0] full_event,
 
     output logic     [WT_RULES-1:0] rearm,
     output wt_busy_t                busy
@@ -30,6 +41,7 @@ module wt_ord_intake
 
   localparam int unsigned Slots = 1 << WT_SLOT_W;
   localparam int unsigned HoldW = $clog2(WT_ORD_HOLD + 1);
+  localparam int unsigned FirstShare = WT_ORD_FIRST_SHARE;
 
   typedef logic [WT_SLOT_W-1:0] slot_index_t;
 
@@ -54,7 +66,7 @@ module wt_ord_intake
 
   // STORY SLOTS
   slot_t [Slots-1:0] slots;
-  logic [WT_RULES-1:0] bad_q;  // story numbers with a bad FCS verdict
+  logic [(1 << WT_STORY_W)-1:0] bad_q;  // story numbers with a bad FCS verdict
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -109,15 +121,22 @@ module wt_ord_intake
 
   // INTAKE
   // The lowest rule of a story's first fire is its first order; it skips the expander so
-  // that it can start two cycles after the fire.
-  logic [WT_LANES-1:0] intake_first_valid;
+  // that it can be picked one cycle after the fire. It is created only if the first-order
+  // share has room at the start of the cycle, counting the held first orders, which wait
+  // already, and lane A's first order of this cycle for lane B.
+  logic [WT_LANES-1:0] intake_candidate;
+  logic [WT_LANES-1:0] intake_created;
   wt_ord_entry_t [WT_LANES-1:0] intake_first;
   logic [WT_LANES-1:0] intake_vec_valid;
   wt_ord_vec_t [WT_LANES-1:0] intake_vec;
   wt_rule_set_t intake_rearm;
+  logic [$clog2(FirstShare)+1:0] waiting;
 
   always_comb begin
     intake_rearm = '0;
+    waiting = ($clog2(FirstShare) + 2)'(first_count) +
+        ($clog2(FirstShare) + 2)'(held_first_valid[0]) +
+        ($clog2(FirstShare) + 2)'(held_first_valid[1]);
     for (int unsigned l = 0; l < WT_LANES; l++) begin
       slot_t slot;
       logic bad_now;
@@ -131,10 +150,16 @@ module wt_ord_intake
       for (int unsigned b = 0; b < 2; b++) begin
         tmpl[b] = wt_ord_pick_tmpl(first_rule, map_tmpl[b]);
       end
-      intake_first_valid[l] = fire[l].valid && !slot.fired && !bad_now;
+      intake_candidate[l] = fire[l].valid && !slot.fired && !bad_now;
+      intake_created[l] = intake_candidate[l] && !wt_ord_stale(fire[l].story, newest) &&
+          (32'(waiting) < FirstShare);
+      if (intake_created[l]) begin
+        waiting = waiting + 1'b1;
+      end
       intake_first[l] = '{
           story: slot.story,
           tod_trigger: '0,
+          tod_pending: 1'b1,
           stamp: fire[l].stamp,
           rule: wt_ord_index(first_rule),
           tmpl: tmpl[slot.story.bank],
@@ -142,17 +167,18 @@ module wt_ord_intake
           first: 1'b1,
           retracted: 1'b0
       };
-      rest = intake_first_valid[l] ? (fire[l].rules & ~first_rule) : fire[l].rules;
+      rest = intake_candidate[l] ? (fire[l].rules & ~first_rule) : fire[l].rules;
 
       // whether rules remain, worked out beside the first-order test and not after it
-      intake_vec_valid[l] = fire[l].valid && (intake_first_valid[l] ?
+      intake_vec_valid[l] = fire[l].valid && (intake_candidate[l] ?
           ((fire[l].rules & ~first_rule) != '0) : (fire[l].rules != '0));
       intake_vec[l] = '{
           mode: bad_now ? WT_VEC_RETRACT : WT_VEC_ENQUEUE,
-          drop_first: 1'b0,
+          at: cycle,
           rules: rest,
           story: slot.story,
           tod_trigger: '0,
+          tod_pending: 1'b1,
           stamp: fire[l].stamp
       };
       if (fire[l].valid && bad_now) begin
@@ -161,8 +187,24 @@ module wt_ord_intake
     end
   end
 
+  // The first order created now is due three cycles on, one slot after a pick made now.
+  always_comb begin
+    first_soon = 1'b0;
+    for (int unsigned l = 0; l < WT_LANES; l++) begin
+      if (intake_created[l] && (fire[l].stamp + wt_stamp_t'(WT_N) == cycle + wt_stamp_t'(3))) begin
+        first_soon = 1'b1;
+      end
+      if (held_first_valid[l] &&
+          (fresh_first[l].stamp + wt_stamp_t'(WT_N) == cycle + wt_stamp_t'(3))) begin
+        first_soon = 1'b1;
+      end
+    end
+  end
+
   // HELD STAGE
   wt_ord_entry_t [WT_LANES-1:0] held_first;
+  logic [WT_LANES-1:0] held_full;
+  wt_stamp_t held_cycle;
   wt_ord_vec_t [WT_LANES-1:0] held_vec;
   wt_rule_set_t held_rearm;
 
@@ -170,34 +212,40 @@ module wt_ord_intake
     if (!rst_n) begin
       held_first_valid <= '0;
       held_first <= '0;
+      held_full <= '0;
+      held_cycle <= '0;
       held_vec_valid <= '0;
       held_vec <= '0;
     end else begin
-      held_first_valid <= intake_first_valid;
+      held_first_valid <= intake_created;
       held_first <= intake_first;
+      held_full <= intake_candidate & ~intake_created;
+      held_cycle <= cycle;
       held_vec_valid <= intake_vec_valid;
       held_vec <= intake_vec;
     end
   end
 
-  // Trigger ToD arrives now; a verdict in this cycle retracts what is held.
+  // A verdict in this cycle retracts what is held. The trigger ToD follows a cycle later.
   always_comb begin
     held_rearm = '0;
     for (int unsigned l = 0; l < WT_LANES; l++) begin
       logic hit;
       hit = story_hit(held_first[l].story.story, verdict);
       fresh_first[l] = held_first[l];
-      fresh_first[l].tod_trigger = hist_tod[l];
       fresh_first[l].retracted = hit;
       if (held_first_valid[l] && hit && held_first[l].oneshot) begin
         held_rearm[held_first[l].rule] = 1'b1;
       end
       fresh_vec[l] = held_vec[l];
-      fresh_vec[l].tod_trigger = hist_tod[l];
-      if (held_vec_valid[l] && story_hit(held_vec[l].story.story, verdict)) begin
+      if (held_vec_valid[l] && (held_vec[l].mode == WT_VEC_ENQUEUE) &&
+          story_hit(held_vec[l].story.story, verdict)) begin
         fresh_vec[l].mode = WT_VEC_RETRACT;
+        fresh_vec[l].at = cycle;
         held_rearm = held_rearm | (held_vec[l].rules & map_oneshot[held_vec[l].story.bank]);
       end
+      full_valid[l] = held_full[l];
+      full_event[l] = wt_ord_event(WT_EV_QUEUE_FULL, fresh_first[l], held_cycle, '0);
     end
   end
 
@@ -222,5 +270,20 @@ module wt_ord_intake
       end
     end
   end
+
+  // ASSERTIONS
+  a_first_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      1'b1 |-> 32'(first_count) + 32'(held_first_valid[0]) + 32'(held_first_valid[1]) <= FirstShare)
+  else $error("wt_ord_intake: more first orders created than the share holds");
+
+  a_full_not_created :
+  assert property (@(posedge clk) disable iff (!rst_n) (held_full & held_first_valid) == '0)
+  else $error("wt_ord_intake: first order both created and logged as not created");
+
+  a_vector_mode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      held_vec_valid[0] && held_vec[0].mode == WT_VEC_RETRACT |-> !held_first_valid[0])
+  else $error("wt_ord_intake: order created for a story with a bad verdict");
 
 endmodule

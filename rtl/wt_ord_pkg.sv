@@ -5,10 +5,12 @@ package wt_ord_pkg;
   // SIZES
   localparam int unsigned WT_ORD_FIRST_SHARE = 8;  // queue entries kept for first orders
   localparam int unsigned WT_ORD_VECTORS = 4;  // fire vectors waiting per lane
-  localparam int unsigned WT_ORD_RECORDS = 3;  // orders with beats in flight
+  localparam int unsigned WT_ORD_RECORDS = 4;  // orders with beats in flight, one per buffered beat
   localparam int unsigned WT_ORD_OUT_DEPTH = 4;  // output beat buffer
   localparam int unsigned WT_ORD_EVENTS = 16;  // event buffer
   localparam int unsigned WT_ORD_HOLD = 127;  // cycles a story stays in use after its verdict
+  localparam int unsigned WT_ORD_STALE = 96;  // story age at which an order is dropped
+  localparam int unsigned WT_ORD_DONE = 8;  // complete orders kept per lane for a bad verdict
   localparam int unsigned WT_ORD_WORD_W = $clog2(WT_TMPL_WORDS);
   localparam int unsigned WT_ORD_RECORD_W = $clog2(WT_ORD_RECORDS);
 
@@ -25,9 +27,12 @@ package wt_ord_pkg;
     logic tver;  // template version
   } wt_ord_story_t;
 
+  // The trigger ToD of a fire comes back two cycles after it, so an order made from the held
+  // fire carries tod_pending for one cycle and takes hist_tod of its lane then.
   typedef struct packed {
     wt_ord_story_t story;
     wt_tod_t tod_trigger;
+    logic tod_pending;
     wt_stamp_t stamp;
     logic [WT_RULE_W-1:0] rule;
     logic [WT_TMPL_W-1:0] tmpl;
@@ -36,19 +41,19 @@ package wt_ord_pkg;
     logic retracted;
   } wt_ord_entry_t;
 
-  typedef enum logic [1:0] {
-    WT_VEC_ENQUEUE   = 2'd0,
-    WT_VEC_RETRACT   = 2'd1,
-    WT_VEC_UNRETRACT = 2'd2
+  typedef enum logic {
+    WT_VEC_ENQUEUE = 1'b0,
+    WT_VEC_RETRACT = 1'b1
   } wt_ord_vec_e;
 
   // A fire's rules still to be turned into queue entries or log records
   typedef struct packed {
     wt_ord_vec_e mode;
-    logic drop_first;  // lowest rule is a first order that found its share full
+    wt_stamp_t at;  // cycle of the retraction, logged with each retracted rule
     wt_rule_set_t rules;
     wt_ord_story_t story;
     wt_tod_t tod_trigger;
+    logic tod_pending;
     wt_stamp_t stamp;
   } wt_ord_vec_t;
 
@@ -168,9 +173,45 @@ package wt_ord_pkg;
     return shape;
   endfunction
 
+  function automatic wt_ord_entry_t wt_ord_resolve(input wt_ord_entry_t entry,
+                                                   input wt_tod_t [WT_LANES-1:0] tod);
+    wt_ord_entry_t resolved;
+    resolved = entry;
+    if (entry.tod_pending) begin
+      resolved.tod_trigger = tod[entry.story.lane];
+      resolved.tod_pending = 1'b0;
+    end
+    return resolved;
+  endfunction
+
+  function automatic wt_ord_vec_t wt_ord_resolve_vec(input wt_ord_vec_t vec,
+                                                     input wt_tod_t [WT_LANES-1:0] tod);
+    wt_ord_vec_t resolved;
+    resolved = vec;
+    if (vec.tod_pending) begin
+      resolved.tod_trigger = tod[vec.story.lane];
+      resolved.tod_pending = 1'b0;
+    end
+    return resolved;
+  endfunction
+
+  // Story age from the newest story number, stale at WT_ORD_STALE and more
+  function automatic logic wt_ord_stale(input wt_story_t number, input wt_story_t newest);
+    wt_story_t age;
+    age = newest - number;
+    return 32'(age) >= WT_ORD_STALE;
+  endfunction
+
+  // Event cycle minus the due cycle, zero when the event comes first
+  function automatic logic [15:0] wt_ord_delay(input wt_stamp_t cycle, input wt_stamp_t stamp);
+    wt_stamp_t difference;
+    difference = cycle - stamp - wt_stamp_t'(WT_N);
+    return difference[WT_STAMP_W-1] ? '0 : 16'(difference);
+  endfunction
+
+  // Order record; only order starts carry a fire stamp
   function automatic wt_event_t wt_ord_event(input wt_event_e kind, input wt_ord_entry_t entry,
-                                             input logic [15:0] delay, input wt_stamp_t cycle,
-                                             input wt_tod_t tod_fire);
+                                             input wt_stamp_t cycle, input wt_tod_t tod_fire);
     wt_event_t record;
     record.kind = kind;
     record.lane = entry.story.lane;
@@ -178,13 +219,13 @@ package wt_ord_pkg;
     record.story = entry.story.story;
     record.rule = entry.rule;
     record.tmpl = entry.tmpl;
-    record.delay = delay;
+    record.delay = wt_ord_delay(cycle, entry.stamp);
     record.cycle = cycle;
     record.seq = entry.story.seq;
     record.story_id = entry.story.story_id;
     record.tod_frame = entry.story.tod_frame;
     record.tod_trigger = entry.tod_trigger;
-    record.tod_fire = tod_fire;
+    record.tod_fire = (kind == WT_EV_ORDER || kind == WT_EV_ORDER_LATE) ? tod_fire : '0;
     return record;
   endfunction
 

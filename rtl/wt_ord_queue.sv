@@ -18,12 +18,11 @@ module wt_ord_queue
     input twr_t                     twr,
     input wt_ver_t                  ver,
     input wt_stamp_t                cycle,
-    input wt_tod_t   [WT_LANES-1:0] hist_tod, // trigger ToD, one cycle after the fire
+    input wt_story_t                newest,
+    input wt_tod_t   [WT_LANES-1:0] hist_tod, // trigger ToD, two cycles after the fire
 
-    // unretractable logs from the verdict side
-    input  logic        [WT_LANES-1:0] unret_valid,
-    input  wt_ord_vec_t [WT_LANES-1:0] unret_vec,
-    output logic        [WT_LANES-1:0] unret_lost,
+    // a first order is due one slot after the slot picked for now
+    output logic first_soon,
 
     // first orders
     output logic                         first_head_valid,
@@ -34,15 +33,25 @@ module wt_ord_queue
     input  wt_ord_shape_t [WT_LANES-1:0] first_bypass_shape,
     input  wt_ord_take_e                 first_take,
 
-    // further orders
+    // further orders; an order created now is offered while the queue is empty
     output logic          further_head_valid,
     output wt_ord_entry_t further_head,
     input  logic          further_pop,
+    output logic          further_new_valid,
+    output wt_ord_entry_t further_new,
+    input  logic          further_take_new,
 
     output logic      [WT_LANES-1:0] log_valid,
     output wt_event_t [WT_LANES-1:0] log_event,
+    output logic      [WT_LANES-1:0] log_pending,
     output logic      [WT_LANES-1:0] overflow_valid,
     output wt_event_t [WT_LANES-1:0] overflow_event,
+    output logic      [WT_LANES-1:0] full_valid,
+    output wt_event_t [WT_LANES-1:0] full_event,
+    output logic                     stale_valid,   // stale head dropped, first orders
+    output wt_event_t                stale_event,
+    output logic                     stale_further_valid,
+    output wt_event_t                stale_further_event,
     output logic      [WT_RULES-1:0] rearm,
     output wt_busy_t                 busy
 );
@@ -51,6 +60,7 @@ module wt_ord_queue
   localparam int unsigned FurtherShare = CFG.order_queue - WT_ORD_FIRST_SHARE;
   localparam int unsigned FirstW = $clog2(FirstShare);
   localparam int unsigned FurtherW = $clog2(FurtherShare);
+  localparam int unsigned FurtherSlots = 1 << FurtherW;  // entries past the share stay unused
 
   function automatic logic story_hit(input wt_story_t number, input verdict_t [WT_LANES-1:0] v);
     logic found;
@@ -89,10 +99,6 @@ module wt_ord_queue
     endcase
   endfunction
 
-  function automatic logic [FirstW-1:0] first_next(input logic [FirstW-1:0] index);
-    return (32'(index) == FirstShare - 1) ? '0 : index + 1'b1;
-  endfunction
-
   function automatic logic [FurtherW-1:0] further_next(input logic [FurtherW-1:0] index);
     return (32'(index) == FurtherShare - 1) ? '0 : index + 1'b1;
   endfunction
@@ -104,10 +110,11 @@ module wt_ord_queue
   wt_ord_entry_t [WT_LANES-1:0] fresh_first;
   logic [WT_LANES-1:0] held_vec_valid;
   wt_ord_vec_t [WT_LANES-1:0] fresh_vec;
-  logic [WT_LANES-1:0] first_share_full;
+  logic [FirstW:0] first_count;
   logic [FurtherW:0] further_count;
   logic [WT_LANES-1:0] enqueue;
   wt_ord_entry_t [WT_LANES-1:0] enqueue_entry;
+  logic intake_soon;
   wt_rule_set_t intake_rearm;
   wt_rule_set_t expand_rearm;
   wt_busy_t intake_busy;
@@ -135,13 +142,18 @@ module wt_ord_queue
       .fire(fire),
       .story(story),
       .verdict(verdict),
-      .hist_tod(hist_tod),
+      .cycle(cycle),
+      .newest(newest),
       .map_tmpl(map_tmpl),
       .map_oneshot(map_oneshot),
+      .first_count(first_count),
+      .first_soon(intake_soon),
       .held_first_valid(held_first_valid),
       .fresh_first(fresh_first),
       .held_vec_valid(held_vec_valid),
       .fresh_vec(fresh_vec),
+      .full_valid(full_valid),
+      .full_event(full_event),
       .rearm(intake_rearm),
       .busy(intake_busy)
   );
@@ -154,20 +166,18 @@ module wt_ord_queue
       .rst_n(rst_n),
       .verdict(verdict),
       .cycle(cycle),
+      .newest(newest),
+      .hist_tod(hist_tod),
       .map_tmpl(map_tmpl),
       .map_oneshot(map_oneshot),
-      .fresh_first(fresh_first),
       .held_vec_valid(held_vec_valid),
       .fresh_vec(fresh_vec),
-      .first_share_full(first_share_full),
-      .unret_valid(unret_valid),
-      .unret_vec(unret_vec),
-      .unret_lost(unret_lost),
       .further_count(further_count),
       .enqueue(enqueue),
       .enqueue_entry(enqueue_entry),
       .log_valid(log_valid),
       .log_event(log_event),
+      .log_pending(log_pending),
       .overflow_valid(overflow_valid),
       .overflow_event(overflow_event),
       .rearm(expand_rearm),
@@ -175,44 +185,50 @@ module wt_ord_queue
   );
 
   // FIRST ORDER QUEUE
-  // A held first order is taken past the queue only while the queue is empty, so whether
-  // it finds its share full depends on the queue level alone and not on the start decision.
-  // Both queues write the candidate entries into the free slots at the write index in every
-  // cycle and let the late decision set only the used bits, so the decision does not have
-  // to reach the enables of every entry bit. A free slot is never read as an entry.
+  // A held first order is taken past the queue only while the queue is empty. The intake
+  // creates a first order only when the share has room, so a held order always finds a
+  // free entry. Both queues write the candidate entries into the free slots at the write
+  // index in every cycle and let the late decision set only the used bits, so the decision
+  // does not have to reach the enables of every entry bit. A free slot is never read as an
+  // entry.
   wt_ord_entry_t [FirstShare-1:0] first_entries;
   wt_ord_shape_t [FirstShare-1:0] first_shapes;  // descriptor at the held stage
   logic [FirstShare-1:0] first_used;
   logic [FirstW-1:0] first_read;
   logic [FirstW-1:0] first_write_index;
-  logic [FirstW:0] first_count;
   logic [WT_LANES-1:0] first_write;
   logic first_pop;
+  logic first_stale_pop;
+  logic first_leave;
   wt_rule_set_t first_rearm;
 
   always_comb begin
-    first_write[0] = held_first_valid[0] && (first_take != WT_TAKE_BYPASS_A) &&
-        (32'(first_count) < FirstShare);
-    first_write[1] = held_first_valid[1] && (first_take != WT_TAKE_BYPASS_B) &&
-        (32'(first_count) + 32'(held_first_valid[0] && (32'(first_count) < FirstShare)) <
-         FirstShare);
-    first_share_full[0] = held_first_valid[0] && (32'(first_count) >= FirstShare);
-    first_share_full[1] = held_first_valid[1] &&
-        (32'(first_count) + 32'(held_first_valid[0] && (32'(first_count) < FirstShare)) >=
-         FirstShare);
+    first_write[0] = held_first_valid[0] && (first_take != WT_TAKE_BYPASS_A);
+    first_write[1] = held_first_valid[1] && (first_take != WT_TAKE_BYPASS_B);
   end
 
   assign first_bypass_valid = held_first_valid;
   assign first_bypass = fresh_first;
-  assign first_pop = (first_take == WT_TAKE_HEAD);
   assign first_head_valid = (first_count != '0);
-  assign first_head = first_entries[first_read];
+  assign first_head = wt_ord_resolve(first_entries[first_read], hist_tod);
   assign first_head_shape = first_shapes[first_read];
+
+  // A stale head leaves in a cycle in which the pick does not take it.
+  assign first_stale_pop = first_head_valid && (first_take != WT_TAKE_HEAD) &&
+      wt_ord_stale(first_head.story.story, newest);
+  assign first_pop = (first_take == WT_TAKE_HEAD);
+  assign first_leave = first_pop || first_stale_pop;
+  assign stale_valid = first_stale_pop;
+  assign stale_event = wt_ord_event(WT_EV_QUEUE_FULL, first_head, cycle, '0);
+
+  assign first_soon = intake_soon || (first_head_valid &&
+      (first_head.stamp + wt_stamp_t'(WT_N) == cycle + wt_stamp_t'(3)));
 
   always_comb begin
     first_rearm = '0;
     for (int unsigned i = 0; i < FirstShare; i++) begin
-      if (first_used[i] && !first_entries[i].retracted && first_entries[i].oneshot && story_hit(
+      if (first_used[i] && !first_entries[i].retracted && first_entries[i].oneshot &&
+          !wt_ord_stale(first_entries[i].story.story, newest) && story_hit(
               first_entries[i].story.story, verdict
           )) begin
         first_rearm[first_entries[i].rule] = 1'b1;
@@ -231,20 +247,25 @@ module wt_ord_queue
     end else begin
       logic [FirstW-1:0] index;
       for (int unsigned i = 0; i < FirstShare; i++) begin
-        if (story_hit(first_entries[i].story.story, verdict)) begin
+        if (first_entries[i].tod_pending) begin
+          first_entries[i].tod_trigger <= hist_tod[first_entries[i].story.lane];
+          first_entries[i].tod_pending <= 1'b0;
+        end
+        if (!wt_ord_stale(first_entries[i].story.story, newest) &&
+            story_hit(first_entries[i].story.story, verdict)) begin
           first_entries[i].retracted <= 1'b1;
         end
       end
-      if (first_pop) begin
+      if (first_leave) begin
         first_used[first_read] <= 1'b0;
-        first_read <= first_next(first_read);
+        first_read <= first_read + 1'b1;
       end
       for (int unsigned i = 0; i < FirstShare; i++) begin
         if (!first_used[i] && (32'(first_write_index) == i)) begin
           first_entries[i] <= first_write[0] ? fresh_first[0] : fresh_first[1];
           first_shapes[i]  <= first_write[0] ? first_bypass_shape[0] : first_bypass_shape[1];
         end
-        if (!first_used[i] && (32'(first_next(first_write_index)) == i)) begin
+        if (!first_used[i] && (32'(first_write_index + 1'b1) == i)) begin
           first_entries[i] <= fresh_first[1];
           first_shapes[i]  <= first_bypass_shape[1];
         end
@@ -253,28 +274,46 @@ module wt_ord_queue
       for (int unsigned l = 0; l < WT_LANES; l++) begin
         if (first_write[l]) begin
           first_used[index] <= 1'b1;
-          index = first_next(index);
+          index = index + 1'b1;
         end
       end
       first_write_index <= index;
-      first_count <= first_step(first_count, first_write, first_pop);
+      first_count <= first_step(first_count, first_write, first_leave);
     end
   end
 
   // FURTHER ORDER QUEUE
-  wt_ord_entry_t [FurtherShare-1:0] further_entries;
-  logic [FurtherShare-1:0] further_used;
+  // The share is not a power of two, so the ring indexes a power-of-two array whose top
+  // entries are never written.
+  wt_ord_entry_t [FurtherSlots-1:0] further_entries;
+  logic [FurtherSlots-1:0] further_used;
   logic [FurtherW-1:0] further_read;
   logic [FurtherW-1:0] further_write_index;
+  logic [WT_LANES-1:0] further_write;
+  logic further_stale_pop;
+  logic further_leave;
   wt_rule_set_t further_rearm;
 
   assign further_head_valid = (further_count != '0);
-  assign further_head = further_entries[further_read];
+  assign further_head = wt_ord_resolve(further_entries[further_read], hist_tod);
+
+  // The oldest order created now, offered to the start decision while the queue is empty
+  assign further_new_valid = !further_head_valid && (enqueue != '0);
+  assign further_new = enqueue[0] ? enqueue_entry[0] : enqueue_entry[1];
+  assign further_write[0] = enqueue[0] && !further_take_new;
+  assign further_write[1] = enqueue[1] && !(further_take_new && !enqueue[0]);
+
+  assign further_stale_pop = further_head_valid && !further_pop &&
+      wt_ord_stale(further_head.story.story, newest);
+  assign further_leave = further_pop || further_stale_pop;
+  assign stale_further_valid = further_stale_pop;
+  assign stale_further_event = wt_ord_event(WT_EV_QUEUE_FULL, further_head, cycle, '0);
 
   always_comb begin
     further_rearm = '0;
     for (int unsigned i = 0; i < FurtherShare; i++) begin
       if (further_used[i] && !further_entries[i].retracted && further_entries[i].oneshot &&
+          !wt_ord_stale(further_entries[i].story.story, newest) &&
           story_hit(
               further_entries[i].story.story, verdict
           )) begin
@@ -285,7 +324,9 @@ module wt_ord_queue
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      further_entries <= '0;
+      for (int unsigned i = 0; i < FurtherSlots; i++) begin
+        further_entries[i] <= '0;
+      end
       further_used <= '0;
       further_read <= '0;
       further_write_index <= '0;
@@ -293,17 +334,22 @@ module wt_ord_queue
     end else begin
       logic [FurtherW-1:0] index;
       for (int unsigned i = 0; i < FurtherShare; i++) begin
-        if (story_hit(further_entries[i].story.story, verdict)) begin
+        if (further_entries[i].tod_pending) begin
+          further_entries[i].tod_trigger <= hist_tod[further_entries[i].story.lane];
+          further_entries[i].tod_pending <= 1'b0;
+        end
+        if (!wt_ord_stale(further_entries[i].story.story, newest) &&
+            story_hit(further_entries[i].story.story, verdict)) begin
           further_entries[i].retracted <= 1'b1;
         end
       end
-      if (further_pop) begin
+      if (further_leave) begin
         further_used[further_read] <= 1'b0;
         further_read <= further_next(further_read);
       end
       for (int unsigned i = 0; i < FurtherShare; i++) begin
         if (!further_used[i] && (32'(further_write_index) == i)) begin
-          further_entries[i] <= enqueue[0] ? enqueue_entry[0] : enqueue_entry[1];
+          further_entries[i] <= further_write[0] ? enqueue_entry[0] : enqueue_entry[1];
         end
         if (!further_used[i] && (32'(further_next(further_write_index)) == i)) begin
           further_entries[i] <= enqueue_entry[1];
@@ -311,13 +357,13 @@ module wt_ord_queue
       end
       index = further_write_index;
       for (int unsigned l = 0; l < WT_LANES; l++) begin
-        if (enqueue[l]) begin
+        if (further_write[l]) begin
           further_used[index] <= 1'b1;
           index = further_next(index);
         end
       end
       further_write_index <= index;
-      further_count <= further_step(further_count, enqueue, further_pop);
+      further_count <= further_step(further_count, further_write, further_leave);
     end
   end
 
@@ -359,6 +405,22 @@ module wt_ord_queue
   )) == 32'(further_count)))
   else $error("wt_ord_queue: further order queue count and entries disagree");
 
+  a_further_range :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |->
+      (32'(further_read) < FurtherShare) && (32'(further_write_index) < FurtherShare) &&
+      (further_used[FurtherSlots-1:FurtherShare] == '0))
+  else $error("wt_ord_queue: further order ring outside its share");
+
+  a_first_write_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      first_write[0] |-> !first_used[first_write_index])
+  else $error("wt_ord_queue: first order written over a waiting one");
+
+  a_further_write_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      further_write[0] |-> !further_used[further_write_index])
+  else $error("wt_ord_queue: further order written over a waiting one");
+
   a_take_head :
   assert property (@(posedge clk) disable iff (!rst_n) (first_take == WT_TAKE_HEAD) |-> first_head_valid)
   else $error("wt_ord_queue: first order taken from an empty queue");
@@ -372,5 +434,9 @@ module wt_ord_queue
   a_further_pop :
   assert property (@(posedge clk) disable iff (!rst_n) further_pop |-> further_head_valid)
   else $error("wt_ord_queue: further order popped from an empty queue");
+
+  a_further_take_new :
+  assert property (@(posedge clk) disable iff (!rst_n) further_take_new |-> further_new_valid)
+  else $error("wt_ord_queue: further order taken past a queue that is not empty");
 
 endmodule

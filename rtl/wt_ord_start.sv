@@ -20,6 +20,8 @@ module wt_ord_start
     input logic                     kill,         // sticky kill or its cause this cycle
     input logic                     second_tick,
     input wt_stamp_t                cycle,
+    input wt_story_t                newest,
+    input logic                     first_soon,   // a first order is due one slot later
 
     // queue side
     input  logic                         first_head_valid,
@@ -32,6 +34,9 @@ module wt_ord_start
     input  logic                         further_head_valid,
     input  wt_ord_entry_t                further_head,
     output logic                         further_pop,
+    input  logic                         further_new_valid,
+    input  wt_ord_entry_t                further_new,
+    output logic                         further_take_new,
 
     // stream side
     input logic          replay_valid,
@@ -40,6 +45,7 @@ module wt_ord_start
     input wt_ord_shape_t replay_shape,
     input logic          issuing,          // an order still has words to read
     input logic          current_first,    // and it is a first order
+    input logic          current_replay,   // or the replay, which is never cut
     input logic          credit,           // room in the output buffer
     input logic          record_free,
 
@@ -77,10 +83,13 @@ module wt_ord_start
   endfunction
 
   // Kind of the check that drops an order, or WT_EV_ORDER if it may start
-  function automatic wt_event_e check_kind(input logic retracted, input logic killed,
-                                           input logic story_capped, input logic second_capped);
+  function automatic wt_event_e check_kind(input logic retracted, input logic stale,
+                                           input logic killed, input logic story_capped,
+                                           input logic second_capped);
     if (retracted) begin
       return WT_EV_RETRACTED;
+    end else if (stale) begin
+      return WT_EV_QUEUE_FULL;
     end else if (killed) begin
       return WT_EV_KILLED;
     end else if (story_capped) begin
@@ -141,6 +150,8 @@ module wt_ord_start
   logic first_due;
   logic [7:0] first_story_count;
   wt_event_e first_kind;
+  logic further_valid;
+  wt_ord_entry_t further_candidate;
   logic further_due;
   wt_ord_shape_t further_shape;
   logic [7:0] further_story_count;
@@ -157,8 +168,24 @@ module wt_ord_start
     end
   end
 
+  // Verdicts do not act on stale orders, whose story number may already be reused.
+  function automatic wt_event_e candidate_kind(input wt_ord_entry_t entry, input logic replay,
+                                               input logic [7:0] started,
+                                               input verdict_t [WT_LANES-1:0] v,
+                                               input wt_story_t newest_now, input logic killed,
+                                               input logic [7:0] cap, input logic second_capped);
+    logic stale;
+    stale = wt_ord_stale(entry.story.story, newest_now);
+    return check_kind(
+      !stale && (entry.retracted || story_hit(entry.story.story, v)),
+      stale,
+      killed,
+      !replay && (started >= cap),
+      !replay && second_capped
+    );
+  endfunction
+
   always_comb begin
-    // a replay is the same order, so the caps are not applied to it again
     second_effective = second_tick ? '0 : second_count;
     second_full = second_effective >= settings.second_cap;
 
@@ -167,12 +194,14 @@ module wt_ord_start
     for (int unsigned i = 0; i < Sources; i++) begin
       source_due[i] = due_reached(source_entry[i].stamp + wt_stamp_t'(WT_N - 2), cycle);
       source_story_count[i] = story_count[source_entry[i].story.story];
-      source_kind[i] = check_kind(
-        source_entry[i].retracted || story_hit(
-          source_entry[i].story.story, verdict
-        ),
+      source_kind[i] = candidate_kind(
+        source_entry[i],
+        1'b0,
+        source_story_count[i],
+        verdict,
+        newest,
         kill,
-        source_story_count[i] >= settings.story_cap,
+        settings.story_cap,
         second_full
       );
     end
@@ -194,110 +223,82 @@ module wt_ord_start
     first_story_count = source_story_count[first_index];
     first_kind = source_kind[first_index];
 
-    further_due = due_reached(further_head.stamp + wt_stamp_t'(WT_N - 2), cycle);
-    further_shape =
-        wt_ord_shape(descriptors[further_head.story.tver][further_head.tmpl[TmplW-1:0]]);
-    further_story_count = story_count[further_head.story.story];
-    further_kind = check_kind(
-      further_head.retracted || story_hit(
-        further_head.story.story, verdict
-      ),
+    // the queue head, or while the queue is empty an order the expander creates now
+    further_valid = further_head_valid || further_new_valid;
+    further_candidate = further_head_valid ? further_head : further_new;
+    further_due = due_reached(further_candidate.stamp + wt_stamp_t'(WT_N - 2), cycle);
+    further_shape = wt_ord_shape(
+        descriptors[further_candidate.story.tver][further_candidate.tmpl[TmplW-1:0]]);
+    further_story_count = story_count[further_candidate.story.story];
+    further_kind = candidate_kind(
+      further_candidate,
+      1'b0,
+      further_story_count,
+      verdict,
+      newest,
       kill,
-      further_story_count >= settings.story_cap,
+      settings.story_cap,
       second_full
     );
-    replay_kind = check_kind(replay_entry.retracted || story_hit(replay_entry.story.story, verdict),
-                             kill, 1'b0, 1'b0);
+    replay_kind = candidate_kind(replay_entry, 1'b1, '0, verdict, newest, kill, '0, 1'b0);
   end
 
   // PICK
-  // first orders, then a replay, then further orders
+  // First orders, then the replay, then further orders. The replay and further orders
+  // give way to a first order due one slot later, so that it finds the stream free.
   wt_ord_id_t order_id_now;
   logic stream_free;
   wt_event_e drop_kind;
   wt_ord_entry_t win_entry;
-  logic stall_wait;
-  logic wait_valid;
-  wt_ord_winner_e wait_kind;
-  wt_stamp_t wait_cycle;
 
   always_comb begin
     if (first_valid && first_due) begin
       winner = WT_WIN_FIRST;
       win_entry = first_candidate;
       drop_kind = first_kind;
-    end else if (replay_valid) begin
+    end else if (replay_valid && !first_soon) begin
       winner = WT_WIN_REPLAY;
       win_entry = replay_entry;
       drop_kind = replay_kind;
-    end else if (further_head_valid && further_due) begin
+    end else if (further_valid && further_due && !first_soon) begin
       winner = WT_WIN_FURTHER;
-      win_entry = further_head;
+      win_entry = further_candidate;
       drop_kind = further_kind;
     end else begin
       winner = WT_WIN_NONE;
-      win_entry = further_head;
+      win_entry = further_candidate;
       drop_kind = further_kind;
     end
 
-    stream_free = (winner == WT_WIN_FIRST) ? !(issuing && current_first) : !issuing;
+    stream_free = (winner == WT_WIN_FIRST) ? !(issuing && (current_first || current_replay)) :
+        !issuing;
     can_start = (winner != WT_WIN_NONE) && stream_free && credit && record_free;
     go = can_start && (drop_kind == WT_EV_ORDER);
 
     first_take = ((winner == WT_WIN_FIRST) && can_start) ? first_source : WT_TAKE_NONE;
-    further_pop = (winner == WT_WIN_FURTHER) && can_start;
+    further_pop = (winner == WT_WIN_FURTHER) && can_start && further_head_valid;
+    further_take_new = (winner == WT_WIN_FURTHER) && can_start && !further_head_valid;
     start_event_valid = can_start && (drop_kind != WT_EV_ORDER);
-    start_event = wt_ord_event(drop_kind, win_entry, '0, cycle, '0);
-
-    stall_wait = ((winner == WT_WIN_REPLAY) || (winner == WT_WIN_FURTHER)) && stream_free &&
-        !(credit && record_free);
+    start_event = wt_ord_event(drop_kind, win_entry, cycle + wt_stamp_t'(2), '0);
 
     start.entry = win_entry;
     start.first = (winner == WT_WIN_FIRST);
     start.replay = (winner == WT_WIN_REPLAY);
+    start.due_cycle = win_entry.stamp + wt_stamp_t'(WT_N);
     case (winner)
       WT_WIN_FIRST: begin
         start.order_id = order_id_now;
         start.shape = first_shape;
-        start.due_cycle = first_candidate.stamp + wt_stamp_t'(WT_N);
       end
       WT_WIN_REPLAY: begin
         start.order_id = replay_order_id;
         start.shape = replay_shape;
-        start.due_cycle = cycle + wt_stamp_t'(2);
-      end
-      WT_WIN_FURTHER, WT_WIN_NONE: begin
-        start.order_id = order_id_now;
-        start.shape = further_shape;
-        start.due_cycle = cycle + wt_stamp_t'(2);
       end
       default: begin
         start.order_id = order_id_now;
         start.shape = further_shape;
-        start.due_cycle = cycle + wt_stamp_t'(2);
       end
     endcase
-    if ((winner != WT_WIN_FIRST) && wait_valid && (wait_kind == winner)) begin
-      start.due_cycle = wait_cycle + wt_stamp_t'(2);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wait_valid <= 1'b0;
-      wait_kind  <= WT_WIN_NONE;
-      wait_cycle <= '0;
-    end else begin
-      if (stall_wait) begin
-        if (!(wait_valid && (wait_kind == winner))) begin
-          wait_valid <= 1'b1;
-          wait_kind  <= winner;
-          wait_cycle <= cycle;
-        end
-      end else begin
-        wait_valid <= 1'b0;
-      end
-    end
   end
 
   // CAPS AND ORDER ID
@@ -352,7 +353,7 @@ module wt_ord_start
       for (int unsigned n = 0; n < (1 << WT_STORY_W); n++) begin
         if (count_first && (first_candidate.story.story == WT_STORY_W'(n))) begin
           story_count[n] <= first_story_next;
-        end else if (count_further && (further_head.story.story == WT_STORY_W'(n))) begin
+        end else if (count_further && (further_candidate.story.story == WT_STORY_W'(n))) begin
           story_count[n] <= further_story_next;
         end
       end
@@ -366,6 +367,20 @@ module wt_ord_start
   end
 
   // ASSERTIONS
+  a_record_free :
+  assert property (@(posedge clk) disable iff (!rst_n) credit |-> record_free)
+  else $error("wt_ord_start: room in the output buffer but no free order record");
+
+  a_replay_not_cut :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      go && (winner == WT_WIN_FIRST) |-> !(issuing && current_replay))
+  else $error("wt_ord_start: first order started over a replay");
+
+  a_soon_blocks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      first_soon |-> (winner != WT_WIN_REPLAY) && (winner != WT_WIN_FURTHER))
+  else $error("wt_ord_start: replay or further order picked a slot before a due first order");
+
   a_first_take :
   assert property (@(posedge clk) disable iff (!rst_n)
       (first_take != WT_TAKE_NONE) |-> first_valid && (winner == WT_WIN_FIRST))

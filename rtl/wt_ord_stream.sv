@@ -18,9 +18,13 @@ module wt_ord_stream
     input wt_ver_t                  ver,
     input settings_t                settings,
     input logic                     kill,         // sticky kill or its cause this cycle
+    input logic                     kill_cut,     // sticky kill, cuts the orders being sent
     input logic                     second_tick,
     input wt_stamp_t                cycle,
     input wt_tod_t                  tod_sampled,
+    input wt_story_t                newest,
+    input logic                     first_soon,
+    input wt_tod_t   [WT_LANES-1:0] hist_tod,      // trigger ToD of the fires two cycles back
 
     // queue side
     input  logic                         first_head_valid,
@@ -33,6 +37,9 @@ module wt_ord_stream
     input  logic                         further_head_valid,
     input  wt_ord_entry_t                further_head,
     output logic                         further_pop,
+    input  logic                         further_new_valid,
+    input  wt_ord_entry_t                further_new,
+    output logic                         further_take_new,
 
     // order stream
     output logic [63:0] ord_tdata,
@@ -46,10 +53,14 @@ module wt_ord_stream
     output wt_ord_entry_t                complete_entry,
     output logic                         first_event_valid,
     output wt_event_t                    first_event,
+    output logic                         first_event_replay,
     output logic                         end_event_valid,
     output wt_event_t                    end_event,
     output logic                         start_event_valid,
     output wt_event_t                    start_event,
+    output logic                         start_event_pending,
+    output logic                         replay_stale_valid,
+    output wt_event_t                    replay_stale_event,
     output logic          [WT_RULES-1:0] rearm,
     output wt_busy_t                     busy
 );
@@ -70,11 +81,11 @@ module wt_ord_stream
     logic [WordW-1:0] next_word;
     logic first;  // first order of its story, never cut by scheduling
     logic replay;
+    logic stale;  // no verdict cuts it any more
     logic complete;  // natural last beat presented
     logic ended;  // cut, its last issued beat carries tlast and tuser
     wt_event_e end_kind;
-    wt_stamp_t due_cycle;  // cycle the first beat is expected on the port
-    wt_tod_t tod_fire;
+    wt_stamp_t due_cycle;
   } record_t;
 
   typedef struct packed {
@@ -88,11 +99,9 @@ module wt_ord_stream
     logic valid;
     wt_event_e kind;
     wt_ord_entry_t entry;
-    logic [15:0] delay;
+    logic replay;
     wt_stamp_t cycle;
     logic [RecordW-1:0] record;
-    logic same_beat;  // end event of a one-beat order
-    wt_tod_t tod_fire;
   } port_event_t;
 
   function automatic logic story_hit(input wt_story_t number, input verdict_t [WT_LANES-1:0] v);
@@ -149,6 +158,8 @@ module wt_ord_stream
       .kill(kill),
       .second_tick(second_tick),
       .cycle(cycle),
+      .newest(newest),
+      .first_soon(first_soon),
       .first_head_valid(first_head_valid),
       .first_head(first_head),
       .first_head_shape(first_head_shape),
@@ -159,12 +170,16 @@ module wt_ord_stream
       .further_head_valid(further_head_valid),
       .further_head(further_head),
       .further_pop(further_pop),
+      .further_new_valid(further_new_valid),
+      .further_new(further_new),
+      .further_take_new(further_take_new),
       .replay_valid(replay.valid),
       .replay_entry(replay.entry),
       .replay_order_id(replay.order_id),
       .replay_shape(replay.shape),
       .issuing(issuing),
       .current_first(records[current].first),
+      .current_replay(records[current].replay),
       .credit(credit),
       .record_free(record_free),
       .first_valid(first_valid),
@@ -177,6 +192,8 @@ module wt_ord_stream
       .start_event(start_event)
   );
 
+  assign start_event_pending = start.entry.tod_pending;
+
   // ORDER ENDS
   // A cut marks the latest issued beat of the order as its last, with tuser; that beat is
   // never the one on the port, because an unfinished order always has a later beat in flight.
@@ -187,6 +204,7 @@ module wt_ord_stream
   wt_event_e [Records-1:0] end_kind_now;
   logic current_ended;
   logic replay_create;
+  logic replay_stale;
   wt_rule_set_t record_rearm;
 
   always_comb begin
@@ -198,12 +216,14 @@ module wt_ord_stream
       complete_now[r] = records[r].complete ||
           (head_shown && head.owned && (32'(head.record) == r) && head.last && !head.user);
       endable = records[r].valid && !records[r].ended && !complete_now[r];
-      retract = endable && story_hit(records[r].entry.story.story, verdict);
+      retract = endable && !records[r].stale &&
+          !wt_ord_stale(records[r].entry.story.story, newest) &&
+          story_hit(records[r].entry.story.story, verdict);
       scheduled = endable && go && (winner == WT_WIN_FIRST) && issuing && (32'(current) == r);
-      end_now[r] = retract || (endable && kill) || scheduled;
+      end_now[r] = retract || (endable && kill_cut) || scheduled;
       if (retract) begin
         end_kind_now[r] = WT_EV_RETRACTED;
-      end else if (kill) begin
+      end else if (kill_cut) begin
         end_kind_now[r] = WT_EV_KILLED;
       end else begin
         end_kind_now[r] = WT_EV_CUT;
@@ -215,12 +235,18 @@ module wt_ord_stream
     current_ended = issuing && end_now[current];
     replay_create = go && (winner == WT_WIN_FIRST) && issuing &&
         (end_kind_now[current] == WT_EV_CUT);
-    if (replay.valid && !replay.entry.retracted && replay.entry.oneshot && story_hit(
+    if (replay.valid && !replay.entry.retracted && replay.entry.oneshot && !replay_stale &&
+        story_hit(
             replay.entry.story.story, verdict
         )) begin
       record_rearm[replay.entry.rule] = 1'b1;
     end
   end
+
+  // A stale replay leaves at once, unless the pick drops it in the same cycle.
+  assign replay_stale = wt_ord_stale(replay.entry.story.story, newest);
+  assign replay_stale_valid = replay.valid && replay_stale && !((winner == WT_WIN_REPLAY) && can_start);
+  assign replay_stale_event = wt_ord_event(WT_EV_QUEUE_FULL, replay.entry, cycle, '0);
 
   assign rearm = record_rearm;
 
@@ -242,10 +268,12 @@ module wt_ord_stream
       };
     end else if (replay.valid) begin
       main_read_address = {replay.entry.story.tver, replay.entry.tmpl[TmplW-1:0], WordW'(0)};
-    end else begin
+    end else if (further_head_valid) begin
       main_read_address = {further_head.story.tver, further_head.tmpl[TmplW-1:0], WordW'(0)};
+    end else begin
+      main_read_address = {further_new.story.tver, further_new.tmpl[TmplW-1:0], WordW'(0)};
     end
-    main_read = issuing || replay.valid || further_head_valid;
+    main_read = issuing || replay.valid || further_head_valid || further_new_valid;
     first_read_address = {first_candidate.story.tver, first_candidate.tmpl[TmplW-1:0]};
   end
 
@@ -288,6 +316,13 @@ module wt_ord_stream
     end else begin
       // cuts
       for (int unsigned r = 0; r < Records; r++) begin
+        if (records[r].entry.tod_pending) begin
+          records[r].entry.tod_trigger <= hist_tod[records[r].entry.story.lane];
+          records[r].entry.tod_pending <= 1'b0;
+        end
+        if (records[r].valid && wt_ord_stale(records[r].entry.story.story, newest)) begin
+          records[r].stale <= 1'b1;
+        end
         if (end_now[r]) begin
           records[r].ended <= 1'b1;
           records[r].end_kind <= end_kind_now[r];
@@ -295,9 +330,6 @@ module wt_ord_stream
         if (head_shown && head.owned && (32'(head.record) == r) && head.last && !head.user) begin
           records[r].complete <= 1'b1;
         end
-      end
-      if (first_pending.valid) begin
-        records[first_pending.record].tod_fire <= tod_sampled;
       end
 
       // words
@@ -317,13 +349,12 @@ module wt_ord_stream
         if (head.first) begin
           first_pending <= '{
               valid: 1'b1,
-              kind: (cycle == records[head.record].due_cycle) ? WT_EV_ORDER : WT_EV_ORDER_LATE,
+              kind: ((cycle == records[head.record].due_cycle) && !records[head.record].replay) ?
+                  WT_EV_ORDER : WT_EV_ORDER_LATE,
               entry: records[head.record].entry,
-              delay: 16'(cycle - records[head.record].due_cycle),
+              replay: records[head.record].replay,
               cycle: cycle,
-              record: head.record,
-              same_beat: 1'b0,
-              tod_fire: '0
+              record: head.record
           };
         end
         if (head.last) begin
@@ -332,17 +363,15 @@ module wt_ord_stream
               valid: records[head.record].ended,
               kind: records[head.record].end_kind,
               entry: records[head.record].entry,
-              delay: '0,
+              replay: records[head.record].replay,
               cycle: cycle,
-              record: head.record,
-              same_beat: head.first,
-              tod_fire: records[head.record].tod_fire
+              record: head.record
           };
         end
       end
 
       // replay
-      if ((winner == WT_WIN_REPLAY) && can_start) begin
+      if (((winner == WT_WIN_REPLAY) && can_start) || replay_stale_valid) begin
         replay.valid <= 1'b0;
       end
       if (replay.valid && story_hit(replay.entry.story.story, verdict)) begin
@@ -351,7 +380,7 @@ module wt_ord_stream
       if (replay_create) begin
         replay <= '{
             valid: 1'b1,
-            entry: records[current].entry,
+            entry: wt_ord_resolve(records[current].entry, hist_tod),
             order_id: records[current].order_id,
             shape: records[current].shape
         };
@@ -369,11 +398,11 @@ module wt_ord_stream
             next_word: WordW'(1),
             first: start.first,
             replay: start.replay,
+            stale: 1'b0,
             complete: 1'b0,
             ended: 1'b0,
             end_kind: WT_EV_ORDER,
-            due_cycle: start.due_cycle,
-            tod_fire: '0
+            due_cycle: start.due_cycle
         };
       end
       if (go) begin
@@ -390,10 +419,12 @@ module wt_ord_stream
 
   always_comb begin
     for (int unsigned r = 0; r < Records; r++) begin
+      wt_ord_entry_t resolved;
+      resolved = wt_ord_resolve(records[r].entry, hist_tod);
       patch[r] = '{
           desc: records[r].shape.desc,
           last_keep: records[r].shape.last_keep,
-          tod_trigger: records[r].entry.tod_trigger,
+          tod_trigger: resolved.tod_trigger,
           story_id: records[r].entry.story.story_id,
           order_id: wt_ord_id_value(records[r].order_id)
       };
@@ -438,21 +469,11 @@ module wt_ord_stream
         !records[head.record].complete;
     complete_entry = records[head.record].entry;
     first_event_valid = first_pending.valid;
-    first_event = wt_ord_event(
-      first_pending.kind,
-      first_pending.entry,
-      (first_pending.kind == WT_EV_ORDER) ? '0 : first_pending.delay,
-      first_pending.cycle,
-      tod_sampled
-    );
+    first_event_replay = first_pending.replay;
+    first_event = wt_ord_event(first_pending.kind, first_pending.entry, first_pending.cycle,
+                               tod_sampled);
     end_event_valid = end_pending.valid;
-    end_event = wt_ord_event(
-      end_pending.kind,
-      end_pending.entry,
-      '0,
-      end_pending.cycle,
-      end_pending.same_beat ? tod_sampled : end_pending.tod_fire
-    );
+    end_event = wt_ord_event(end_pending.kind, end_pending.entry, end_pending.cycle, '0);
   end
 
   always_comb begin
@@ -488,6 +509,20 @@ module wt_ord_stream
   a_cut_once :
   assert property (@(posedge clk) disable iff (!rst_n) replay_create |-> !replay.valid)
   else $error("wt_ord_stream: second order cut while a replay is pending");
+
+  a_replay_protected :
+  assert property (@(posedge clk) disable iff (!rst_n) replay_create |->
+      !records[current].replay && !records[current].first)
+  else $error("wt_ord_stream: replay or first order cut for a first order");
+
+  a_record_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) go |-> !records[free_record].valid)
+  else $error("wt_ord_stream: order started into a busy record");
+
+  a_first_event_late :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      first_event_valid && first_event_replay |-> first_event.kind == WT_EV_ORDER_LATE)
+  else $error("wt_ord_stream: replay start logged as on time");
 
   a_cut_lands :
   assert property (@(posedge clk) disable iff (!rst_n) issuing |->

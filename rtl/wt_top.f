@@ -28,6 +28,7 @@ rtl/wt_ord_queue.sv
 rtl/wt_ord_start.sv
 rtl/wt_ord_beats.sv
 rtl/wt_ord_stream.sv
+rtl/wt_ord_unret.sv
 rtl/wt_ord.sv
 rtl/wt_cdc_fifo.sv
 rtl/wt_cdc_handshake.sv

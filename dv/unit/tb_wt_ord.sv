@@ -92,15 +92,21 @@ module tb_wt_ord;
     end
   end
 
+  int test_errors = 0;  // errors of the current test
+
   function automatic void fail(input string msg);
     errors++;
-    if (errors < 30) $display("ERROR at cycle %0d: %s", now, msg);
+    test_errors++;
+    if (errors < 30 || test_errors <= 8) $display("ERROR at cycle %0d: %s", now, msg);
   endfunction
 
   // REFERENCE MODEL
+  // Written from the order scheduling rules: picks two cycles ahead of the slot, further
+  // orders offered from their creation, protected replays, story age and record stamps.
   localparam int ModeEnqueue = 0;
   localparam int ModeRetract = 1;
-  localparam int ModeUnretract = 2;
+  localparam int StaleAge = 96;
+  localparam int DoneKept = 8;
 
   typedef struct {
     bit valid;
@@ -134,7 +140,7 @@ module tb_wt_ord;
 
   typedef struct {
     int mode;
-    bit drop_first;
+    int at;
     bit [255:0] rules;
     m_order_t base;
   } m_vec_t;
@@ -149,7 +155,8 @@ module tb_wt_ord;
     bit ended;
     wt_event_e end_kind;
     bit first;
-    int due_ref;
+    bit replay;
+    bit stale;
     bit [7:0] last_keep;
     wt_tmpl_desc_t desc;
     int uid;
@@ -166,20 +173,13 @@ module tb_wt_ord;
   typedef struct {
     bit valid;
     int story;
-    int lane;
-    int feed;
-    longint seq;
-    longint story_id;
-    longint tod_frame;
-    bit bank;
-    bit tver;
     bit [255:0] done;
+    m_order_t list[$];
+    int extra;
   } m_open_t;
 
   bit model_on;
   int m_uid = 0;
-  bit m_unret_pending[2];
-  m_vec_t m_unret_new[2];
   longint m_id_now;
   bit [7:0] m_tdata[2][256][128];
   wt_tmpl_desc_t m_desc[2][256];
@@ -189,19 +189,20 @@ module tb_wt_ord;
   bit m_bad[256];
   int m_story_count[256];
   int m_second_count;
+  int m_newest;
   longint m_order_id;
   longint m_base_seen;
   bit m_id_loaded;
   bit m_held_first_valid[2];
   m_order_t m_held_first[2];
+  bit m_held_full[2];
+  int m_held_cycle;
   bit m_held_vec_valid[2];
   m_vec_t m_held_vec[2];
   m_order_t m_firstq[$];
   m_order_t m_furtherq[$];
   bit m_cur_valid[2];
   m_vec_t m_cur[2];
-  bit m_unret_valid[2];
-  m_vec_t m_unret[2];
   m_vec_t m_vq0[$];
   m_vec_t m_vq1[$];
   bit m_replay_valid;
@@ -210,6 +211,8 @@ module tb_wt_ord;
   m_rec_t m_recs[$];
   m_beat_t m_beat[int];
   m_open_t m_open[2];
+  int m_drain_left[2];
+  int m_drain_extra[2];
   bit m_kill_q;
   bit m_pin_history[3];
   bit m_twr_pending;
@@ -224,6 +227,14 @@ module tb_wt_ord;
   string m_events[$];
   int m_counts[32];
   int m_completed[string];  // story and rule of orders sent whole
+  bit m_completed_id[longint];  // story IDs whose rule 1 order was sent whole
+  int completed_story_count[longint];  // running story count when it was
+
+  function automatic int delay_of(input int at_cycle, input int stamp);
+    int difference;
+    difference = (at_cycle - stamp - N) & 16'hffff;
+    return (difference >= 16'h8000) ? 0 : difference;
+  endfunction
 
   function automatic string event_key(input wt_event_e kind, input int story, input int rule,
                                       input int tmpl, input int delay, input int at_cycle);
@@ -231,14 +242,15 @@ module tb_wt_ord;
                      at_cycle & 16'hffff);
   endfunction
 
-  function automatic void m_log(input wt_event_e kind, input m_order_t o, input int delay,
-                                input int at_cycle);
-    m_events.push_back(event_key(kind, o.story, o.rule, o.tmpl, delay, at_cycle));
+  function automatic void m_log(input wt_event_e kind, input m_order_t o, input int at_cycle,
+                                input bit replay = 0);
+    m_events.push_back(event_key(kind, o.story, o.rule, o.tmpl, delay_of(at_cycle, o.stamp),
+                                 at_cycle));
     case (kind)
       WT_EV_ORDER: m_counts[WT_CNT_ORDERS]++;
       WT_EV_ORDER_LATE: begin
         m_counts[WT_CNT_ORDERS]++;
-        m_counts[WT_CNT_ORDERS_LATE]++;
+        if (!replay) m_counts[WT_CNT_ORDERS_LATE]++;
       end
       WT_EV_CUT: m_counts[WT_CNT_CUT]++;
       WT_EV_CAP_STORY: m_counts[WT_CNT_CAP_STORY]++;
@@ -265,13 +277,17 @@ module tb_wt_ord;
       end
     end
     m_second_count = 0;
+    m_newest = 0;
     m_id_loaded = 0;
     for (int l = 0; l < 2; l++) begin
       m_held_first_valid[l] = 0;
+      m_held_full[l] = 0;
       m_held_vec_valid[l] = 0;
       m_cur_valid[l] = 0;
-      m_unret_valid[l] = 0;
-      m_open[l] = '{default: 0};
+      m_open[l].valid = 0;
+      m_open[l].list.delete();
+      m_drain_left[l] = 0;
+      m_drain_extra[l] = 0;
       m_exp_decide_valid[l] = 0;
     end
     m_firstq.delete();
@@ -288,7 +304,13 @@ module tb_wt_ord;
     m_error_beat_at = -1;
   endfunction
 
+  function automatic bit m_stale(input int number);
+    return ((m_newest - number) & 255) >= StaleAge;
+  endfunction
+
+  // a bad verdict in this cycle for a story that is not stale
   function automatic bit m_hit(input int number);
+    if (m_stale(number)) return 0;
     for (int l = 0; l < 2; l++) begin
       if (verdict[l].valid && verdict[l].fcs_bad && int'(verdict[l].story) == number) return 1;
     end
@@ -299,6 +321,10 @@ module tb_wt_ord;
     int slack;
     slack = (at_cycle + 2 - stamp - N) & 16'hffff;
     return slack < 16'h8000;
+  endfunction
+
+  function automatic bit due_next(input int stamp, input int at_cycle);
+    return ((stamp + N) & 16'hffff) == ((at_cycle + 3) & 16'hffff);
   endfunction
 
   function automatic int lowest(input bit [255:0] rules);
@@ -341,6 +367,7 @@ module tb_wt_ord;
     return beat;
   endfunction
 
+  // kind: 1 first order, 2 replay, 3 further order; picked in cycle at_cycle for its slot
   function automatic void m_start(input m_order_t o, input int kind, input int at_cycle);
     m_rec_t rec;
     int length;
@@ -360,12 +387,9 @@ module tb_wt_ord;
     rec.ended = 0;
     rec.end_kind = WT_EV_ORDER;
     rec.first = (kind == 1);
-    rec.due_ref = (kind == 1) ? o.stamp + N : at_cycle + 2;
-    if (kind == 2) begin
-      rec.order_id = m_replay_id;
-    end else begin
-      rec.order_id = m_id_now;
-    end
+    rec.replay = (kind == 2);
+    rec.stale = 0;
+    rec.order_id = (kind == 2) ? m_replay_id : m_id_now;
     for (int w = 0; w < rec.words; w++) m_beat[rec.start+w] = m_make_beat(rec, w);
     m_recs.push_back(rec);
   endfunction
@@ -389,6 +413,7 @@ module tb_wt_ord;
     o.tmpl = m_map_tmpl[vec.base.bank][rule];
     o.oneshot = m_map_oneshot[vec.base.bank][rule];
     o.first = 0;
+    o.retracted = 0;
     return o;
   endfunction
 
@@ -399,17 +424,18 @@ module tb_wt_ord;
     bit [255:0] rearm_next;
     bit held_first_next_valid[2];
     m_order_t held_first_next[2];
+    bit held_full_next[2];
     bit held_vec_next_valid[2];
     m_vec_t held_vec_next[2];
-    int first_count_start;
+    int first_waiting;
     int further_count_start;
     bit taken[2];
-    bit share_full[2];
-    m_vec_t intake_vec[2];
-    bit intake_valid[2];
+    bit first_soon;
+    bit first_head_picked;
+    bit further_head_picked;
+    bit replay_picked;
     m_order_t further_new[$];
     int issuing;
-    bit [255:0] complete_rules[2];
 
     rearm_next = '0;
     // the order counter restarts whenever the active base changes
@@ -417,63 +443,70 @@ module tb_wt_ord;
     m_order_id = m_id_now;
     pin_sync = m_pin_history[1];
     kill_now = m_kill_q || pin_sync || kill_set;
-    first_count_start = m_firstq.size();
     further_count_start = m_furtherq.size();
+    first_soon = 0;
 
-    // completion on the port in this cycle
-    for (int l = 0; l < 2; l++) complete_rules[l] = '0;
+    // complete orders: natural last beat on the port in this cycle
     foreach (m_recs[i]) begin
       if (!m_recs[i].ended && m_recs[i].natural_end == c) begin
         m_completed[$sformatf("%0d.%0d", m_recs[i].o.story, m_recs[i].o.rule)] = 1;
+        if (m_recs[i].o.rule == 1) begin
+          m_completed_id[m_recs[i].o.story_id] = 1;
+          completed_story_count[m_recs[i].o.story_id] = story_counter;
+        end
         for (int l = 0; l < 2; l++) begin
           if (m_open[l].valid && m_recs[i].o.lane == l && m_recs[i].o.story == m_open[l].story) begin
             m_open[l].done[m_recs[i].o.rule] = 1;
+            if (m_open[l].list.size() < DoneKept) m_open[l].list.push_back(m_recs[i].o);
+            else m_open[l].extra++;
           end
         end
       end
     end
 
-    // verdicts
+    // verdicts: decide, and the unretractable records of complete orders
     for (int l = 0; l < 2; l++) begin
       bit match;
+      bit busy;
+      busy = m_drain_left[l] > 0 || m_drain_extra[l] > 0;
+      if (m_drain_left[l] > 0) m_drain_left[l]--;
+      else if (m_drain_extra[l] > 0) m_drain_extra[l]--;
       match = verdict[l].valid && m_open[l].valid && m_open[l].story == int'(verdict[l].story);
       m_exp_decide_valid[l] = verdict[l].valid;
       m_exp_decide_story[l] = verdict[l].story;
       m_exp_decide_close[l] = match && m_open[l].done != 0;
       if (match && verdict[l].fcs_bad && m_open[l].done != 0) begin
-        m_vec_t vec;
-        vec.mode = ModeUnretract;
-        vec.drop_first = 0;
-        vec.rules = m_open[l].done;
-        vec.base = '{default: 0};
-        vec.base.story = m_open[l].story;
-        vec.base.lane = l;
-        vec.base.feed = m_open[l].feed;
-        vec.base.seq = m_open[l].seq;
-        vec.base.story_id = m_open[l].story_id;
-        vec.base.tod_frame = m_open[l].tod_frame;
-        vec.base.bank = m_open[l].bank;
-        vec.base.tver = m_open[l].tver;
-        m_unret_pending[l] = 1;
-        m_unret_new[l] = vec;
-      end else begin
-        m_unret_pending[l] = 0;
+        int lost;
+        lost = m_open[l].extra;
+        if (!busy) begin
+          foreach (m_open[l].list[i]) m_log(WT_EV_UNRETRACTABLE, m_open[l].list[i], c);
+          m_drain_left[l]  = m_open[l].list.size();
+          m_drain_extra[l] = m_open[l].extra;
+        end else begin
+          lost += m_open[l].list.size();
+          m_drain_extra[l] += lost;
+        end
+        m_counts[WT_CNT_UNRETRACTABLE] += lost;
       end
     end
 
-    // intake of fires in this cycle
+    // INTAKE
+    // A first order is created if the share has room at the start of the cycle, counting
+    // the held first orders and lane A's first order of this cycle.
+    first_waiting = m_firstq.size() + m_held_first_valid[0] + m_held_first_valid[1];
     for (int l = 0; l < 2; l++) begin
       held_first_next_valid[l] = 0;
-      held_vec_next_valid[l]   = 0;
+      held_full_next[l] = 0;
+      held_vec_next_valid[l] = 0;
       if (fire[l].valid) begin
         int n;
         bit bad_now;
-        bit first;
+        bit candidate;
         m_order_t base;
         bit [255:0] rest;
         n = fire[l].story;
         bad_now = m_bad[n] || m_hit(n);
-        first = !m_story[n].fired;
+        candidate = !m_story[n].fired && !bad_now;
         m_story[n].fired = 1;
         base = '{default: 0};
         base.story = n;
@@ -487,21 +520,27 @@ module tb_wt_ord;
         base.stamp = fire[l].stamp;
         base.tod_trigger = tod_value(fire[l].stamp);
         rest = fire[l].rules;
-        if (first && !bad_now) begin
+        if (candidate) begin
           int r0;
           r0 = lowest(rest);
-          held_first_next_valid[l] = 1;
           held_first_next[l] = base;
           held_first_next[l].rule = r0;
           held_first_next[l].tmpl = m_map_tmpl[base.bank][r0];
           held_first_next[l].oneshot = m_map_oneshot[base.bank][r0];
           held_first_next[l].first = 1;
+          if (!m_stale(n) && first_waiting < 8) begin
+            held_first_next_valid[l] = 1;
+            first_waiting++;
+            if (due_next(fire[l].stamp, c)) first_soon = 1;
+          end else begin
+            held_full_next[l] = 1;
+          end
           rest[r0] = 0;
         end
         if (rest != 0) begin
           held_vec_next_valid[l] = 1;
           held_vec_next[l].mode = bad_now ? ModeRetract : ModeEnqueue;
-          held_vec_next[l].drop_first = 0;
+          held_vec_next[l].at = c;
           held_vec_next[l].rules = rest;
           held_vec_next[l].base = base;
         end
@@ -509,20 +548,25 @@ module tb_wt_ord;
       end
     end
 
-    // held intake: verdict in this cycle
+    // held stage: verdict in this cycle, first orders not created
     for (int l = 0; l < 2; l++) begin
+      if (m_held_full[l]) m_log(WT_EV_QUEUE_FULL, m_held_first[l], m_held_cycle);
       if (m_held_first_valid[l]) begin
         m_held_first[l].retracted = m_hit(m_held_first[l].story);
         if (m_held_first[l].retracted && m_held_first[l].oneshot)
           rearm_next[m_held_first[l].rule] = 1;
+        if (due_next(m_held_first[l].stamp, c)) first_soon = 1;
       end
-      if (m_held_vec_valid[l] && m_hit(m_held_vec[l].base.story)) begin
+      if (m_held_vec_valid[l] && m_held_vec[l].mode == ModeEnqueue &&
+          m_hit(m_held_vec[l].base.story)) begin
         m_held_vec[l].mode = ModeRetract;
+        m_held_vec[l].at = c;
         rearm_next |= m_held_vec[l].rules & oneshot_mask(m_held_vec[l].base.bank);
       end
     end
+    if (m_firstq.size() != 0 && due_next(m_firstq[0].stamp, c)) first_soon = 1;
 
-    // queued entries, vectors and the replay: verdict in this cycle
+    // queued entries, records and the replay: verdict in this cycle
     foreach (m_firstq[i]) begin
       if (m_hit(m_firstq[i].story)) begin
         if (!m_firstq[i].retracted && m_firstq[i].oneshot) rearm_next[m_firstq[i].rule] = 1;
@@ -554,14 +598,87 @@ module tb_wt_ord;
       if (!m_replay.retracted && m_replay.oneshot) rearm_next[m_replay.rule] = 1;
     end
 
-    // START DECISION
+    // EXPANDERS
+    for (int l = 0; l < 2; l++) begin
+      int source;  // 0 none, 1 current, 2 vector, 3 intake
+      m_vec_t work;
+      int vq_size;
+      vq_size = (l == 0) ? m_vq0.size() : m_vq1.size();
+      source  = 0;
+      if (m_cur_valid[l]) begin
+        source = 1;
+        work   = m_cur[l];
+      end else if (vq_size != 0) begin
+        source = 2;
+        work   = (l == 0) ? m_vq0[0] : m_vq1[0];
+      end else if (m_held_vec_valid[l]) begin
+        source = 3;
+        work   = m_held_vec[l];
+      end
+      // a record that is not taken up waits, or is dropped whole when 4 wait
+      if (m_held_vec_valid[l] && source != 3) begin
+        if (vq_size < 4 || source == 2) begin
+          if (l == 0) m_vq0.push_back(m_held_vec[l]);
+          else m_vq1.push_back(m_held_vec[l]);
+        end else begin
+          m_log(WT_EV_QUEUE_FULL, m_entry(m_held_vec[l], lowest(m_held_vec[l].rules)), c);
+        end
+      end
+      if (source == 2) begin
+        if (l == 0) void'(m_vq0.pop_front());
+        else void'(m_vq1.pop_front());
+      end
+      if (source != 0) begin
+        int r;
+        m_order_t entry;
+        r = lowest(work.rules);
+        entry = m_entry(work, r);
+        if (m_stale(work.base.story)) begin
+          m_log(WT_EV_QUEUE_FULL, entry, c);
+          m_cur_valid[l] = 0;
+        end else begin
+          if (work.mode == ModeEnqueue && m_hit(work.base.story)) begin
+            work.mode = ModeRetract;
+            work.at = c;
+          end
+          if (work.mode == ModeRetract) begin
+            m_log(WT_EV_RETRACTED, entry, work.at);
+          end else if (further_count_start + further_new.size() < 24) begin
+            further_new.push_back(entry);
+          end else begin
+            m_log(WT_EV_QUEUE_FULL, entry, c);
+          end
+          work.rules[r] = 0;
+          m_cur_valid[l] = (work.rules != 0);
+          m_cur[l] = work;
+        end
+      end
+    end
+    foreach (m_vq0[i])
+    if (m_vq0[i].mode == ModeEnqueue && m_hit(m_vq0[i].base.story)) begin
+      m_vq0[i].mode = ModeRetract;
+      m_vq0[i].at   = c;
+    end
+    foreach (m_vq1[i])
+    if (m_vq1[i].mode == ModeEnqueue && m_hit(m_vq1[i].base.story)) begin
+      m_vq1[i].mode = ModeRetract;
+      m_vq1[i].at   = c;
+    end
+
+    // START DECISION, for the slot two cycles on
     issuing = -1;
     foreach (m_recs[i]) if (!m_recs[i].ended && m_recs[i].natural_end >= c + 2) issuing = i;
     taken = '{0, 0};
+    first_head_picked = 0;
+    further_head_picked = 0;
+    replay_picked = 0;
     begin
       m_order_t candidate;
+      m_order_t further;
       bit have_first;
-      int source;  // 0 queue, 1 lane A intake, 2 lane B intake
+      bit have_further;
+      bit further_from_queue;
+      int source;  // 0 queue, 1 lane A held, 2 lane B held
       int winner;  // 0 none, 1 first, 2 replay, 3 further
       m_order_t w;
       bit stream_free;
@@ -575,43 +692,58 @@ module tb_wt_ord;
         candidate = m_held_first[1];
         source = 2;
       end else have_first = 0;
+      have_further = 1;
+      further_from_queue = 1;
+      if (m_furtherq.size() != 0) further = m_furtherq[0];
+      else if (further_new.size() != 0) begin
+        further = further_new[0];
+        further_from_queue = 0;
+      end else have_further = 0;
       winner = 0;
       if (have_first && due_reached(candidate.stamp, c)) begin
         winner = 1;
         w = candidate;
-      end else if (m_replay_valid) begin
+      end else if (m_replay_valid && !first_soon) begin
         winner = 2;
         w = m_replay;
-      end else if (m_furtherq.size() != 0 && due_reached(m_furtherq[0].stamp, c)) begin
+      end else if (have_further && due_reached(further.stamp, c) && !first_soon) begin
         winner = 3;
-        w = m_furtherq[0];
+        w = further;
       end
-      stream_free = (winner == 1) ? !(issuing >= 0 && m_recs[issuing].first) : (issuing < 0);
+      stream_free = (winner == 1) ?
+          !(issuing >= 0 && (m_recs[issuing].first || m_recs[issuing].replay)) : (issuing < 0);
       if (winner != 0 && stream_free) begin
         int second_now;
         wt_event_e drop_kind;
         bit drop;
         second_now = second_tick ? 0 : m_second_count;
         drop = 1;
-        if (w.retracted || m_hit(w.story)) drop_kind = WT_EV_RETRACTED;
+        if (!m_stale(w.story) && (w.retracted || m_hit(w.story))) drop_kind = WT_EV_RETRACTED;
+        else if (m_stale(w.story)) drop_kind = WT_EV_QUEUE_FULL;
         else if (kill_now) drop_kind = WT_EV_KILLED;
         else if (winner != 2 && m_story_count[w.story] >= settings.story_cap)
           drop_kind = WT_EV_CAP_STORY;
         else if (winner != 2 && second_now >= settings.second_cap) drop_kind = WT_EV_CAP_SECOND;
         else drop = 0;
         if (winner == 1) begin
-          if (source == 0) void'(m_firstq.pop_front());
-          else taken[source-1] = 1;
+          if (source == 0) begin
+            void'(m_firstq.pop_front());
+            first_head_picked = 1;
+          end else taken[source-1] = 1;
         end else if (winner == 2) begin
           m_replay_valid = 0;
-        end else begin
+          replay_picked = 1;
+        end else if (further_from_queue) begin
           void'(m_furtherq.pop_front());
+          further_head_picked = 1;
+        end else begin
+          void'(further_new.pop_front());
         end
         if (drop) begin
-          m_log(drop_kind, w, 0, c);
+          m_log(drop_kind, w, c + 2);
         end else begin
           if (winner == 1 && issuing >= 0 && !m_hit(m_recs[issuing].o.story)) begin
-            // the order on the stream is cut and replayed after the first order
+            // the further order being sent is cut and replayed after the first order
             m_cut(issuing, WT_EV_CUT, c);
             m_replay_valid = 1;
             m_replay = m_recs[issuing].o;
@@ -630,121 +762,37 @@ module tb_wt_ord;
       end
     end
 
-    // cuts of orders on the stream by a verdict or kill
+    // stale heads and a stale replay leave without a pick
+    if (!first_head_picked && m_firstq.size() != 0 && m_stale(m_firstq[0].story)) begin
+      m_log(WT_EV_QUEUE_FULL, m_firstq[0], c);
+      void'(m_firstq.pop_front());
+    end
+    if (!further_head_picked && m_furtherq.size() != 0 && m_stale(m_furtherq[0].story)) begin
+      m_log(WT_EV_QUEUE_FULL, m_furtherq[0], c);
+      void'(m_furtherq.pop_front());
+    end
+    if (!replay_picked && m_replay_valid && m_stale(m_replay.story)) begin
+      m_log(WT_EV_QUEUE_FULL, m_replay, c);
+      m_replay_valid = 0;
+    end
+
+    // cuts of orders being sent, by a verdict or the sticky kill
     foreach (m_recs[i]) begin
       bit endable;
+      if (m_stale(m_recs[i].o.story)) m_recs[i].stale = 1;
       endable = !m_recs[i].ended && m_recs[i].natural_end > c && m_recs[i].start <= c + 1;
-      if (endable && m_hit(m_recs[i].o.story)) begin
+      if (endable && !m_recs[i].stale && m_hit(m_recs[i].o.story)) begin
         if (m_recs[i].o.oneshot) rearm_next[m_recs[i].o.rule] = 1;
         m_cut(i, WT_EV_RETRACTED, c);
-      end else if (endable && kill_now) begin
+      end else if (endable && m_kill_q) begin
         m_cut(i, WT_EV_KILLED, c);
       end
     end
 
-    // first orders not started go to the queue
-    begin
-      int written;
-      written = 0;
-      for (int l = 0; l < 2; l++) begin
-        share_full[l] = 0;
-        if (m_held_first_valid[l] && !taken[l]) begin
-          if (first_count_start + written < 8) begin
-            m_firstq.push_back(m_held_first[l]);
-            written++;
-          end else begin
-            share_full[l] = 1;
-          end
-        end
-      end
-    end
-
-    // EXPANDERS
+    // held first orders not picked go to the queue, created further orders after them
     for (int l = 0; l < 2; l++) begin
-      intake_valid[l] = m_held_vec_valid[l] || share_full[l];
-      intake_vec[l]   = m_held_vec[l];
-      if (share_full[l]) begin
-        if (!m_held_vec_valid[l]) begin
-          intake_vec[l].base  = m_held_first[l];
-          intake_vec[l].rules = '0;
-          intake_vec[l].mode  = m_held_first[l].retracted ? ModeRetract : ModeEnqueue;
-        end
-        intake_vec[l].rules[m_held_first[l].rule] = 1;
-        intake_vec[l].drop_first = 1;
-      end
+      if (m_held_first_valid[l] && !taken[l]) m_firstq.push_back(m_held_first[l]);
     end
-    for (int l = 0; l < 2; l++) begin
-      int source;  // 0 none, 1 current, 2 unret, 3 vector, 4 intake
-      m_vec_t work;
-      int mode;
-      int r;
-      m_order_t entry;
-      int vq_size;
-      vq_size = (l == 0) ? m_vq0.size() : m_vq1.size();
-      source  = 0;
-      if (m_cur_valid[l]) begin
-        source = 1;
-        work   = m_cur[l];
-      end else if (m_unret_valid[l]) begin
-        source = 2;
-        work   = m_unret[l];
-      end else if (vq_size != 0) begin
-        source = 3;
-        work   = (l == 0) ? m_vq0[0] : m_vq1[0];
-      end else if (intake_valid[l]) begin
-        source = 4;
-        work   = intake_vec[l];
-      end
-      // intake vector waits in the vector buffer or overflows
-      if (intake_valid[l] && source != 4) begin
-        if (vq_size < 4 || source == 3) begin
-          if (l == 0) m_vq0.push_back(intake_vec[l]);
-          else m_vq1.push_back(intake_vec[l]);
-        end else begin
-          m_order_t o;
-          o = m_entry(intake_vec[l], lowest(intake_vec[l].rules));
-          m_log(intake_vec[l].mode == ModeRetract ? WT_EV_RETRACTED : WT_EV_QUEUE_FULL, o, 0, c);
-        end
-      end
-      if (source == 3) begin
-        if (l == 0) void'(m_vq0.pop_front());
-        else void'(m_vq1.pop_front());
-      end
-      if (source == 2) m_unret_valid[l] = 0;
-      if (source != 0) begin
-        mode = work.mode;
-        if (mode == ModeEnqueue && m_hit(work.base.story)) mode = ModeRetract;
-        r = lowest(work.rules);
-        entry = m_entry(work, r);
-        entry.retracted = (mode == ModeRetract);
-        if (mode == ModeEnqueue && !work.drop_first && further_count_start + further_new.size() < 24) begin
-          further_new.push_back(entry);
-        end else if (mode == ModeRetract) begin
-          m_log(WT_EV_RETRACTED, entry, 0, c);
-        end else if (mode == ModeUnretract) begin
-          m_log(WT_EV_UNRETRACTABLE, entry, 0, c);
-        end else begin
-          m_log(WT_EV_QUEUE_FULL, entry, 0, c);
-        end
-        work.rules[r] = 0;
-        work.mode = mode;
-        work.drop_first = 0;
-        m_cur_valid[l] = (work.rules != 0);
-        m_cur[l] = work;
-      end
-      if (m_unret_pending[l]) begin
-        if (!m_unret_valid[l]) begin
-          m_unret_valid[l] = 1;
-          m_unret[l] = m_unret_new[l];
-        end else begin
-          m_counts[WT_CNT_EVENTS_DROPPED]++;
-        end
-      end
-    end
-    foreach (m_vq0[i])
-    if (m_vq0[i].mode == ModeEnqueue && m_hit(m_vq0[i].base.story)) m_vq0[i].mode = ModeRetract;
-    foreach (m_vq1[i])
-    if (m_vq1[i].mode == ModeEnqueue && m_hit(m_vq1[i].base.story)) m_vq1[i].mode = ModeRetract;
     foreach (further_new[i]) m_furtherq.push_back(further_new[i]);
     if (m_replay_valid && m_hit(m_replay.story)) m_replay.retracted = 1;
 
@@ -752,13 +800,14 @@ module tb_wt_ord;
     foreach (m_recs[i]) begin
       if (m_recs[i].start == c) begin
         int delay;
-        delay = (c - m_recs[i].due_ref) & 16'hffff;
-        m_log(delay == 0 ? WT_EV_ORDER : WT_EV_ORDER_LATE, m_recs[i].o, delay, c);
+        delay = delay_of(c, m_recs[i].o.stamp);
+        m_log((delay == 0 && !m_recs[i].replay) ? WT_EV_ORDER : WT_EV_ORDER_LATE, m_recs[i].o, c,
+              m_recs[i].replay);
       end
     end
     for (int i = m_recs.size() - 1; i >= 0; i--) begin
       if (m_recs[i].end_cycle == c) begin
-        if (m_recs[i].ended) m_log(m_recs[i].end_kind, m_recs[i].o, 0, c);
+        if (m_recs[i].ended) m_log(m_recs[i].end_kind, m_recs[i].o, c);
         m_recs.delete(i);
       end
     end
@@ -787,29 +836,26 @@ module tb_wt_ord;
         };
         m_bad[n] = 0;
         m_story_count[n] = 0;
-        m_open[l] = '{
-            valid: 1,
-            story: n,
-            lane: l,
-            feed: story[l].feed,
-            seq: story[l].seq,
-            story_id: story[l].story_id,
-            tod_frame: story[l].tod_frame,
-            bank: story[l].ver.rules,
-            tver: story[l].ver.tmpl,
-            done: '0
-        };
+        m_open[l].valid = 1;
+        m_open[l].story = n;
+        m_open[l].done = '0;
+        m_open[l].list.delete();
+        m_open[l].extra = 0;
       end
     end
+    if (story[1].valid) m_newest = story[1].story;
+    else if (story[0].valid) m_newest = story[0].story;
     m_id_loaded = 1;
     m_base_seen = settings.order_id_base;
     m_kill_q = pin_sync || kill_set || (m_kill_q && !kill_clear);
     m_pin_history[1] = m_pin_history[0];
     m_pin_history[0] = kill_pin;
     m_exp_rearm = rearm_next;
+    m_held_cycle = c;
     for (int l = 0; l < 2; l++) begin
       m_held_first_valid[l] = held_first_next_valid[l];
       m_held_first[l] = held_first_next[l];
+      m_held_full[l] = held_full_next[l];
       m_held_vec_valid[l] = held_vec_next_valid[l];
       m_held_vec[l] = held_vec_next[l];
     end
@@ -853,6 +899,14 @@ module tb_wt_ord;
   function automatic void stall_event(input wt_event_t e);
     int delay;
     if (model_on || !(e.kind == WT_EV_ORDER || e.kind == WT_EV_ORDER_LATE)) return;
+    // every order and replay: delay from its due cycle to the acceptance of its first beat
+    if (stall_due.exists(e.story)) begin
+      delay = (int'(e.cycle) - stall_due[e.story]) & 16'hffff;
+      if (int'(e.delay) != delay || (delay != 0 && e.kind != WT_EV_ORDER_LATE)) begin
+        fail($sformatf("stalls: order %0d of story %0d accepted %0d cycles late logged as %s delay %0d",
+                       e.rule, e.story, delay, e.kind.name(), e.delay));
+      end
+    end
     if (!stall_first_rule.exists(e.story) || stall_first_rule[e.story] != int'(e.rule)) return;
     if (stall_first_logged.exists(e.story)) return;
     stall_first_logged[e.story] = 1;
@@ -875,6 +929,7 @@ module tb_wt_ord;
   int debug_to = -1;
   string dut_events[$];
   wt_event_t dut_log[$];
+  int story_count_at[$];  // running story count when each record was read
   longint dut_counts[32];
   int port_beats = 0;
   int first_orders_on_time = 0;
@@ -892,6 +947,7 @@ module tb_wt_ord;
         e = event_out.event_rec;
         dut_events.push_back(event_key(e.kind, e.story, e.rule, e.tmpl, e.delay, e.cycle));
         dut_log.push_back(e);
+        story_count_at.push_back(story_counter);
         if ((e.kind == WT_EV_ORDER || e.kind == WT_EV_ORDER_LATE) && e.tod_fire != tod_value(
                 e.cycle
             )) begin
@@ -1086,6 +1142,9 @@ module tb_wt_ord;
     story[lane].category = 6'($urandom);
     story[lane].seq = {$urandom, $urandom};
     story[lane].story_id = {$urandom, $urandom};
+    story_index_of[story[lane].story_id] = story_counter;
+    current_story_id[number] = story[lane].story_id;
+    story_ids_of[number][story[lane].story_id] = 1;
     story[lane].hl_length = 9'd64;
     story[lane].ver = ver;
     story[lane].tod_frame = {$urandom, $urandom};
@@ -1099,6 +1158,10 @@ module tb_wt_ord;
     fire[lane].story = 8'(number);
     fire[lane].stamp = 16'(now - 77 - lateness);
     fire[lane].rules = rules;
+    for (int r = 0; r < 256; r++) begin
+      if (rules[r] && current_story_id.exists(number))
+        fired_stamp[stamp_key(current_story_id[number], r)] = (now - 77 - lateness) & 16'hffff;
+    end
   endtask
 
   task automatic put_verdict(input int lane, input int number, input bit bad);
@@ -1298,7 +1361,8 @@ module tb_wt_ord;
     drain(3000);
   endtask
 
-  // Issue 9 case 3: a due first order cuts a replay, which is then replayed again.
+  // A due first order cuts a further order once. The replay is never cut again: a first
+  // order due while it is being sent waits and is late.
   task automatic test_replay_cut();
     int lengths[$];
     int a;
@@ -1316,13 +1380,15 @@ module tb_wt_ord;
     tick();
     start_story(0, c);
     repeat (4) tick();
-    put_fire(0, c, 256'h8, 0);  // due while the replay is on the stream
+    put_fire(0, c, 256'h8, 0);  // due while the replay is being sent
     tick();
     drain(400);
-    expect_events("replay cut", WT_EV_CUT, 2, a);
-    expect_events("replay cut", WT_EV_ORDER, 4, a);  // first order, further order and two replays
+    expect_events("replay cut", WT_EV_CUT, 1, a);
+    expect_events("replay cut", WT_EV_ORDER, 1, a, 0);
+    expect_events("replay cut", WT_EV_ORDER_LATE, 1, a, 2);  // further order behind the first
+    expect_events("replay cut", WT_EV_ORDER_LATE, 2, a);  // and its replay
     expect_events("replay cut", WT_EV_ORDER, 1, b, 0);
-    expect_events("replay cut", WT_EV_ORDER, 1, c, 0);
+    expect_events("replay cut", WT_EV_ORDER_LATE, 1, c, 13);  // waits for the whole replay
     if (!m_completed.exists($sformatf("%0d.1", a))) fail("replayed order never completed");
   endtask
 
@@ -1394,7 +1460,9 @@ module tb_wt_ord;
       expect_events("bad FCS with the last beat presented", WT_EV_RETRACTED, 0, s3);
       expect_events("bad FCS after the order", WT_EV_UNRETRACTABLE, 1, s4);
       expect_events("bad FCS after the order", WT_EV_RETRACTED, 1, s4);
-      expect_events("good copy", WT_EV_ORDER, 2, s5);
+      // the further order follows the first order and is late
+      expect_events("good copy", WT_EV_ORDER, 1, s5);
+      expect_events("good copy", WT_EV_ORDER_LATE, 1, s5);
     end
   endtask
 
@@ -1411,7 +1479,7 @@ module tb_wt_ord;
       fail($sformatf("%s: decide close %0d, expected %0d", what, decide_close[number], close));
   endtask
 
-  // Issue 9 case 5: the verdict of story 16 leaves story 0's queued orders alone.
+  // The verdict of the story 16 numbers on leaves the queued orders of the old story alone.
   task automatic test_slot_reuse();
     int lengths[$];
     int first_story;
@@ -1513,7 +1581,8 @@ module tb_wt_ord;
     tick();
     drain(100);
     expect_events("story cap 2", WT_EV_CAP_STORY, 2, n);
-    expect_events("story cap 2", WT_EV_ORDER, 2, n);
+    expect_events("story cap 2", WT_EV_ORDER, 1, n);
+    expect_events("story cap 2", WT_EV_ORDER_LATE, 1, n, 1);
     settings.story_cap = 0;
     start_story(1, n);
     tick();
@@ -1537,7 +1606,8 @@ module tb_wt_ord;
     tick();
     drain(100);
     expect_events("second cap", WT_EV_CAP_SECOND, 1);
-    expect_events("second cap", WT_EV_ORDER, 3 + 2 + 2);
+    if (dut_event_count(WT_EV_ORDER) + dut_event_count(WT_EV_ORDER_LATE) != 3 + 2 + 2)
+      fail("second cap: orders started differ from 7");
     settings.second_cap = 16'hffff;
   endtask
 
@@ -1658,6 +1728,10 @@ module tb_wt_ord;
     int n;
     lengths  = {40, 128, 16, 8};
     model_on = 0;
+    stall_orders_fired = 0;
+    stall_orders_done = 0;
+    stall_first_seen = 0;
+    stall_first_late = 0;
     stall_due.delete();
     stall_first_rule.delete();
     stall_first_logged.delete();
@@ -1708,6 +1782,307 @@ module tb_wt_ord;
       held_valid = 0;
     end
   end
+
+  // Trigger stamp and story ID of each fired (story number, rule), for the record checks
+  int fired_stamp[string];
+  int story_index_of[longint];  // story ID -> running story count at its start
+  bit story_ids_of[int][longint];  // story number -> story IDs it has carried
+
+  function automatic bit story_id_of_event_ok(input wt_event_t e);
+    return story_ids_of.exists(e.story) && story_ids_of[e.story].exists(e.story_id);
+  endfunction
+
+  longint current_story_id[int];  // story number -> story ID of its latest story
+
+  function automatic string order_key(input int number, input int rule);
+    return $sformatf("%0d.%0d", number, rule);
+  endfunction
+
+  function automatic string stamp_key(input longint story_id, input int rule);
+    return $sformatf("%0h.%0d", story_id, rule);
+  endfunction
+
+  // Every order record carries delay = cycle - (stamp + 80), 0 when the record comes first.
+  function automatic void check_delays(input string what);
+    foreach (dut_log[i]) begin
+      int expected;
+      int difference;
+      string key;
+      if (dut_log[i].kind > WT_EV_UNRETRACTABLE) continue;
+      key = stamp_key(dut_log[i].story_id, dut_log[i].rule);
+      if (!fired_stamp.exists(key)) continue;
+      difference = (int'(dut_log[i].cycle) - fired_stamp[key] - N) & 16'hffff;
+      expected = (difference >= 16'h8000) ? 0 : difference;
+      if (int'(dut_log[i].delay) != expected) begin
+        fail($sformatf("%s: %s of story %0d rule %0d at cycle %0d has delay %0d, expected %0d",
+                       what, dut_log[i].kind.name(), dut_log[i].story, dut_log[i].rule,
+                       dut_log[i].cycle, dut_log[i].delay, expected));
+      end
+      if (dut_log[i].kind != WT_EV_ORDER && dut_log[i].kind != WT_EV_ORDER_LATE &&
+          dut_log[i].tod_fire != '0) begin
+        fail($sformatf("%s: %s carries a fire stamp", what, dut_log[i].kind.name()));
+      end
+    end
+  endfunction
+
+  function automatic int dut_events_at(input wt_event_e kind, input int number, input int rule,
+                                       input int at_cycle);
+    int n;
+    n = 0;
+    foreach (dut_log[i]) begin
+      if (dut_log[i].kind == kind && int'(dut_log[i].story) == number &&
+          int'(dut_log[i].rule) == rule && int'(dut_log[i].cycle) == (at_cycle & 16'hffff)) n++;
+    end
+    return n;
+  endfunction
+
+  // A further order on a free stream leaves in its due cycle, and the further orders of one
+  // fire follow back to back in rule order.
+  task automatic test_further_on_time();
+    int lengths[$];
+    int n;
+    int due;
+    lengths = {8, 8, 8, 8, 8};
+    setup_tables(lengths, 0);
+    start_story(0, n);
+    tick();
+    put_fire(0, n, 256'h1, 0);
+    tick();
+    repeat (20) tick();
+    first_beat_cycle.delete();
+    put_fire(0, n, 256'h1c, 0);  // further orders 2, 3 and 4
+    due = now + 3;
+    tick();
+    drain(100);
+    for (int r = 2; r <= 4; r++) begin
+      string key;
+      key = $sformatf("%0d", r);
+      if (!first_beat_cycle.exists(key) || first_beat_cycle[key] != due + r - 2) begin
+        fail($sformatf("further order %0d not in cycle %0d", r, due + r - 2));
+      end
+    end
+    // the three further orders share one due cycle, so the second and third are late
+    expect_events("further on time", WT_EV_ORDER, 2, n, 0);
+    expect_events("further on time", WT_EV_ORDER_LATE, 1, n, 1);
+    expect_events("further on time", WT_EV_ORDER_LATE, 1, n, 2);
+  endtask
+
+  // Record delays and stamps: CUT, QUEUE_FULL, RETRACTED and UNRETRACTABLE carry the cycle
+  // and delay the specification gives.
+  task automatic test_record_stamps();
+    int lengths[$];
+    int a;
+    int b;
+    int v;
+    int r;
+    for (int t = 0; t < 40; t++) lengths.push_back(128);
+    lengths[1] = 8;
+    setup_tables(lengths, 0);
+    // a long fire: further orders created after their due cycle, some finding the queue full
+    start_story(0, a);
+    tick();
+    put_fire(0, a, {216'h0, 40'hff_ffff_fffd}, 0);  // rule 0 first, rules 2 to 39 further
+    tick();
+    repeat (20) tick();
+    // a first order cuts the first further order of story a
+    start_story(1, b);
+    tick();
+    put_fire(1, b, 256'h2, 0);
+    tick();
+    repeat (30) tick();
+    // bad verdict with the first order of b complete: UNRETRACTABLE in cycle v
+    put_verdict(1, b, 1);
+    v = now;
+    tick();
+    repeat (3) tick();
+    // a later fire of b: RETRACTED in its arrival cycle
+    put_fire(1, b, 256'h8, 0);
+    r = now;
+    tick();
+    // bad verdict for a: its queued orders are dropped when picked
+    repeat (20) tick();
+    put_verdict(0, a, 1);
+    tick();
+    drain(3000);
+    if (dut_event_count(WT_EV_QUEUE_FULL, a) == 0) fail("record stamps: no QUEUE_FULL record");
+    if (dut_event_count(WT_EV_CUT, a) != 1) fail("record stamps: no single CUT record");
+    if (dut_events_at(WT_EV_UNRETRACTABLE, b, 1, v) != 1)
+      fail("record stamps: UNRETRACTABLE not in the verdict cycle");
+    if (dut_events_at(WT_EV_RETRACTED, b, 3, r) != 1)
+      fail("record stamps: RETRACTED of a later fire not in its arrival cycle");
+    if (dut_event_count(WT_EV_RETRACTED, a) == 0) fail("record stamps: no RETRACTED record of a");
+    foreach (dut_log[i]) begin
+      if (dut_log[i].kind inside {WT_EV_CUT, WT_EV_QUEUE_FULL, WT_EV_RETRACTED} &&
+          dut_log[i].delay != 0) begin
+        return;
+      end
+    end
+    fail("record stamps: no record with a delay above zero");
+  endtask
+
+  // Both lanes create a further order in one cycle with one queue entry free: lane A's is
+  // created and lane B's is logged as QUEUE_FULL. The stream is held by ord_tready.
+  task automatic test_both_lanes();
+    int lengths[$];
+    int s0;
+    int a;
+    int b;
+    int created;
+    for (int t = 0; t < 26; t++) lengths.push_back(128);
+    model_on = 0;
+    setup_tables(lengths, 0);
+    ord_tready = 0;
+    start_story(0, s0);
+    tick();
+    put_fire(0, s0, {232'h0, 24'hff_ffff}, 0);  // first order and 23 further orders
+    tick();
+    repeat (30) tick();
+    start_story(0, a);
+    start_story(1, b);
+    tick();
+    put_fire(0, a, 256'h1 << 24 | 256'h1 << 25, 0);
+    put_fire(1, b, 256'h1 << 24 | 256'h1 << 25, 0);
+    created = now + 1;
+    tick();
+    repeat (5) tick();
+    ord_tready = 1;
+    drain(3000);
+    if (dut_events_at(WT_EV_QUEUE_FULL, b, 25, created) != 1)
+      fail("both lanes: lane B's further order not logged as QUEUE_FULL in its creation cycle");
+    if (dut_event_count(WT_EV_QUEUE_FULL, a) != 0) fail("both lanes: lane A's order dropped");
+    if (dut_event_count(WT_EV_ORDER_LATE, a) != 2) fail("both lanes: lane A's orders not sent");
+    model_on = 1;
+  endtask
+
+  // Sustained first orders closer than one order length: every further order leaves or is
+  // dropped with a record before its story is 256 stories old, none is cut twice, and the
+  // cycle model checks that first orders on a free stream stay exact.
+  task automatic test_sustained();
+    int lengths[$];
+    int stories[$];
+    longint ids[$];
+    lengths = {128, 128};
+    setup_tables(lengths, 0);
+    // every 18 cycles each further order is cut once, every 9 cycles first orders saturate
+    for (int k = 0; k < 320; k++) begin
+      int n;
+      start_story(k % 2, n);
+      stories.push_back(n);
+      ids.push_back(story[k%2].story_id);
+      tick();
+      put_fire(k % 2, n, 256'h3, 0);
+      tick();
+      repeat ((k < 120) ? 16 : 7) tick();
+    end
+    drain(4000);
+    foreach (ids[i]) begin
+      int cuts;
+      int ends;
+      cuts = 0;
+      ends = 0;
+      foreach (dut_log[j]) begin
+        if (dut_log[j].story_id != ids[i] || dut_log[j].rule != 1) continue;
+        if (dut_log[j].kind == WT_EV_CUT) cuts++;
+        if (dut_log[j].kind inside {WT_EV_QUEUE_FULL, WT_EV_RETRACTED, WT_EV_KILLED,
+                                    WT_EV_CAP_STORY, WT_EV_CAP_SECOND}) begin
+          ends++;
+          if (story_count_at[j] - story_index_of[ids[i]] >= 256)
+            fail($sformatf("sustained: further order of story %0d dropped too late", i));
+        end
+      end
+      if (cuts > 1) fail($sformatf("sustained: further order of story %0d cut %0d times", i, cuts));
+      if (m_completed_id.exists(ids[i])) begin
+        if (completed_story_count[ids[i]] - story_index_of[ids[i]] >= 256)
+          fail($sformatf("sustained: further order of story %0d sent too late", i));
+        ends++;
+      end
+      if (ends != 1) fail($sformatf("sustained: further order of story %0d ended %0d times", i, ends));
+    end
+    if (dut_event_count(WT_EV_CUT) == 0) fail("sustained: no further order was cut");
+    if (dut_event_count(WT_EV_QUEUE_FULL) == 0) fail("sustained: no order was dropped");
+  endtask
+
+  // Story age: 16-byte headlines on both lanes during a long ord_tready stall. The queued
+  // orders of an old story are dropped before its number comes round again, so the new
+  // story with that number keeps its own cap count and verdict.
+  task automatic test_story_age();
+    int lengths[$];
+    int x;
+    int y;
+    longint x_id;
+    longint y_id;
+    int y_started;
+    lengths = {128, 128, 128, 8, 8, 8};
+    model_on = 0;
+    setup_tables(lengths, 0);
+    settings.story_cap = 2;
+    start_story(0, x);
+    x_id = story[0].story_id;
+    tick();
+    put_fire(0, x, 256'h7, 0);  // first order 0, further orders 1 and 2
+    tick();
+    repeat (4) tick();
+    ord_tready = 0;
+    for (int k = 0; k < 255; k++) begin
+      int n;
+      start_story(k % 2, n);
+      tick();
+      put_fire(k % 2, n, 256'h8, 0);
+      tick();
+      repeat (2) tick();
+    end
+    start_story(1, y);
+    y_id = story[1].story_id;
+    if (y != x) fail("story age: the number did not come round");
+    tick();
+    repeat (4) tick();
+    ord_tready = 1;
+    repeat (200) tick();
+    put_fire(1, y, 256'h30, 0);  // two orders, both within the cap
+    tick();
+    repeat (40) tick();
+    put_verdict(1, y, 1);
+    tick();
+    drain(4000);
+    foreach (dut_log[i]) begin
+      if (dut_log[i].story_id == x_id && dut_log[i].rule inside {1, 2} &&
+          dut_log[i].kind != WT_EV_QUEUE_FULL) begin
+        fail($sformatf("story age: old story's order %0d logged as %s", dut_log[i].rule,
+                       dut_log[i].kind.name()));
+      end
+      if (dut_log[i].story_id == y_id && dut_log[i].kind == WT_EV_CAP_STORY)
+        fail("story age: new story capped by the old story's orders");
+      if (story_id_of_event_ok(dut_log[i]) == 0)
+        fail($sformatf("story age: %s record with story %0d and a foreign story ID",
+                       dut_log[i].kind.name(), dut_log[i].story));
+    end
+    for (int r = 1; r <= 2; r++) begin
+      int drops;
+      drops = 0;
+      foreach (dut_log[i]) begin
+        if (dut_log[i].story_id == x_id && dut_log[i].rule == r &&
+            dut_log[i].kind == WT_EV_QUEUE_FULL) drops++;
+      end
+      if (drops != 1) fail($sformatf("story age: old order %0d dropped %0d times", r, drops));
+    end
+    y_started = 0;
+    foreach (dut_log[i]) begin
+      if (dut_log[i].story_id == y_id && dut_log[i].kind inside {WT_EV_ORDER, WT_EV_ORDER_LATE})
+        y_started++;
+    end
+    if (y_started != 2) begin
+      fail("story age: the new story's orders did not both start");
+      foreach (dut_log[i]) begin
+        if (dut_log[i].story == y && (dut_log[i].story_id == y_id || dut_log[i].story_id == x_id))
+          $display("  %s story %0d rule %0d cycle %0d delay %0d %s", dut_log[i].kind.name(),
+                   dut_log[i].story, dut_log[i].rule, dut_log[i].cycle, dut_log[i].delay,
+                   (dut_log[i].story_id == y_id) ? "new" : "old");
+      end
+      $display("  events dropped %0d", dut_counts[WT_CNT_EVENTS_DROPPED]);
+    end
+    settings.story_cap = 8'hff;
+    model_on = 1;
+  endtask
 
   // MAIN
   int seed = 1;
@@ -1774,12 +2149,14 @@ module tb_wt_ord;
     m_events.delete();
     dut_events.delete();
     dut_log.delete();
+    story_count_at.delete();
     foreach (m_counts[k]) m_counts[k] = 0;
     foreach (dut_counts[k]) dut_counts[k] = 0;
   endtask
 
   task automatic run(input string name, input int which);
     clear_results();
+    test_errors = 0;
     case (which)
       0: test_exact_n();
       1: test_further();
@@ -1793,10 +2170,15 @@ module tb_wt_ord;
       9: test_reset_mid_order();
       10: random_traffic(6000, 12, 0);
       11: random_traffic(6000, 4, 1);
+      12: test_further_on_time();
+      13: test_record_stamps();
+      14: test_sustained();
       default: ;
     endcase
     drain(200);
     compare_results(name);
+    // random traffic reuses story numbers and rules, so only the directed tests look up stamps
+    if (which != 10 && which != 11) check_delays(name);
     $display("tb_wt_ord: %s done at cycle %0d, %0d events, %0d errors", name, now,
              dut_events.size(), errors);
   endtask
@@ -1833,7 +2215,19 @@ module tb_wt_ord;
     run("DR-9 reset", 9);
     run("random", 10);
     run("random with reset", 11);
+    run("further on time", 12);
+    run("record stamps", 13);
+    run("sustained first orders", 14);
     clear_results();
+    test_errors = 0;
+    test_both_lanes();
+    $display("tb_wt_ord: both lanes done at cycle %0d, %0d errors", now, errors);
+    clear_results();
+    test_errors = 0;
+    test_story_age();
+    $display("tb_wt_ord: story age done at cycle %0d, %0d errors", now, errors);
+    clear_results();
+    test_errors = 0;
     test_stalls();
     model_on = 1;
     if (errors == 0) begin
