@@ -1199,7 +1199,6 @@ void Model::pick(int64_t c) {
       o.issued = 0;
       count(kCntOrders);
       issue(chosen, c);
-      return;
     }
   } else if (current_ >= 0 && room) {
     issue(current_, c);
