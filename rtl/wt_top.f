@@ -1,4 +1,5 @@
 rtl/wt_pkg.sv
+rtl/wt_dma_eng_pkg.sv
 rtl/wt_ord_pkg.sv
 rtl/wt_sync.sv
 rtl/wt_rst_sync.sv
@@ -8,6 +9,10 @@ rtl/wt_ram_2clk.sv
 rtl/wt_time.sv
 rtl/wt_rx.sv
 rtl/wt_arb_run.sv
+rtl/wt_arb_gap.sv
+rtl/wt_arb_cmp.sv
+rtl/wt_arb_place.sv
+rtl/wt_arb_slots.sv
 rtl/wt_arb_events.sv
 rtl/wt_arb_seq.sv
 rtl/wt_arb.sv
@@ -32,7 +37,23 @@ rtl/wt_ord_unret.sv
 rtl/wt_ord.sv
 rtl/wt_cdc_fifo.sv
 rtl/wt_cdc_handshake.sv
+rtl/wt_csr_loader.sv
+rtl/wt_csr_events.sv
 rtl/wt_csr_host.sv
 rtl/wt_csr_line.sv
+rtl/wt_csr_capture_lane.sv
+rtl/wt_csr_capture_host.sv
+rtl/wt_csr_capture.sv
 rtl/wt_csr.sv
+rtl/wt_dma_ring.sv
+rtl/wt_dma_h2c.sv
+rtl/wt_dma_c2h.sv
+rtl/wt_dma_msix.sv
+rtl/wt_dma_regs.sv
+rtl/wt_dma_eng_tags.sv
+rtl/wt_dma_eng_cpl.sv
+rtl/wt_dma_eng_drain.sv
+rtl/wt_dma_eng_req.sv
+rtl/wt_dma_engine.sv
+rtl/wt_dma.sv
 rtl/wt_top.sv

@@ -37,11 +37,13 @@ for kind in control data; do
     for op in $(printf '%s\n' "${!ops[@]}" | shuf --random-source=<(random_source)); do
       new=$(printf '%s\n' "$old" | sed "${ops[$op]}")
       if [ "$new" != "$old" ]; then
-        next=$(( $(tail -n +2 "$table" | wc -l) + 1 ))
+        # after the highest number, since rows whose line is gone leave the table
+        next=$(( $(tail -n +2 "$table" | cut -f1 | tr -d M | sed 's/^0*//' | sort -n | tail -1) + 1 ))
         case $(basename "$f" .sv) in
           wt_disp* | wt_eq) test=unit_wt_dispeq ;;
           wt_scan*) test=scan ;;
           wt_csr* | wt_cdc*) test=unit_wt_csr ;;
+          wt_dma*) test=unit_wt_dma ;;
           *) test=unit_$(basename "$f" .sv | sed 's/^\(wt_[a-z]*\).*/\1/') ;;
         esac
         printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\n' "$next" "$f" "$n" "$k" "$old" "$new" "$test" >> "$table"

@@ -12,6 +12,8 @@
 #include "verilated.h"
 #include "wt_case.h"
 #include "wt_check.h"
+#include "wt_pcie.h"
+#include "wt_expect.h"
 
 using namespace wtb;
 
@@ -168,7 +170,10 @@ class Harness {
     top_ = std::make_unique<Vwt_top>(context_, "top");
     macs_ = {Mac(&case_.frames[0]), Mac(&case_.frames[1])};
     segment_base_.assign(case_.segments, -1);
-    pattern_ = std::make_unique<ReadyPattern>(case_.tready_low_percent, case_.tready_seed);
+    pattern_ = std::make_unique<ReadyPattern>(case_.tready_low_percent, case_.tready_seed, case_.tready_stall_at,
+                                              case_.tready_stall_cycles);
+    time_.step_ps = static_cast<uint64_t>(case_.tod_step_ps);
+    if (!case_.dma.empty()) dma_ = std::make_unique<DmaHost>(case_.dma, 5);
   }
   int run();
 
@@ -208,7 +213,9 @@ class Harness {
   std::array<bool, 2> mac_presented_{};
   std::array<wtm::RxBeat, 2> mac_beat_{};
   std::vector<bool> ready_;
+  bool ord_ready_driven_ = true;
   int64_t kill_period_ = -1;
+  int64_t kill_write_period_ = -1;        // KILL register write issued
   int64_t last_activity_ = 0;
   int64_t last_progress_ = 0;             // line period of the last accepted request or completion
   int64_t lost_beats_ = 0;
@@ -221,6 +228,7 @@ class Harness {
   std::array<uint64_t, 32> counters_{};
   bool counters_read_ = false;
   std::vector<std::string> access_log_;
+  std::unique_ptr<DmaHost> dma_;          // use case 5: PCIe controller and host memory
 
   // line domain
   void line_sample();
@@ -240,6 +248,10 @@ class Harness {
   void after_line_reset();
   void after_host_reset();
   void bar0_error_script();
+  void dma_sample();
+  void dma_drive();
+  void dma_event_loop();
+  int dma_idle_polls_ = 0;
   void expect(bool ok, const std::string& text) {
     if (!ok) report_.fail(text);
   }
@@ -247,6 +259,7 @@ class Harness {
   bool host_ready() const { return !host_in_reset_ && host_period_ >= host_ready_from_; }
   Epoch& epoch() { return epochs_.back(); }
   void start_epoch(int64_t base);
+  void check_capture_dropped(uint64_t read);
   void finish();
 };
 
@@ -266,7 +279,7 @@ void Harness::line_sample() {
   int64_t p = line_period_;
   bool ready_now = line_ready();
   if (static_cast<int64_t>(ready_.size()) <= p) ready_.resize(p + 1, true);
-  ready_[p] = pattern_->ready(p);
+  ready_[p] = ord_ready_driven_;
 
   // rx ports are ready out of reset except in line cycle 0
   bool rx_ready = ready_now && p > epoch().base_period;
@@ -344,6 +357,7 @@ void Harness::line_drive() {
     host_reset_at_ = -1;
     host_.clear();
     host_epoch_++;
+    if (dma_) dma_->host_reset();
   }
   if (p == kill_period_) top_->kill = 1;
 
@@ -357,6 +371,14 @@ void Harness::line_drive() {
       host_reset_at_ = p + 1;
       host_reset_length_ = r.cycles;
     }
+  }
+  if (case_.tod_step_segment >= 0 && segment_base_[case_.tod_step_segment] >= 0 && time_.step_period < 0) {
+    time_.step_period = segment_base_[case_.tod_step_segment] + case_.tod_step_at;
+  }
+  if (case_.kill_write_segment >= 0 && segment_base_[case_.kill_write_segment] >= 0 && kill_write_period_ < 0 &&
+      p == segment_base_[case_.kill_write_segment] + case_.kill_write_at) {
+    kill_write_period_ = p;
+    host_.front({write_step(kRegKill, 1)});
   }
   if (case_.kill_segment >= 0 && segment_base_[case_.kill_segment] >= 0 && kill_period_ < 0) {
     kill_period_ = segment_base_[case_.kill_segment] + case_.kill_at;
@@ -379,7 +401,8 @@ void Harness::line_drive() {
   top_->rx1_tlast = mac_beat_[1].last;
   top_->rx1_tuser = mac_beat_[1].user;
 
-  top_->ord_tready = pattern_->ready(p);
+  ord_ready_driven_ = pattern_->ready(p, segment_base_[0]);
+  top_->ord_tready = ord_ready_driven_;
   top_->tod = time_.tod(p);
 
   if (!traffic_done_ && macs_[0].done() && macs_[1].done() && segment_base_.back() >= 0 &&
@@ -396,16 +419,23 @@ void Harness::complete(const Completion& completion, const Request& request) {
 
 void Harness::host_sample() {
   bool ready_now = host_ready();
-  expect(get_bits(top_->rq, 380, 1) == 0, "rq.valid high while the DMA engine is not built");
-  uint64_t rc_ready = top_->rc_ready;
-  if (rc_ready != (ready_now ? 1u : 0u)) {
-    expect(false, "rc_ready " + std::to_string(rc_ready) + " in host period " + std::to_string(host_period_) +
-                      (ready_now ? " out of reset" : " in reset"));
+  // USE CASE 5 HOOK
+  if (dma_) {
+    if (ready_now) dma_sample();
+    if (!ready_now && (get_bits(top_->rq, 380, 1) || get_bits(top_->h2c1, 74, 1) || get_bits(top_->h2c2, 74, 1) ||
+                       get_bits(top_->h2c3, 74, 1))) {
+      expect(false, "rq or h2c valid in host reset, host period " + std::to_string(host_period_));
+    }
+  } else {
+    // no DMA channel is started by these cases
+    expect(get_bits(top_->rq, 380, 1) == 0, "rq.valid high while no DMA channel runs");
+    expect(get_bits(top_->h2c1, 74, 1) == 0 && get_bits(top_->h2c2, 74, 1) == 0 && get_bits(top_->h2c3, 74, 1) == 0,
+           "h2c valid high while no DMA channel runs");
   }
-  for (int k = 0; k < 3; k++) {
-    expect(get_bits(top_->h2c, 75 * k + 74, 1) == 0, "h2c valid high in the current build");
+  if (!ready_now) {
+    expect(!top_->rc_ready, "rc_ready high in host reset, host period " + std::to_string(host_period_));
+    expect(!top_->c2h2_ready && !top_->c2h3_ready, "c2h ready high in host reset, host period " + std::to_string(host_period_));
   }
-  expect(top_->c2h_ready == 0, "c2h ready high in the current build");
   if (!ready_now) {
     expect(!top_->cq_ready, "cq_ready high in host reset, host period " + std::to_string(host_period_));
     expect(get_bits(top_->cc, 341, 1) == 0, "cc.valid high in host reset");
@@ -547,6 +577,87 @@ void Harness::host_drive() {
     put_bits(cq, 1, 3, r.bar);
   }
   top_->cc_ready = 1;
+  if (dma_) dma_drive();
+}
+
+// USE CASE 5 HOOK
+// The DMA ports go to the controller model; the H2C ports are checked against host memory.
+void Harness::dma_sample() {
+  dma_->pcie.sample(top_->rq.data(), top_->rq_ready, top_->rc.data(), top_->rc_ready, &top_->link);
+  const uint32_t* ports[3] = {top_->h2c1.data(), top_->h2c2.data(), top_->h2c3.data()};
+  for (int k = 1; k < 4; k++) {
+    if (get_bits(ports[k - 1], 74, 1)) {
+      dma_->pcie.h2c_beat(k, get_bits(ports[k - 1], 10, 64), static_cast<int>(get_bits(ports[k - 1], 2, 8)),
+                          get_bits(ports[k - 1], 1, 1), get_bits(ports[k - 1], 0, 1));
+    }
+  }
+  for (const std::string& e : dma_->errors) report_.fail(e);
+  dma_->errors.clear();
+}
+
+void Harness::dma_drive() {
+  bool ready = false;
+  uint32_t credit = 0;
+  if (host_ready()) {
+    dma_->pcie.drive(top_->rc.data(), &ready, &credit);
+  } else {
+    for (int w = 0; w < 11; w++) top_->rc[w] = 0;
+  }
+  top_->rq_ready = ready;
+  top_->credit = credit;
+}
+
+// Event records from C2H0 buffers, buffers kept open, and at the end the capture buffer closed.
+void Harness::dma_event_loop() {
+  std::vector<Step> s;
+  if (!dma_->started()) {
+    for (const RegWrite& w : dma_->start()) s.push_back(write_step(w.addr, w.data));
+  }
+  for (const RegWrite& w : dma_->refill()) s.push_back(write_step(w.addr, w.data));
+  int host_epoch = host_epoch_;
+  for (const auto& words : dma_->take_events()) {
+    ReadEvent record;
+    record.host_epoch = host_epoch;
+    for (int w = 0; w < 7; w++) record.words[w] = words[w];
+    events_.read.push_back(record);
+  }
+  auto count = std::make_shared<uint64_t>(0);
+  s.push_back(read_step(kRegEventStatus, [count](const Completion& c) { *count = c.data & 0x1FF; }));
+  s.push_back(barrier_step());
+  s.push_back(call_step([this, count] {
+    if (events_paused_) return;
+    bool idle = *count == 0 && dma_->pcie.quiet();
+    dma_idle_polls_ = idle ? dma_idle_polls_ + 1 : 0;
+    if (traffic_done_ && dma_idle_polls_ >= 3) {
+      std::vector<Step> t;
+      for (const RegWrite& w : dma_->close_buffers()) t.push_back(write_step(w.addr, w.data));
+      // a channel that lost completions or got poisoned data ends halted, with its first cause
+      for (int k : {dma_->drop_chan, dma_->poison_chan}) {
+        if (k < 1) continue;
+        t.push_back(read_step(static_cast<uint16_t>(0x1028 + 0x40 * k), [this, k](const Completion& c) {
+          access_log_.push_back("H2C" + std::to_string(k) + " STATUS " + hex64(c.data));
+          uint64_t cause = (c.data >> 8) & 0xF;
+          expect((c.data & 3) == 3 && (cause == 2 || cause == 3),
+                 "H2C" + std::to_string(k) + " not halted by its timeout or poisoned data: STATUS " + hex64(c.data));
+        }));
+      }
+      t.push_back(wait_step([this, until = host_period_ + 2000] { return host_period_ >= until; }));
+      t.push_back(call_step([this] {
+        for (const auto& words : dma_->take_events()) {
+          ReadEvent record;
+          record.host_epoch = host_epoch_;
+          for (int w = 0; w < 7; w++) record.words[w] = words[w];
+          events_.read.push_back(record);
+        }
+        final_script();
+      }));
+      host_.front(t);
+      return;
+    }
+    int64_t until = host_period_ + 200;
+    host_.front({wait_step([this, until] { return host_period_ >= until; }), call_step([this] { event_loop(); })});
+  }));
+  host_.front(s);
 }
 
 // SCRIPTS
@@ -592,7 +703,9 @@ std::vector<Step> Harness::config_script(int segment) {
   std::vector<wtm::TableRecord> records = wtm::config_records(case_.config, image_);
   int last_table = -1;
   int last_addr = -2;
+  bool by_dma = dma_ && dma_->tables;
   for (const wtm::TableRecord& r : records) {
+    if (by_dma) break;
     if (r.table != last_table || r.addr != ((last_addr + 1) & 0xFFFF)) {
       s.push_back(write_step(kRegTwAddr, (uint64_t(r.table) << 16) | r.addr));
     }
@@ -614,7 +727,21 @@ std::vector<Step> Harness::config_script(int segment) {
   s.push_back(call_step([this, epoch_ref] {
     epochs_[*epoch_ref].input.config_from = line_period_ - epochs_[*epoch_ref].base_period;
   }));
-  s.push_back(write_step(kRegCommit, 0x1F));
+  if (by_dma) {
+    // USE CASE 5 HOOK: the records and a commit record go over H2C0
+    auto table = std::make_shared<std::vector<std::array<uint64_t, 3>>>();
+    for (const wtm::TableRecord& r : records) table->push_back({uint64_t(r.table), uint64_t(r.addr), r.data});
+    s.push_back(call_step([this, table] {
+      std::vector<Step> t;
+      if (!dma_->started()) {
+        for (const RegWrite& w : dma_->start()) t.push_back(write_step(w.addr, w.data));
+      }
+      for (const RegWrite& w : dma_->load(*table)) t.push_back(write_step(w.addr, w.data));
+      host_.front(t);
+    }));
+  } else {
+    s.push_back(write_step(kRegCommit, 0x1F));
+  }
   auto after_commit = [this, epoch_ref, segment] {
     int epoch_index = *epoch_ref;
     std::vector<Step> t;
@@ -669,6 +796,10 @@ void Harness::event_loop() {
   if (case_.bar0_errors && !bar0_done_) {
     bar0_done_ = true;
     bar0_error_script();
+    return;
+  }
+  if (dma_) {
+    dma_event_loop();
     return;
   }
   auto count = std::make_shared<uint64_t>(0);
@@ -804,7 +935,8 @@ void Harness::final_script() {
     expect((c.data & 0x1F) == 3, "STATUS at the end: " + hex64(c.data));
   }));
   s.push_back(read_step(kRegKill, [this](const Completion& c) {
-    expect((c.data & 1) == (case_.kill_segment >= 0 ? 1u : 0u), "KILL at the end: " + hex64(c.data));
+    bool killed = case_.kill_segment >= 0 || case_.kill_write_segment >= 0;
+    expect((c.data & 1) == (killed ? 1u : 0u), "KILL at the end: " + hex64(c.data));
   }));
   s.push_back(barrier_step());
   s.push_back(call_step([this] {
@@ -815,6 +947,27 @@ void Harness::final_script() {
 }
 
 // RUN
+
+// Capture stays off, so only stories that win while the host domain is in reset count. The
+// line domain sees that reset through a crossing, so stories near its edges may count or not.
+void Harness::check_capture_dropped(uint64_t read) {
+  const int64_t margin = 16;
+  uint64_t least = 0;
+  uint64_t most = 0;
+  const Epoch& ep = epochs_.back();
+  for (const wtm::StoryInfo& st : ep.expected.stories) {
+    int64_t p = ep.base_period + st.header_stamp + 2;
+    for (auto& w : host_reset_windows_) {
+      int64_t end = w.second < 0 ? line_period_ : w.second;
+      least += p >= w.first + margin && p <= end - margin;
+      most += p >= w.first - margin && p <= end + margin;
+    }
+  }
+  if (read < least || read > most) {
+    report_.fail("counter CAPTURE_DROPPED is " + std::to_string(read) + ", stories won during the host reset " +
+                 std::to_string(least) + " to " + std::to_string(most));
+  }
+}
 
 void Harness::finish() {
   // model of every epoch
@@ -834,6 +987,17 @@ void Harness::finish() {
       ep.input.image = wtm::Image();
     }
     if (kill_period_ >= 0 && kill_period_ >= base) ep.input.kill_cycle = kill_period_ - base;
+    if (kill_write_period_ >= 0 && kill_write_period_ >= base) {
+      // the crossing latency is not specified: take the first arrival the stream agrees with
+      int64_t arrival = fit_register_kill(&ep, kill_write_period_ - base, 400);
+      if (arrival < 0) {
+        report_.fail("no arrival of the KILL register write within 400 cycles fits the stream");
+      } else {
+        kill_period_ = base + arrival - 3;
+        printf("RESULT %s kill_register_to_active=%lld\n", case_.name.c_str(),
+               static_cast<long long>(arrival - (kill_write_period_ - base)));
+      }
+    }
     ep.expected = wtm::run_model(ep.input);
     if (trace_) {
       for (const wtm::StoryInfo& st : ep.expected.stories) {
@@ -874,6 +1038,11 @@ void Harness::finish() {
                static_cast<unsigned long long>(want));
       }
       if (i == wtm::kCntEventsDropped) continue;
+      if (i == wtm::kCntCaptureDropped) {
+        // USE CASE 5 HOOK: with captures running the count is checked with the captures
+        if (!(dma_ && dma_->captures)) check_capture_dropped(counters_[i]);
+        continue;
+      }
       if (counters_[i] != want) {
         report_.fail(std::string("counter ") + wtm::counter_name(i) + " is " + std::to_string(counters_[i]) +
                      ", model " + std::to_string(want));
@@ -895,15 +1064,56 @@ void Harness::finish() {
   };
   check_events(epochs_, events_, optional, counters_[wtm::kCntEventsDropped], &report_);
 
-  // sequences never fire twice: one story number per (feed, sequence) among order events
+  // USE CASE 5 HOOK: captures against the model's stories, then the host model's own checks
+  if (dma_) {
+    std::set<std::array<uint64_t, 4>> seen;
+    size_t stories = 0;
+    for (const Epoch& ep : epochs_) stories += ep.expected.stories.size();
+    for (const DmaHost::Capture& c : dma_->captures_seen) {
+      std::array<uint64_t, 4> key = {(c.words[0] >> 16) & 1, (c.words[0] >> 17) & 3, c.words[1], c.words[2]};
+      bool known = false;
+      for (const Epoch& ep : epochs_) {
+        for (const wtm::StoryInfo& st : ep.expected.stories) {
+          if (uint64_t(st.lane) == key[0] && st.feed == key[1] && st.seq == key[2] && st.story_id == key[3]) known = true;
+        }
+      }
+      if (!known) report_.fail("capture record of no story: seq " + std::to_string(key[2]));
+      if (!seen.insert(key).second) report_.fail("two capture records of seq " + std::to_string(key[2]));
+    }
+    if (host_epoch_ == 0 && epochs_.size() == 1 && dma_->captures &&
+        dma_->captures_seen.size() + counters_[wtm::kCntCaptureDropped] != stories) {
+      report_.fail("captures " + std::to_string(dma_->captures_seen.size()) + " and CAPTURE_DROPPED " +
+                   std::to_string(counters_[wtm::kCntCaptureDropped]) + " for " + std::to_string(stories) + " stories");
+    }
+    for (const std::string& e : dma_->final_check()) report_.fail(e);
+    printf("RESULT %s dma reads=%llu completions=%llu dropped_reads=%llu poisoned_parts=%llu late_parts=%llu "
+           "events=%d captures=%zu loads=%d\n",
+           case_.name.c_str(), static_cast<unsigned long long>(dma_->pcie.reads),
+           static_cast<unsigned long long>(dma_->pcie.completions),
+           static_cast<unsigned long long>(dma_->pcie.dropped_reads),
+           static_cast<unsigned long long>(dma_->pcie.poisoned_parts),
+           static_cast<unsigned long long>(dma_->pcie.late_parts), dma_->events_seen, dma_->captures_seen.size(),
+           dma_->loads);
+  }
+  check_expectations(case_, epochs_, kill_period_, counters_, time_, &report_);
+
+  // sequences never fire twice: one story number per (feed, sequence) among order events, unless
+  // the model lets a reverted sequence win again from a gap fill
   std::map<std::pair<int, uint64_t>, std::set<int>> stories;
   for (const ReadEvent& r : events_.read) {
     int kind = static_cast<int>(r.words[0] >> 59);
     if (kind != wtm::kEvOrder && kind != wtm::kEvOrderLate) continue;
     stories[{static_cast<int>((r.words[0] >> 56) & 3), r.words[1]}].insert(static_cast<int>((r.words[0] >> 48) & 0xFF));
   }
+  std::map<std::pair<int, uint64_t>, std::set<std::pair<size_t, int>>> allowed;
+  for (size_t e = 0; e < epochs_.size(); e++) {
+    for (const wtm::Event& ev : epochs_[e].expected.events) {
+      if (ev.kind == wtm::kEvOrder || ev.kind == wtm::kEvOrderLate) allowed[{ev.feed, ev.seq}].insert({e, ev.story});
+    }
+  }
   for (auto& item : stories) {
-    if (item.second.size() > 1) {
+    size_t limit = std::max<size_t>(1, allowed[item.first].size());
+    if (item.second.size() > limit) {
       report_.fail("feed " + std::to_string(item.first.first) + " sequence " + std::to_string(item.first.second) +
                    " fired from " + std::to_string(item.second.size()) + " stories");
     }
@@ -925,7 +1135,15 @@ int Harness::run() {
   top_->kill = 0;
   top_->ord_tready = 1;
   top_->cc_ready = 1;
-  top_->h2c_ready = 7;
+  top_->h2c1_ready = 1;
+  top_->h2c2_ready = 1;
+  top_->h2c3_ready = 1;
+  // no completion and no C2H data: random initial state would otherwise show a valid beat
+  for (int w = 0; w < 3; w++) {
+    top_->c2h2[w] = 0;
+    top_->c2h3[w] = 0;
+  }
+  for (int w = 0; w < 11; w++) top_->rc[w] = 0;   // 342 bits
   top_->rq_ready = 1;
   top_->credit = (uint32_t(32) << 20) | (uint32_t(256) << 8) | 32;
   top_->link = (1u << 25) | (uint32_t(kCompleter) << 9) | (1u << 6) | (2u << 3) | (1u << 2);
@@ -995,13 +1213,12 @@ int Harness::run() {
   for (const std::string& a : access_log_) printf("  %s\n", a.c_str());
   static const wtm::ModelOutput none;
   const wtm::ModelOutput& last = epochs_.empty() ? none : epochs_.back().expected;
-  printf("stories %zu orders %zu events expected %zu, read %d, matched %d, positions cross-checked %lld\n",
+  printf("stories %zu orders %zu events expected %zu, read %d, matched %d, positions cross-checked %lld, "
+         "most keyword hits released in one cycle %d\n",
          last.stories.size(), last.orders.size(), last.events.size(), report_.events_read, report_.events_matched,
-         static_cast<long long>(last.positions_checked));
+         static_cast<long long>(last.positions_checked), last.max_hits_per_cycle);
   for (const std::string& n : report_.notes) printf("NOTE %s\n", n.c_str());
-  printf("RESULT %s first_orders=%d exact_n=%d late=%d max_delay=%lld late_tready=%d further=%d\n", case_.name.c_str(),
-         report_.first_orders, report_.exact_n, report_.late, static_cast<long long>(report_.max_delay),
-         report_.late_tready, report_.further_orders);
+  printf("RESULT %s %s\n", case_.name.c_str(), report_.figures().c_str());
   for (const auto& c : report_.categories) printf("FAILURES %6d x %s\n", c.second, c.first.c_str());
   for (const std::string& f : report_.failures) printf("  %s\n", f.c_str());
   if (!report_.failures.empty()) {
