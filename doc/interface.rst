@@ -1241,8 +1241,9 @@ story (``RETRACTED``), for age (``QUEUE_FULL``, see "Story age"), against
 the kill switch (``KILLED``), the per-story cap (``CAP_STORY``) and the
 per-second cap (``CAP_SECOND``). A replay is checked only for a bad verdict,
 age and the kill switch. If a check fails, the order is dropped and logged
-in cycle ``c``, nothing is issued for slot ``c``, and the next pick is made
-for slot ``c + 1``. Otherwise its first beat is issued for slot ``c``.
+in cycle ``c``, and the next pick is made for slot ``c + 1``. An order being
+sent goes on as if no order had been picked. Otherwise the picked order's
+first beat is issued for slot ``c``.
 
 It follows that a first order whose stream is free leaves exactly at its
 due cycle, and that further orders of one fire leave back to back in rule
@@ -1251,8 +1252,9 @@ order, each no earlier than its due cycle, whenever the stream is free.
 Cut and replay
 ~~~~~~~~~~~~~~
 
-When a first order is picked for slot ``c`` while a further order that is
-not a replay has beats left to issue, that further order is cut:
+When a first order starts in slot ``c`` (it is picked and passes its
+checks) while a further order that is not a replay has beats left to issue,
+that further order is cut:
 
 - its latest issued beat, the one in slot ``c - 1``, is its last, with
   ``tlast`` and ``tuser`` set and its own data and ``tkeep`` all ones;
@@ -1357,7 +1359,8 @@ go on. With a bad FCS:
   its first beat when it was picked in cycle ``v-1`` or ``v-2``. It is
   logged as ``RETRACTED`` when that beat is accepted and is not replayed;
 - the story's queued orders and its replay are dropped when they are picked,
-  each logged as ``RETRACTED`` in its slot;
+  each logged as ``RETRACTED`` in its slot. An order already cut (for a first
+  order or by the kill switch) keeps its cut and its record;
 - the orders of the story's fire records in an expander, and of every fire
   record of the story that arrives after ``v``, are logged as ``RETRACTED``
   by the expander, one order per cycle, with cycle ``v`` or, for a later
