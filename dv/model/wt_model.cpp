@@ -982,17 +982,13 @@ bool Model::stale(int story) const {
   return ((newest_story_ - stories_[story].info.number) & 0xFF) >= kStaleStories;
 }
 
-// The order issues no more beats and its latest issued beat ends it. The first cause to end a
-// beat stays unless a stronger one (retraction, then kill) meets it before acceptance.
+// The order issues no more beats and its latest issued beat ends it. A beat already cut keeps
+// its cut and its record.
 void Model::end_send(int order, int kind) {
   Order& o = orders_[order];
   for (auto it = buffer_.rbegin(); it != buffer_.rend(); ++it) {
     if (it->order != order) continue;
-    if (it->end != kEndNone && it->end != kEndNatural && it->end >= kind) return;
-    if (it->end == kEndCutFirst && kind != kEndCutFirst && o.replay) {
-      o.replay = false;
-      if (replay_ == order) replay_ = -1;
-    }
+    if (it->end != kEndNone && it->end != kEndNatural) return;
     it->end = kind;
     it->beat.last = true;
     it->beat.user = true;
@@ -1159,12 +1155,6 @@ void Model::pick(int64_t c) {
     Order& o = orders_[chosen];
     Story& story = stories_[o.info.story];
     bool replay = chosen == replay_;
-    if (from_first && current_ >= 0) {
-      int cut = current_;
-      end_send(cut, kEndCutFirst);
-      orders_[cut].replay = true;
-      replay_ = cut;
-    }
     if (from_first) first_queue_.erase(std::find(first_queue_.begin(), first_queue_.end(), chosen));
     if (from_further) further_queue_.erase(std::find(further_queue_.begin(), further_queue_.end(), chosen));
     if (replay) replay_ = -1;
@@ -1185,7 +1175,14 @@ void Model::pick(int64_t c) {
     }
     if (dropped >= 0) {
       drop(o, dropped, slot);
+      if (current_ >= 0 && room) issue(current_, c);  // the order being sent goes on
     } else {
+      if (from_first && current_ >= 0) {
+        int cut = current_;
+        end_send(cut, kEndCutFirst);
+        orders_[cut].replay = true;
+        replay_ = cut;
+      }
       if (!replay) {
         o.order_id = next_order_id_++;
         build_bytes(o);
@@ -1262,12 +1259,10 @@ std::vector<bool> Model::order_step(int64_t c, const std::vector<int>& verdict_s
       Order& o = orders_[index];
       if (stale(serial)) break;
       bool sending = o.issuing;
-      bool cut_in_buffer = false;
-      for (const IssuedBeat& b : buffer_) cut_in_buffer |= b.order == index && b.end == kEndCutFirst;
       bool complete = o.complete_cycle >= 0 && o.complete_cycle <= c;
       bool unsent_end = false;
       for (const IssuedBeat& b : buffer_) unsent_end |= b.order == index && b.end == kEndNatural && !complete;
-      if (sending || cut_in_buffer || unsent_end) {
+      if (sending || unsent_end) {
         end_send(index, kEndCutRetract);
         rearm_later(o, c);
       } else if (o.waiting || o.replay) {
