@@ -129,6 +129,7 @@ void Pcie::h2c_beat(int chan, uint64_t data, int keep, bool last, bool user) {
     }
   }
   h2c_pos_[chan] += n;
+  port_bytes[chan] += n;
   if (h2c_pos_[chan] == d.len) {
     open_[chan].pop_front();
     h2c_pos_[chan] = 0;
@@ -393,6 +394,7 @@ void Pcie::delivered(const Part& p) {
   if (cycle_ >= r.issue + settings.timeout_cycles) late_parts++;
   if (p.poisoned) poisoned_parts++;
   r.sent += p.len;
+  if (!r.desc) read_bytes[r.chan] += p.len;
   if (r.sent >= r.bytes) r.done = true;
 }
 
@@ -484,6 +486,14 @@ DmaHost::DmaHost(const std::vector<std::string>& options, uint32_t seed) : pcie(
       captures = true;
     } else if (o == "fifo") {
       fifo_descs = number();
+    } else if (o == "fifo_len") {
+      fifo_len = static_cast<uint32_t>(number());
+    } else if (o == "packets") {
+      packet = static_cast<uint32_t>(number());
+      packet_budget = uint64_t(number()) * 1024;
+    } else if (o == "window") {
+      window_start = number();
+      window_length = number();
     } else if (o == "drop") {
       drop_chan = number();
       pcie.settings.drop_chans = 1u << drop_chan;
@@ -535,10 +545,14 @@ std::vector<RegWrite> DmaHost::start() {
   for (int k = 1; k < 4 && fifo_descs > 0; k++) {
     add(start_chan(k, true));
     for (int i = 0; i < fifo_descs; i++) {
-      uint32_t len = 64 + 8 * (rng_() % 500);
+      uint32_t len = fifo_len ? fifo_len : 64 + 8 * (rng_() % 500);
       pcie.post(k, pcie.alloc(k, len), len, false, (rng_() & 1) != 0);
     }
     w.push_back({chan_reg(k, 0x10), static_cast<uint64_t>(pcie.tail(k))});
+  }
+  for (int k = 6; k < 8 && packet > 0; k++) {
+    add(start_chan(k, true));
+    sent_[k] = checked_[k] = 0;
   }
   add(refill());
   w.push_back({kRegControl, (events ? 1u : 0u) | (captures ? 2u : 0u)});
@@ -578,6 +592,11 @@ std::vector<RegWrite> DmaHost::refill() {
     while (pcie.outstanding(5) < 16) pcie.post(5, pcie.alloc(5, 512), 512, false, false);
     w.push_back({chan_reg(5, 0x10), static_cast<uint64_t>(pcie.tail(5))});
   }
+  for (int k = 6; k < 8 && packet > 0; k++) {
+    if (pcie.outstanding(k) >= 32) continue;
+    while (pcie.outstanding(k) < 64) pcie.post(k, pcie.alloc(k, packet), packet, false, false);
+    w.push_back({chan_reg(k, 0x10), static_cast<uint64_t>(pcie.tail(k))});
+  }
   return w;
 }
 
@@ -612,6 +631,19 @@ void DmaHost::done(int chan, const Descriptor& d, uint32_t bytes, bool eop, bool
       events_.push_back(words);
       events_seen++;
     }
+  } else if (chan >= 6) {
+    if (bytes != packet || !eop || user) {
+      errors.push_back("C2H" + std::to_string(chan - 4) + " buffer of " + std::to_string(bytes) + " bytes, EOP " +
+                       std::to_string(eop));
+    }
+    for (uint32_t i = 0; i < bytes; i++) {
+      if (pcie.read8(d.addr + i) != stream(chan, checked_[chan] + i)) {
+        errors.push_back("C2H" + std::to_string(chan - 4) + " data differs from the stream at byte " +
+                         std::to_string(checked_[chan] + i));
+        break;
+      }
+    }
+    checked_[chan] += bytes;
   } else if (chan == 5) {
     uint32_t at = 0;
     while (at < bytes) {
@@ -637,6 +669,52 @@ void DmaHost::done(int chan, const Descriptor& d, uint32_t bytes, bool eop, bool
       at += 32 * units;
     }
   }
+}
+
+// Packets of fixed length, one per buffer, in a byte pattern of the channel.
+bool DmaHost::c2h_beat(int chan, uint64_t* data, int* keep, bool* last) {
+  if (packet == 0 || !started_ || sent_[chan] >= packet_budget) return false;
+  uint64_t at = sent_[chan] % packet;
+  int n = static_cast<int>(std::min<uint64_t>(8, packet - at));
+  *data = 0;
+  for (int i = 0; i < n; i++) *data |= uint64_t(stream(chan, sent_[chan] + i)) << (8 * i);
+  *keep = (1 << n) - 1;
+  *last = at + n == packet;
+  return true;
+}
+
+void DmaHost::c2h_taken(int chan) {
+  uint64_t at = sent_[chan] % packet;
+  sent_[chan] += std::min<uint64_t>(8, packet - at);
+}
+
+void DmaHost::tick() {
+  int64_t c = pcie.cycle();
+  if (window_length == 0 || (c != window_start && c != window_start + window_length)) return;
+  uint64_t bytes[kChansHost];
+  for (int k = 0; k < kChansHost; k++) {
+    bytes[k] = k == 0 ? pcie.read_bytes[0] : k < 4 ? pcie.port_bytes[k] : pcie.buffer_bytes[k];
+  }
+  if (c == window_start) {
+    for (int k = 0; k < kChansHost; k++) window_at_[k] = bytes[k];
+    return;
+  }
+  // bytes per 4 ns host cycle give GB/s
+  double rate[kChansHost];
+  double h2c = 0;
+  double c2h = 0;
+  for (int k = 0; k < kChansHost; k++) {
+    rate[k] = double(bytes[k] - window_at_[k]) / double(window_length) / 4.0;
+    (k < 4 ? h2c : c2h) += rate[k];
+  }
+  char text[400];
+  snprintf(text, sizeof(text),
+           "h2c %.2f GB/s (H2C0 %.2f, H2C1 %.2f, H2C2 %.2f, H2C3 %.2f) c2h %.2f GB/s (C2H0 %.2f, C2H1 %.2f, "
+           "C2H2 %.2f, C2H3 %.2f)",
+           h2c, rate[0], rate[1], rate[2], rate[3], c2h, rate[4], rate[5], rate[6], rate[7]);
+  throughput = text;
+  h2c_rate = h2c;
+  c2h_rate = c2h;
 }
 
 std::vector<std::string> DmaHost::final_check() const {

@@ -99,6 +99,8 @@ class Pcie {
   uint64_t poisoned_parts = 0;
   uint64_t late_parts = 0;      // parts sent after their read's timeout
   uint64_t buffer_bytes[kChans] = {};
+  uint64_t port_bytes[kChans] = {};      // H2C port bytes
+  uint64_t read_bytes[kChans] = {};      // completion bytes of data reads
   uint64_t msix_messages[kVectors] = {};
 
  private:
@@ -200,6 +202,7 @@ struct RegWrite {
 // and FIFO traffic on H2C1 to H2C3, with completions that misbehave on chosen channels
 class DmaHost {
  public:
+  static constexpr int kChansHost = 8;
   DmaHost(const std::vector<std::string>& options, uint32_t seed);
 
   Pcie pcie;
@@ -209,7 +212,20 @@ class DmaHost {
   int drop_chan = -1;           // H2C channel whose reads lose parts and time out
   int poison_chan = -1;         // H2C channel whose reads get poisoned parts
   int fifo_descs = 0;           // descriptors on each of H2C1 to H2C3
+  uint32_t fifo_len = 0;        // their length, random when 0
+  uint32_t packet = 0;          // C2H2 and C2H3 packet length, no source when 0
+  uint64_t packet_budget = 0;   // bytes each source sends
+  int64_t window_start = 0;     // throughput window in host cycles, none when 0
+  int64_t window_length = 0;
+  std::string throughput;       // figures of the window
+  double h2c_rate = 0;          // GB/s in the window
+  double c2h_rate = 0;
   std::vector<std::string> errors;
+
+  // C2H2 and C2H3 sources: the beat to present, and its acceptance
+  bool c2h_beat(int chan, uint64_t* data, int* keep, bool* last);
+  void c2h_taken(int chan);
+  void tick();
 
   std::vector<RegWrite> start();
   std::vector<RegWrite> load(const std::vector<std::array<uint64_t, 3>>& records);
@@ -237,6 +253,10 @@ class DmaHost {
   bool load_done_ = false;
   int load_tail_ = -1;          // H2C0 head that ends the load
   std::deque<std::array<uint64_t, 7>> events_;
+  uint64_t sent_[kChansHost] = {};      // source bytes taken
+  uint64_t checked_[kChansHost] = {};   // bytes found in written-back buffers
+  uint64_t window_at_[kChansHost] = {};  // channel bytes when the window opens
+  uint8_t stream(int chan, uint64_t i) const { return static_cast<uint8_t>((i * 131 + chan * 17 + (i >> 9)) & 0xff); }
   std::mt19937 rng_;
 };
 

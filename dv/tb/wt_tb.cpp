@@ -252,6 +252,7 @@ class Harness {
   void dma_drive();
   void dma_event_loop();
   int dma_idle_polls_ = 0;
+  bool dma_c2h_taken_[2] = {false, false};
   void expect(bool ok, const std::string& text) {
     if (!ok) report_.fail(text);
   }
@@ -591,6 +592,13 @@ void Harness::dma_sample() {
                           get_bits(ports[k - 1], 1, 1), get_bits(ports[k - 1], 0, 1));
     }
   }
+  uint32_t* sources[2] = {top_->c2h2.data(), top_->c2h3.data()};
+  bool ready[2] = {top_->c2h2_ready != 0, top_->c2h3_ready != 0};
+  for (int j = 0; j < 2; j++) {
+    dma_c2h_taken_[j] = get_bits(sources[j], 74, 1) && ready[j];
+    if (dma_c2h_taken_[j]) dma_->c2h_taken(6 + j);
+  }
+  dma_->tick();
   for (const std::string& e : dma_->errors) report_.fail(e);
   dma_->errors.clear();
 }
@@ -605,6 +613,22 @@ void Harness::dma_drive() {
   }
   top_->rq_ready = ready;
   top_->credit = credit;
+
+  // C2H2 and C2H3 sources hold a beat until it is taken
+  uint32_t* sources[2] = {top_->c2h2.data(), top_->c2h3.data()};
+  for (int j = 0; j < 2; j++) {
+    if (get_bits(sources[j], 74, 1) && !dma_c2h_taken_[j] && host_ready()) continue;
+    uint64_t data = 0;
+    int keep = 0;
+    bool last = false;
+    bool valid = host_ready() && dma_->c2h_beat(6 + j, &data, &keep, &last);
+    put_bits(sources[j], 74, 1, valid);
+    put_bits(sources[j], 10, 64, valid ? data : 0);
+    put_bits(sources[j], 2, 8, valid ? keep : 0);
+    put_bits(sources[j], 1, 1, valid && last);
+    put_bits(sources[j], 0, 1, 0);
+    dma_c2h_taken_[j] = false;
+  }
 }
 
 // Event records from C2H0 buffers, buffers kept open, and at the end the capture buffer closed.
@@ -1094,6 +1118,13 @@ void Harness::finish() {
            static_cast<unsigned long long>(dma_->pcie.poisoned_parts),
            static_cast<unsigned long long>(dma_->pcie.late_parts), dma_->events_seen, dma_->captures_seen.size(),
            dma_->loads);
+    if (!dma_->throughput.empty()) {
+      printf("RESULT %s throughput %s, target 6.80 GB/s each direction, bound 2 GB/s per 64-bit port\n",
+             case_.name.c_str(), dma_->throughput.c_str());
+      if (dma_->h2c_rate < 6.8 || dma_->c2h_rate < 6.8) {
+        report_.fail("throughput below 6.80 GB/s: " + dma_->throughput);
+      }
+    }
   }
   check_expectations(case_, epochs_, kill_period_, counters_, time_, &report_);
 
