@@ -608,14 +608,28 @@ std::vector<RegWrite> DmaHost::close_buffers() {
   return w;
 }
 
-std::vector<std::array<uint64_t, 7>> DmaHost::take_events() {
-  std::vector<std::array<uint64_t, 7>> out(events_.begin(), events_.end());
+std::vector<DmaHost::Event> DmaHost::take_events() {
+  std::vector<Event> out(events_.begin(), events_.end());
   events_.clear();
   return out;
 }
 
-// A load that finished before the reset stays done; the tables it wrote stay active.
+// A load that finished before the reset stays done; the tables it wrote stay active. Event
+// records already written into the open C2H0 buffer are kept, as the host finds them in memory.
 void DmaHost::host_reset() {
+  if (events && pcie.outstanding(4) != 0) {
+    const Descriptor& d = pcie.open(4).front();
+    for (uint32_t at = 0; at + 64 <= d.len; at += 64) {
+      bool whole = true;
+      for (int i = 0; i < 64; i++) whole = whole && pcie.written(d.addr + at + i);
+      if (!whole) break;
+      std::array<uint64_t, 7> words{};
+      for (int w = 0; w < 7; w++) words[w] = pcie.read64(d.addr + at + 8 * w);
+      events_.push_back({words, host_epoch_});
+      events_seen++;
+    }
+  }
+  host_epoch_++;
   pcie.reset();
   started_ = false;
 }
@@ -628,7 +642,7 @@ void DmaHost::done(int chan, const Descriptor& d, uint32_t bytes, bool eop, bool
       std::array<uint64_t, 7> words{};
       for (int w = 0; w < 7; w++) words[w] = pcie.read64(d.addr + at + 8 * w);
       if (pcie.read64(d.addr + at + 56) != 0) errors.push_back("C2H0 event record with word 7 set");
-      events_.push_back(words);
+      events_.push_back({words, host_epoch_});
       events_seen++;
     }
   } else if (chan >= 6) {

@@ -231,7 +231,11 @@ class DmaHost {
   std::vector<RegWrite> load(const std::vector<std::array<uint64_t, 3>>& records);
   std::vector<RegWrite> refill();
   std::vector<RegWrite> close_buffers();
-  std::vector<std::array<uint64_t, 7>> take_events();
+  struct Event {
+    std::array<uint64_t, 7> words;
+    int host_epoch;             // host resets before the record was written
+  };
+  std::vector<Event> take_events();
   void host_reset();
   bool started() const { return started_; }
   bool load_done() const { return load_done_; }
@@ -252,7 +256,8 @@ class DmaHost {
   bool started_ = false;
   bool load_done_ = false;
   int load_tail_ = -1;          // H2C0 head that ends the load
-  std::deque<std::array<uint64_t, 7>> events_;
+  std::deque<Event> events_;
+  int host_epoch_ = 0;
   uint64_t sent_[kChansHost] = {};      // source bytes taken
   uint64_t checked_[kChansHost] = {};   // bytes found in written-back buffers
   uint64_t window_at_[kChansHost] = {};  // channel bytes when the window opens

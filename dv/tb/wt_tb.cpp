@@ -252,6 +252,7 @@ class Harness {
   void dma_drive();
   void dma_event_loop();
   int dma_idle_polls_ = 0;
+  int dma_events_at_ = 0;
   bool dma_c2h_taken_[2] = {false, false};
   void expect(bool ok, const std::string& text) {
     if (!ok) report_.fail(text);
@@ -638,11 +639,10 @@ void Harness::dma_event_loop() {
     for (const RegWrite& w : dma_->start()) s.push_back(write_step(w.addr, w.data));
   }
   for (const RegWrite& w : dma_->refill()) s.push_back(write_step(w.addr, w.data));
-  int host_epoch = host_epoch_;
-  for (const auto& words : dma_->take_events()) {
+  for (const DmaHost::Event& e : dma_->take_events()) {
     ReadEvent record;
-    record.host_epoch = host_epoch;
-    for (int w = 0; w < 7; w++) record.words[w] = words[w];
+    record.host_epoch = e.host_epoch;
+    for (int w = 0; w < 7; w++) record.words[w] = e.words[w];
     events_.read.push_back(record);
   }
   auto count = std::make_shared<uint64_t>(0);
@@ -650,9 +650,12 @@ void Harness::dma_event_loop() {
   s.push_back(barrier_step());
   s.push_back(call_step([this, count] {
     if (events_paused_) return;
-    bool idle = *count == 0 && dma_->pcie.quiet();
+    // The event FIFO drains at once into C2H0, so the end waits until no record has come for
+    // five polls, longer than a quiet C2H0 buffer stays open.
+    bool idle = *count == 0 && dma_->pcie.quiet() && dma_->events_seen == dma_events_at_;
+    dma_events_at_ = dma_->events_seen;
     dma_idle_polls_ = idle ? dma_idle_polls_ + 1 : 0;
-    if (traffic_done_ && dma_idle_polls_ >= 3) {
+    if (traffic_done_ && dma_idle_polls_ >= 5) {
       std::vector<Step> t;
       for (const RegWrite& w : dma_->close_buffers()) t.push_back(write_step(w.addr, w.data));
       // a channel that lost completions or got poisoned data ends halted, with its first cause
@@ -667,10 +670,10 @@ void Harness::dma_event_loop() {
       }
       t.push_back(wait_step([this, until = host_period_ + 2000] { return host_period_ >= until; }));
       t.push_back(call_step([this] {
-        for (const auto& words : dma_->take_events()) {
+        for (const DmaHost::Event& e : dma_->take_events()) {
           ReadEvent record;
-          record.host_epoch = host_epoch_;
-          for (int w = 0; w < 7; w++) record.words[w] = words[w];
+          record.host_epoch = e.host_epoch;
+          for (int w = 0; w < 7; w++) record.words[w] = e.words[w];
           events_.read.push_back(record);
         }
         final_script();
@@ -1081,8 +1084,11 @@ void Harness::finish() {
     const Epoch& ep = epochs_[e];
     if (e + 1 < static_cast<int>(epochs_.size()) && cycle >= ep.end_cycle - 300) return true;
     int64_t p = ep.base_period + cycle;
+    // USE CASE 5 HOOK: C2H0 holds up to four records for up to 1 us before it writes them, and a
+    // host reset loses what it holds
+    int64_t before = dma_ && dma_->events ? 1000 : 300;
     for (auto& w : host_reset_windows_) {
-      if (p >= w.first - 300 && p <= (w.second < 0 ? line_period_ : w.second) + 300) return true;
+      if (p >= w.first - before && p <= (w.second < 0 ? line_period_ : w.second) + 300) return true;
     }
     return false;
   };
