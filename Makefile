@@ -61,7 +61,10 @@ scan-test:
 
 # top-level tests against the reference model; the failing ones are known issues of the README
 include dv/top.mk
-TOP_KNOWN_FAIL := $(TOP_TESTS)
+# use-case-1 tests that pass; the others stay known issues until they pass
+TOP_PASSING := uc1_directed uc1_random uc1_random2 uc1_errors uc1_line_reset uc1_host_reset uc1_tready \
+  uc1_replay uc1_trunc
+TOP_KNOWN_FAIL := $(filter-out $(TOP_PASSING),$(TOP_TESTS))
 
 top-test: top-model top-build
 	fail=0
