@@ -38,12 +38,40 @@ ARGS_unit_wt_norm := +seed=1
 TESTS += unit_wt_csr
 TOP_unit_wt_csr := tb_wt_csr
 SRC_unit_wt_csr := $(PKG) rtl/wt_sync.sv rtl/wt_rst_sync.sv rtl/wt_ram_1r1w.sv rtl/wt_ram_2clk.sv rtl/wt_cdc_fifo.sv \
-  rtl/wt_cdc_handshake.sv rtl/wt_csr_host.sv rtl/wt_csr_line.sv rtl/wt_csr.sv dv/unit/tb_wt_csr.sv
+  rtl/wt_cdc_handshake.sv rtl/wt_csr_loader.sv rtl/wt_csr_events.sv rtl/wt_csr_host.sv rtl/wt_csr_line.sv \
+  rtl/wt_csr_capture_lane.sv rtl/wt_csr_capture_host.sv rtl/wt_csr_capture.sv rtl/wt_csr.sv dv/unit/tb_wt_csr.sv
 ARGS_unit_wt_csr := +seed=1
 
 TESTS += unit_wt_arb
 TOP_unit_wt_arb := tb_wt_arb
-SRC_unit_wt_arb := $(PKG) rtl/wt_arb_run.sv rtl/wt_arb_events.sv rtl/wt_arb_seq.sv rtl/wt_arb.sv dv/unit/tb_wt_arb.sv
+SRC_unit_wt_arb := $(PKG) rtl/wt_arb_run.sv rtl/wt_arb_gap.sv rtl/wt_arb_cmp.sv rtl/wt_arb_place.sv rtl/wt_arb_slots.sv rtl/wt_arb_events.sv rtl/wt_arb_seq.sv rtl/wt_arb.sv dv/unit/tb_wt_arb.sv
 ARGS_unit_wt_arb := +seed=1
 
+TESTS += unit_wt_dma_engine
+TOP_unit_wt_dma_engine := tb_wt_dma_engine
+SRC_unit_wt_dma_engine := $(PKG) rtl/wt_dma_eng_pkg.sv rtl/wt_ram_1r1w.sv rtl/wt_dma_eng_tags.sv rtl/wt_dma_eng_cpl.sv \
+  rtl/wt_dma_eng_drain.sv rtl/wt_dma_eng_req.sv rtl/wt_dma_engine.sv dv/unit/tb_wt_dma_engine.sv
+ARGS_unit_wt_dma_engine := +seed=1
+
+# Whole DMA unit: engine and channels against the PCIe controller and host memory model
+TESTS += unit_wt_dma
+TOP_unit_wt_dma := tb_wt_dma
+SRC_unit_wt_dma := $(PKG) rtl/wt_ram_1r1w.sv rtl/wt_dma_eng_pkg.sv rtl/wt_dma_eng_req.sv rtl/wt_dma_eng_tags.sv \
+  rtl/wt_dma_eng_cpl.sv rtl/wt_dma_eng_drain.sv rtl/wt_dma_engine.sv rtl/wt_dma_ring.sv rtl/wt_dma_h2c.sv \
+  rtl/wt_dma_c2h.sv rtl/wt_dma_msix.sv rtl/wt_dma_regs.sv rtl/wt_dma.sv dv/unit/tb_wt_dma.sv
+ARGS_unit_wt_dma := +seed=1
+
+# throughput at 1 us read latency, both directions at once
+TESTS += unit_wt_dma_perf
+TOP_unit_wt_dma_perf := tb_wt_dma
+SRC_unit_wt_dma_perf := $(SRC_unit_wt_dma)
+ARGS_unit_wt_dma_perf := +seed=1 +mode=perf
+
 KNOWN_FAIL :=
+
+# DMA channel side against the behavioural engine of the testbench
+TESTS += unit_wt_dma_chan
+TOP_unit_wt_dma_chan := tb_wt_dma_chan
+SRC_unit_wt_dma_chan := $(PKG) rtl/wt_ram_1r1w.sv rtl/wt_dma_ring.sv rtl/wt_dma_h2c.sv rtl/wt_dma_c2h.sv \
+  rtl/wt_dma_msix.sv rtl/wt_dma_regs.sv rtl/wt_dma.sv dv/unit/tb_wt_dma_engine_model.sv dv/unit/tb_wt_dma_chan.sv
+ARGS_unit_wt_dma_chan := +seed=1

@@ -50,11 +50,17 @@ module wt_top
     input  wt_credit_t   credit,
     input  wt_link_t     link,
 
-    // USER FIFO PORTS
-    output wt_stream_t [2:0] h2c,
-    input  logic       [2:0] h2c_ready,
-    input  wt_stream_t [2:0] c2h,
-    output logic       [2:0] c2h_ready
+    // DMA FIFO PORTS
+    output wt_stream_t h2c1,
+    input  logic       h2c1_ready,
+    output wt_stream_t h2c2,
+    input  logic       h2c2_ready,
+    output wt_stream_t h2c3,
+    input  logic       h2c3_ready,
+    input  wt_stream_t c2h2,
+    output logic       c2h2_ready,
+    input  wt_stream_t c2h3,
+    output logic       c2h3_ready
 );
 
   localparam int unsigned EventSources = 4;
@@ -327,6 +333,14 @@ module wt_top
   );
 
   // REGISTERS AND CROSSING
+  wt_reg_req_t reg_req;
+  wt_reg_rsp_t reg_rsp;
+  wt_stream_t [3:0] dma_h2c;
+  logic [3:0] dma_h2c_ready;
+  wt_stream_t [3:0] dma_c2h;
+  logic [3:0] dma_c2h_ready;
+  logic err_event;
+
   wt_csr #(
       .CFG(CFG),
       .COUNT_SOURCES(CountSources),
@@ -341,6 +355,15 @@ module wt_top
       .cc(cc),
       .cc_ready(cc_ready),
       .link(link),
+      .reg_req(reg_req),
+      .reg_rsp(reg_rsp),
+      .h2c_table(dma_h2c[0]),
+      .h2c_table_ready(dma_h2c_ready[0]),
+      .c2h_event(dma_c2h[0]),
+      .c2h_event_ready(dma_c2h_ready[0]),
+      .c2h_capture(dma_c2h[1]),
+      .c2h_capture_ready(dma_c2h_ready[1]),
+      .err_event(err_event),
       .twr(twr),
       .ver(ver),
       .settings(settings),
@@ -353,15 +376,54 @@ module wt_top
       .events(events),
       .armed(armed),
       .kill_active(kill_active),
-      .kill_pin(kill)
+      .kill_pin(kill),
+      .story(story),
+      .lane_beat(lane_beat),
+      .verdict(verdict)
   );
 
-  // DMA PORTS
-  // The DMA engine is not part of this build: requests stay idle, and completions are taken and
-  // dropped outside host reset.
-  assign rq = '0;
-  assign rc_ready = host_rst_n;
-  assign h2c = '0;
-  assign c2h_ready = '0;
+  // DMA
+  assign dma_c2h[2] = c2h2;
+  assign dma_c2h[3] = c2h3;
+  assign c2h2_ready = dma_c2h_ready[2];
+  assign c2h3_ready = dma_c2h_ready[3];
+  assign h2c1 = dma_h2c[1];
+  assign h2c2 = dma_h2c[2];
+  assign h2c3 = dma_h2c[3];
+  assign dma_h2c_ready[1] = h2c1_ready;
+  assign dma_h2c_ready[2] = h2c2_ready;
+  assign dma_h2c_ready[3] = h2c3_ready;
+
+  wt_dma #(
+      .CFG(CFG)
+  ) u_dma (
+      .clk(clk_host),
+      .rst_n(host_rst_n),
+      .rq(rq),
+      .rq_ready(rq_ready),
+      .rc(rc),
+      .rc_ready(rc_ready),
+      .credit(credit),
+      .link(link),
+      .reg_req(reg_req),
+      .reg_rsp(reg_rsp),
+      .h2c(dma_h2c),
+      .h2c_ready(dma_h2c_ready),
+      .c2h(dma_c2h),
+      .c2h_ready(dma_c2h_ready),
+      .err_event(err_event)
+  );
+
+  // ASSERTIONS
+  // Each check waits one edge into the reset, because a simulation from random state may start
+  // with the reset already low and no edge to clear the flops.
+  a_host_ports_in_reset :
+  assert property (@(posedge clk_host) !host_rst_n ##1 !host_rst_n |-> !cq_ready && !cc.valid && !rq.valid &&
+                   !h2c1.valid && !h2c2.valid && !h2c3.valid && !c2h2_ready && !c2h3_ready)
+  else $error("wt_top: a host port is active in host reset");
+
+  a_line_ports_in_reset :
+  assert property (@(posedge clk_line) !line_rst_n ##1 !line_rst_n |-> !rx0_tready && !rx1_tready && !ord_tvalid)
+  else $error("wt_top: a line port is active in line reset");
 
 endmodule

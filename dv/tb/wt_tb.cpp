@@ -252,6 +252,7 @@ class Harness {
   bool host_ready() const { return !host_in_reset_ && host_period_ >= host_ready_from_; }
   Epoch& epoch() { return epochs_.back(); }
   void start_epoch(int64_t base);
+  void check_capture_dropped(uint64_t read);
   void finish();
 };
 
@@ -410,16 +411,14 @@ void Harness::complete(const Completion& completion, const Request& request) {
 
 void Harness::host_sample() {
   bool ready_now = host_ready();
-  expect(get_bits(top_->rq, 380, 1) == 0, "rq.valid high while the DMA engine is not built");
-  uint64_t rc_ready = top_->rc_ready;
-  if (rc_ready != (ready_now ? 1u : 0u)) {
-    expect(false, "rc_ready " + std::to_string(rc_ready) + " in host period " + std::to_string(host_period_) +
-                      (ready_now ? " out of reset" : " in reset"));
+  // no DMA channel is started by these cases
+  expect(get_bits(top_->rq, 380, 1) == 0, "rq.valid high while no DMA channel runs");
+  expect(get_bits(top_->h2c1, 74, 1) == 0 && get_bits(top_->h2c2, 74, 1) == 0 && get_bits(top_->h2c3, 74, 1) == 0,
+         "h2c valid high while no DMA channel runs");
+  if (!ready_now) {
+    expect(!top_->rc_ready, "rc_ready high in host reset, host period " + std::to_string(host_period_));
+    expect(!top_->c2h2_ready && !top_->c2h3_ready, "c2h ready high in host reset, host period " + std::to_string(host_period_));
   }
-  for (int k = 0; k < 3; k++) {
-    expect(get_bits(top_->h2c, 75 * k + 74, 1) == 0, "h2c valid high in the current build");
-  }
-  expect(top_->c2h_ready == 0, "c2h ready high in the current build");
   if (!ready_now) {
     expect(!top_->cq_ready, "cq_ready high in host reset, host period " + std::to_string(host_period_));
     expect(get_bits(top_->cc, 341, 1) == 0, "cc.valid high in host reset");
@@ -831,6 +830,27 @@ void Harness::final_script() {
 
 // RUN
 
+// Capture stays off, so only stories that win while the host domain is in reset count. The
+// line domain sees that reset through a crossing, so stories near its edges may count or not.
+void Harness::check_capture_dropped(uint64_t read) {
+  const int64_t margin = 16;
+  uint64_t least = 0;
+  uint64_t most = 0;
+  const Epoch& ep = epochs_.back();
+  for (const wtm::StoryInfo& st : ep.expected.stories) {
+    int64_t p = ep.base_period + st.header_stamp + 2;
+    for (auto& w : host_reset_windows_) {
+      int64_t end = w.second < 0 ? line_period_ : w.second;
+      least += p >= w.first + margin && p <= end - margin;
+      most += p >= w.first - margin && p <= end + margin;
+    }
+  }
+  if (read < least || read > most) {
+    report_.fail("counter CAPTURE_DROPPED is " + std::to_string(read) + ", stories won during the host reset " +
+                 std::to_string(least) + " to " + std::to_string(most));
+  }
+}
+
 void Harness::finish() {
   // model of every epoch
   for (size_t e = 0; e < epochs_.size(); e++) {
@@ -900,6 +920,10 @@ void Harness::finish() {
                static_cast<unsigned long long>(want));
       }
       if (i == wtm::kCntEventsDropped) continue;
+      if (i == wtm::kCntCaptureDropped) {
+        check_capture_dropped(counters_[i]);
+        continue;
+      }
       if (counters_[i] != want) {
         report_.fail(std::string("counter ") + wtm::counter_name(i) + " is " + std::to_string(counters_[i]) +
                      ", model " + std::to_string(want));
@@ -922,15 +946,23 @@ void Harness::finish() {
   check_events(epochs_, events_, optional, counters_[wtm::kCntEventsDropped], &report_);
   check_expectations(case_, epochs_, kill_period_, counters_, time_, &report_);
 
-  // sequences never fire twice: one story number per (feed, sequence) among order events
+  // sequences never fire twice: one story number per (feed, sequence) among order events, unless
+  // the model lets a reverted sequence win again from a gap fill
   std::map<std::pair<int, uint64_t>, std::set<int>> stories;
   for (const ReadEvent& r : events_.read) {
     int kind = static_cast<int>(r.words[0] >> 59);
     if (kind != wtm::kEvOrder && kind != wtm::kEvOrderLate) continue;
     stories[{static_cast<int>((r.words[0] >> 56) & 3), r.words[1]}].insert(static_cast<int>((r.words[0] >> 48) & 0xFF));
   }
+  std::map<std::pair<int, uint64_t>, std::set<std::pair<size_t, int>>> allowed;
+  for (size_t e = 0; e < epochs_.size(); e++) {
+    for (const wtm::Event& ev : epochs_[e].expected.events) {
+      if (ev.kind == wtm::kEvOrder || ev.kind == wtm::kEvOrderLate) allowed[{ev.feed, ev.seq}].insert({e, ev.story});
+    }
+  }
   for (auto& item : stories) {
-    if (item.second.size() > 1) {
+    size_t limit = std::max<size_t>(1, allowed[item.first].size());
+    if (item.second.size() > limit) {
       report_.fail("feed " + std::to_string(item.first.first) + " sequence " + std::to_string(item.first.second) +
                    " fired from " + std::to_string(item.second.size()) + " stories");
     }
@@ -952,7 +984,15 @@ int Harness::run() {
   top_->kill = 0;
   top_->ord_tready = 1;
   top_->cc_ready = 1;
-  top_->h2c_ready = 7;
+  top_->h2c1_ready = 1;
+  top_->h2c2_ready = 1;
+  top_->h2c3_ready = 1;
+  // no completion and no C2H data: random initial state would otherwise show a valid beat
+  for (int w = 0; w < 3; w++) {
+    top_->c2h2[w] = 0;
+    top_->c2h3[w] = 0;
+  }
+  for (int w = 0; w < 11; w++) top_->rc[w] = 0;   // 342 bits
   top_->rq_ready = 1;
   top_->credit = (uint32_t(32) << 20) | (uint32_t(256) << 8) | 32;
   top_->link = (1u << 25) | (uint32_t(kCompleter) << 9) | (1u << 6) | (2u << 3) | (1u << 2);
@@ -1022,9 +1062,10 @@ int Harness::run() {
   for (const std::string& a : access_log_) printf("  %s\n", a.c_str());
   static const wtm::ModelOutput none;
   const wtm::ModelOutput& last = epochs_.empty() ? none : epochs_.back().expected;
-  printf("stories %zu orders %zu events expected %zu, read %d, matched %d, positions cross-checked %lld\n",
+  printf("stories %zu orders %zu events expected %zu, read %d, matched %d, positions cross-checked %lld, "
+         "most keyword hits released in one cycle %d\n",
          last.stories.size(), last.orders.size(), last.events.size(), report_.events_read, report_.events_matched,
-         static_cast<long long>(last.positions_checked));
+         static_cast<long long>(last.positions_checked), last.max_hits_per_cycle);
   for (const std::string& n : report_.notes) printf("NOTE %s\n", n.c_str());
   printf("RESULT %s %s\n", case_.name.c_str(), report_.figures().c_str());
   for (const auto& c : report_.categories) printf("FAILURES %6d x %s\n", c.second, c.first.c_str());
