@@ -1482,6 +1482,34 @@ module tb_wt_dispeq;
                waited_loads, lost_windows - lost_before, errors);
     end
 
+    // NO_CONTEXT burst: contexts are held for good, so every window of full-rate headlines
+    // that start together on both lanes is dropped. This is the highest NO_CONTEXT rate the
+    // lanes can give; the event queue keeps up with it, so no record is dropped here.
+    begin
+      int dropped_before;
+      int lost_before;
+      dropped_before = disp_dropped;
+      lost_before = lost_windows;
+      $assertoff;
+      strict = 1'b0;
+      linger = NCYC;
+      last_cycle = add_traffic(cyc + 10, 8, SHAPE_DENSE, 256, 0);
+      wait_until(last_cycle);
+      drain();
+      linger = 0;
+      for (int c = 0; c < CONTEXTS; c++) begin
+        if (ctx_state[c] == 2) ctx_free_at[c] = cyc + 3;
+      end
+      repeat (20) @(posedge clk);
+      $asserton;
+      strict = 1'b1;
+      if (lost_windows - lost_before < 150) fail("NO_CONTEXT burst lost too few windows");
+      match_nocontext("NO_CONTEXT burst");
+      check_event_balance("NO_CONTEXT burst");
+      $display("NO_CONTEXT burst done (%0d windows lost, %0d records dropped), errors %0d",
+               lost_windows - lost_before, disp_dropped - dropped_before, errors);
+    end
+
     // late-hit burst: every window of full-rate headlines on both lanes answers late, so
     // both lanes log a LATE_HIT in every cycle and the event queue overflows
     begin
