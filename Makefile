@@ -116,7 +116,7 @@ model:
 # Rows of units whose own tests pass. A survivor listed in MUTANT_KNOWN is a known issue of the
 # README and does not fail the run.
 MUTANT_IDS ?= $(shell awk -F'\t' 'NR > 1 { print $$1 }' dv/mutants/mutants.tsv)
-MUTANT_KNOWN := M06 M14 M16 M20 M22 M30
+MUTANT_KNOWN := M14 M16 M20
 MUTANT_JOBS ?= 6
 
 .PHONY: mutants
