@@ -153,9 +153,7 @@ stands.
   - M14 (dispatcher, delayed buffer free) is waived. It only changes which free result buffer a
     window gets in the first cycles after a reset, and any free buffer is correct. The unit test
     accepts every legal choice and still passes with full-rate loads from the first cycle the
-    lanes allow after a reset. The equivalence tool, run from reset on the mutant's unit
-    netlist against the RTL with unconstrained inputs, finds its first difference in the
-    buffer number of a context load 10 cycles after reset.
+    lanes allow after a reset. It is not shown equivalent.
   - M20 (scan array, window write range) is waived. It widens the range only to entries eight or
     more places past a write's first offset, whose symbol index lies outside the write's eight
     symbols. Both simulators read that element as an invalid symbol, so no stimulus can show it.
