@@ -926,7 +926,7 @@ def case_reset_line():
     before = single_stories(case, texts, 300, 6, length=128)
     for _, sid in before[:-1]:
         expect(case, "order", sid)
-    expect(case, "none", before[-1][1])              # the reset cuts it, the error beat closes it
+    expect(case, "cut", before[-1][1])               # cut by the reset, closed by the error beat
     start = before[-1][0]
     reset_at = start + (74 + 40) // 8 + 80 + 6          # 16-beat order, 6 beats in
     case.extra.append("reset line 0 %d 20" % reset_at)
