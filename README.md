@@ -86,8 +86,8 @@ given beside them and are not changed by the results.
 | use case 2, both lines at line rate with copies, gaps, a gap fill, FCS errors and truncation | all 65 stated targets met: 64 first orders, each exactly 80 cycles after its trigger beat, no headline late, no sequence fired twice | no headline dropped or late | `make test` (top-uc2_lines) |
 | use case 3, rules, caps and kill pin | all 23 stated targets met; last order beat 3 cycles after the kill cycle | 4 cycles (kill cycle + 4) | `make test` (top-uc3_rules) |
 | use case 3, kill by the KILL register | KILL write to kill active in 10 line cycles (fitted to the stream); every order cut or dropped | not specified | `make test` (top-uc3_kill_reg) |
-| host reset in mid-traffic | 80 first orders, each exactly at 80, across the reset | every first order at 80 | `make test` (top-rst_host_traffic) |
-| line reset in mid-order | all 13 stated targets met, order cut by the reset, traffic at 80 after the reload | every first order at 80 | `make test` (top-rst_line_order) |
+| host reset in mid-traffic | passes: 80 first orders, each exactly at 80, across the reset | every first order at 80 | `make test` (top-rst_host_traffic) |
+| line reset in mid-order | passes: all 13 stated targets met, the order cut by the reset, 12 first orders at exactly 80 | every first order at 80 | `make test` (top-rst_line_order) |
 | full-size synthesis, ASAP7 RVT SS | 2,525,427 cells, 920,914 um2 (552,000 um2 of RAM macros); clk_line worst slack -646 ps on ideal clocks before repair, met in the synthesis layout estimate; clk_host +777 ps | 2.56 ns and 4 ns met | `make synth` |
 | elaboration with the chip rules | no latch, loop, undriven or multiply driven net | none | `make elab` |
 | line and branch coverage of the RTL, unit and scan tests only | 99.0 % of lines, 97.2 % of branches | 90 % | `make coverage` |
@@ -113,9 +113,8 @@ stands.
   UNRETRACTABLE, and RETRACTED for a fire after a bad verdict, are logged one cycle late; when
   both lanes create further orders in one cycle the queue drops other orders than the
   specification gives; the output buffer's timing under a low `ord_tready` is not specified.
-- The top-level tests of use cases 2, 3 and 6 and of resets are kept in the suite
-  (`TOP_KNOWN_FAIL`) while these stand, the first two on the order unit's side by the
-  specification:
+- The top-level tests of use cases 2, 3 and 6 fail and are kept in the suite (`TOP_KNOWN_FAIL`).
+  By the specification the order unit is wrong in each:
   - uc2_lines meets every stated target; RETRACTED records carry delay 0 and UNRETRACTABLE is
     logged one cycle late (order unit).
   - uc3_rules and uc3_kill_reg meet every stated target; the order unit presents the kill pin's
@@ -126,8 +125,6 @@ stands.
     the step): every order's trigger time maps to one line cycle, but the event comparison is
     dominated by the order unit's ORDER and ORDER_LATE issue above and by the known further-order
     timing.
-  - rst_line_order meets every stated target; the harness reports the first order cut by the
-    line reset as not seen, because its tlast never comes in that epoch.
 - Use case 4 (automaton image commits and template re-arms during traffic) has no top-level
   test. The reference model takes one configuration per line epoch and no commit in mid-traffic.
 - The arbitration unit counts a frame that ends before its headline does but logs no TRUNC event,
