@@ -122,9 +122,9 @@ stands.
     the pick cycle with delay 0, and logs further orders that waited for the stream as ORDER
     instead of ORDER_LATE.
   - uc6_stamps (forward ToD step of 1.5 s and a second boundary, per-second cap reached after
-    the step): every order's trigger time maps to one line cycle, but the event comparison is
-    dominated by the order unit's ORDER and ORDER_LATE issue above and by the known further-order
-    timing.
+    the step): every order's trigger time maps to exactly one line cycle, but 287 first orders
+    bring 750 mismatches, nearly all ORDER logged for ORDER_LATE and cuts of replays, which the
+    latest revision of the specification no longer makes.
 - Use case 4 (automaton image commits and template re-arms during traffic) has no top-level
   test. The reference model takes one configuration per line epoch and no commit in mid-traffic.
 - The arbitration unit counts a frame that ends before its headline does but logs no TRUNC event,
