@@ -986,6 +986,35 @@ def case_uc3_kill_register():
     return case
 
 
+def case_uc6_exact():
+    case = Case("uc6_exact", 83, "Single fires across a ToD step and a second boundary, with gap and trunc events.")
+    standard_filters(case)
+    texts = keyword_set(case)
+    plain_rules(case)
+    flush_frames(case)
+    rng = case.rng
+    for i in range(170):
+        seq, sid = case.next_story(1)
+        if i % 17 == 5:
+            case.seq[1] += 2                                # a gap before the next story
+        kid = rng.choice(PLAIN_WORDS)
+        text = headline_with(case, [texts[kid]], [rng.randrange(20, 120)], 128)
+        data = frame(message(1, 5, seq, sid, text), GROUPS[1])
+        if i % 23 == 7:
+            data = data[:74 + 10]                           # ends before its keyword
+            expect(case, "none", sid)
+        else:
+            expect(case, "order", sid)
+        case.add(0, data, start=300 + 2 * SLOT * i)
+        case.add(1, data, start=300 + 2 * SLOT * i + 57)   # the copy, dropped as a duplicate
+    expect(case, "late", 0)
+    # the seconds field turns at line period 20,000, about 11,500 cycles into the traffic; the
+    # 1.5 s step forward comes 2,300 cycles later, between the two copies of a story
+    case.extra.append("tod_step 0 %d %d" % (300 + 2 * SLOT * 150 + 20, 1_500_000_000_000))
+    case.extra.append("drain 3000")
+    return case
+
+
 def main():
     parser = argparse.ArgumentParser(description="Writes the pcap and case files of the top-level tests.")
     parser.add_argument("cases", nargs="*", help="case names, all when empty")
@@ -1008,6 +1037,7 @@ def main():
         "rst_line_order": case_reset_line,
         "rst_host_traffic": case_reset_host,
         "uc3_kill_reg": case_uc3_kill_register,
+        "uc6_exact": case_uc6_exact,
     }
     for name in args.cases or makers:
         makers[name]().write()

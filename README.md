@@ -86,6 +86,7 @@ given beside them and are not changed by the results.
 | use case 2, both lines at line rate with copies, gaps, a gap fill, FCS errors and truncation | all 65 stated targets met: 64 first orders, each exactly 80 cycles after its trigger beat, no headline late, no sequence fired twice | no headline dropped or late | `make test` (top-uc2_lines) |
 | use case 3, rules, caps and kill pin | all 23 stated targets met; last order beat 3 cycles after the kill cycle | 4 cycles (kill cycle + 4) | `make test` (top-uc3_rules) |
 | use case 3, kill by the KILL register | KILL write to kill active in 10 line cycles (fitted to the stream); every order cut or dropped | not specified | `make test` (top-uc3_kill_reg) |
+| use case 6, stamps across a second boundary and a forward ToD step of 1.5 s | passes: 162 first orders at exactly 80 with trigger times of their own line cycle, 181 event records with every stamp exact | stamps exact to the line cycle | `make test` (top-uc6_exact) |
 | host reset in mid-traffic | passes: 80 first orders, each exactly at 80, across the reset | every first order at 80 | `make test` (top-rst_host_traffic) |
 | line reset in mid-order | passes: all 13 stated targets met, the order cut by the reset, 12 first orders at exactly 80 | every first order at 80 | `make test` (top-rst_line_order) |
 | full-size synthesis, ASAP7 RVT SS | 2,525,427 cells, 920,914 um2 (552,000 um2 of RAM macros); clk_line worst slack -646 ps on ideal clocks before repair, met in the synthesis layout estimate; clk_host +777 ps | 2.56 ns and 4 ns met | `make synth` |
