@@ -1293,7 +1293,7 @@ order or fire record of story ``s`` is stale in every cycle in which
 - A stale order that waits, in the queue or as the replay, is dropped when it
   is picked, and in every cycle in which no order is picked from its part of
   the queue a stale order at the head of that part is dropped. The replay is
-  dropped in the cycle it becomes stale. Each is logged as ``QUEUE_FULL`` in
+  dropped in the first cycle after its cut in which it is stale. Each is logged as ``QUEUE_FULL`` in
   the cycle it is dropped (for a pick, slot ``c``).
 - A stale fire record in an expander, or one that arrives stale, is dropped
   whole when the expander would take it up, with one ``QUEUE_FULL`` record

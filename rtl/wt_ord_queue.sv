@@ -196,6 +196,7 @@ module wt_ord_queue
   logic [FirstShare-1:0] first_used;
   logic [FirstW-1:0] first_read;
   logic [FirstW-1:0] first_write_index;
+  logic [FirstW-1:0] first_write_second;  // entry after the write index, for lane B
   logic [WT_LANES-1:0] first_write;
   logic first_pop;
   logic first_stale_pop;
@@ -207,6 +208,7 @@ module wt_ord_queue
     first_write[1] = held_first_valid[1] && (first_take != WT_TAKE_BYPASS_B);
   end
 
+  assign first_write_second = first_write_index + 1'b1;
   assign first_bypass_valid = held_first_valid;
   assign first_bypass = fresh_first;
   assign first_head_valid = (first_count != '0);
@@ -265,7 +267,7 @@ module wt_ord_queue
           first_entries[i] <= first_write[0] ? fresh_first[0] : fresh_first[1];
           first_shapes[i]  <= first_write[0] ? first_bypass_shape[0] : first_bypass_shape[1];
         end
-        if (!first_used[i] && (32'(first_write_index + 1'b1) == i)) begin
+        if (!first_used[i] && (32'(first_write_second) == i)) begin
           first_entries[i] <= fresh_first[1];
           first_shapes[i]  <= first_bypass_shape[1];
         end
@@ -413,8 +415,14 @@ module wt_ord_queue
 
   a_first_write_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      first_write[0] |-> !first_used[first_write_index])
+      (first_write[0] |-> !first_used[first_write_index]) and
+      (first_write[0] && first_write[1] |-> !first_used[first_write_second]))
   else $error("wt_ord_queue: first order written over a waiting one");
+
+  a_first_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      first_write[0] && first_write[1] |=> first_entries[$past(first_write_second)] == $past(fresh_first[1]))
+  else $error("wt_ord_queue: lane B's first order not written into its entry");
 
   a_further_write_free :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -118,6 +118,7 @@ module wt_ord_stream
   // START DECISION
   record_t [Records-1:0] records;
   logic issuing;  // an order still has words to read
+  logic issuing_now;  // and is not cut by a verdict or the kill in this cycle
   logic [RecordW-1:0] current;
   replay_t replay;
   logic credit;
@@ -177,7 +178,7 @@ module wt_ord_stream
       .replay_entry(replay.entry),
       .replay_order_id(replay.order_id),
       .replay_shape(replay.shape),
-      .issuing(issuing),
+      .issuing(issuing_now),
       .current_first(records[current].first),
       .current_replay(records[current].replay),
       .credit(credit),
@@ -201,6 +202,7 @@ module wt_ord_stream
   wt_ord_beat_t head;
   logic [Records-1:0] complete_now;
   logic [Records-1:0] end_now;
+  logic [Records-1:0] external_end;  // cut by a verdict or the kill, not for a first order
   wt_event_e [Records-1:0] end_kind_now;
   logic current_ended;
   logic replay_create;
@@ -220,7 +222,8 @@ module wt_ord_stream
           !wt_ord_stale(records[r].entry.story.story, newest) &&
           story_hit(records[r].entry.story.story, verdict);
       scheduled = endable && go && (winner == WT_WIN_FIRST) && issuing && (32'(current) == r);
-      end_now[r] = retract || (endable && kill_cut) || scheduled;
+      external_end[r] = retract || (endable && kill_cut);
+      end_now[r] = external_end[r] || scheduled;
       if (retract) begin
         end_kind_now[r] = WT_EV_RETRACTED;
       end else if (kill_cut) begin
@@ -233,6 +236,9 @@ module wt_ord_stream
       end
     end
     current_ended = issuing && end_now[current];
+    // An order cut by a verdict or the kill has issued its last beat a cycle ago, so the
+    // stream is free for the pick of this cycle.
+    issuing_now = issuing && !external_end[current];
     replay_create = go && (winner == WT_WIN_FIRST) && issuing &&
         (end_kind_now[current] == WT_EV_CUT);
     if (replay.valid && !replay.entry.retracted && replay.entry.oneshot && !replay_stale &&
@@ -260,7 +266,7 @@ module wt_ord_stream
   logic [FirstAddrW-1:0] first_read_address;
 
   always_comb begin
-    if (issuing) begin
+    if (issuing_now) begin
       main_read_address = {
         records[current].entry.story.tver,
         records[current].entry.tmpl[TmplW-1:0],
@@ -273,7 +279,7 @@ module wt_ord_stream
     end else begin
       main_read_address = {further_new.story.tver, further_new.tmpl[TmplW-1:0], WordW'(0)};
     end
-    main_read = issuing || replay.valid || further_head_valid || further_new_valid;
+    main_read = issuing_now || replay.valid || further_head_valid || further_new_valid;
     first_read_address = {first_candidate.story.tver, first_candidate.tmpl[TmplW-1:0]};
   end
 
@@ -503,7 +509,7 @@ module wt_ord_stream
 
   a_first_never_cut :
   assert property (@(posedge clk) disable iff (!rst_n)
-      go && (winner == WT_WIN_FIRST) && issuing |-> !records[current].first)
+      go && (winner == WT_WIN_FIRST) && issuing_now |-> !records[current].first)
   else $error("wt_ord_stream: first order cut for another first order");
 
   a_cut_once :

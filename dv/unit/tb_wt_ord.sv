@@ -434,6 +434,7 @@ module tb_wt_ord;
     bit first_head_picked;
     bit further_head_picked;
     bit replay_picked;
+    bit replay_stale_before;
     m_order_t further_new[$];
     int issuing;
 
@@ -665,6 +666,20 @@ module tb_wt_ord;
       m_vq1[i].at   = c;
     end
 
+    // cuts of orders being sent, by a verdict or the sticky kill; their cut beat was issued
+    // a cycle ago, so the stream is free for the pick of this cycle
+    foreach (m_recs[i]) begin
+      bit endable;
+      if (m_stale(m_recs[i].o.story)) m_recs[i].stale = 1;
+      endable = !m_recs[i].ended && m_recs[i].natural_end > c && m_recs[i].start <= c + 1;
+      if (endable && !m_recs[i].stale && m_hit(m_recs[i].o.story)) begin
+        if (m_recs[i].o.oneshot) rearm_next[m_recs[i].o.rule] = 1;
+        m_cut(i, WT_EV_RETRACTED, c);
+      end else if (endable && m_kill_q) begin
+        m_cut(i, WT_EV_KILLED, c);
+      end
+    end
+
     // START DECISION, for the slot two cycles on
     issuing = -1;
     foreach (m_recs[i]) if (!m_recs[i].ended && m_recs[i].natural_end >= c + 2) issuing = i;
@@ -672,6 +687,8 @@ module tb_wt_ord;
     first_head_picked = 0;
     further_head_picked = 0;
     replay_picked = 0;
+    // a replay made by a cut in this cycle is checked for age from the next cycle
+    replay_stale_before = m_replay_valid && m_stale(m_replay.story);
     begin
       m_order_t candidate;
       m_order_t further;
@@ -771,22 +788,9 @@ module tb_wt_ord;
       m_log(WT_EV_QUEUE_FULL, m_furtherq[0], c);
       void'(m_furtherq.pop_front());
     end
-    if (!replay_picked && m_replay_valid && m_stale(m_replay.story)) begin
+    if (!replay_picked && replay_stale_before) begin
       m_log(WT_EV_QUEUE_FULL, m_replay, c);
       m_replay_valid = 0;
-    end
-
-    // cuts of orders being sent, by a verdict or the sticky kill
-    foreach (m_recs[i]) begin
-      bit endable;
-      if (m_stale(m_recs[i].o.story)) m_recs[i].stale = 1;
-      endable = !m_recs[i].ended && m_recs[i].natural_end > c && m_recs[i].start <= c + 1;
-      if (endable && !m_recs[i].stale && m_hit(m_recs[i].o.story)) begin
-        if (m_recs[i].o.oneshot) rearm_next[m_recs[i].o.rule] = 1;
-        m_cut(i, WT_EV_RETRACTED, c);
-      end else if (endable && m_kill_q) begin
-        m_cut(i, WT_EV_KILLED, c);
-      end
     end
 
     // held first orders not picked go to the queue, created further orders after them
