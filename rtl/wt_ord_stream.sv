@@ -209,44 +209,51 @@ module wt_ord_stream
   logic replay_stale;
   wt_rule_set_t record_rearm;
 
+  logic [Records-1:0] endable;
+  logic [Records-1:0] retract;
+
+  // Cuts that do not depend on the pick, kept apart from it
   always_comb begin
     record_rearm = '0;
     for (int unsigned r = 0; r < Records; r++) begin
-      logic endable;
-      logic retract;
-      logic scheduled;
       complete_now[r] = records[r].complete ||
           (head_shown && head.owned && (32'(head.record) == r) && head.last && !head.user);
-      endable = records[r].valid && !records[r].ended && !complete_now[r];
-      retract = endable && !records[r].stale &&
+      endable[r] = records[r].valid && !records[r].ended && !complete_now[r];
+      retract[r] = endable[r] && !records[r].stale &&
           !wt_ord_stale(records[r].entry.story.story, newest) &&
           story_hit(records[r].entry.story.story, verdict);
-      scheduled = endable && go && (winner == WT_WIN_FIRST) && issuing && (32'(current) == r);
-      external_end[r] = retract || (endable && kill_cut);
-      end_now[r] = external_end[r] || scheduled;
-      if (retract) begin
+      external_end[r] = retract[r] || (endable[r] && kill_cut);
+      if (retract[r]) begin
         end_kind_now[r] = WT_EV_RETRACTED;
       end else if (kill_cut) begin
         end_kind_now[r] = WT_EV_KILLED;
       end else begin
         end_kind_now[r] = WT_EV_CUT;
       end
-      if (retract && records[r].entry.oneshot) begin
+      if (retract[r] && records[r].entry.oneshot) begin
         record_rearm[records[r].entry.rule] = 1'b1;
       end
     end
-    current_ended = issuing && end_now[current];
     // An order cut by a verdict or the kill has issued its last beat a cycle ago, so the
     // stream is free for the pick of this cycle.
     issuing_now = issuing && !external_end[current];
-    replay_create = go && (winner == WT_WIN_FIRST) && issuing &&
-        (end_kind_now[current] == WT_EV_CUT);
     if (replay.valid && !replay.entry.retracted && replay.entry.oneshot && !replay_stale &&
         story_hit(
             replay.entry.story.story, verdict
         )) begin
       record_rearm[replay.entry.rule] = 1'b1;
     end
+  end
+
+  // Cuts for a first order that starts now
+  always_comb begin
+    for (int unsigned r = 0; r < Records; r++) begin
+      end_now[r] = external_end[r] ||
+          (endable[r] && go && (winner == WT_WIN_FIRST) && issuing && (32'(current) == r));
+    end
+    current_ended = issuing && end_now[current];
+    replay_create = go && (winner == WT_WIN_FIRST) && issuing &&
+        (end_kind_now[current] == WT_EV_CUT);
   end
 
   // A stale replay leaves at once, unless the pick drops it in the same cycle.
