@@ -1265,9 +1265,10 @@ that further order is cut:
 A first order and the replay are never cut for a first order. A first order
 that is due while another first order or the replay is being sent waits
 and is late. A further order is therefore cut at most once, and there is at
-most one replay. Because the replay is picked before any further order, a
-further order that waits either leaves or is dropped within the age bound of
-"Story age" even while first orders come closer than one order length apart.
+most one replay. Even while first orders come closer than one order length
+apart, every further order therefore leaves, or is dropped with a record
+within the bound of "Story age", and first orders whose stream is free stay
+exact.
 
 Late orders
 ~~~~~~~~~~~
@@ -1293,8 +1294,9 @@ order or fire record of story ``s`` is stale in every cycle in which
 - A stale order that waits, in the queue or as the replay, is dropped when it
   is picked, and in every cycle in which no order is picked from its part of
   the queue a stale order at the head of that part is dropped. The replay is
-  dropped in the first cycle after its cut in which it is stale. Each is logged as ``QUEUE_FULL`` in
-  the cycle it is dropped (for a pick, slot ``c``).
+  dropped in the first cycle after its cut in which it is stale. Each is
+  logged as ``QUEUE_FULL`` in the cycle it is dropped (for a pick, slot
+  ``c``).
 - A stale fire record in an expander, or one that arrives stale, is dropped
   whole when the expander would take it up, with one ``QUEUE_FULL`` record
   naming its next rule, and a stale first order is not created.
