@@ -61,7 +61,10 @@ scan-test:
 
 # top-level tests against the reference model; the failing ones are known issues of the README
 include dv/top.mk
-TOP_KNOWN_FAIL := $(TOP_TESTS)
+# use-case-1 tests that pass; the others stay known issues until they pass
+TOP_PASSING := uc1_directed uc1_random uc1_random2 uc1_errors uc1_line_reset uc1_host_reset uc1_tready \
+  uc1_replay uc1_trunc
+TOP_KNOWN_FAIL := $(filter-out $(TOP_PASSING),$(TOP_TESTS))
 
 top-test: top-model top-build
 	fail=0
@@ -116,7 +119,7 @@ model:
 # Rows of units whose own tests pass. A survivor listed in MUTANT_KNOWN is a known issue of the
 # README and does not fail the run.
 MUTANT_IDS ?= $(shell awk -F'\t' 'NR > 1 { print $$1 }' dv/mutants/mutants.tsv)
-MUTANT_KNOWN := M06 M14 M16 M20 M22 M30
+MUTANT_KNOWN := M14 M16 M20
 MUTANT_JOBS ?= 6
 
 .PHONY: mutants
