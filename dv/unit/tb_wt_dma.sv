@@ -262,6 +262,9 @@ module tb_wt_dma;
   bit c2h_end[4][$];
   bit c2h_user[4][$];
   int c2h_recs[4][$];
+  longint c2h_first_at[4][$];  // cycle of each taken record's first beat
+  longint c2h_last_at[4][$];  // and of its last beat
+  bit [3:0] c2h_in_record = '0;
   byte unsigned src_rec[4][$];
   bit src_user[4];
   wt_stream_t c2h_prev[4];
@@ -890,9 +893,21 @@ module tb_wt_dma;
         end
       end else begin
         int r = 0;
-        while (r < c2h_recs[j].size() && expect_n + c2h_recs[j][r] <= d.len) begin
+        while (r < c2h_last_at[j].size() && expect_n + c2h_recs[j][r] <= d.len) begin
           expect_n += c2h_recs[j][r];
           r++;
+        end
+        // a quiet buffer may end early, at a record boundary where the port paused
+        if (n < expect_n) begin
+          int m = 0;
+          int q = 0;
+          while (m < n && q < c2h_recs[j].size()) begin
+            m += c2h_recs[j][q];
+            q++;
+          end
+          if (m == n && q > 0 && q < c2h_first_at[j].size() && c2h_first_at[j][q] > c2h_last_at[j][q-1] + 1) begin
+            expect_n = n;
+          end
         end
       end
       if (n != expect_n) begin
@@ -929,6 +944,8 @@ module tb_wt_dma;
         int left = n;
         while (left > 0 && c2h_recs[j].size() != 0) begin
           left -= c2h_recs[j].pop_front();
+          void'(c2h_first_at[j].pop_front());
+          void'(c2h_last_at[j].pop_front());
         end
         if (left != 0) begin
           fail($sformatf("%s descriptor %0d ends inside a record", cname(k), idx));
@@ -1213,6 +1230,13 @@ module tb_wt_dma;
 
     static function automatic void c2h_taken(input int j, input wt_stream_t b);
       int n = $countones(b.keep);
+      if (j < 2 && !c2h_in_record[j]) begin
+        c2h_first_at[j].push_back(cycle);
+      end
+      if (j < 2 && b.last) begin
+        c2h_last_at[j].push_back(cycle);
+      end
+      c2h_in_record[j] = !b.last;
       for (int i = 0; i < n; i++) begin
         c2h_data[j].push_back(b.data[8*i+:8]);
         c2h_end[j].push_back(b.last && i == n - 1);
@@ -1250,6 +1274,9 @@ module tb_wt_dma;
         c2h_end[j].delete();
         c2h_user[j].delete();
         c2h_recs[j].delete();
+        c2h_first_at[j].delete();
+        c2h_last_at[j].delete();
+        c2h_in_record[j] = 1'b0;
         src_rec[j].delete();
         c2h_budget[j] = 0;
       end
