@@ -1241,8 +1241,9 @@ story (``RETRACTED``), for age (``QUEUE_FULL``, see "Story age"), against
 the kill switch (``KILLED``), the per-story cap (``CAP_STORY``) and the
 per-second cap (``CAP_SECOND``). A replay is checked only for a bad verdict,
 age and the kill switch. If a check fails, the order is dropped and logged
-in cycle ``c``, nothing is issued for slot ``c``, and the next pick is made
-for slot ``c + 1``. Otherwise its first beat is issued for slot ``c``.
+in cycle ``c``, and the next pick is made for slot ``c + 1``. An order being
+sent goes on as if no order had been picked. Otherwise the picked order's
+first beat is issued for slot ``c``.
 
 It follows that a first order whose stream is free leaves exactly at its
 due cycle, and that further orders of one fire leave back to back in rule
@@ -1251,8 +1252,9 @@ order, each no earlier than its due cycle, whenever the stream is free.
 Cut and replay
 ~~~~~~~~~~~~~~
 
-When a first order is picked for slot ``c`` while a further order that is
-not a replay has beats left to issue, that further order is cut:
+When a first order starts in slot ``c`` (it is picked and passes its
+checks) while a further order that is not a replay has beats left to issue,
+that further order is cut:
 
 - its latest issued beat, the one in slot ``c - 1``, is its last, with
   ``tlast`` and ``tuser`` set and its own data and ``tkeep`` all ones;
@@ -1263,9 +1265,10 @@ not a replay has beats left to issue, that further order is cut:
 A first order and the replay are never cut for a first order. A first order
 that is due while another first order or the replay is being sent waits
 and is late. A further order is therefore cut at most once, and there is at
-most one replay. Because the replay is picked before any further order, a
-further order that waits either leaves or is dropped within the age bound of
-"Story age" even while first orders come closer than one order length apart.
+most one replay. Even while first orders come closer than one order length
+apart, every further order therefore leaves, or is dropped with a record
+within the bound of "Story age", and first orders whose stream is free stay
+exact.
 
 Late orders
 ~~~~~~~~~~~
@@ -1281,16 +1284,19 @@ Story age
 ~~~~~~~~~
 
 Story numbers are 8 bits, so the order unit bounds how long an order can
-keep one. Let ``n`` be the newest story number seen at the order unit (lane
-B's when both lanes start a story in one cycle). An order or fire record of
-story ``s`` is stale from the cycle in which ``(n - s) mod 256`` is 96 or
-more.
+keep one. A story's number reaches the order unit in cycle stamp + 3 of its
+header. Let ``n`` in cycle ``x`` be the newest story number that reached the
+order unit before ``x`` (lane B's when both lanes' numbers arrive in one
+cycle), so a header with stamp ``h`` sets ``n`` from cycle ``h + 4``. An
+order or fire record of story ``s`` is stale in every cycle in which
+``(n - s) mod 256`` is 96 or more. After a line reset ``n`` is 0.
 
 - A stale order that waits, in the queue or as the replay, is dropped when it
   is picked, and in every cycle in which no order is picked from its part of
   the queue a stale order at the head of that part is dropped. The replay is
-  dropped in the cycle it becomes stale. Each is logged as ``QUEUE_FULL`` in
-  the cycle it is dropped (for a pick, slot ``c``).
+  dropped in the first cycle after its cut in which it is stale. Each is
+  logged as ``QUEUE_FULL`` in the cycle it is dropped (for a pick, slot
+  ``c``).
 - A stale fire record in an expander, or one that arrives stale, is dropped
   whole when the expander would take it up, with one ``QUEUE_FULL`` record
   naming its next rule, and a stale first order is not created.
@@ -1355,7 +1361,8 @@ go on. With a bad FCS:
   its first beat when it was picked in cycle ``v-1`` or ``v-2``. It is
   logged as ``RETRACTED`` when that beat is accepted and is not replayed;
 - the story's queued orders and its replay are dropped when they are picked,
-  each logged as ``RETRACTED`` in its slot;
+  each logged as ``RETRACTED`` in its slot. An order already cut (for a first
+  order or by the kill switch) keeps its cut and its record;
 - the orders of the story's fire records in an expander, and of every fire
   record of the story that arrives after ``v``, are logged as ``RETRACTED``
   by the expander, one order per cycle, with cycle ``v`` or, for a later
@@ -2289,7 +2296,8 @@ old or the new value, never a torn one.
      - orders dropped or cut by kill
    * - 23
      - ``QUEUE_FULL``
-     - orders not created, and fire records dropped at the expander
+     - orders not created, fire records dropped at the expander, and
+       stale orders dropped
    * - 24
      - ``RETRACTED``
      - orders cut or dropped for a bad FCS

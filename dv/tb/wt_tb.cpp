@@ -12,6 +12,7 @@
 #include "verilated.h"
 #include "wt_case.h"
 #include "wt_check.h"
+#include "wt_pcie.h"
 #include "wt_expect.h"
 
 using namespace wtb;
@@ -172,6 +173,7 @@ class Harness {
     pattern_ = std::make_unique<ReadyPattern>(case_.tready_low_percent, case_.tready_seed, case_.tready_stall_at,
                                               case_.tready_stall_cycles);
     time_.step_ps = static_cast<uint64_t>(case_.tod_step_ps);
+    if (!case_.dma.empty()) dma_ = std::make_unique<DmaHost>(case_.dma, 5);
   }
   int run();
 
@@ -213,6 +215,7 @@ class Harness {
   std::vector<bool> ready_;
   bool ord_ready_driven_ = true;
   int64_t kill_period_ = -1;
+  int64_t kill_write_period_ = -1;        // KILL register write issued
   int64_t last_activity_ = 0;
   int64_t last_progress_ = 0;             // line period of the last accepted request or completion
   int64_t lost_beats_ = 0;
@@ -225,6 +228,7 @@ class Harness {
   std::array<uint64_t, 32> counters_{};
   bool counters_read_ = false;
   std::vector<std::string> access_log_;
+  std::unique_ptr<DmaHost> dma_;          // use case 5: PCIe controller and host memory
 
   // line domain
   void line_sample();
@@ -244,6 +248,12 @@ class Harness {
   void after_line_reset();
   void after_host_reset();
   void bar0_error_script();
+  void dma_sample();
+  void dma_drive();
+  void dma_event_loop();
+  int dma_idle_polls_ = 0;
+  int dma_events_at_ = 0;
+  bool dma_c2h_taken_[2] = {false, false};
   void expect(bool ok, const std::string& text) {
     if (!ok) report_.fail(text);
   }
@@ -251,6 +261,7 @@ class Harness {
   bool host_ready() const { return !host_in_reset_ && host_period_ >= host_ready_from_; }
   Epoch& epoch() { return epochs_.back(); }
   void start_epoch(int64_t base);
+  void check_capture_dropped(uint64_t read);
   void finish();
 };
 
@@ -348,6 +359,7 @@ void Harness::line_drive() {
     host_reset_at_ = -1;
     host_.clear();
     host_epoch_++;
+    if (dma_) dma_->host_reset();
   }
   if (p == kill_period_) top_->kill = 1;
 
@@ -364,6 +376,11 @@ void Harness::line_drive() {
   }
   if (case_.tod_step_segment >= 0 && segment_base_[case_.tod_step_segment] >= 0 && time_.step_period < 0) {
     time_.step_period = segment_base_[case_.tod_step_segment] + case_.tod_step_at;
+  }
+  if (case_.kill_write_segment >= 0 && segment_base_[case_.kill_write_segment] >= 0 && kill_write_period_ < 0 &&
+      p == segment_base_[case_.kill_write_segment] + case_.kill_write_at) {
+    kill_write_period_ = p;
+    host_.front({write_step(kRegKill, 1)});
   }
   if (case_.kill_segment >= 0 && segment_base_[case_.kill_segment] >= 0 && kill_period_ < 0) {
     kill_period_ = segment_base_[case_.kill_segment] + case_.kill_at;
@@ -404,10 +421,19 @@ void Harness::complete(const Completion& completion, const Request& request) {
 
 void Harness::host_sample() {
   bool ready_now = host_ready();
-  // no DMA channel is started by these cases
-  expect(get_bits(top_->rq, 380, 1) == 0, "rq.valid high while no DMA channel runs");
-  expect(get_bits(top_->h2c1, 74, 1) == 0 && get_bits(top_->h2c2, 74, 1) == 0 && get_bits(top_->h2c3, 74, 1) == 0,
-         "h2c valid high while no DMA channel runs");
+  // USE CASE 5 HOOK
+  if (dma_) {
+    if (ready_now) dma_sample();
+    if (!ready_now && (get_bits(top_->rq, 380, 1) || get_bits(top_->h2c1, 74, 1) || get_bits(top_->h2c2, 74, 1) ||
+                       get_bits(top_->h2c3, 74, 1))) {
+      expect(false, "rq or h2c valid in host reset, host period " + std::to_string(host_period_));
+    }
+  } else {
+    // no DMA channel is started by these cases
+    expect(get_bits(top_->rq, 380, 1) == 0, "rq.valid high while no DMA channel runs");
+    expect(get_bits(top_->h2c1, 74, 1) == 0 && get_bits(top_->h2c2, 74, 1) == 0 && get_bits(top_->h2c3, 74, 1) == 0,
+           "h2c valid high while no DMA channel runs");
+  }
   if (!ready_now) {
     expect(!top_->rc_ready, "rc_ready high in host reset, host period " + std::to_string(host_period_));
     expect(!top_->c2h2_ready && !top_->c2h3_ready, "c2h ready high in host reset, host period " + std::to_string(host_period_));
@@ -553,6 +579,112 @@ void Harness::host_drive() {
     put_bits(cq, 1, 3, r.bar);
   }
   top_->cc_ready = 1;
+  if (dma_) dma_drive();
+}
+
+// USE CASE 5 HOOK
+// The DMA ports go to the controller model; the H2C ports are checked against host memory.
+void Harness::dma_sample() {
+  dma_->pcie.sample(top_->rq.data(), top_->rq_ready, top_->rc.data(), top_->rc_ready, &top_->link);
+  const uint32_t* ports[3] = {top_->h2c1.data(), top_->h2c2.data(), top_->h2c3.data()};
+  for (int k = 1; k < 4; k++) {
+    if (get_bits(ports[k - 1], 74, 1)) {
+      dma_->pcie.h2c_beat(k, get_bits(ports[k - 1], 10, 64), static_cast<int>(get_bits(ports[k - 1], 2, 8)),
+                          get_bits(ports[k - 1], 1, 1), get_bits(ports[k - 1], 0, 1));
+    }
+  }
+  uint32_t* sources[2] = {top_->c2h2.data(), top_->c2h3.data()};
+  bool ready[2] = {top_->c2h2_ready != 0, top_->c2h3_ready != 0};
+  for (int j = 0; j < 2; j++) {
+    dma_c2h_taken_[j] = get_bits(sources[j], 74, 1) && ready[j];
+    if (dma_c2h_taken_[j]) dma_->c2h_taken(6 + j);
+  }
+  dma_->tick();
+  for (const std::string& e : dma_->errors) report_.fail(e);
+  dma_->errors.clear();
+}
+
+void Harness::dma_drive() {
+  bool ready = false;
+  uint32_t credit = 0;
+  if (host_ready()) {
+    dma_->pcie.drive(top_->rc.data(), &ready, &credit);
+  } else {
+    for (int w = 0; w < 11; w++) top_->rc[w] = 0;
+  }
+  top_->rq_ready = ready;
+  top_->credit = credit;
+
+  // C2H2 and C2H3 sources hold a beat until it is taken
+  uint32_t* sources[2] = {top_->c2h2.data(), top_->c2h3.data()};
+  for (int j = 0; j < 2; j++) {
+    if (get_bits(sources[j], 74, 1) && !dma_c2h_taken_[j] && host_ready()) continue;
+    uint64_t data = 0;
+    int keep = 0;
+    bool last = false;
+    bool valid = host_ready() && dma_->c2h_beat(6 + j, &data, &keep, &last);
+    put_bits(sources[j], 74, 1, valid);
+    put_bits(sources[j], 10, 64, valid ? data : 0);
+    put_bits(sources[j], 2, 8, valid ? keep : 0);
+    put_bits(sources[j], 1, 1, valid && last);
+    put_bits(sources[j], 0, 1, 0);
+    dma_c2h_taken_[j] = false;
+  }
+}
+
+// Event records from C2H0 buffers, buffers kept open, and at the end the capture buffer closed.
+void Harness::dma_event_loop() {
+  std::vector<Step> s;
+  if (!dma_->started()) {
+    for (const RegWrite& w : dma_->start()) s.push_back(write_step(w.addr, w.data));
+  }
+  for (const RegWrite& w : dma_->refill()) s.push_back(write_step(w.addr, w.data));
+  for (const DmaHost::Event& e : dma_->take_events()) {
+    ReadEvent record;
+    record.host_epoch = e.host_epoch;
+    for (int w = 0; w < 7; w++) record.words[w] = e.words[w];
+    events_.read.push_back(record);
+  }
+  auto count = std::make_shared<uint64_t>(0);
+  s.push_back(read_step(kRegEventStatus, [count](const Completion& c) { *count = c.data & 0x1FF; }));
+  s.push_back(barrier_step());
+  s.push_back(call_step([this, count] {
+    if (events_paused_) return;
+    // The event FIFO drains at once into C2H0, so the end waits until no record has come for
+    // five polls, longer than a quiet C2H0 buffer stays open.
+    bool idle = *count == 0 && dma_->pcie.quiet() && dma_->events_seen == dma_events_at_;
+    dma_events_at_ = dma_->events_seen;
+    dma_idle_polls_ = idle ? dma_idle_polls_ + 1 : 0;
+    if (traffic_done_ && dma_idle_polls_ >= 5) {
+      std::vector<Step> t;
+      for (const RegWrite& w : dma_->close_buffers()) t.push_back(write_step(w.addr, w.data));
+      // a channel that lost completions or got poisoned data ends halted, with its first cause
+      for (int k : {dma_->drop_chan, dma_->poison_chan}) {
+        if (k < 1) continue;
+        t.push_back(read_step(static_cast<uint16_t>(0x1028 + 0x40 * k), [this, k](const Completion& c) {
+          access_log_.push_back("H2C" + std::to_string(k) + " STATUS " + hex64(c.data));
+          uint64_t cause = (c.data >> 8) & 0xF;
+          expect((c.data & 3) == 3 && (cause == 2 || cause == 3),
+                 "H2C" + std::to_string(k) + " not halted by its timeout or poisoned data: STATUS " + hex64(c.data));
+        }));
+      }
+      t.push_back(wait_step([this, until = host_period_ + 2000] { return host_period_ >= until; }));
+      t.push_back(call_step([this] {
+        for (const DmaHost::Event& e : dma_->take_events()) {
+          ReadEvent record;
+          record.host_epoch = e.host_epoch;
+          for (int w = 0; w < 7; w++) record.words[w] = e.words[w];
+          events_.read.push_back(record);
+        }
+        final_script();
+      }));
+      host_.front(t);
+      return;
+    }
+    int64_t until = host_period_ + 200;
+    host_.front({wait_step([this, until] { return host_period_ >= until; }), call_step([this] { event_loop(); })});
+  }));
+  host_.front(s);
 }
 
 // SCRIPTS
@@ -598,7 +730,9 @@ std::vector<Step> Harness::config_script(int segment) {
   std::vector<wtm::TableRecord> records = wtm::config_records(case_.config, image_);
   int last_table = -1;
   int last_addr = -2;
+  bool by_dma = dma_ && dma_->tables;
   for (const wtm::TableRecord& r : records) {
+    if (by_dma) break;
     if (r.table != last_table || r.addr != ((last_addr + 1) & 0xFFFF)) {
       s.push_back(write_step(kRegTwAddr, (uint64_t(r.table) << 16) | r.addr));
     }
@@ -620,7 +754,21 @@ std::vector<Step> Harness::config_script(int segment) {
   s.push_back(call_step([this, epoch_ref] {
     epochs_[*epoch_ref].input.config_from = line_period_ - epochs_[*epoch_ref].base_period;
   }));
-  s.push_back(write_step(kRegCommit, 0x1F));
+  if (by_dma) {
+    // USE CASE 5 HOOK: the records and a commit record go over H2C0
+    auto table = std::make_shared<std::vector<std::array<uint64_t, 3>>>();
+    for (const wtm::TableRecord& r : records) table->push_back({uint64_t(r.table), uint64_t(r.addr), r.data});
+    s.push_back(call_step([this, table] {
+      std::vector<Step> t;
+      if (!dma_->started()) {
+        for (const RegWrite& w : dma_->start()) t.push_back(write_step(w.addr, w.data));
+      }
+      for (const RegWrite& w : dma_->load(*table)) t.push_back(write_step(w.addr, w.data));
+      host_.front(t);
+    }));
+  } else {
+    s.push_back(write_step(kRegCommit, 0x1F));
+  }
   auto after_commit = [this, epoch_ref, segment] {
     int epoch_index = *epoch_ref;
     std::vector<Step> t;
@@ -675,6 +823,10 @@ void Harness::event_loop() {
   if (case_.bar0_errors && !bar0_done_) {
     bar0_done_ = true;
     bar0_error_script();
+    return;
+  }
+  if (dma_) {
+    dma_event_loop();
     return;
   }
   auto count = std::make_shared<uint64_t>(0);
@@ -810,7 +962,8 @@ void Harness::final_script() {
     expect((c.data & 0x1F) == 3, "STATUS at the end: " + hex64(c.data));
   }));
   s.push_back(read_step(kRegKill, [this](const Completion& c) {
-    expect((c.data & 1) == (case_.kill_segment >= 0 ? 1u : 0u), "KILL at the end: " + hex64(c.data));
+    bool killed = case_.kill_segment >= 0 || case_.kill_write_segment >= 0;
+    expect((c.data & 1) == (killed ? 1u : 0u), "KILL at the end: " + hex64(c.data));
   }));
   s.push_back(barrier_step());
   s.push_back(call_step([this] {
@@ -821,6 +974,27 @@ void Harness::final_script() {
 }
 
 // RUN
+
+// Capture stays off, so only stories that win while the host domain is in reset count. The
+// line domain sees that reset through a crossing, so stories near its edges may count or not.
+void Harness::check_capture_dropped(uint64_t read) {
+  const int64_t margin = 16;
+  uint64_t least = 0;
+  uint64_t most = 0;
+  const Epoch& ep = epochs_.back();
+  for (const wtm::StoryInfo& st : ep.expected.stories) {
+    int64_t p = ep.base_period + st.header_stamp + 2;
+    for (auto& w : host_reset_windows_) {
+      int64_t end = w.second < 0 ? line_period_ : w.second;
+      least += p >= w.first + margin && p <= end - margin;
+      most += p >= w.first - margin && p <= end + margin;
+    }
+  }
+  if (read < least || read > most) {
+    report_.fail("counter CAPTURE_DROPPED is " + std::to_string(read) + ", stories won during the host reset " +
+                 std::to_string(least) + " to " + std::to_string(most));
+  }
+}
 
 void Harness::finish() {
   // model of every epoch
@@ -840,6 +1014,17 @@ void Harness::finish() {
       ep.input.image = wtm::Image();
     }
     if (kill_period_ >= 0 && kill_period_ >= base) ep.input.kill_cycle = kill_period_ - base;
+    if (kill_write_period_ >= 0 && kill_write_period_ >= base) {
+      // the crossing latency is not specified: take the first arrival the stream agrees with
+      int64_t arrival = fit_register_kill(&ep, kill_write_period_ - base, 400);
+      if (arrival < 0) {
+        report_.fail("no arrival of the KILL register write within 400 cycles fits the stream");
+      } else {
+        kill_period_ = base + arrival - 3;
+        printf("RESULT %s kill_register_to_active=%lld\n", case_.name.c_str(),
+               static_cast<long long>(arrival - (kill_write_period_ - base)));
+      }
+    }
     ep.expected = wtm::run_model(ep.input);
     if (trace_) {
       for (const wtm::StoryInfo& st : ep.expected.stories) {
@@ -880,6 +1065,11 @@ void Harness::finish() {
                static_cast<unsigned long long>(want));
       }
       if (i == wtm::kCntEventsDropped) continue;
+      if (i == wtm::kCntCaptureDropped) {
+        // USE CASE 5 HOOK: with captures running the count is checked with the captures
+        if (!(dma_ && dma_->captures)) check_capture_dropped(counters_[i]);
+        continue;
+      }
       if (counters_[i] != want) {
         report_.fail(std::string("counter ") + wtm::counter_name(i) + " is " + std::to_string(counters_[i]) +
                      ", model " + std::to_string(want));
@@ -894,23 +1084,73 @@ void Harness::finish() {
     const Epoch& ep = epochs_[e];
     if (e + 1 < static_cast<int>(epochs_.size()) && cycle >= ep.end_cycle - 300) return true;
     int64_t p = ep.base_period + cycle;
+    // USE CASE 5 HOOK: C2H0 holds up to four records for up to 1 us before it writes them, and a
+    // host reset loses what it holds
+    int64_t before = dma_ && dma_->events ? 1000 : 300;
     for (auto& w : host_reset_windows_) {
-      if (p >= w.first - 300 && p <= (w.second < 0 ? line_period_ : w.second) + 300) return true;
+      if (p >= w.first - before && p <= (w.second < 0 ? line_period_ : w.second) + 300) return true;
     }
     return false;
   };
   check_events(epochs_, events_, optional, counters_[wtm::kCntEventsDropped], &report_);
+
+  // USE CASE 5 HOOK: captures against the model's stories, then the host model's own checks
+  if (dma_) {
+    std::set<std::array<uint64_t, 4>> seen;
+    size_t stories = 0;
+    for (const Epoch& ep : epochs_) stories += ep.expected.stories.size();
+    for (const DmaHost::Capture& c : dma_->captures_seen) {
+      std::array<uint64_t, 4> key = {(c.words[0] >> 16) & 1, (c.words[0] >> 17) & 3, c.words[1], c.words[2]};
+      bool known = false;
+      for (const Epoch& ep : epochs_) {
+        for (const wtm::StoryInfo& st : ep.expected.stories) {
+          if (uint64_t(st.lane) == key[0] && st.feed == key[1] && st.seq == key[2] && st.story_id == key[3]) known = true;
+        }
+      }
+      if (!known) report_.fail("capture record of no story: seq " + std::to_string(key[2]));
+      if (!seen.insert(key).second) report_.fail("two capture records of seq " + std::to_string(key[2]));
+    }
+    if (host_epoch_ == 0 && epochs_.size() == 1 && dma_->captures &&
+        dma_->captures_seen.size() + counters_[wtm::kCntCaptureDropped] != stories) {
+      report_.fail("captures " + std::to_string(dma_->captures_seen.size()) + " and CAPTURE_DROPPED " +
+                   std::to_string(counters_[wtm::kCntCaptureDropped]) + " for " + std::to_string(stories) + " stories");
+    }
+    for (const std::string& e : dma_->final_check()) report_.fail(e);
+    printf("RESULT %s dma reads=%llu completions=%llu dropped_reads=%llu poisoned_parts=%llu late_parts=%llu "
+           "events=%d captures=%zu loads=%d\n",
+           case_.name.c_str(), static_cast<unsigned long long>(dma_->pcie.reads),
+           static_cast<unsigned long long>(dma_->pcie.completions),
+           static_cast<unsigned long long>(dma_->pcie.dropped_reads),
+           static_cast<unsigned long long>(dma_->pcie.poisoned_parts),
+           static_cast<unsigned long long>(dma_->pcie.late_parts), dma_->events_seen, dma_->captures_seen.size(),
+           dma_->loads);
+    if (!dma_->throughput.empty()) {
+      printf("RESULT %s throughput %s, target 6.80 GB/s each direction, bound 2 GB/s per 64-bit port\n",
+             case_.name.c_str(), dma_->throughput.c_str());
+      if (dma_->h2c_rate < 6.8 || dma_->c2h_rate < 6.8) {
+        report_.fail("throughput below 6.80 GB/s: " + dma_->throughput);
+      }
+    }
+  }
   check_expectations(case_, epochs_, kill_period_, counters_, time_, &report_);
 
-  // sequences never fire twice: one story number per (feed, sequence) among order events
+  // sequences never fire twice: one story number per (feed, sequence) among order events, unless
+  // the model lets a reverted sequence win again from a gap fill
   std::map<std::pair<int, uint64_t>, std::set<int>> stories;
   for (const ReadEvent& r : events_.read) {
     int kind = static_cast<int>(r.words[0] >> 59);
     if (kind != wtm::kEvOrder && kind != wtm::kEvOrderLate) continue;
     stories[{static_cast<int>((r.words[0] >> 56) & 3), r.words[1]}].insert(static_cast<int>((r.words[0] >> 48) & 0xFF));
   }
+  std::map<std::pair<int, uint64_t>, std::set<std::pair<size_t, int>>> allowed;
+  for (size_t e = 0; e < epochs_.size(); e++) {
+    for (const wtm::Event& ev : epochs_[e].expected.events) {
+      if (ev.kind == wtm::kEvOrder || ev.kind == wtm::kEvOrderLate) allowed[{ev.feed, ev.seq}].insert({e, ev.story});
+    }
+  }
   for (auto& item : stories) {
-    if (item.second.size() > 1) {
+    size_t limit = std::max<size_t>(1, allowed[item.first].size());
+    if (item.second.size() > limit) {
       report_.fail("feed " + std::to_string(item.first.first) + " sequence " + std::to_string(item.first.second) +
                    " fired from " + std::to_string(item.second.size()) + " stories");
     }
@@ -935,10 +1175,12 @@ int Harness::run() {
   top_->h2c1_ready = 1;
   top_->h2c2_ready = 1;
   top_->h2c3_ready = 1;
+  // no completion and no C2H data: random initial state would otherwise show a valid beat
   for (int w = 0; w < 3; w++) {
     top_->c2h2[w] = 0;
     top_->c2h3[w] = 0;
   }
+  for (int w = 0; w < 11; w++) top_->rc[w] = 0;   // 342 bits
   top_->rq_ready = 1;
   top_->credit = (uint32_t(32) << 20) | (uint32_t(256) << 8) | 32;
   top_->link = (1u << 25) | (uint32_t(kCompleter) << 9) | (1u << 6) | (2u << 3) | (1u << 2);
@@ -1008,9 +1250,10 @@ int Harness::run() {
   for (const std::string& a : access_log_) printf("  %s\n", a.c_str());
   static const wtm::ModelOutput none;
   const wtm::ModelOutput& last = epochs_.empty() ? none : epochs_.back().expected;
-  printf("stories %zu orders %zu events expected %zu, read %d, matched %d, positions cross-checked %lld\n",
+  printf("stories %zu orders %zu events expected %zu, read %d, matched %d, positions cross-checked %lld, "
+         "most keyword hits released in one cycle %d\n",
          last.stories.size(), last.orders.size(), last.events.size(), report_.events_read, report_.events_matched,
-         static_cast<long long>(last.positions_checked));
+         static_cast<long long>(last.positions_checked), last.max_hits_per_cycle);
   for (const std::string& n : report_.notes) printf("NOTE %s\n", n.c_str());
   printf("RESULT %s %s\n", case_.name.c_str(), report_.figures().c_str());
   for (const auto& c : report_.categories) printf("FAILURES %6d x %s\n", c.second, c.first.c_str());

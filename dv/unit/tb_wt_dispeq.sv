@@ -1482,6 +1482,34 @@ module tb_wt_dispeq;
                waited_loads, lost_windows - lost_before, errors);
     end
 
+    // NO_CONTEXT burst: contexts are held for good, so every window of full-rate headlines
+    // that start together on both lanes is dropped. This is the highest NO_CONTEXT rate the
+    // lanes can give; the event queue keeps up with it, so no record is dropped here.
+    begin
+      int dropped_before;
+      int lost_before;
+      dropped_before = disp_dropped;
+      lost_before = lost_windows;
+      $assertoff;
+      strict = 1'b0;
+      linger = NCYC;
+      last_cycle = add_traffic(cyc + 10, 8, SHAPE_DENSE, 256, 0);
+      wait_until(last_cycle);
+      drain();
+      linger = 0;
+      for (int c = 0; c < CONTEXTS; c++) begin
+        if (ctx_state[c] == 2) ctx_free_at[c] = cyc + 3;
+      end
+      repeat (20) @(posedge clk);
+      $asserton;
+      strict = 1'b1;
+      if (lost_windows - lost_before < 150) fail("NO_CONTEXT burst lost too few windows");
+      match_nocontext("NO_CONTEXT burst");
+      check_event_balance("NO_CONTEXT burst");
+      $display("NO_CONTEXT burst done (%0d windows lost, %0d records dropped), errors %0d",
+               lost_windows - lost_before, disp_dropped - dropped_before, errors);
+    end
+
     // late-hit burst: every window of full-rate headlines on both lanes answers late, so
     // both lanes log a LATE_HIT in every cycle and the event queue overflows
     begin
@@ -1551,6 +1579,30 @@ module tb_wt_dispeq;
     check_idle("after reset traffic");
     check_event_balance("after reset traffic");
     $display("reset case done, errors %0d", errors);
+
+    // reset again, then full-rate headlines on both lanes whose story records arrive in the
+    // first cycle after it, so loads start as early as the lanes allow
+    @(negedge clk);
+    rst_n = 1'b0;
+    clear_model();
+    repeat (3) @(posedge clk);
+    #0.5;
+    force_image = int'(ver.image);
+    begin
+      int counts[$];
+      int forced[$];
+      for (int b = 0; b < 32; b++) counts.push_back(8);
+      void'(add_headline(0, cyc + 4, counts, 0, 1'b0, forced));
+      void'(add_headline(1, cyc + 4, counts, 0, 1'b0, forced));
+    end
+    last_cycle = add_traffic(cyc + 4, 3, SHAPE_DENSE, 256, 0);
+    force_image = -1;
+    rst_n = 1'b1;
+    wait_until(last_cycle);
+    drain();
+    check_idle("after the second reset");
+    check_event_balance("after the second reset");
+    $display("early traffic after reset done, errors %0d", errors);
 
     $display("measured: warm-window write %0d cycles after arrival, window 0 %0d",
              max_warm_latency, max_cold_latency);

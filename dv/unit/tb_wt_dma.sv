@@ -133,9 +133,7 @@ module tb_wt_dma;
   int pd_max = 512;
   int nph_max = 32;
   bit credit_freeze = 1'b0;
-  longint credit_freeze_end = 0;
   bit [CHANS-1:0] hold_data = '0;  // data reads of these channels wait for the test
-  bit [CHANS-1:0] hold_desc = '0;
   bit [CHANS-1:0] err_chans = '0;
   int drop_pct = 0;
   int poison_pct = 0;
@@ -256,8 +254,6 @@ module tb_wt_dma;
   bit [CHANS-1:0] wb_en = '0;
   int head_wb[CHANS];
   int done_idx[CHANS];  // next descriptor to be written back
-  int desc_done[CHANS];
-  int irq_descs_done[CHANS];
   wt_stream_t h2c_prev[4];
   bit [3:0] h2c_prev_stall = '0;
 
@@ -266,6 +262,9 @@ module tb_wt_dma;
   bit c2h_end[4][$];
   bit c2h_user[4][$];
   int c2h_recs[4][$];
+  longint c2h_first_at[4][$];  // cycle of each taken record's first beat
+  longint c2h_last_at[4][$];  // and of its last beat
+  bit [3:0] c2h_in_record = '0;
   byte unsigned src_rec[4][$];
   bit src_user[4];
   wt_stream_t c2h_prev[4];
@@ -276,6 +275,11 @@ module tb_wt_dma;
   bit err_irq_en = 1'b0;
   int msix_msgs[VECTORS];
   longint msix_last[VECTORS];
+  int irq_wb[CHANS];  // write-backs of descriptors with IRQ set
+  bit [VECTORS-1:0] order_on = '0;  // each message must follow the write-backs it counts
+  int order_wb[VECTORS];
+  int order_msgs[VECTORS];
+  int order_thr[VECTORS];
   longint link_mask_at = 0;
 
   // REGISTER ACCESS
@@ -295,8 +299,6 @@ module tb_wt_dma;
   longint reg_issue = 0;
   bit reset_access = 1'b0;  // an access in the first cycle out of reset
   bit in_reset = 1'b1;
-  longint reset_end = 0;
-  bit [7:0] err_pulses = '0;
   int err_pulse_req = 0;
 
   // M5 hook state
@@ -494,7 +496,7 @@ module tb_wt_dma;
       longint at;
       bit hold;
       longint unsigned a;
-      hold = rd[id].desc ? hold_desc[rd[id].chan] : hold_data[rd[id].chan];
+      hold = !rd[id].desc && hold_data[rd[id].chan];
       at = cycle + (rd[id].desc ? desc_latency : latency) + ((jitter > 0) ? $urandom_range(jitter) : 0);
       while (offset < rd[id].bytes) begin
         a = rd[id].addr + offset;
@@ -837,6 +839,10 @@ module tb_wt_dma;
       end
       msix_msgs[v]++;
       msix_last[v] = cycle;
+      if (order_on[v] && irq_wb[v] - order_wb[v] < order_thr[v] * (msix_msgs[v] - order_msgs[v])) begin
+        fail($sformatf("MSI-X vector %0d message %0d came before the write-back of its %0d-th event", v,
+                       msix_msgs[v] - order_msgs[v], order_thr[v] * (msix_msgs[v] - order_msgs[v])));
+      end
     endfunction
 
     static function automatic void on_writeback(input int k, input longint unsigned start,
@@ -887,9 +893,21 @@ module tb_wt_dma;
         end
       end else begin
         int r = 0;
-        while (r < c2h_recs[j].size() && expect_n + c2h_recs[j][r] <= d.len) begin
+        while (r < c2h_last_at[j].size() && expect_n + c2h_recs[j][r] <= d.len) begin
           expect_n += c2h_recs[j][r];
           r++;
+        end
+        // a quiet buffer may end early, at a record boundary where the port paused
+        if (n < expect_n) begin
+          int m = 0;
+          int q = 0;
+          while (m < n && q < c2h_recs[j].size()) begin
+            m += c2h_recs[j][q];
+            q++;
+          end
+          if (m == n && q > 0 && q < c2h_first_at[j].size() && c2h_first_at[j][q] > c2h_last_at[j][q-1] + 1) begin
+            expect_n = n;
+          end
         end
       end
       if (n != expect_n) begin
@@ -926,15 +944,16 @@ module tb_wt_dma;
         int left = n;
         while (left > 0 && c2h_recs[j].size() != 0) begin
           left -= c2h_recs[j].pop_front();
+          void'(c2h_first_at[j].pop_front());
+          void'(c2h_last_at[j].pop_front());
         end
         if (left != 0) begin
           fail($sformatf("%s descriptor %0d ends inside a record", cname(k), idx));
         end
       end
       done_idx[k] = (d.idx + 1) % (1 << ring_log[k]);
-      desc_done[k]++;
       if (d.irq) begin
-        irq_descs_done[k]++;
+        irq_wb[k]++;
       end
     endfunction
 
@@ -1211,6 +1230,13 @@ module tb_wt_dma;
 
     static function automatic void c2h_taken(input int j, input wt_stream_t b);
       int n = $countones(b.keep);
+      if (j < 2 && !c2h_in_record[j]) begin
+        c2h_first_at[j].push_back(cycle);
+      end
+      if (j < 2 && b.last) begin
+        c2h_last_at[j].push_back(cycle);
+      end
+      c2h_in_record[j] = !b.last;
       for (int i = 0; i < n; i++) begin
         c2h_data[j].push_back(b.data[8*i+:8]);
         c2h_end[j].push_back(b.last && i == n - 1);
@@ -1239,8 +1265,7 @@ module tb_wt_dma;
         tail[k] = 0;
         head_wb[k] = 0;
         done_idx[k] = 0;
-        desc_done[k] = 0;
-        irq_descs_done[k] = 0;
+        irq_wb[k] = 0;
       end
       for (int j = 0; j < 4; j++) begin
         h2c_exp[j].delete();
@@ -1249,6 +1274,9 @@ module tb_wt_dma;
         c2h_end[j].delete();
         c2h_user[j].delete();
         c2h_recs[j].delete();
+        c2h_first_at[j].delete();
+        c2h_last_at[j].delete();
+        c2h_in_record[j] = 1'b0;
         src_rec[j].delete();
         c2h_budget[j] = 0;
       end
@@ -1742,7 +1770,6 @@ module tb_wt_dma;
       doorbell(6);
       wait_cycles(300);
       credit_freeze = 1'b1;
-      credit_freeze_end = cycle + 2000;
       wait_cycles(2000);
       credit_freeze = 1'b0;
       wait_done(8'b0100_0010, 100000);
@@ -2207,6 +2234,10 @@ module tb_wt_dma;
       chan_start(6, 8, 1'b1, 1'b1, 3, 0);
       wait_cycles(600);
       base = msix_msgs[6];
+      order_on[6] = 1'b1;
+      order_wb[6] = irq_wb[6];
+      order_msgs[6] = msix_msgs[6];
+      order_thr[6] = 3;
       c2h_events(2);
       check(msix_msgs[6] == base, "MSI-X: message before the count threshold");
       c2h_events(1);
@@ -2217,6 +2248,7 @@ module tb_wt_dma;
       wait_cycles(200);
       check(msix_msgs[6] == base + 3, $sformatf("MSI-X: %0d messages after 9 events, expected 3",
                                                 msix_msgs[6] - base));
+      order_on[6] = 1'b0;
 
       // coalescing by time
       wr(creg(6, R_IRQ), {32'h0, 16'd3, 16'd100});
@@ -2344,7 +2376,6 @@ module tb_wt_dma;
       if (reset_count == 0) begin
         rst_n <= 1'b1;
         in_reset = 1'b0;
-        reset_end = cycle + 1;
         reset_access = 1'b1;
         Tb::model_reset();
       end
