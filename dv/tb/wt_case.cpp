@@ -193,6 +193,10 @@ bool load_case(const std::string& path, Case* c, std::string* error) {
       std::string rest;
       std::getline(line, rest);
       c->expects.push_back(rest);
+    } else if (word == "reload") {
+      std::pair<int, int64_t> r;
+      line >> r.first >> r.second;
+      c->reloads.push_back(r);
     } else if (word == "kill_write") {
       line >> c->kill_write_segment >> c->kill_write_at;
     } else if (word == "tod_step") {

@@ -41,6 +41,7 @@ struct Case {
   bool bar0_errors = false;
   std::vector<std::string> dma;   // use case 5 options, empty without DMA
   std::vector<std::string> expects;   // use-case targets, see wt_expect.h
+  std::vector<std::pair<int, int64_t>> reloads;  // segment and cycle of a reload of the same tables
   int kill_write_segment = -1;        // KILL register write, segment-relative line cycle
   int64_t kill_write_at = -1;
   int tod_step_segment = -1;          // the ToD jumps forward from this segment-relative cycle

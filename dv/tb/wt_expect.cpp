@@ -48,7 +48,8 @@ int64_t fit_register_kill(Epoch* epoch, int64_t from, int64_t span) {
 }
 
 void check_expectations(const Case& c, const std::vector<Epoch>& epochs, int64_t kill_period,
-                        const std::array<uint64_t, 32>& counters, const TimeSource& time, Report* report) {
+                        const std::array<uint64_t, 32>& counters, const TimeSource& time, int reloads,
+                        Report* report) {
   if (c.expects.empty()) return;
 
   // orders of the DUT by story ID, and the last beat after the kill
@@ -135,6 +136,11 @@ void check_expectations(const Case& c, const std::vector<Epoch>& epochs, int64_t
       in >> index >> value;
       ok = index >= 0 && index < 32 && counters[index] == value;
       seen = std::to_string(index >= 0 && index < 32 ? counters[index] : 0);
+    } else if (what == "reloads") {
+      int want = 0;
+      in >> want;
+      ok = reloads == want;
+      seen = std::to_string(reloads);
     } else if (what == "kill_stop") {
       int64_t limit = 0;
       in >> limit;

@@ -17,6 +17,7 @@ namespace wtb {
 //   late 0              the first order of every SID of an order line leaves exactly N
 //                       line cycles after its trigger beat
 //   counter INDEX VALUE a counter reads VALUE at the end
+//   reloads N           N reloads of the same tables were committed during traffic
 //   kill_stop CYCLES    no beat is presented later than CYCLES after the kill cycle, and the
 //                       kill stopped an order that was due or on the stream
 // Prints the case's RESULT line of these figures.
@@ -25,6 +26,7 @@ namespace wtb {
 int64_t fit_register_kill(Epoch* epoch, int64_t from, int64_t span);
 
 void check_expectations(const Case& c, const std::vector<Epoch>& epochs, int64_t kill_period,
-                        const std::array<uint64_t, 32>& counters, const TimeSource& time, Report* report);
+                        const std::array<uint64_t, 32>& counters, const TimeSource& time, int reloads,
+                        Report* report);
 
 }  // namespace wtb

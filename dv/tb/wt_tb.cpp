@@ -216,6 +216,7 @@ class Harness {
   bool ord_ready_driven_ = true;
   int64_t kill_period_ = -1;
   int64_t kill_write_period_ = -1;        // KILL register write issued
+  int reloads_done_ = 0;                  // commits of reloads seen by COMMIT_COUNT
   int64_t last_activity_ = 0;
   int64_t last_progress_ = 0;             // line period of the last accepted request or completion
   int64_t lost_beats_ = 0;
@@ -241,6 +242,7 @@ class Harness {
 
   // scripts
   std::vector<Step> config_script(int segment);
+  std::vector<Step> reload_script();
   std::vector<Step> poll(uint16_t addr, std::function<bool(uint64_t)> good, const std::string& what,
                          std::function<void()> then);
   void event_loop();
@@ -374,6 +376,9 @@ void Harness::line_drive() {
   }
   if (case_.tod_step_segment >= 0 && segment_base_[case_.tod_step_segment] >= 0 && time_.step_period < 0) {
     time_.step_period = segment_base_[case_.tod_step_segment] + case_.tod_step_at;
+  }
+  for (const auto& r : case_.reloads) {
+    if (segment_base_[r.first] >= 0 && p == segment_base_[r.first] + r.second) host_.front(reload_script());
   }
   if (case_.kill_write_segment >= 0 && segment_base_[case_.kill_write_segment] >= 0 && kill_write_period_ < 0 &&
       p == segment_base_[case_.kill_write_segment] + case_.kill_write_at) {
@@ -685,6 +690,37 @@ std::vector<Step> Harness::poll(uint16_t addr, std::function<bool(uint64_t)> goo
     host_.front(again);
   }));
   return steps;
+}
+
+// The same tables again into the shadow copies during traffic, then a commit that flips every
+// version and applies the same settings, so the model's single configuration still holds.
+std::vector<Step> Harness::reload_script() {
+  std::vector<Step> s;
+  std::vector<wtm::TableRecord> records = wtm::config_records(case_.config, image_);
+  int last_table = -1;
+  int last_addr = -2;
+  for (const wtm::TableRecord& r : records) {
+    if (r.table != last_table || r.addr != ((last_addr + 1) & 0xFFFF)) {
+      s.push_back(write_step(kRegTwAddr, (uint64_t(r.table) << 16) | r.addr));
+    }
+    s.push_back(write_step(kRegTwData, r.data));
+    last_table = r.table;
+    last_addr = r.addr;
+  }
+  auto before = std::make_shared<uint64_t>(0);
+  s.push_back(read_step(kRegCommitCount, [before](const Completion& c) { *before = c.data & 0xFFFFFFFF; }));
+  s.push_back(barrier_step());
+  s.push_back(write_step(kRegCommit, 0x1F));
+  s.push_back(call_step([this, before] {
+    auto done = [this] {
+      reloads_done_++;
+      access_log_.push_back("reload " + std::to_string(reloads_done_) + " committed by line period " +
+                            std::to_string(line_period_));
+    };
+    host_.front(poll(kRegCommitCount, [before](uint64_t v) { return (v & 0xFFFFFFFF) > *before; },
+                     "COMMIT_COUNT after a reload", done));
+  }));
+  return s;
 }
 
 std::vector<Step> Harness::config_script(int segment) {
@@ -1095,7 +1131,7 @@ void Harness::finish() {
            static_cast<unsigned long long>(dma_->pcie.late_parts), dma_->events_seen, dma_->captures_seen.size(),
            dma_->loads);
   }
-  check_expectations(case_, epochs_, kill_period_, counters_, time_, &report_);
+  check_expectations(case_, epochs_, kill_period_, counters_, time_, reloads_done_, &report_);
 
   // sequences never fire twice: one story number per (feed, sequence) among order events, unless
   // the model lets a reverted sequence win again from a gap fill

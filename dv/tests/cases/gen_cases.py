@@ -1015,6 +1015,40 @@ def case_uc6_exact():
     return case
 
 
+def case_uc4_reload():
+    case = Case("uc4_reload", 84, "The same tables reloaded and committed twice during traffic, a line reset in a third load.")
+    standard_filters(case)
+    texts = keyword_set(case)
+    plain_rules(case)
+    flush_frames(case)
+    rng = case.rng
+
+    def stories(count, segment, feed):
+        for i in range(count):
+            seq, sid = case.next_story(feed)
+            kid = rng.choice(PLAIN_WORDS)
+            text = headline_with(case, [texts[kid]], [rng.randrange(20, 120)], 128)
+            data = frame(message(feed, 5, seq, sid, text), GROUPS[feed])
+            case.add(0, data, start=300 + 2 * SLOT * i, segment=segment)
+            case.add(1, data, start=300 + 2 * SLOT * i + 57, segment=segment)
+            expect(case, "order", sid)
+
+    # each load takes about 8,000 line cycles, so both commits land among stories
+    stories(205, 0, 1)
+    case.extra.append("reload 0 1000")
+    case.extra.append("reload 0 10000")
+    case.extra.append("reload 0 19500")
+    case.extra.append("reset line 0 22000 40")                 # in the middle of the third load
+    # each port drops the first frame it sees after the reset, so a filler frame goes first
+    for line in (0, 1):
+        case.add(line, frame(b"\x00" * 40, 0x0A000001), start=0, segment=1)
+    stories(20, 1, 2)
+    expect(case, "reloads", 2)
+    expect(case, "late", 0)
+    case.extra.append("drain 3000")
+    return case
+
+
 def main():
     parser = argparse.ArgumentParser(description="Writes the pcap and case files of the top-level tests.")
     parser.add_argument("cases", nargs="*", help="case names, all when empty")
@@ -1038,6 +1072,7 @@ def main():
         "rst_host_traffic": case_reset_host,
         "uc3_kill_reg": case_uc3_kill_register,
         "uc6_exact": case_uc6_exact,
+        "uc4_reload": case_uc4_reload,
     }
     for name in args.cases or makers:
         makers[name]().write()
