@@ -83,9 +83,11 @@ given beside them and are not changed by the results.
 | release of a beat's keywords | exactly at its stamp + 74 in every unit-test release | stamp + 74 | `make test` (unit_wt_dispeq) |
 | first orders at N = 80 in the order unit alone | every first order not flagged late leaves at trigger + 80 | exactly 80 | `make test` (unit_wt_ord) |
 | top-level use case 1 | fails, see known issues | every first order at 80 or flagged | `make test` (top-test) |
-| use case 2, both lines at line rate with copies, gaps, a gap fill, FCS errors and truncation | all 65 stated targets met: 64 first orders, each exactly 80 cycles after its trigger beat, no headline late, no sequence fired twice | no headline dropped or late | `make test` (top-uc2_lines) |
-| use case 3, rules, caps and kill pin | all 23 stated targets met; last order beat 3 cycles after the kill cycle | 4 cycles (kill cycle + 4) | `make test` (top-uc3_rules) |
-| use case 3, kill by the KILL register | KILL write to kill active in 10 line cycles (fitted to the stream); every order cut or dropped | not specified | `make test` (top-uc3_kill_reg) |
+| use case 2, both lines at line rate with copies, gaps, a gap fill, FCS errors and truncation | passes: all 65 stated targets met, 64 first orders each exactly 80 cycles after its trigger beat, no headline late, no sequence fired twice | no headline dropped or late | `make test` (top-uc2_lines) |
+| use case 3, rules, caps and kill pin | passes: all 23 stated targets met; last order beat 4 cycles after the kill cycle | kill cycle + 4 | `make test` (top-uc3_rules) |
+| use case 3, kill by the KILL register | fails, see known issues; KILL write to kill active in 11 line cycles (fitted to the stream), every order cut or dropped | not specified | `make test` (top-uc3_kill_reg) |
+| use case 4, the same tables reloaded and committed twice during traffic, a line reset in a third load | passes: 225 first orders at exactly 80, 2 commits | every first order at 80 | `make test` (top-uc4_reload) |
+| use case 6, random traffic across a forward ToD step of 1.5 s, per-second cap | passes: 299 first orders, 256 at exactly 80 and 43 flagged late by collision | stamps exact to the line cycle | `make test` (top-uc6_stamps) |
 | use case 6, stamps across a second boundary and a forward ToD step of 1.5 s | passes: 162 first orders at exactly 80 with trigger times of their own line cycle, 181 event records with every stamp exact | stamps exact to the line cycle | `make test` (top-uc6_exact) |
 | host reset in mid-traffic | passes: 80 first orders, each exactly at 80, across the reset | every first order at 80 | `make test` (top-rst_host_traffic) |
 | line reset in mid-order | passes: all 13 stated targets met, the order cut by the reset, 12 first orders at exactly 80 | every first order at 80 | `make test` (top-rst_line_order) |
@@ -114,20 +116,13 @@ stands.
   UNRETRACTABLE, and RETRACTED for a fire after a bad verdict, are logged one cycle late; when
   both lanes create further orders in one cycle the queue drops other orders than the
   specification gives; the output buffer's timing under a low `ord_tready` is not specified.
-- The top-level tests of use cases 2, 3 and 6 fail and are kept in the suite (`TOP_KNOWN_FAIL`).
-  By the specification the order unit is wrong in each:
-  - uc2_lines meets every stated target; RETRACTED records carry delay 0 and UNRETRACTABLE is
-    logged one cycle late (order unit).
-  - uc3_rules and uc3_kill_reg meet every stated target; the order unit presents the kill pin's
-    cut beat at kill cycle + 3 instead of + 4, logs CAP_STORY and KILLED drops two cycles before
-    the pick cycle with delay 0, and logs further orders that waited for the stream as ORDER
-    instead of ORDER_LATE.
-  - uc6_stamps (forward ToD step of 1.5 s and a second boundary, per-second cap reached after
-    the step): every order's trigger time maps to exactly one line cycle, but 287 first orders
-    bring 750 mismatches, nearly all ORDER logged for ORDER_LATE and cuts of replays, which the
-    latest revision of the specification no longer makes.
-- Use case 4 (automaton image commits and template re-arms during traffic) has no top-level
-  test. The reference model takes one configuration per line epoch and no commit in mid-traffic.
+- uc3_kill_reg fails and is kept in the suite (`TOP_KNOWN_FAIL`). After the KILL register cut,
+  the order unit logs the KILLED drops of the queued orders one cycle after the pick cycles of
+  the reference model (delay 21 instead of 20). Which side the specification backs is not
+  settled yet.
+- Use case 4 is checked only with reloads of the same tables (uc4_reload). The reference model
+  takes one configuration per line epoch, so that every story is scanned wholly by one image and
+  no order mixes two template versions is not checked at the top level.
 - The arbitration unit counts a frame that ends before its headline does but logs no TRUNC event,
   which the specification requires.
 - Story numbers are 8 bits. An order still queued 256 stories later would share the cap count and
