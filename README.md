@@ -95,7 +95,7 @@ given beside them and are not changed by the results.
 | elaboration with the chip rules | no latch, loop, undriven or multiply driven net | none | `make elab` |
 | line and branch coverage of the RTL, unit and scan tests only | 99.0 % of lines, 97.2 % of branches | 90 % | `make coverage` |
 | formal proofs at small sizes | crossing FIFO order and gray pointers, one-shot rule exclusivity: unbounded; release timing: 9 cycles; sequence wins: 8 cycles, good FCS only | proved | `make formal` |
-| planted faults killed, all 30 rows (every unit's tests pass) | 27 killed, 3 survive (M14 and M20 waived, M16 open, listed below) | all killed or shown equivalent, at most two waived | `make mutants` |
+| planted faults killed, first 30 rows (every unit's tests pass) | 27 killed, 3 survive (M14 and M20 waived, M16 open, listed below); M06, M14, M16, M22 and M30 rerun alone with the runner of `dv/mutants/`, the rows drawn later not counted here | all killed or shown equivalent, at most two waived | `make mutants` |
 | Murphi model of the DMA tags | 7,458,992 states, no error, liveness holds | no error | `make model` |
 | Murphi model of the completion pipeline | 4,428,141 states, no error | no error | `make model` |
 
