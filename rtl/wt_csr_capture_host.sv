@@ -68,7 +68,6 @@ module wt_csr_capture_host
   logic next_valid;
   logic [63:0] next_data;
   logic next_last;
-  logic next_header;
   logic next_cut;
 
   assign start_lane = header_valid[priority_lane] ? priority_lane : !priority_lane;
@@ -83,18 +82,15 @@ module wt_csr_capture_host
     next_valid = 1'b0;
     next_data = '0;
     next_last = 1'b0;
-    next_header = 1'b0;
     header_pop = '0;
     data_pop = '0;
     if (!busy) begin
       start = cross_up && header_valid[start_lane];
       next_valid = start;
       next_data = words[0];
-      next_header = 1'b1;
     end else if (beat < BEATS_W'(HEADER_WORDS)) begin
       next_valid = 1'b1;
       next_data = next_cut ? '0 : words[beat[1:0]];
-      next_header = 1'b1;
       next_last = beat == beats - 1'b1;
       header_pop[lane] = load && !next_cut && beat == BEATS_W'(HEADER_WORDS - 1);
     end else begin
