@@ -11,8 +11,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/wt_arb_place.sv" -match "*'half'*"
 // The beat map takes the valid bits, stamps and end fields of a symbol group, not its symbols.
 lint_off -rule UNUSEDSIGNAL -file "*/wt_disp_map.sv" -match "*'group*'*"
 
-// The scan array reads the image version alone, and the rule unit the rule version alone.
-lint_off -rule UNUSEDSIGNAL -file "*/wt_scan.sv" -match "*'ver'*"
+// The rule unit reads the rule version alone.
 lint_off -rule UNUSEDSIGNAL -file "*/wt_rule.sv" -match "*'ver'*"
 // The match test takes a rule without its re-arm flag and template, and a stage-one record
 // whose valid, known, story, start, stamp and bank fields are used around the call.

@@ -21,7 +21,9 @@ module wt_scan
     input win_write_t [WT_LANES-1:0][WRITE_PORTS-1:0] win_write,
 
     input twr_t twr,
-    input wt_ver_t ver,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wt_ver_t ver,  // only the image version is used here
+    /* verilator lint_on UNUSEDSIGNAL */
 
     input  res_read_t [WT_LANES-1:0][READ_PORTS-1:0] res_read,
     output res_data_t [WT_LANES-1:0][READ_PORTS-1:0] res_data,
