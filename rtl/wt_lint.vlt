@@ -19,8 +19,9 @@ lint_off -rule UNUSEDSIGNAL -file "*/wt_rule.sv" -match "*'rule'*"
 lint_off -rule UNUSEDSIGNAL -file "*/wt_rule.sv" -match "*'beat'*"
 // H2C0 records are whole 8-byte words, so keep is not read, and the channel's user flag is zero.
 lint_off -rule UNUSEDSIGNAL -file "*/wt_csr_loader.sv" -match "*'h2c'*"
-// Capture takes no table version of a story, ends a headline on its last beat rather than its
-// start or truncation flags, and sends no stamps. The verdict's lane is the capture lane's own.
+// Capture takes neither a story's table versions nor a beat's stamp. A record opens on the story
+// record and closes on the last beat or the verdict, so the beat's start and truncation flags
+// are not read. The verdict's lane is the capture lane's own.
 lint_off -rule UNUSEDSIGNAL -file "*/wt_csr_capture_lane.sv" -match "*'story_q'*"
 lint_off -rule UNUSEDSIGNAL -file "*/wt_csr_capture_lane.sv" -match "*'beat_q'*"
 lint_off -rule UNUSEDSIGNAL -file "*/wt_csr_capture_lane.sv" -match "*'a1_verdict'*"
