@@ -323,6 +323,8 @@ module wt_disp
   logic [EVENT_W:0] event_space;
   logic event_pop;
   wt_event_t [WT_LANES-1:0] event_new;
+  logic [WT_LANES-1:0] fail_q;
+  wt_event_t [WT_LANES-1:0] event_new_q;
 
   always_comb begin
     for (int unsigned lane = 0; lane < WT_LANES; lane++) begin
@@ -337,13 +339,25 @@ module wt_disp
       event_new[lane].story_id = story_sid[lane];
       event_new[lane].tod_frame = story_tod[lane];
     end
-    event_push = 2'(fail[0]) + 2'(fail[1]);
+    event_push = 2'(fail_q[0]) + 2'(fail_q[1]);
     event_space = (EVENT_W + 1)'(EVENT_DEPTH) - event_count + (EVENT_W + 1)'(event_pop);
     event_kept = ((EVENT_W + 1)'(event_push) > event_space) ? 2'(event_space) : event_push;
     event_dropped = event_push - event_kept;
   end
 
   assign event_pop = event_count != '0;
+
+  // The no-context records are registered before the queue, because a failed pick settles
+  // late in the cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fail_q <= '0;
+      event_new_q <= '0;
+    end else begin
+      fail_q <= fail;
+      event_new_q <= event_new;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -355,10 +369,10 @@ module wt_disp
       end
     end else begin
       if (event_kept != '0) begin
-        event_queue[event_write] <= fail[0] ? event_new[0] : event_new[1];
+        event_queue[event_write] <= fail_q[0] ? event_new_q[0] : event_new_q[1];
       end
       if (event_kept == 2'd2) begin
-        event_queue[event_write+1'b1] <= event_new[1];
+        event_queue[event_write+1'b1] <= event_new_q[1];
       end
       event_write <= event_write + EVENT_W'(event_kept);
       event_read  <= event_read + EVENT_W'(event_pop);
@@ -381,7 +395,7 @@ module wt_disp
       count <= '0;
     end else begin
       count <= '0;
-      count[WT_CNT_NO_CONTEXT] <= 2'(fail[0]) + 2'(fail[1]);
+      count[WT_CNT_NO_CONTEXT] <= 2'(fail_q[0]) + 2'(fail_q[1]);
       count[WT_CNT_EVENTS_DROPPED] <= event_dropped;
     end
   end

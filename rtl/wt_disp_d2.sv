@@ -25,10 +25,41 @@ module wt_disp_d2
   localparam int unsigned IMAGES = 2;
   localparam int unsigned TABLE_WORDS = 2 * WT_SYMS;
   localparam int unsigned COUNT_W = $clog2(WT_SYMS);
+  localparam int unsigned SPAN = 16;  // symbols per stored partial count
+  localparam int unsigned SPANS = WT_SYMS / SPAN;
+  localparam int unsigned SPAN_W = $clog2(SPAN);
+
+  // COUNTS
+  function automatic logic [COUNT_W-1:0] count_below(input logic [WT_SYMS-1:0] row,
+                                                     input wt_sym_t limit);
+    logic [COUNT_W-1:0] total;
+    total = '0;
+    for (int unsigned i = 0; i < WT_SYMS - 1; i++) begin
+      total = total + COUNT_W'(row[i] && (wt_sym_t'(i) < limit));
+    end
+    return total;
+  endfunction
+
+  function automatic logic [SPAN_W-1:0] count_span(input logic [SPAN-1:0] part,
+                                                   input logic [SPAN_W-1:0] limit);
+    logic [SPAN_W-1:0] total;
+    total = '0;
+    for (int unsigned i = 0; i < SPAN - 1; i++) begin
+      total = total + SPAN_W'(part[i] && (SPAN_W'(i) < limit));
+    end
+    return total;
+  endfunction
 
   // STORAGE
+  // Each row also keeps its base plus the count of mask bits below every 16th symbol, so a
+  // lookup adds a count of at most 15 bits. The partial counts follow a write one cycle
+  // later, and the commit guard keeps lookups off the written image for longer than that.
   logic [IMAGES-1:0][WT_SYMS-1:0][WT_SYMS-1:0] mask;
   wt_state_t [IMAGES-1:0][WT_SYMS-1:0] base;
+  wt_state_t [IMAGES-1:0][WT_SYMS-1:0][SPANS-1:0] span_base;
+  logic refresh;
+  logic refresh_image;
+  wt_sym_t refresh_symbol;
 
   logic write;
   logic write_image;
@@ -51,26 +82,50 @@ module wt_disp_d2
     end
   end
 
-  // LOOKUPS
-  function automatic logic [COUNT_W-1:0] count_below(input logic [WT_SYMS-1:0] row,
-                                                     input wt_sym_t limit);
-    logic [COUNT_W-1:0] total;
-    total = '0;
-    for (int unsigned i = 0; i < WT_SYMS - 1; i++) begin
-      total = total + COUNT_W'(row[i] && (wt_sym_t'(i) < limit));
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refresh <= 1'b0;
+      refresh_image <= 1'b0;
+      refresh_symbol <= '0;
+      span_base <= '0;
+    end else begin
+      refresh <= write;
+      refresh_image <= write_image;
+      refresh_symbol <= write_symbol;
+      if (refresh) begin
+        for (int unsigned k = 0; k < SPANS; k++) begin
+          span_base[refresh_image][refresh_symbol][k] <= base[refresh_image][refresh_symbol] +
+              WT_STATE_W'(count_below(mask[refresh_image][refresh_symbol], wt_sym_t'(k * SPAN)));
+        end
+      end
     end
-    return total;
-  endfunction
+  end
+
+  // LOOKUPS
 
   for (genvar lane = 0; lane < WT_LANES; lane++) begin : g_lane
     for (genvar i = 0; i < LOOKUPS; i++) begin : g_lookup
       logic [WT_SYMS-1:0] row;
-      wt_state_t row_base;
+      logic [SPAN-1:0] part;
+      wt_state_t part_base;
+      logic [SPAN_W-1:0] span_index;
 
+      assign span_index = symbol[lane][i][SPAN_W-1:0];
       assign row = mask[image[lane]][prev[lane][i]];
-      assign row_base = base[image[lane]][prev[lane][i]];
+      assign part = row[symbol[lane][i][WT_SYM_W-1:SPAN_W]*SPAN+:SPAN];
+      assign part_base = span_base[image[lane]][prev[lane][i]][symbol[lane][i][WT_SYM_W-1:SPAN_W]];
       assign hit[lane][i] = prev_valid[lane][i] && row[symbol[lane][i]];
-      assign state[lane][i] = row_base + WT_STATE_W'(count_below(row, symbol[lane][i]));
+      assign state[lane][i] = part_base + WT_STATE_W'(count_span(part, span_index));
+
+      // The partial counts give the same state as a count over the whole row
+      a_span_count :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          hit[lane][i] && !refresh && !write
+          |-> state[lane][i] == base[image[lane]][prev[lane][i]] +
+              WT_STATE_W'(count_below(
+          row, symbol[lane][i]
+      )))
+      else $error("wt_disp_d2: partial count of symbol %0d out of date", prev[lane][i]);
     end
   end
 

@@ -55,10 +55,6 @@ module wt_disp_lane
   localparam int unsigned POS_W = WT_POS_W + 1;  // counts to 256
   localparam int unsigned NUM_W = $clog2(GROUP_SYMS + 1);
   localparam int unsigned OFFSET_W = $clog2(WT_WIN_BUF);
-  localparam int unsigned STAGE_W = $clog2(STAGE_DEPTH);
-  localparam int unsigned MAX_PUSH = 4;
-  localparam int unsigned PUSH_W = $clog2(MAX_PUSH + 1);
-  localparam int unsigned ENTRY_COUNT_W = 5;  // symbols of one stamp, at most 16
   localparam logic [POS_W-1:0] LAST_COLD_POS = POS_W'(WT_WIN_SYMS - 1);
 
   typedef enum logic [1:0] {
@@ -75,74 +71,48 @@ module wt_disp_lane
   } held_sym_t;
 
   typedef struct packed {
-    wt_stamp_t stamp;
-    wt_story_t story;
-    logic tag;
-    logic start;
-    logic last;
-    logic trunc;
-    logic has_end;
-    wt_pos_t first;
-    logic [ENTRY_COUNT_W-1:0] count;
-  } stage_entry_t;
-
-  typedef struct packed {
     logic valid;
     logic [WT_CTX_W-1:0] ctx;
     logic [OFFSET_W-1:0] first;
     wt_win_sym_t [GROUP_SYMS-1:0] sym;
   } write_t;
 
-  function automatic logic [WT_WIN_SYMS-1:0] position_range(input logic [3:0] low,
-                                                            input logic [3:0] high);
-    logic [WT_WIN_SYMS-1:0] bits;
-    for (int unsigned i = 0; i < WT_WIN_SYMS; i++) begin
-      bits[i] = (4'(i) >= low) && (4'(i) <= high);
-    end
-    return bits;
-  endfunction
-
   // HEADLINE STATE
-  logic                          tag;
-  logic                          image;
-  wt_story_t                     story_number;
-  logic         [     POS_W-1:0] next_pos;
-  wt_sym_t                       prev_symbol;
-  logic                          ended;
-  logic         [     POS_W-1:0] end_pos;
-  logic                          first_pending;
+  logic                        tag;
+  logic                        image;
+  wt_story_t                   story_number;
+  logic       [     POS_W-1:0] next_pos;
+  wt_sym_t                     prev_symbol;
+  logic                        ended;
+  logic       [     POS_W-1:0] end_pos;
 
   // window table, two headlines deep
-  win_state_e                    win_state     [          2] [WINDOWS];
-  logic         [  WT_CTX_W-1:0] win_ctx       [          2] [WINDOWS];
-  logic         [ WT_RBUF_W-1:0] win_rbuf      [          2] [WINDOWS];
+  win_state_e                  win_state    [          2] [WINDOWS];
+  logic       [  WT_CTX_W-1:0] win_ctx      [          2] [WINDOWS];
+  logic       [ WT_RBUF_W-1:0] win_rbuf     [          2] [WINDOWS];
 
   // window 0
-  logic                          w0_pending;
-  logic         [    WAIT_W-1:0] w0_wait;
-  wt_stamp_t                     w0_stamp;
-  logic         [  OFFSET_W-1:0] w0_next;
-  logic                          w0_done;
-  held_sym_t                     head_store    [WT_WIN_SYMS];
-
-  // open beat map entry
-  logic                          open_valid;
-  stage_entry_t                  open_entry;
+  logic                        w0_pending;
+  logic       [    WAIT_W-1:0] w0_wait;
+  wt_stamp_t                   w0_stamp;
+  logic       [  OFFSET_W-1:0] w0_next;
+  logic                        w0_done;
+  held_sym_t                   head_store   [WT_WIN_SYMS];
 
   // GROUP DECODE
-  logic                          start_now;
-  logic                          accept;
-  logic         [     NUM_W-1:0] sym_count;
-  logic         [     POS_W-1:0] base;
-  logic         [     POS_W-1:0] received;
-  logic         [     POS_W-1:0] group_end;
-  logic                          tag_now;
-  wt_story_t                     story_now;
-  logic                          last_now;
-  logic                          has_symbols;
-  logic                          ended_now;
-  logic         [     POS_W-1:0] end_now;
-  held_sym_t    [GROUP_SYMS-1:0] incoming;
+  logic                        start_now;
+  logic                        accept;
+  logic       [     NUM_W-1:0] sym_count;
+  logic       [     POS_W-1:0] base;
+  logic       [     POS_W-1:0] received;
+  logic       [     POS_W-1:0] group_end;
+  logic                        tag_now;
+  wt_story_t                   story_now;
+  logic                        last_now;
+  logic                        has_symbols;
+  logic                        ended_now;
+  logic       [     POS_W-1:0] end_now;
+  held_sym_t  [GROUP_SYMS-1:0] incoming;
 
   assign start_now = group.start;
   assign accept = start_now || headline_active;
@@ -508,210 +478,44 @@ module wt_disp_lane
 
   assign headline_image = image;
 
-  // BEAT MAP ENTRIES
-  // An entry closes when a later stamp arrives or the headline ends, because symbols of
-  // one stamp can be split over two groups.
-  stage_entry_t [MAX_PUSH-1:0] push_entry;
-  logic [PUSH_W-1:0] push_count;
-  logic push_overflow;
-  logic open_valid_next;
-  stage_entry_t open_next;
+  // BEAT MAP
+  logic [1:0][WINDOWS-1:0] win_known;
+  logic [1:0][WINDOWS-1:0] win_pending;
+  logic [1:0][WINDOWS-1:0] win_active;
+  logic [1:0][WINDOWS-1:0][WT_RBUF_W-1:0] win_rbuf_flat;
 
   always_comb begin
-    stage_entry_t current;
-    stage_entry_t closing;
-    logic current_valid;
-    logic start_flag;
-
-    push_entry = '0;
-    closing = '0;
-    push_count = '0;
-    push_overflow = 1'b0;
-    start_flag = start_now || first_pending;
-    current = open_entry;
-    current_valid = open_valid && !start_now;
-
-    for (int unsigned i = 0; i < GROUP_SYMS; i++) begin
-      if (NUM_W'(i) < sym_count) begin
-        if (!current_valid || (group.stamp[i] != current.stamp)) begin
-          if (current_valid) begin
-            closing = current;
-            closing.start = start_flag;
-            start_flag = 1'b0;
-            if (push_count < PUSH_W'(MAX_PUSH)) begin
-              push_entry[push_count[1:0]] = closing;
-              push_count = push_count + 1'b1;
-            end else begin
-              push_overflow = 1'b1;
-            end
-          end
-          current = '0;
-          current.stamp = group.stamp[i];
-          current.story = story_now;
-          current.tag = tag_now;
-          current.first = wt_pos_t'(base + POS_W'(i));
-          current_valid = 1'b1;
-        end
-        current.count = current.count + 1'b1;
-      end
-    end
-
-    if (last_now) begin
-      closing = current;
-      if (current_valid) begin
-        closing.start = start_flag;
-        closing.has_end = 1'b1;
-        start_flag = 1'b0;
-        if (current.stamp == group.last_stamp) begin
-          closing.last  = 1'b1;
-          closing.trunc = group.trunc;
-        end
-        if (push_count < PUSH_W'(MAX_PUSH)) begin
-          push_entry[push_count[1:0]] = closing;
-          push_count = push_count + 1'b1;
-        end else begin
-          push_overflow = 1'b1;
-        end
-      end
-      if (!current_valid || (current.stamp != group.last_stamp)) begin
-        closing = '0;
-        closing.stamp = group.last_stamp;
-        closing.story = story_now;
-        closing.tag = tag_now;
-        closing.start = start_flag;
-        closing.last = 1'b1;
-        closing.trunc = group.trunc;
-        start_flag = 1'b0;
-        if (push_count < PUSH_W'(MAX_PUSH)) begin
-          push_entry[push_count[1:0]] = closing;
-          push_count = push_count + 1'b1;
-        end else begin
-          push_overflow = 1'b1;
-        end
-      end
-      current_valid = 1'b0;
-    end
-
-    open_valid_next = current_valid;
-    open_next = current;
-  end
-
-  // stamps of one headline never decrease, compared modulo the stamp width
-  logic stamp_backward;
-
-  always_comb begin
-    wt_stamp_t previous;
-    logic previous_valid;
-    previous = open_entry.stamp;
-    previous_valid = open_valid && !start_now;
-    stamp_backward = 1'b0;
-    for (int unsigned i = 0; i < GROUP_SYMS; i++) begin
-      if (NUM_W'(i) < sym_count) begin
-        stamp_backward = stamp_backward || (previous_valid && wt_stamp_t'(group.stamp[i] - previous) >= 16'h8000);
-        previous = group.stamp[i];
-        previous_valid = 1'b1;
-      end
-    end
-    if (last_now && previous_valid) begin
-      stamp_backward = stamp_backward || (wt_stamp_t'(group.last_stamp - previous) >= 16'h8000);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      open_valid <= 1'b0;
-      open_entry <= '0;
-      first_pending <= 1'b0;
-    end else begin
-      open_valid <= open_valid_next;
-      open_entry <= open_next;
-      if (start_now) begin
-        first_pending <= 1'b1;
-      end
-      if (push_count != '0) begin
-        first_pending <= 1'b0;
+    for (int unsigned t = 0; t < 2; t++) begin
+      for (int unsigned k = 0; k < WINDOWS; k++) begin
+        win_known[t][k] = win_state[t][k] != WIN_NONE;
+        win_pending[t][k] = win_state[t][k] == WIN_PENDING;
+        win_active[t][k] = win_state[t][k] == WIN_ACTIVE;
+        win_rbuf_flat[t][k] = win_rbuf[t][k];
       end
     end
   end
 
-  // STAGE QUEUE
-  stage_entry_t stage[STAGE_DEPTH];
-  logic [STAGE_W-1:0] stage_write;
-  logic [STAGE_W-1:0] stage_read;
-  logic [STAGE_W:0] stage_count;
-  stage_entry_t head;
-  logic head_valid;
-  logic [WT_POS_W-1:0] head_last;
-  logic [3:0] head_window_a;
-  logic [3:0] head_window_b;
-  win_state_e head_state_a;
-  win_state_e head_state_b;
-  logic head_ready;
-  logic stage_pop;
-
-  assign head = stage[stage_read];
-  assign head_valid = stage_count != '0;
-  assign head_last = head.first + WT_POS_W'(head.count) - 1'b1;
-  assign head_window_a = head.first[WT_POS_W-1:4];
-  assign head_window_b = head_last[WT_POS_W-1:4];
-  assign head_state_a = win_state[head.tag][head_window_a];
-  assign head_state_b = win_state[head.tag][head_window_b];
-  assign head_ready = (head.count == '0) ||
-      ((head_state_a != WIN_PENDING) && (head_state_b != WIN_PENDING));
-  assign stage_pop = head_valid && head_ready;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stage_write <= '0;
-      stage_read  <= '0;
-      stage_count <= '0;
-      for (int unsigned e = 0; e < STAGE_DEPTH; e++) begin
-        stage[e] <= '0;
-      end
-    end else begin
-      for (int unsigned e = 0; e < MAX_PUSH; e++) begin
-        if (PUSH_W'(e) < push_count) begin
-          stage[stage_write+STAGE_W'(e)] <= push_entry[e];
-        end
-      end
-      stage_write <= stage_write + STAGE_W'(push_count);
-      stage_read  <= stage_read + STAGE_W'(stage_pop);
-      stage_count <= stage_count + (STAGE_W + 1)'(push_count) - (STAGE_W + 1)'(stage_pop);
-    end
-  end
-
-  // BEAT MAP OUTPUT
-  beat_map_t map_next;
-
-  always_comb begin
-    logic split;
-    map_next = '0;
-    split = head_window_a != head_window_b;
-    map_next.valid = stage_pop;
-    map_next.stamp = head.stamp;
-    map_next.story = head.story;
-    map_next.start = head.start;
-    map_next.last = head.last;
-    map_next.trunc = head.trunc;
-    if (head.count != '0) begin
-      map_next.part[0].valid = head_state_a == WIN_ACTIVE;
-      map_next.part[0].rbuf = win_rbuf[head.tag][head_window_a];
-      map_next.part[0].positions = position_range(head.first[3:0], split ? 4'd15 : head_last[3:0]);
-      map_next.part[0].free = split || (head_last[3:0] == 4'd15) || head.has_end;
-      map_next.part[1].valid = split && (head_state_b == WIN_ACTIVE);
-      map_next.part[1].rbuf = win_rbuf[head.tag][head_window_b];
-      map_next.part[1].positions = position_range(4'd0, head_last[3:0]);
-      map_next.part[1].free = (head_last[3:0] == 4'd15) || head.has_end;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      beat_map <= '0;
-    end else begin
-      beat_map <= map_next;
-    end
-  end
+  wt_disp_map #(
+      .sym_group_t(sym_group_t),
+      .beat_map_t (beat_map_t),
+      .STAGE_DEPTH(STAGE_DEPTH)
+  ) u_map (
+      .clk(clk),
+      .rst_n(rst_n),
+      .group(group),
+      .sym_count(sym_count),
+      .start_now(start_now),
+      .last_now(last_now),
+      .base(base),
+      .tag(tag),
+      .tag_now(tag_now),
+      .story_now(story_now),
+      .win_known(win_known),
+      .win_pending(win_pending),
+      .win_active(win_active),
+      .win_rbuf(win_rbuf_flat),
+      .beat_map(beat_map)
+  );
 
   // ASSERTIONS
   a_group_packed :
@@ -726,10 +530,6 @@ module wt_disp_lane
   assert property (@(posedge clk) disable iff (!rst_n) 32'(received) <= 2 ** WT_POS_W)
   else $error("wt_disp_lane: headline longer than 256 symbols");
 
-  a_stamp_order :
-  assert property (@(posedge clk) disable iff (!rst_n) !stamp_backward)
-  else $error("wt_disp_lane: symbol stamps go backward within a headline");
-
   a_start_after_end :
   assert property (@(posedge clk) disable iff (!rst_n) start_now |-> !headline_active)
   else $error("wt_disp_lane: headline start before the previous headline ended");
@@ -738,30 +538,6 @@ module wt_disp_lane
   assert property (@(posedge clk) disable iff (!rst_n)
       start_now |-> !w0_pending && (w0_done || (win_state[tag][0] != WIN_ACTIVE)))
   else $error("wt_disp_lane: window 0 of the previous headline still open at a start");
-
-  a_stage_older_headline :
-  assert property (@(posedge clk) disable iff (!rst_n) start_now && head_valid |-> head.tag == tag)
-  else $error("wt_disp_lane: beat map entries of two headlines back still queued");
-
-  a_push_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) !push_overflow)
-  else $error("wt_disp_lane: more than four beat map entries closed in one group");
-
-  a_stage_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      32'(stage_count) + 32'(push_count) - 32'(stage_pop) <= STAGE_DEPTH)
-  else $error("wt_disp_lane: beat map stage queue overflow");
-
-  a_entry_span :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      head_valid |-> 32'(head.count) <= WT_WIN_SYMS)
-  else $error("wt_disp_lane: one stamp spans more than 16 positions");
-
-  a_entry_windows_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      head_valid && (head.count != '0) |-> (head_state_a != WIN_NONE) &&
-      (head_state_b != WIN_NONE))
-  else $error("wt_disp_lane: beat map entry names a window that never became ready");
 
   a_w0_port :
   assert property (@(posedge clk) disable iff (!rst_n) w0_dummy |-> w0_port_found)
