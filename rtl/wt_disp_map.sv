@@ -17,14 +17,14 @@ module wt_disp_map
     input logic rst_n,
     /* verilator lint_on SYNCASYNCNET */
 
-    input sym_group_t             group,
-    input logic       [NUM_W-1:0] sym_count,  // symbols of the group taken by the headline
-    input logic                   start_now,
-    input logic                   last_now,
-    input logic       [POS_W-1:0] base,       // position of the group's first symbol
-    input logic                   tag,        // headline tag before this group
-    input logic                   tag_now,
-    input wt_story_t              story_now,
+    input sym_group_t             group_in,
+    input logic       [NUM_W-1:0] sym_count_in,  // symbols of the group taken by the headline
+    input logic                   start_now_in,
+    input logic                   last_now_in,
+    input logic       [POS_W-1:0] base_in,       // position of the group's first symbol
+    input logic                   tag_in,        // headline tag before this group
+    input logic                   tag_now_in,
+    input wt_story_t              story_now_in,
 
     // window table of both tags
     input logic [1:0][WINDOWS-1:0]                win_known,
@@ -39,6 +39,41 @@ module wt_disp_map
   localparam int unsigned MAX_PUSH = 4;
   localparam int unsigned PUSH_W = $clog2(MAX_PUSH + 1);
   localparam int unsigned ENTRY_COUNT_W = 5;  // symbols of one stamp, at most 16
+
+  // INPUT STAGE
+  // The lane's decode of a group is registered here, because closing entries takes a chain
+  // over the eight stamps. The beat map is read long after its entries close, so the cycle is
+  // free.
+  sym_group_t             group;
+  logic       [NUM_W-1:0] sym_count;
+  logic                   start_now;
+  logic                   last_now;
+  logic       [POS_W-1:0] base;
+  logic                   tag;
+  logic                   tag_now;
+  wt_story_t              story_now;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group <= '0;
+      sym_count <= '0;
+      start_now <= 1'b0;
+      last_now <= 1'b0;
+      base <= '0;
+      tag <= 1'b0;
+      tag_now <= 1'b0;
+      story_now <= '0;
+    end else begin
+      group <= group_in;
+      sym_count <= sym_count_in;
+      start_now <= start_now_in;
+      last_now <= last_now_in;
+      base <= base_in;
+      tag <= tag_in;
+      tag_now <= tag_now_in;
+      story_now <= story_now_in;
+    end
+  end
 
   typedef struct packed {
     wt_stamp_t stamp;
