@@ -121,10 +121,14 @@ module wt_disp_lane
   assign story_now = start_now ? group.story : story_number;
   assign last_now = accept && group.last;
 
+  // The valid bits are packed from symbol 0 (a_group_packed), so the count is the place of
+  // the last one and needs no adder.
   always_comb begin
     sym_count = '0;
     for (int unsigned i = 0; i < GROUP_SYMS; i++) begin
-      sym_count = sym_count + NUM_W'(group.valid[i]);
+      if (group.valid[i] && ((i == GROUP_SYMS - 1) || !group.valid[(i+1)%GROUP_SYMS])) begin
+        sym_count = sym_count | NUM_W'(i + 1);
+      end
     end
     if (!accept) begin
       sym_count = '0;
