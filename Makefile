@@ -48,7 +48,7 @@ include dv/tests.mk
 
 TEST_PASS := $(addprefix $(BUILD)/test/,$(addsuffix .pass,$(TESTS)))
 
-.PHONY: test scan-test top-test
+.PHONY: test scan-test scan-test-macro top-test
 test: $(TEST_PASS) scan-test top-test
 	@echo "tests passed: $(words $(TESTS))"
 	@for t in $(KNOWN_FAIL); do
@@ -58,6 +58,10 @@ test: $(TEST_PASS) scan-test top-test
 # scan-core testbench, small and full array
 scan-test:
 	$(MAKE) -f dv/scan/Makefile test BUILD=$(abspath $(BUILD))/scan SEED=$(SEED)
+
+# the same on the RAM wrappers' macro branch, with the macro models of dv/macros
+scan-test-macro:
+	$(MAKE) -f dv/scan/Makefile test-macro BUILD=$(abspath $(BUILD))/scan SEED=$(SEED)
 
 # top-level tests against the reference model; the failing ones are known issues of the README
 include dv/top.mk

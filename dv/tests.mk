@@ -47,3 +47,15 @@ SRC_unit_wt_arb := $(PKG) rtl/wt_arb_run.sv rtl/wt_arb_gap.sv rtl/wt_arb_cmp.sv 
 ARGS_unit_wt_arb := +seed=1
 
 KNOWN_FAIL :=
+
+TESTS += unit_wt_ram
+TOP_unit_wt_ram := tb_wt_ram
+SRC_unit_wt_ram := rtl/wt_ram_sp.sv rtl/wt_ram_1r1w.sv rtl/wt_ram_2clk.sv dv/unit/tb_wt_ram.sv
+ARGS_unit_wt_ram := +seed=1
+
+# the wrappers' macro branch on the macro models
+TESTS += unit_wt_ram_macro
+TOP_unit_wt_ram_macro := tb_wt_ram
+SRC_unit_wt_ram_macro := dv/macros/wt_macros_on.svh $(wildcard dv/macros/*.sv) rtl/wt_ram_sp.sv \
+  rtl/wt_ram_1r1w.sv rtl/wt_ram_2clk.sv dv/unit/tb_wt_ram.sv
+ARGS_unit_wt_ram_macro := +seed=1

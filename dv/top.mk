@@ -56,6 +56,34 @@ top-$(1): $(TOP_BIN)
 endef
 $(foreach t,$(TOP_TESTS),$(eval $(call TOP_TEST,$(t))))
 
+# One test on the RAM wrappers' macro branch, with the macro models of dv/macros
+TOP_MACRO_DIR := $(BUILD)/top-macro
+TOP_MACRO_BIN := $(TOP_MACRO_DIR)/obj/Vwt_top
+TOP_MACRO_SRC := $(wildcard dv/macros/*.sv)
+
+.PHONY: top-macro-build top-macro-uc1_directed
+
+top-macro-build: $(TOP_MACRO_BIN)
+
+$(TOP_MACRO_DIR)/obj/Vwt_top.mk: $(TOP_RTL) $(RTL_F) $(TOP_MACRO_SRC)
+	mkdir -p $(TOP_MACRO_DIR)
+	$(VERILATOR) $(TOP_VFLAGS) -DWT_ASAP7_MACROS -Mdir $(TOP_MACRO_DIR)/obj $(TOP_MACRO_SRC) -f $(RTL_F) \
+	  $(abspath $(TOP_MODEL_SRC) $(TOP_TB_SRC)) > $(TOP_MACRO_DIR)/verilate.log 2>&1 \
+	  || { tail -40 $(TOP_MACRO_DIR)/verilate.log; exit 1; }
+
+$(TOP_MACRO_BIN): $(TOP_MACRO_DIR)/obj/Vwt_top.mk $(TOP_MODEL_SRC) $(TOP_TB_SRC) $(TOP_HDR)
+	$(MAKE) -C $(TOP_MACRO_DIR)/obj -f Vwt_top.mk -j 4 Vwt_top > $(TOP_MACRO_DIR)/build.log 2>&1 \
+	  || { tail -40 $(TOP_MACRO_DIR)/build.log; exit 1; }
+
+top-macro-uc1_directed: $(TOP_MACRO_BIN)
+	if $(TOP_MACRO_BIN) +case=$(TOP_CASES)/uc1_directed.case +verilator+rand+reset+2 \
+	  +verilator+seed+$(TOP_SEED_uc1_directed) > $(TOP_MACRO_DIR)/uc1_directed.log 2>&1 \
+	  && tail -1 $(TOP_MACRO_DIR)/uc1_directed.log | grep -q '^PASS'; then
+	  grep '^RESULT' $(TOP_MACRO_DIR)/uc1_directed.log; tail -1 $(TOP_MACRO_DIR)/uc1_directed.log
+	else
+	  tail -30 $(TOP_MACRO_DIR)/uc1_directed.log; exit 1
+	fi
+
 # Reference model alone: spec examples, image builder against brute force, directed cases
 $(TOP_DIR)/model_selftest: $(TOP_MODEL_SRC) dv/model/wt_model_test.cpp $(TOP_HDR)
 	mkdir -p $(TOP_DIR)

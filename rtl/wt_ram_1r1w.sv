@@ -1,7 +1,8 @@
 // Two-port RAM wrapper, one write and one read port on one clock.
 module wt_ram_1r1w #(
-    parameter  int unsigned DEPTH  = 128,
-    parameter  int unsigned WIDTH  = 64,
+    parameter int unsigned DEPTH = 128,
+    parameter int unsigned WIDTH = 64,
+    parameter int unsigned READ_LATENCY = 1,  // 2 registers the inputs
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
@@ -11,11 +12,12 @@ module wt_ram_1r1w #(
     input  logic [ WIDTH-1:0] wdata,
     input  logic              re,
     input  logic [ADDR_W-1:0] raddr,
-    output logic [ WIDTH-1:0] rdata   // valid in the cycle after a read
+    output logic [ WIDTH-1:0] rdata   // valid READ_LATENCY cycles after a read
 );
 
   // Arrays over 4,096 bits go to macros, because the layout flow refuses larger flop arrays.
   localparam int unsigned MACRO_MIN_BITS = 4097;
+  localparam int unsigned PINS_PER_NET = 16;  // macro inputs one input register may drive
 
 `ifdef WT_ASAP7_MACROS
   localparam bit MACROS = 1'b1;
@@ -25,70 +27,155 @@ module wt_ram_1r1w #(
 
   localparam bit USE_MACRO = MACROS && (DEPTH * WIDTH >= MACRO_MIN_BITS);
 
-  if (!USE_MACRO) begin : g_model
+  // MACRO CHOICE
+  // The platform's register files with their areas in 0.001 um2
+  localparam int unsigned KINDS = 3;
+  localparam int unsigned KIND_DEPTH[KINDS] = '{32, 64, 128};
+  localparam int unsigned KIND_WIDTH[KINDS] = '{46, 64, 64};
+  localparam int unsigned KIND_AREA[KINDS] = '{82413, 229324, 275188};
 
-    // BEHAVIOURAL MODEL
-    // A read of the word written in the same cycle returns the old word. The macro branch
-    // assumes the register file does the same, so callers must not depend on a bypass.
-    logic [WIDTH-1:0] mem[DEPTH];
+  function automatic int unsigned tiles(input logic [1:0] kind);
+    int unsigned rows;
+    int unsigned cols;
+    rows = (DEPTH + KIND_DEPTH[kind] - 1) / KIND_DEPTH[kind];
+    cols = (WIDTH + KIND_WIDTH[kind] - 1) / KIND_WIDTH[kind];
+    return rows * cols;
+  endfunction
 
-    always_ff @(posedge clk) begin
-      if (we) begin
-        mem[waddr] <= wdata;
+  function automatic longint unsigned tiles_area(input logic [1:0] kind);
+    return 64'(tiles(kind)) * 64'(KIND_AREA[kind]);
+  endfunction
+
+  // least area, then fewest macros
+  function automatic int unsigned best_kind();
+    logic [1:0] best;
+    logic [1:0] kind;
+    longint unsigned best_area;
+    longint unsigned area;
+    best = '0;
+    best_area = tiles_area(best);
+    for (int unsigned k = 1; k < KINDS; k++) begin
+      kind = 2'(k);
+      area = tiles_area(kind);
+      if ((area < best_area) || ((area == best_area) && (tiles(kind) < tiles(best)))) begin
+        best = kind;
+        best_area = area;
+      end
+    end
+    return 32'(best);
+  endfunction
+
+  localparam int unsigned KIND = best_kind();
+  localparam int unsigned MACRO_DEPTH = KIND_DEPTH[KIND];
+  localparam int unsigned MACRO_WIDTH = KIND_WIDTH[KIND];
+  localparam int unsigned ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+  localparam int unsigned COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+
+  // Rows that share one copy of the registered inputs
+  localparam int unsigned GROUP_ROWS = (COLS >= PINS_PER_NET) ? 1 : PINS_PER_NET / COLS;
+  localparam int unsigned GROUPS =
+      (USE_MACRO && READ_LATENCY > 1) ? (ROWS + GROUP_ROWS - 1) / GROUP_ROWS : 1;
+
+  if (READ_LATENCY < 1 || READ_LATENCY > 2) begin : g_latency_check
+    $error("wt_ram_1r1w: READ_LATENCY must be 1 or 2");
+  end
+
+  // INPUT STAGE
+  // With a read latency of 2 both ports are registered once per group of rows, so that no
+  // register drives more than about 16 macro pins. Writes are delayed with the reads, which
+  // keeps their order.
+  logic [GROUPS-1:0]             in_we;
+  logic [GROUPS-1:0][ADDR_W-1:0] in_waddr;
+  logic [GROUPS-1:0][ WIDTH-1:0] in_wdata;
+  logic [GROUPS-1:0]             in_re;
+  logic [GROUPS-1:0][ADDR_W-1:0] in_raddr;
+
+  if (READ_LATENCY > 1) begin : g_input_reg
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        in_we <= '0;
+        in_re <= '0;
+      end else begin
+        for (int unsigned g = 0; g < GROUPS; g++) begin
+          in_we[g] <= we;
+          in_re[g] <= re;
+        end
       end
     end
 
     always_ff @(posedge clk) begin
-      if (re) begin
-        rdata <= mem[raddr];
+      for (int unsigned g = 0; g < GROUPS; g++) begin
+        in_waddr[g] <= waddr;
+        in_wdata[g] <= wdata;
+        in_raddr[g] <= raddr;
+      end
+    end
+  end else begin : g_input_direct
+    assign in_we    = we;
+    assign in_waddr = waddr;
+    assign in_wdata = wdata;
+    assign in_re    = re;
+    assign in_raddr = raddr;
+  end
+
+  if (!USE_MACRO) begin : g_model
+
+    // BEHAVIOURAL MODEL
+    // A read of the word written in the same cycle returns the old word, as the register
+    // files do, so callers must not depend on a bypass.
+    logic [WIDTH-1:0] mem[DEPTH];
+
+    always_ff @(posedge clk) begin
+      if (in_we[0]) begin
+        mem[in_waddr[0]] <= in_wdata[0];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (in_re[0]) begin
+        rdata <= mem[in_raddr[0]];
       end
     end
 
   end else begin : g_macro
 
     // MACRO TILING
-    // Tiles by depth class: 32x46 up to 32 words, 64x64 up to 64, else 128x64 in rows.
-    localparam int unsigned MACRO_DEPTH = (DEPTH <= 32) ? 32 : ((DEPTH <= 64) ? 64 : 128);
-    localparam int unsigned MACRO_WIDTH = (DEPTH <= 32) ? 46 : 64;
     localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
-    localparam int unsigned ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
-    localparam int unsigned COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
     localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
     localparam int unsigned FULL_ADDR_W = MACRO_ADDR_W + ROW_W;
 
-    logic [FULL_ADDR_W-1:0] full_waddr;
-    logic [FULL_ADDR_W-1:0] full_raddr;
-    logic [ROW_W-1:0] write_row;
     logic [ROW_W-1:0] read_row;
-    logic [ROW_W-1:0] read_row_q;
-    logic [COLS*MACRO_WIDTH-1:0] wide_wdata;
     logic [ROWS-1:0][COLS*MACRO_WIDTH-1:0] row_rdata;
-
-    assign full_waddr = FULL_ADDR_W'(waddr);
-    assign full_raddr = FULL_ADDR_W'(raddr);
-    assign write_row  = (ROWS > 1) ? full_waddr[FULL_ADDR_W-1:MACRO_ADDR_W] : '0;
-    assign read_row   = (ROWS > 1) ? full_raddr[FULL_ADDR_W-1:MACRO_ADDR_W] : '0;
-    assign wide_wdata = (COLS * MACRO_WIDTH)'(wdata);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        read_row_q <= '0;
-      end else if (re) begin
-        read_row_q <= read_row;
+        read_row <= '0;
+      end else if (in_re[0]) begin
+        read_row <= (ROWS > 1) ? ROW_W'(FULL_ADDR_W'(in_raddr[0]) >> MACRO_ADDR_W) : '0;
       end
     end
 
-    assign rdata = row_rdata[read_row_q][WIDTH-1:0];
+    assign rdata = row_rdata[read_row][WIDTH-1:0];
 
     for (genvar r = 0; r < ROWS; r++) begin : g_row
+      localparam int unsigned G = (GROUPS > 1) ? r / GROUP_ROWS : 0;
+
+      logic [FULL_ADDR_W-1:0] full_waddr;
+      logic [FULL_ADDR_W-1:0] full_raddr;
       logic write_select;
       logic read_select;
+      logic [COLS*MACRO_WIDTH-1:0] wide_wdata;
 
-      assign write_select = we && (write_row == ROW_W'(r));
-      assign read_select  = re && (read_row == ROW_W'(r));
+      assign full_waddr = FULL_ADDR_W'(in_waddr[G]);
+      assign full_raddr = FULL_ADDR_W'(in_raddr[G]);
+      assign write_select = in_we[G] &&
+          ((ROWS == 1) || (full_waddr[FULL_ADDR_W-1:MACRO_ADDR_W] == ROW_W'(r)));
+      assign read_select = in_re[G] &&
+          ((ROWS == 1) || (full_raddr[FULL_ADDR_W-1:MACRO_ADDR_W] == ROW_W'(r)));
+      assign wide_wdata = (COLS * MACRO_WIDTH)'(in_wdata[G]);
 
       for (genvar c = 0; c < COLS; c++) begin : g_col
-        if (MACRO_DEPTH == 32) begin : g_32x46
+        if (KIND == 0) begin : g_32x46
           fakeregfile_32x46 u_macro (
               .wclk(clk),
               .wen_in(write_select),
@@ -100,7 +187,7 @@ module wt_ram_1r1w #(
               .raddr_in(full_raddr[MACRO_ADDR_W-1:0]),
               .rdata_out(row_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
           );
-        end else if (MACRO_DEPTH == 64) begin : g_64x64
+        end else if (KIND == 1) begin : g_64x64
           fakeregfile_64x64 u_macro (
               .wclk(clk),
               .wen_in(write_select),

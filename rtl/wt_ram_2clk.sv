@@ -26,6 +26,50 @@ module wt_ram_2clk #(
 
   localparam bit USE_MACRO = MACROS && (DEPTH * WIDTH >= MACRO_MIN_BITS);
 
+  // MACRO CHOICE
+  // The platform's register files with their areas in 0.001 um2
+  localparam int unsigned KINDS = 3;
+  localparam int unsigned KIND_DEPTH[KINDS] = '{32, 64, 128};
+  localparam int unsigned KIND_WIDTH[KINDS] = '{46, 64, 64};
+  localparam int unsigned KIND_AREA[KINDS] = '{82413, 229324, 275188};
+
+  function automatic int unsigned tiles(input logic [1:0] kind);
+    int unsigned rows;
+    int unsigned cols;
+    rows = (DEPTH + KIND_DEPTH[kind] - 1) / KIND_DEPTH[kind];
+    cols = (WIDTH + KIND_WIDTH[kind] - 1) / KIND_WIDTH[kind];
+    return rows * cols;
+  endfunction
+
+  function automatic longint unsigned tiles_area(input logic [1:0] kind);
+    return 64'(tiles(kind)) * 64'(KIND_AREA[kind]);
+  endfunction
+
+  // least area, then fewest macros
+  function automatic int unsigned best_kind();
+    logic [1:0] best;
+    logic [1:0] kind;
+    longint unsigned best_area;
+    longint unsigned area;
+    best = '0;
+    best_area = tiles_area(best);
+    for (int unsigned k = 1; k < KINDS; k++) begin
+      kind = 2'(k);
+      area = tiles_area(kind);
+      if ((area < best_area) || ((area == best_area) && (tiles(kind) < tiles(best)))) begin
+        best = kind;
+        best_area = area;
+      end
+    end
+    return 32'(best);
+  endfunction
+
+  localparam int unsigned KIND = best_kind();
+  localparam int unsigned MACRO_DEPTH = KIND_DEPTH[KIND];
+  localparam int unsigned MACRO_WIDTH = KIND_WIDTH[KIND];
+  localparam int unsigned ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+  localparam int unsigned COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+
   if (!USE_MACRO) begin : g_model
 
     // BEHAVIOURAL MODEL
@@ -48,12 +92,7 @@ module wt_ram_2clk #(
   end else begin : g_macro
 
     // MACRO TILING
-    // Tiles by depth class: 32x46 up to 32 words, 64x64 up to 64, else 128x64 in rows.
-    localparam int unsigned MACRO_DEPTH = (DEPTH <= 32) ? 32 : ((DEPTH <= 64) ? 64 : 128);
-    localparam int unsigned MACRO_WIDTH = (DEPTH <= 32) ? 46 : 64;
     localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
-    localparam int unsigned ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
-    localparam int unsigned COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
     localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
     localparam int unsigned FULL_ADDR_W = MACRO_ADDR_W + ROW_W;
 
@@ -89,7 +128,7 @@ module wt_ram_2clk #(
       assign read_select  = re && (read_row == ROW_W'(r));
 
       for (genvar c = 0; c < COLS; c++) begin : g_col
-        if (MACRO_DEPTH == 32) begin : g_32x46
+        if (KIND == 0) begin : g_32x46
           fakeregfile_32x46 u_macro (
               .wclk(wclk),
               .wen_in(write_select),
@@ -101,7 +140,7 @@ module wt_ram_2clk #(
               .raddr_in(full_raddr[MACRO_ADDR_W-1:0]),
               .rdata_out(row_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
           );
-        end else if (MACRO_DEPTH == 64) begin : g_64x64
+        end else if (KIND == 1) begin : g_64x64
           fakeregfile_64x64 u_macro (
               .wclk(wclk),
               .wen_in(write_select),

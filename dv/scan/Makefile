@@ -11,12 +11,14 @@ RTL_SRCS := $(RTL)/wt_pkg.sv $(RTL)/wt_ram_sp.sv $(RTL)/wt_scan_engine.sv \
 TB_SRCS := $(DV)/tb_scan.sv
 CPP_SRCS := $(DV)/tb_scan.cpp $(DV)/wt_image.cpp $(DV)/wt_brute.cpp
 DEPS := $(RTL_SRCS) $(TB_SRCS) $(CPP_SRCS) $(DV)/wt_image.h $(DV)/wt_brute.h
+# models of the platform's RAM macros, for the wrappers' macro branch
+MACRO_SRCS := $(wildcard $(ROOT)/dv/macros/*.sv)
 
 VERILATOR_FLAGS := --cc --exe --build -j $(JOBS) --assert --x-assign unique --x-initial unique \
 	-Wno-fatal -Wno-lint -Wno-style --top-module tb_scan -CFLAGS "-O1 -std=c++17 -I$(DV)"
 RUN_FLAGS := +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
-.PHONY: test small full lint small-build full-build
+.PHONY: test small full lint small-build full-build test-macro small-macro full-macro
 
 # small and full run every test of the harness, then check that the buffer-reuse assertion fires
 
@@ -35,7 +37,20 @@ $(BUILD)/full/Vtb_scan: $(DEPS)
 	verilator $(VERILATOR_FLAGS) -GFULL=1 -CFLAGS -DWT_SCAN_FULL --Mdir $(BUILD)/full \
 		-o Vtb_scan $(RTL_SRCS) $(TB_SRCS) $(CPP_SRCS)
 
-small full: %: $(BUILD)/%/Vtb_scan
+# the same harness on the wrappers' macro branch, with the macro models
+test-macro: small-macro full-macro
+
+$(BUILD)/small-macro/Vtb_scan: $(DEPS) $(MACRO_SRCS)
+	mkdir -p $(BUILD)/small-macro
+	verilator $(VERILATOR_FLAGS) -DWT_ASAP7_MACROS -GFULL=0 --Mdir $(BUILD)/small-macro -o Vtb_scan \
+		$(MACRO_SRCS) $(RTL_SRCS) $(TB_SRCS) $(CPP_SRCS)
+
+$(BUILD)/full-macro/Vtb_scan: $(DEPS) $(MACRO_SRCS)
+	mkdir -p $(BUILD)/full-macro
+	verilator $(VERILATOR_FLAGS) -DWT_ASAP7_MACROS -GFULL=1 -CFLAGS -DWT_SCAN_FULL \
+		--Mdir $(BUILD)/full-macro -o Vtb_scan $(MACRO_SRCS) $(RTL_SRCS) $(TB_SRCS) $(CPP_SRCS)
+
+small full small-macro full-macro: %: $(BUILD)/%/Vtb_scan
 	$(BUILD)/$*/Vtb_scan $(RUN_FLAGS) | tee $(BUILD)/$*/test.log
 	@grep -q '^PASS ' $(BUILD)/$*/test.log
 	$(BUILD)/$*/Vtb_scan +test=dr3 $(RUN_FLAGS) > $(BUILD)/$*/dr3.log 2>&1 || true
