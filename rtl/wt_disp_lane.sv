@@ -482,6 +482,33 @@ module wt_disp_lane
 
   assign headline_image = image;
 
+  // STAMP CHANGES
+  // Worked out here for the beat map, which then closes entries without comparing stamps in
+  // its chain. The first symbol is compared with the last symbol taken before the group.
+  wt_stamp_t last_taken_stamp;
+  wt_stamp_t end_stamp;
+  logic [GROUP_SYMS-1:0] stamp_new;
+  logic end_same;
+
+  always_comb begin
+    end_stamp = last_taken_stamp;
+    for (int unsigned i = 0; i < GROUP_SYMS; i++) begin
+      stamp_new[i] = group.stamp[i] != ((i == 0) ? last_taken_stamp : group.stamp[(i+GROUP_SYMS-1)%GROUP_SYMS]);
+      if (NUM_W'(i) < sym_count) begin
+        end_stamp = group.stamp[i];
+      end
+    end
+    end_same = end_stamp == group.last_stamp;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_taken_stamp <= '0;
+    end else begin
+      last_taken_stamp <= end_stamp;
+    end
+  end
+
   // BEAT MAP
   logic [1:0][WINDOWS-1:0] win_known;
   logic [1:0][WINDOWS-1:0] win_pending;
@@ -514,6 +541,8 @@ module wt_disp_lane
       .tag_in(tag),
       .tag_now_in(tag_now),
       .story_now_in(story_now),
+      .stamp_new_in(stamp_new),
+      .end_same_in(end_same),
       .win_known(win_known),
       .win_pending(win_pending),
       .win_active(win_active),

@@ -17,14 +17,16 @@ module wt_disp_map
     input logic rst_n,
     /* verilator lint_on SYNCASYNCNET */
 
-    input sym_group_t             group_in,
-    input logic       [NUM_W-1:0] sym_count_in,  // symbols of the group taken by the headline
-    input logic                   start_now_in,
-    input logic                   last_now_in,
-    input logic       [POS_W-1:0] base_in,       // position of the group's first symbol
-    input logic                   tag_in,        // headline tag before this group
-    input logic                   tag_now_in,
-    input wt_story_t              story_now_in,
+    input sym_group_t                  group_in,
+    input logic       [     NUM_W-1:0] sym_count_in,  // symbols of the group taken by the headline
+    input logic                        start_now_in,
+    input logic                        last_now_in,
+    input logic       [     POS_W-1:0] base_in,       // position of the group's first symbol
+    input logic                        tag_in,        // headline tag before this group
+    input logic                        tag_now_in,
+    input wt_story_t                   story_now_in,
+    input logic       [GROUP_SYMS-1:0] stamp_new_in,  // stamp differs from the symbol before it
+    input logic                        end_same_in,   // last stamp is the stamp of the last symbol
 
     // window table of both tags
     input logic [1:0][WINDOWS-1:0]                win_known,
@@ -44,14 +46,16 @@ module wt_disp_map
   // The lane's decode of a group is registered here, because closing entries takes a chain
   // over the eight stamps. The beat map is read long after its entries close, so the cycle is
   // free.
-  sym_group_t             group;
-  logic       [NUM_W-1:0] sym_count;
-  logic                   start_now;
-  logic                   last_now;
-  logic       [POS_W-1:0] base;
-  logic                   tag;
-  logic                   tag_now;
-  wt_story_t              story_now;
+  sym_group_t                  group;
+  logic       [     NUM_W-1:0] sym_count;
+  logic                        start_now;
+  logic                        last_now;
+  logic       [     POS_W-1:0] base;
+  logic                        tag;
+  logic                        tag_now;
+  wt_story_t                   story_now;
+  logic       [GROUP_SYMS-1:0] stamp_new;
+  logic                        end_same;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -63,6 +67,8 @@ module wt_disp_map
       tag <= 1'b0;
       tag_now <= 1'b0;
       story_now <= '0;
+      stamp_new <= '0;
+      end_same <= 1'b0;
     end else begin
       group <= group_in;
       sym_count <= sym_count_in;
@@ -72,6 +78,8 @@ module wt_disp_map
       tag <= tag_in;
       tag_now <= tag_now_in;
       story_now <= story_now_in;
+      stamp_new <= stamp_new_in;
+      end_same <= end_same_in;
     end
   end
 
@@ -126,7 +134,7 @@ module wt_disp_map
 
     for (int unsigned i = 0; i < GROUP_SYMS; i++) begin
       if (NUM_W'(i) < sym_count) begin
-        if (!current_valid || (group.stamp[i] != current.stamp)) begin
+        if (!current_valid || stamp_new[i]) begin
           if (current_valid) begin
             closing = current;
             closing.start = start_flag;
@@ -155,7 +163,7 @@ module wt_disp_map
         closing.start = start_flag;
         closing.has_end = 1'b1;
         start_flag = 1'b0;
-        if (current.stamp == group.last_stamp) begin
+        if (end_same) begin
           closing.last  = 1'b1;
           closing.trunc = group.trunc;
         end
@@ -166,7 +174,7 @@ module wt_disp_map
           push_overflow = 1'b1;
         end
       end
-      if (!current_valid || (current.stamp != group.last_stamp)) begin
+      if (!current_valid || !end_same) begin
         closing = '0;
         closing.stamp = group.last_stamp;
         closing.story = story_now;
