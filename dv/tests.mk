@@ -4,7 +4,7 @@ PKG := rtl/wt_pkg.sv dv/unit/wt_lint.vlt
 
 TESTS += unit_wt_dispeq
 TOP_unit_wt_dispeq := tb_wt_dispeq
-SRC_unit_wt_dispeq := $(PKG) rtl/wt_disp_d2.sv rtl/wt_disp_lane.sv rtl/wt_disp.sv rtl/wt_eq.sv dv/unit/tb_wt_dispeq.sv
+SRC_unit_wt_dispeq := $(PKG) rtl/wt_disp_d2.sv rtl/wt_disp_map.sv rtl/wt_disp_lane.sv rtl/wt_disp.sv rtl/wt_eq.sv dv/unit/tb_wt_dispeq.sv
 ARGS_unit_wt_dispeq := +seed=1
 
 
@@ -75,3 +75,14 @@ TOP_unit_wt_dma_chan := tb_wt_dma_chan
 SRC_unit_wt_dma_chan := $(PKG) rtl/wt_ram_1r1w.sv rtl/wt_dma_ring.sv rtl/wt_dma_h2c.sv rtl/wt_dma_c2h.sv \
   rtl/wt_dma_msix.sv rtl/wt_dma_regs.sv rtl/wt_dma.sv dv/unit/tb_wt_dma_engine_model.sv dv/unit/tb_wt_dma_chan.sv
 ARGS_unit_wt_dma_chan := +seed=1
+TESTS += unit_wt_ram
+TOP_unit_wt_ram := tb_wt_ram
+SRC_unit_wt_ram := rtl/wt_ram_sp.sv rtl/wt_ram_1r1w.sv rtl/wt_ram_2clk.sv dv/unit/tb_wt_ram.sv
+ARGS_unit_wt_ram := +seed=1
+
+# the wrappers' macro branch on the macro models
+TESTS += unit_wt_ram_macro
+TOP_unit_wt_ram_macro := tb_wt_ram
+SRC_unit_wt_ram_macro := dv/macros/wt_macros_on.svh $(wildcard dv/macros/*.sv) rtl/wt_ram_sp.sv \
+  rtl/wt_ram_1r1w.sv rtl/wt_ram_2clk.sv dv/unit/tb_wt_ram.sv
+ARGS_unit_wt_ram_macro := +seed=1
