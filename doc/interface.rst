@@ -1595,7 +1595,8 @@ is the order's delay (see "Late orders").
    * - ``TRUNC``
      - 11
      - winning story's frame ended before its headline
-     - stamp of the frame's last beat
+     - stamp of the frame's last beat, with ``lane``, ``feed``,
+       ``story``, ``seq``, ``story_id`` and ``tod_frame`` of the story
    * - ``LATE_HIT``
      - 12
      - result not written when read for its release
@@ -3210,6 +3211,10 @@ Host reset alone
   dropped and counted in the line domain. Shadow tables keep what reached
   them, which may be part of a load, so the host reloads them before its
   next commit.
+- Event and capture records that C2H0 and C2H1 have taken from the event
+  FIFO and the capture path but not yet written to host memory are lost
+  and not counted. Records already written stay in host memory, and the
+  host reads the ring's HEAD write-back to find them.
 
 Where requests meet
 -------------------
