@@ -18,8 +18,11 @@ SYNTH_DEFINES = WT_ASAP7_MACROS
 # cells that the platform's layout flow bars, barred in synthesis as well
 ASAP7_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
-# elab: the whole design, refusing latches, loops, undriven and multiply driven nets
-TOOL_ELAB = $(GATESYN) lint --top wt_top --rules chip --no-latches -f $(RTL_F)
+# elab: the whole design, refusing latches, loops, undriven and multiply driven nets. A read
+# that can pass the end of an array (SV-276) is only a warning of the tool, so the log is
+# searched for it and the step fails on one.
+TOOL_ELAB = set -o pipefail; $(GATESYN) lint --top wt_top --rules chip --no-latches -f $(RTL_F) 2>&1 \
+  | awk '{ print } /\[SV-276\]/ { refused = 1 } END { exit refused }'
 
 # synth: one top at the slow corner, reports in the build folder. The run record keeps the
 # closing note on the layout estimate (field native).
