@@ -57,13 +57,13 @@ The last column names the test or run that shows the case.
        by the next first order and the queue grows without bound.
      - critical
      - The queue is bounded at 32 orders and drops on overflow with a
-       record, and the sustained stream budget is stated. The rule that a
-       replay is never cut was later replaced by RC-3, so under a steady
-       run of first orders closer than one order length a further order
-       can be cut and replayed more than once. It still completes when the
-       first orders thin out, and the queue bound holds (interface
-       specification, Order scheduling).
-     - order unit test, sustained fires every 18 and 10 cycles (unit_wt_ord)
+       record, and the sustained stream budget is stated. A cut further
+       order is replayed once and the replay is never cut, so a first
+       order that falls due during a replay waits and is flagged late. An
+       order whose story is 96 or more stories behind the newest is
+       dropped with a record, so every order leaves or is dropped within a
+       stated bound (interface specification, Cut and replay, Story age).
+     - order unit test, sustained first orders every 18 and 9 cycles (unit_wt_ord); top level uc1_replay and uc1_wrap (make test)
    * - DR-5
      - Two first orders due less than one order length apart (a keyword at
        the end of one story and at the start of the next, or in the same
@@ -74,7 +74,7 @@ The last column names the test or run that shows the case.
        reports exact-N orders and collisions apart. A second order port or
        shorter templates would settle it, and that choice is left to the
        customer.
-     - order unit test, collisions in one cycle and 13 cycles apart (unit_wt_ord); top level failing, see the README
+     - order unit test, collisions in one cycle and 13 cycles apart (unit_wt_ord); top level, exact-N and flagged first orders counted apart in every use-case-1 test (make test)
    * - DR-6
      - An order whose last beat went out before the bad-FCS verdict is
        complete, yet the sequence was returned to missing and a later copy
@@ -170,9 +170,11 @@ The last column names the test or run that shows the case.
        cycles after story 2's. A full queue of further orders could also
        drop a first order.
      - high
-     - A due first order may cut a replay, which is replayed again. Eight
-       of the 32 queue entries are kept for first orders.
-     - order unit test, first order cutting a replay (unit_wt_ord)
+     - Eight of the 32 queue entries are kept for first orders. Letting a
+       due first order cut a replay was tried and withdrawn, because it
+       let a further order be cut without bound (DR-4). A first order that
+       meets a replay is flagged late with its delay, as in DR-5.
+     - order unit test, first order meeting a protected replay (unit_wt_ord); uc1_replay (make test)
    * - RC-4
      - A copy with a bad FCS fires a one-shot rule, its order is dropped
        and the sequence reverts, but the rule stays disarmed, so the good
@@ -191,8 +193,10 @@ The last column names the test or run that shows the case.
      - Each queued order carries its 8-bit story number and whether its
        verdict has arrived, and a verdict acts only on orders of its story
        that still await one. The cap count lives until the story's last
-       order has left.
-     - order unit test, verdict after slot reuse (unit_wt_ord); 8-bit story wrap is a known issue
+       order has left. The 8-bit number would alias the same way after 256
+       stories, so an order or fire record 96 or more stories behind the
+       newest is dropped with a record before its number comes round.
+     - order unit test, verdict after slot reuse and story age under a long stall (unit_wt_ord); uc1_wrap (make test)
    * - RC-6
      - A line reset during a table load flushes the crossing. The host goes
        on streaming, and the commit queued before the reset activates an
