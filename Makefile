@@ -63,7 +63,7 @@ scan-test:
 include dv/top.mk
 # use-case-1 tests that pass; the others stay known issues until they pass
 TOP_PASSING := uc1_directed uc1_random uc1_random2 uc1_errors uc1_line_reset uc1_host_reset uc1_tready \
-  uc1_replay uc1_trunc
+  uc1_replay uc1_trunc uc1_wrap
 TOP_KNOWN_FAIL := $(filter-out $(TOP_PASSING),$(TOP_TESTS))
 
 top-test: top-model top-build
