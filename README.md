@@ -82,7 +82,7 @@ given beside them and are not changed by the results.
 | contexts and result buffers in use, back-to-back 256-byte headlines on both lanes | 51 to 52 of 64 contexts, 58 to 60 of 128 buffers | 64 and 128 | `make scan-test`, `make test` |
 | release of a beat's keywords | exactly at its stamp + 74 in every unit-test release | stamp + 74 | `make test` (unit_wt_dispeq) |
 | first orders at N = 80 in the order unit alone | every first order not flagged late leaves at trigger + 80 | exactly 80 | `make test` (unit_wt_ord) |
-| top-level use case 1 | fails, see known issues | every first order at 80 or flagged | `make test` (top-test) |
+| top-level use case 1, ten tests | all pass; 3,222 first orders, 2,387 at exactly N = 80, 835 flagged late with the delay the specification gives (687 by collisions, 148 by a low `ord_tready`), latency 80 to 97 cycles except after a 5,000-cycle `ord_tready` stall (up to 467) | every first order at 80 or flagged | `make top-test` (RESULT line of each test) |
 | use case 2, both lines at line rate with copies, gaps, a gap fill, FCS errors and truncation | all 65 stated targets met: 64 first orders, each exactly 80 cycles after its trigger beat, no headline late, no sequence fired twice | no headline dropped or late | `make test` (top-uc2_lines) |
 | use case 3, rules, caps and kill pin | all 23 stated targets met; last order beat 3 cycles after the kill cycle | 4 cycles (kill cycle + 4) | `make test` (top-uc3_rules) |
 | use case 3, kill by the KILL register | KILL write to kill active in 10 line cycles (fitted to the stream); every order cut or dropped | not specified | `make test` (top-uc3_kill_reg) |
@@ -106,14 +106,6 @@ stands.
   H2C1 to H2C3 and C2H2 to C2H3 ports are idle, the DMA channel and MSI-X registers read zero, and
   use case 5 is not met. Tables load only through the BAR0 table window, and the event log is read
   through the BAR0 event window instead of C2H0. The headline capture (C2H1) is not built.
-- The seven top-level tests of use case 1 fail and are kept in the suite (`TOP_KNOWN_FAIL`). The
-  reference model does not yet follow the latest revision of the specification (sequence
-  arbitration, ORDERS counting replays, the error beat after a line reset in the second cycle).
-  Against the RTL they found: a further order on a free stream starts one cycle after its due
-  cycle; the delay field is zero in CUT, QUEUE_FULL, RETRACTED and UNRETRACTABLE records;
-  UNRETRACTABLE, and RETRACTED for a fire after a bad verdict, are logged one cycle late; when
-  both lanes create further orders in one cycle the queue drops other orders than the
-  specification gives; the output buffer's timing under a low `ord_tready` is not specified.
 - The top-level tests of use cases 2, 3 and 6 fail and are kept in the suite (`TOP_KNOWN_FAIL`).
   By the specification the order unit is wrong in each:
   - uc2_lines meets every stated target; RETRACTED records carry delay 0 and UNRETRACTABLE is
