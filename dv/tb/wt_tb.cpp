@@ -254,6 +254,8 @@ class Harness {
   void dma_drive();
   void dma_event_loop();
   int dma_idle_polls_ = 0;
+  int dma_events_at_ = 0;
+  bool dma_c2h_taken_[2] = {false, false};
   void expect(bool ok, const std::string& text) {
     if (!ok) report_.fail(text);
   }
@@ -596,6 +598,13 @@ void Harness::dma_sample() {
                           get_bits(ports[k - 1], 1, 1), get_bits(ports[k - 1], 0, 1));
     }
   }
+  uint32_t* sources[2] = {top_->c2h2.data(), top_->c2h3.data()};
+  bool ready[2] = {top_->c2h2_ready != 0, top_->c2h3_ready != 0};
+  for (int j = 0; j < 2; j++) {
+    dma_c2h_taken_[j] = get_bits(sources[j], 74, 1) && ready[j];
+    if (dma_c2h_taken_[j]) dma_->c2h_taken(6 + j);
+  }
+  dma_->tick();
   for (const std::string& e : dma_->errors) report_.fail(e);
   dma_->errors.clear();
 }
@@ -610,6 +619,22 @@ void Harness::dma_drive() {
   }
   top_->rq_ready = ready;
   top_->credit = credit;
+
+  // C2H2 and C2H3 sources hold a beat until it is taken
+  uint32_t* sources[2] = {top_->c2h2.data(), top_->c2h3.data()};
+  for (int j = 0; j < 2; j++) {
+    if (get_bits(sources[j], 74, 1) && !dma_c2h_taken_[j] && host_ready()) continue;
+    uint64_t data = 0;
+    int keep = 0;
+    bool last = false;
+    bool valid = host_ready() && dma_->c2h_beat(6 + j, &data, &keep, &last);
+    put_bits(sources[j], 74, 1, valid);
+    put_bits(sources[j], 10, 64, valid ? data : 0);
+    put_bits(sources[j], 2, 8, valid ? keep : 0);
+    put_bits(sources[j], 1, 1, valid && last);
+    put_bits(sources[j], 0, 1, 0);
+    dma_c2h_taken_[j] = false;
+  }
 }
 
 // Event records from C2H0 buffers, buffers kept open, and at the end the capture buffer closed.
@@ -619,11 +644,10 @@ void Harness::dma_event_loop() {
     for (const RegWrite& w : dma_->start()) s.push_back(write_step(w.addr, w.data));
   }
   for (const RegWrite& w : dma_->refill()) s.push_back(write_step(w.addr, w.data));
-  int host_epoch = host_epoch_;
-  for (const auto& words : dma_->take_events()) {
+  for (const DmaHost::Event& e : dma_->take_events()) {
     ReadEvent record;
-    record.host_epoch = host_epoch;
-    for (int w = 0; w < 7; w++) record.words[w] = words[w];
+    record.host_epoch = e.host_epoch;
+    for (int w = 0; w < 7; w++) record.words[w] = e.words[w];
     events_.read.push_back(record);
   }
   auto count = std::make_shared<uint64_t>(0);
@@ -631,9 +655,12 @@ void Harness::dma_event_loop() {
   s.push_back(barrier_step());
   s.push_back(call_step([this, count] {
     if (events_paused_) return;
-    bool idle = *count == 0 && dma_->pcie.quiet();
+    // The event FIFO drains at once into C2H0, so the end waits until no record has come for
+    // five polls, longer than a quiet C2H0 buffer stays open.
+    bool idle = *count == 0 && dma_->pcie.quiet() && dma_->events_seen == dma_events_at_;
+    dma_events_at_ = dma_->events_seen;
     dma_idle_polls_ = idle ? dma_idle_polls_ + 1 : 0;
-    if (traffic_done_ && dma_idle_polls_ >= 3) {
+    if (traffic_done_ && dma_idle_polls_ >= 5) {
       std::vector<Step> t;
       for (const RegWrite& w : dma_->close_buffers()) t.push_back(write_step(w.addr, w.data));
       // a channel that lost completions or got poisoned data ends halted, with its first cause
@@ -648,10 +675,10 @@ void Harness::dma_event_loop() {
       }
       t.push_back(wait_step([this, until = host_period_ + 2000] { return host_period_ >= until; }));
       t.push_back(call_step([this] {
-        for (const auto& words : dma_->take_events()) {
+        for (const DmaHost::Event& e : dma_->take_events()) {
           ReadEvent record;
-          record.host_epoch = host_epoch_;
-          for (int w = 0; w < 7; w++) record.words[w] = words[w];
+          record.host_epoch = e.host_epoch;
+          for (int w = 0; w < 7; w++) record.words[w] = e.words[w];
           events_.read.push_back(record);
         }
         final_script();
@@ -1093,8 +1120,11 @@ void Harness::finish() {
     const Epoch& ep = epochs_[e];
     if (e + 1 < static_cast<int>(epochs_.size()) && cycle >= ep.end_cycle - 300) return true;
     int64_t p = ep.base_period + cycle;
+    // USE CASE 5 HOOK: C2H0 holds up to four records for up to 1 us before it writes them, and a
+    // host reset loses what it holds
+    int64_t before = dma_ && dma_->events ? 1000 : 300;
     for (auto& w : host_reset_windows_) {
-      if (p >= w.first - 300 && p <= (w.second < 0 ? line_period_ : w.second) + 300) return true;
+      if (p >= w.first - before && p <= (w.second < 0 ? line_period_ : w.second) + 300) return true;
     }
     return false;
   };
@@ -1130,6 +1160,13 @@ void Harness::finish() {
            static_cast<unsigned long long>(dma_->pcie.poisoned_parts),
            static_cast<unsigned long long>(dma_->pcie.late_parts), dma_->events_seen, dma_->captures_seen.size(),
            dma_->loads);
+    if (!dma_->throughput.empty()) {
+      printf("RESULT %s throughput %s, target 6.80 GB/s each direction, bound 2 GB/s per 64-bit port\n",
+             case_.name.c_str(), dma_->throughput.c_str());
+      if (dma_->h2c_rate < 6.8 || dma_->c2h_rate < 6.8) {
+        report_.fail("throughput below 6.80 GB/s: " + dma_->throughput);
+      }
+    }
   }
   check_expectations(case_, epochs_, kill_period_, counters_, time_, reloads_done_, &report_);
 

@@ -262,6 +262,9 @@ module tb_wt_dma;
   bit c2h_end[4][$];
   bit c2h_user[4][$];
   int c2h_recs[4][$];
+  longint c2h_first_at[4][$];  // cycle of each taken record's first beat
+  longint c2h_last_at[4][$];  // and of its last beat
+  bit [3:0] c2h_in_record = '0;
   byte unsigned src_rec[4][$];
   bit src_user[4];
   wt_stream_t c2h_prev[4];
@@ -272,6 +275,11 @@ module tb_wt_dma;
   bit err_irq_en = 1'b0;
   int msix_msgs[VECTORS];
   longint msix_last[VECTORS];
+  int irq_wb[CHANS];  // write-backs of descriptors with IRQ set
+  bit [VECTORS-1:0] order_on = '0;  // each message must follow the write-backs it counts
+  int order_wb[VECTORS];
+  int order_msgs[VECTORS];
+  int order_thr[VECTORS];
   longint link_mask_at = 0;
 
   // REGISTER ACCESS
@@ -831,6 +839,10 @@ module tb_wt_dma;
       end
       msix_msgs[v]++;
       msix_last[v] = cycle;
+      if (order_on[v] && irq_wb[v] - order_wb[v] < order_thr[v] * (msix_msgs[v] - order_msgs[v])) begin
+        fail($sformatf("MSI-X vector %0d message %0d came before the write-back of its %0d-th event", v,
+                       msix_msgs[v] - order_msgs[v], order_thr[v] * (msix_msgs[v] - order_msgs[v])));
+      end
     endfunction
 
     static function automatic void on_writeback(input int k, input longint unsigned start,
@@ -881,9 +893,21 @@ module tb_wt_dma;
         end
       end else begin
         int r = 0;
-        while (r < c2h_recs[j].size() && expect_n + c2h_recs[j][r] <= d.len) begin
+        while (r < c2h_last_at[j].size() && expect_n + c2h_recs[j][r] <= d.len) begin
           expect_n += c2h_recs[j][r];
           r++;
+        end
+        // a quiet buffer may end early, at a record boundary where the port paused
+        if (n < expect_n) begin
+          int m = 0;
+          int q = 0;
+          while (m < n && q < c2h_recs[j].size()) begin
+            m += c2h_recs[j][q];
+            q++;
+          end
+          if (m == n && q > 0 && q < c2h_first_at[j].size() && c2h_first_at[j][q] > c2h_last_at[j][q-1] + 1) begin
+            expect_n = n;
+          end
         end
       end
       if (n != expect_n) begin
@@ -920,12 +944,17 @@ module tb_wt_dma;
         int left = n;
         while (left > 0 && c2h_recs[j].size() != 0) begin
           left -= c2h_recs[j].pop_front();
+          void'(c2h_first_at[j].pop_front());
+          void'(c2h_last_at[j].pop_front());
         end
         if (left != 0) begin
           fail($sformatf("%s descriptor %0d ends inside a record", cname(k), idx));
         end
       end
       done_idx[k] = (d.idx + 1) % (1 << ring_log[k]);
+      if (d.irq) begin
+        irq_wb[k]++;
+      end
     endfunction
 
     static function automatic void on_head(input int k, input logic [63:0] word);
@@ -1201,6 +1230,13 @@ module tb_wt_dma;
 
     static function automatic void c2h_taken(input int j, input wt_stream_t b);
       int n = $countones(b.keep);
+      if (j < 2 && !c2h_in_record[j]) begin
+        c2h_first_at[j].push_back(cycle);
+      end
+      if (j < 2 && b.last) begin
+        c2h_last_at[j].push_back(cycle);
+      end
+      c2h_in_record[j] = !b.last;
       for (int i = 0; i < n; i++) begin
         c2h_data[j].push_back(b.data[8*i+:8]);
         c2h_end[j].push_back(b.last && i == n - 1);
@@ -1229,6 +1265,7 @@ module tb_wt_dma;
         tail[k] = 0;
         head_wb[k] = 0;
         done_idx[k] = 0;
+        irq_wb[k] = 0;
       end
       for (int j = 0; j < 4; j++) begin
         h2c_exp[j].delete();
@@ -1237,6 +1274,9 @@ module tb_wt_dma;
         c2h_end[j].delete();
         c2h_user[j].delete();
         c2h_recs[j].delete();
+        c2h_first_at[j].delete();
+        c2h_last_at[j].delete();
+        c2h_in_record[j] = 1'b0;
         src_rec[j].delete();
         c2h_budget[j] = 0;
       end
@@ -2194,6 +2234,10 @@ module tb_wt_dma;
       chan_start(6, 8, 1'b1, 1'b1, 3, 0);
       wait_cycles(600);
       base = msix_msgs[6];
+      order_on[6] = 1'b1;
+      order_wb[6] = irq_wb[6];
+      order_msgs[6] = msix_msgs[6];
+      order_thr[6] = 3;
       c2h_events(2);
       check(msix_msgs[6] == base, "MSI-X: message before the count threshold");
       c2h_events(1);
@@ -2204,6 +2248,7 @@ module tb_wt_dma;
       wait_cycles(200);
       check(msix_msgs[6] == base + 3, $sformatf("MSI-X: %0d messages after 9 events, expected 3",
                                                 msix_msgs[6] - base));
+      order_on[6] = 1'b0;
 
       // coalescing by time
       wr(creg(6, R_IRQ), {32'h0, 16'd3, 16'd100});
