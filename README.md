@@ -115,12 +115,6 @@ stands.
 - Use case 4 is checked only with reloads of the same tables (uc4_reload). The reference model
   takes one configuration per line epoch, so that every story is scanned wholly by one image and
   no order mixes two template versions is not checked at the top level.
-- The arbitration unit counts a frame that ends before its headline does but logs no TRUNC event,
-  which the specification requires.
-- Story numbers are 8 bits. An order still queued 256 stories later would share the cap count and
-  the bad-FCS flag of the new story with that number.
-- A further order can be cut and replayed more than once while first orders arrive closer than
-  one order length apart, because a due first order may cut a replay.
 - Window 0 is dropped with a NO_CONTEXT event after waiting 8 cycles for a context. Within the
   context budget this cannot happen.
 - Timing at the slow corner is not closed. The full-design `make synth` figure above predates
