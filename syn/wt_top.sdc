@@ -14,8 +14,9 @@ set line_inputs [get_ports {rx0_tdata rx0_tkeep rx0_tvalid rx0_tlast rx0_tuser \
   rx1_tdata rx1_tkeep rx1_tvalid rx1_tlast rx1_tuser ord_tready tod}]
 set line_outputs [get_ports {rx0_tready rx1_tready \
   ord_tdata ord_tkeep ord_tvalid ord_tlast ord_tuser}]
-set host_inputs [get_ports {cq cc_ready rq_ready rc credit link h2c_ready c2h}]
-set host_outputs [get_ports {cq_ready cc rq rc_ready h2c c2h_ready}]
+set host_inputs [get_ports {cq cc_ready rq_ready rc credit link \
+  h2c1_ready h2c2_ready h2c3_ready c2h2 c2h3}]
+set host_outputs [get_ports {cq_ready cc rq rc_ready h2c1 h2c2 h2c3 c2h2_ready c2h3_ready}]
 
 set_input_delay -max [expr {0.4 * $line_period}] -clock clk_line $line_inputs
 set_input_delay -min [expr {0.05 * $line_period}] -clock clk_line $line_inputs
