@@ -103,7 +103,7 @@ The last column names the test or run that shows the case.
      - A timed-out index is quarantined for four timeout periods by
        default, and the remaining limit is stated (interface
        specification, DMA channels).
-     - Murphi message model (make model); the DMA engine is not built
+     - Murphi message model (make model); DMA unit test, late completions inside the quarantine and after reissue, directed case M5 (unit_wt_dma, unit_wt_dma_engine)
    * - DR-9
      - A line reset in mid-order leaves the order packet open, and the
        order-entry engine joins it to the next order. After the reset the
@@ -141,7 +141,7 @@ The last column names the test or run that shows the case.
      - note
      - No change. The target is measured at the transaction interface with
        the controller model, and the README says so.
-     - not run, the DMA engine is not built
+     - DMA unit test at the transaction interface (unit_wt_dma_perf); top level with every channel (top-uc5_throughput, a known issue of the README)
    * - RC-1
      - A bit error turns sequence 1,001 into 1,001 + 2^40. The IP checksum
        does not cover it, the window jumps there, and every good message
