@@ -1,8 +1,4 @@
 `verilator_config
-// Units read only the fields they need of the shared records. The package keeps a waiver of
-// the whole rule.
-lint_off -rule UNUSEDSIGNAL -file "*/wt_pkg.sv"
-
 // The plus-two helper increments the upper bits alone and drops the carry out of the top.
 lint_off -rule UNUSEDSIGNAL -file "*/wt_arb_seq.sv" -match "*'half'*"
 lint_off -rule UNUSEDSIGNAL -file "*/wt_arb_place.sv" -match "*'half'*"
