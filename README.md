@@ -3,8 +3,10 @@
 Walleye-T2T is a dual-line 25 Gb/s news-headline trigger for a trading ASIC. It parses two
 Ethernet/IPv4/UDP feed lines, keeps the first copy of each message, scans every headline with an
 Aho-Corasick automaton held in on-chip SRAM, evaluates 256 trigger rules and sends pre-armed orders on a
-64-bit AXI4-Stream exactly 80 line cycles after the beat that completed a keyword. BAR0 registers on a
-PCIe transaction interface load the tables and read the counters and the event log.
+64-bit AXI4-Stream exactly 80 line cycles after the beat that completed a keyword. A PCIe transaction
+interface carries the BAR0 registers and a DMA engine with four host-to-card and four card-to-host
+descriptor-ring channels, which load the tables and write the event log and the headline capture to
+host memory.
 
 ```
  rx0 --> wt_rx --+                   +--> lane A --> wt_norm --+
@@ -16,7 +18,11 @@ PCIe transaction interface load the tables and read the counters and the event l
                                                                         |
  kill --------------------------------------------------------> wt_rule (2 evaluators) --> wt_ord --> order stream
  ...................................... clock crossing ..............................................
- CQ/CC <--> wt_csr (BAR0, shadow and commit, table loader, event FIFO)
+ CQ/CC <--> wt_csr (BAR0, shadow and commit, table loader, event FIFO, headline capture)
+                 |  DMA registers, H2C0 records, C2H0 events, C2H1 captures
+ RQ/RC <--> wt_dma (requester, 32 tags, 16 KB reorder buffer, 4 H2C + 4 C2H rings, MSI-X)
+                 |
+                 +--> h2c1..h2c3, c2h2..c2h3 FIFO ports
 ```
 
 The line path runs at 390.625 MHz (`clk_line`) and the host side at 250 MHz (`clk_host`). The
@@ -28,15 +34,23 @@ table is `doc/design_review.rst`; the register header for software is `sw/wt_reg
 - Two 64-bit AXI4-Stream receive ports, Ethernet II with one optional 802.1Q tag, IPv4 and UDP, a
   16-entry multicast filter giving the feed, cut-through with the FCS verdict carried to the frame end.
 - A/B arbitration per feed on a 64-entry sequence window, first copy wins, gaps reported, gap fills
-  scanned like any other story.
+  scanned like any other story, truncated frames logged.
 - Per-feed symbol maps (case folding, blank collapse, UTF-8 continuation bytes).
 - Aho-Corasick scan in 16-symbol windows with a 15-symbol warm-up over 32 engines and 16 table copies
   (depth-2 map, two hashed bucket banks, output lists of four keywords a state), active and shadow
   images.
 - 256 rules (four required and two excluded keywords, category mask, on match or at headline end,
   one-shot or re-arming), 256 double-buffered 128-byte templates, per-story and per-second caps, kill.
-- BAR0 registers with shadow and commit, a table loader with commit records in the write stream, an
-  event FIFO readable through BAR0.
+- Order scheduling with exact first orders, a cut further order replayed once, and a stated bound
+  (story age) after which a waiting order is dropped with a record.
+- BAR0 registers with shadow and commit, a table loader fed by the BAR0 window or H2C0 with commit
+  records in the write stream, an event FIFO sent on C2H0 or read through BAR0, and a capture of every
+  winning headline sent on C2H1.
+- DMA engine: round-robin requester over the sources that have credits, a tag, reorder-buffer room and
+  quota; 512-byte reads on 32 tags with generations and quarantine; completions split, reordered and
+  realigned in a 16 KB reorder buffer and drained per channel in issue order; completion timeout;
+  poisoned, UR, CA and malformed completions; abort that drains its own tags before reporting; MSI-X
+  with coalescing by count and time.
 
 ## Layout
 
@@ -45,57 +59,71 @@ table is `doc/design_review.rst`; the register header for software is `sw/wt_reg
 | `rtl/` | SystemVerilog RTL, `wt_top.f` lists the shipped build |
 | `dv/unit/` | unit testbenches |
 | `dv/scan/` | scan-core testbench with its image builder |
-| `dv/model/`, `dv/tb/` | reference model and top-level harness |
+| `dv/model/`, `dv/tb/` | reference model and top-level harness with the MAC, order-entry, time-source and PCIe controller models |
+| `dv/macros/` | simulation models of the RAM macros behind the wrappers |
 | `dv/tests/cases/` | test inputs the project writes itself, with their generator |
 | `dv/mutants/` | planted-fault table and its scripts |
+| `dv/coverage/`, `dv/formal/` | coverage settings and report, formal properties |
 | `model/` | Murphi models of the DMA tag protocol |
-| `doc/` | specification, design review, DMA tag protocol notes |
+| `doc/` | specification and design review |
 | `syn/` | constraints |
 | `sw/` | register header |
 | `tools/` | the flow's tool settings and scripts, with their versions (see `tools/README.rst`) |
 
 ## Use
 
-The test command is `make ci`, which runs `lint`, `elab` and `test`. `.ci/run` installs the packages the
-tests use and runs it.
+The test command is `make ci`, which runs `lint`, `elab`, `test` and `mutants`. `.ci/run` installs the
+packages the tests use and runs it. The test inputs are Scapy-built pcap files with zlib's CRC-32 as
+FCS, committed with their generator.
 
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the shipped build |
-| `make elab` | synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets |
-| `make test` | unit tests and top-level tests, fixed seeds, assertions on |
-| `make synth` | full-size synthesis at the ASAP7 slow corner with a timing report |
-| `make model` | Murphi models of the DMA tag protocol (outside CI) |
+| `make elab` | synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets and out-of-range reads |
+| `make test` | unit tests, scan-core tests and top-level tests, fixed seeds, random initial state, assertions on |
 | `make mutants` | planted faults of `dv/mutants/mutants.tsv` against their tests |
+| `make scan-test-macro`, `make top-macro-uc1_directed` | the scan-core tests and one top-level test on the RAM wrappers' macro branch (outside CI) |
+| `make top-test TOP_SIM=simulator` | the top-level tests built with the simulator of `tools/` instead of Verilator (outside CI) |
+| `make synth`, `make synth TOP=unit` | full-size or per-unit synthesis at the ASAP7 slow corner with a timing report |
+| `make coverage`, `make formal` | line and branch coverage, formal proofs (outside CI) |
+| `make model` | Murphi models of the DMA tag protocol (outside CI) |
 
 ## Measured results
 
 Figures below were measured by the make target named with them. Targets of the requirements are
-given beside them and are not changed by the results.
+given beside them and are not changed by the results. A first order is exact when it leaves exactly
+N = 80 line cycles after its trigger beat. A first order that meets another order's beats or a low
+`ord_tready` is flagged late with the delay the specification gives, and each test's RESULT line
+counts the two apart.
 
 | figure | result | target | measured by |
 |---|---|---|---|
-| unit tests | 8 unit testbenches pass on seed 1 with random initial state and assertions on | all pass | `make test` |
-| scan array, full and reduced size | every position of 8,521 windows checked against brute-force search (139,276 hits) | all hits | `make scan-test` |
-| result of position 15 of a dense full window | 62 to 63 cycles after the window write of its last symbol | 64 (2 + 1 + 59 + 2) | `make scan-test` |
-| symbol arrival at the dispatcher to its window write | 1 cycle (window 0: 2 cycles when windows 0 and 1 start together) | 2 | `make test` (unit_wt_dispeq) |
-| contexts and result buffers in use, back-to-back 256-byte headlines on both lanes | 51 to 52 of 64 contexts, 58 to 60 of 128 buffers | 64 and 128 | `make scan-test`, `make test` |
+| unit tests | 14 unit testbenches pass on seed 1 with random initial state and assertions on | all pass | `make test` |
+| scan array, full and reduced size | every position of 8,521 windows checked against brute-force search (139,276 hits) | all hits | `make test` (scan-test) |
+| result of position 15 of a dense full window | 62 to 63 cycles after the window write of its last symbol | 64 (2 + 1 + 59 + 2) | `make test` (scan-test) |
+| contexts and result buffers in use, back-to-back 256-byte headlines on both lanes | 51 of 64 contexts, 60 of 128 buffers | 64 and 128 | `make test` (scan-test) |
 | release of a beat's keywords | exactly at its stamp + 74 in every unit-test release | stamp + 74 | `make test` (unit_wt_dispeq) |
-| first orders at N = 80 in the order unit alone | every first order not flagged late leaves at trigger + 80 | exactly 80 | `make test` (unit_wt_ord) |
-| top-level use case 1, ten tests | all pass; 3,222 first orders, 2,387 at exactly N = 80, 835 flagged late with the delay the specification gives (687 by collisions, 148 by a low `ord_tready`), latency 80 to 97 cycles except after a 5,000-cycle `ord_tready` stall (up to 467) | every first order at 80 or flagged | `make top-test` (RESULT line of each test) |
-| use case 2, both lines at line rate with copies, gaps, a gap fill, FCS errors and truncation | passes: all 65 stated targets met, 64 first orders each exactly 80 cycles after its trigger beat, no headline late, no sequence fired twice | no headline dropped or late | `make test` (top-uc2_lines) |
-| use case 3, rules, caps and kill pin | passes: all 23 stated targets met; last order beat 4 cycles after the kill cycle | kill cycle + 4 | `make test` (top-uc3_rules) |
-| use case 3, kill by the KILL register | fails, see known issues; KILL write to kill active in 11 line cycles (fitted to the stream), every order cut or dropped | not specified | `make test` (top-uc3_kill_reg) |
-| use case 4, the same tables reloaded and committed twice during traffic, a line reset in a third load | passes: 225 first orders at exactly 80, 2 commits | every first order at 80 | `make test` (top-uc4_reload) |
-| use case 6, random traffic across a forward ToD step of 1.5 s, per-second cap | passes: 299 first orders, 256 at exactly 80 and 43 flagged late by collision | stamps exact to the line cycle | `make test` (top-uc6_stamps) |
-| use case 6, stamps across a second boundary and a forward ToD step of 1.5 s | passes: 162 first orders at exactly 80 with trigger times of their own line cycle, 181 event records with every stamp exact | stamps exact to the line cycle | `make test` (top-uc6_exact) |
-| host reset in mid-traffic | passes: 80 first orders, each exactly at 80, across the reset | every first order at 80 | `make test` (top-rst_host_traffic) |
-| line reset in mid-order | passes: all 13 stated targets met, the order cut by the reset, 12 first orders at exactly 80 | every first order at 80 | `make test` (top-rst_line_order) |
-| full-size synthesis, ASAP7 RVT SS | 2,525,427 cells, 920,914 um2 (552,000 um2 of RAM macros); clk_line worst slack -646 ps on ideal clocks before repair, met in the synthesis layout estimate; clk_host +777 ps | 2.56 ns and 4 ns met | `make synth` |
-| elaboration with the chip rules | no latch, loop, undriven or multiply driven net | none | `make elab` |
-| line and branch coverage of the RTL, unit and scan tests only | 99.0 % of lines, 97.2 % of branches | 90 % | `make coverage` |
-| formal proofs at small sizes | crossing FIFO order and gray pointers, one-shot rule exclusivity: unbounded; release timing: 9 cycles; sequence wins: 8 cycles, good FCS only | proved | `make formal` |
-| planted faults killed, first 30 rows (every unit's tests pass) | 27 killed, 3 survive (M14 and M20 waived, M16 open, listed below); M06, M14, M16, M22 and M30 rerun alone with the runner of `dv/mutants/`, the rows drawn later not counted here | all killed or shown equivalent, at most two waived | `make mutants` |
+| use case 1, ten top-level tests (directed, two random, errors, line reset, host reset, `ord_tready` low 8 % of cycles, replays, story-number wrap, truncation) | all pass; 3,222 first orders, 2,387 exact, 835 flagged late (687 by collisions, 148 by a low `ord_tready`); latency 80 to 97 cycles, and up to 467 only behind a 5,000-cycle `ord_tready` stall | every first order exact or flagged | `make test` (top-uc1_*) |
+| use case 1 with concurrent DMA | the traffic of uc1_random with every DMA path running: the same 711 exact and 109 flagged first orders as without DMA | no variation | `make test` (top-uc5_dma) |
+| use case 2, both lines at line rate with copies, gaps, a gap fill, FCS errors and truncation | passes: 65 stated targets met, 64 first orders all exact, no headline late, no sequence fired twice | no headline dropped or late | `make test` (top-uc2_lines) |
+| use case 3, rules, caps and kill pin | passes: 23 stated targets met; last order beat 4 cycles after the kill cycle | within a fixed number of cycles (k + 4) | `make test` (top-uc3_rules) |
+| use case 3, kill by the KILL register | passes: 5 stated targets met, every order cut or dropped | as specified | `make test` (top-uc3_kill_reg) |
+| use case 4, the same tables reloaded and committed twice during traffic, a line reset in a third load | passes: 225 first orders all exact, 2 commits | every story under one image | `make test` (top-uc4_reload) |
+| use case 5, tables over H2C0, events over C2H0, captures over C2H1, H2C1 timing out, H2C2 poisoned, H2C3 whole, completions split, reordered and delayed | passes: 324 reads, 1,081 completions, 4 reads dropped to time out, channels halted with causes 2 and 3, the others uncorrupted | every tag retired once, no completion in another channel's buffer | `make test` (top-uc5_dma) |
+| use case 5, host reset in mid-traffic from two random initial states | passes | first access after the reset served | `make test` (top-uc5_host_reset, top-uc5_host_reset2) |
+| DMA throughput at the transaction interface, 1 us read latency, 512-byte reads, MPS 256, completions split at 256 bytes, both directions at once | H2C 8.00 GB/s, C2H 7.46 GB/s | 6.80 GB/s each | `make test` (unit_wt_dma_perf) |
+| DMA throughput at the top level, every channel of each direction at once | H2C 7.33 GB/s, C2H 4.90 GB/s (see known issues) | 6.80 GB/s each | `make test` (top-uc5_throughput) |
+| use case 6, random traffic across a forward ToD step of 1.5 s, per-second cap | passes: 299 first orders, 256 exact and 43 flagged by collisions | stamps exact to the line cycle | `make test` (top-uc6_stamps) |
+| use case 6, stamps across a second boundary and a ToD step | passes: 162 first orders all exact, 181 event records with every stamp exact | stamps exact to the line cycle | `make test` (top-uc6_exact) |
+| resets in mid-traffic | line reset 6 beats into an order and host reset: all targets met, 92 first orders all exact | every first order exact | `make test` (top-rst_line_order, top-rst_host_traffic) |
+| planted faults, 35 rows (29 of the first draw, whose M09 left with its line, and 6 drawn from the DMA engine), all marked as deliberate test bugs | 32 killed, 3 survive (M14 and M20 waived, M16 open, listed below) | all killed or shown equivalent, at most two waived | `make mutants` |
+| full-size synthesis, ASAP7 RVT SS, whole design with the DMA engine | 2,787,802 cells, 366,692 registers, 943,708 um2; clk_line met with 8 ps to spare in the synthesis layout estimate, worst slack -1,278 ps on ideal clocks, every reported failing endpoint on the order unit's template RAM read address (one unbuffered net to 64 macro pins); clk_host +41 ps on ideal clocks | 2.56 ns and 4 ns met on every register path | `make synth` |
+| synthesis by unit, worst setup slack on ideal clocks / in the synthesis layout estimate | wt_arb +69 / +11 ps; wt_norm +543 / +251 ps; wt_disp -72 / +36 ps; wt_time +1,550 / +126 ps (2.56 ns); wt_dma 124,319 cells, +162 / +65 ps (4 ns); wt_dma_engine alone +14 ps in the estimate | met | `make synth TOP=unit` |
+| RAM macros after least-area tiling | whole design 1,690 macros, 534,011 um2 (1,024 fakeram7_256x32, 646 fakeregfile_128x64, 16 fakeregfile_64x64, 4 fakeregfile_32x46); the units that existed before the DMA engine and the capture: 1,624 macros, 516,582 um2, against 1,622 macros and 551,936 um2 with the earlier tiling | least area | `make synth` |
+| RAM wrappers' macro branch on the macro models | unit_wt_ram_macro and scan-test-macro pass | runs | `make test` (unit_wt_ram_macro), `make scan-test-macro` |
+| elaboration with the chip rules | no latch, loop, undriven or multiply driven net, no out-of-range read | none | `make elab` |
+| line and branch coverage of the RTL, unit and scan tests only, before the DMA engine, the capture and the order-unit rework | 99.0 % of lines, 97.2 % of branches (not run again since) | 90 % | `make coverage` |
+| formal proofs at small sizes, before the split of the sequence arbiter | crossing FIFO order and gray pointers, one-shot rule exclusivity: unbounded; release timing: 9 cycles; sequence wins: 8 cycles, good FCS only (not run again since, see known issues) | proved | `make formal` |
 | Murphi model of the DMA tags | 7,458,992 states, no error, liveness holds | no error | `make model` |
 | Murphi model of the completion pipeline | 4,428,141 states, no error | no error | `make model` |
 
@@ -104,41 +132,52 @@ given beside them and are not changed by the results.
 Each line gives the issue and its reason. The block is not ready for release while any of them
 stands.
 
-- The DMA engine (wt_dma) is not built. RQ stays idle, RC completions are taken and dropped, the
-  H2C1 to H2C3 and C2H2 to C2H3 ports are idle, the DMA channel and MSI-X registers read zero, and
-  use case 5 is not met. Tables load only through the BAR0 table window, and the event log is read
-  through the BAR0 event window instead of C2H0. The headline capture (C2H1) is not built.
-- uc3_kill_reg fails and is kept in the suite (`TOP_KNOWN_FAIL`). After the KILL register cut,
-  the order unit logs the KILLED drops of the queued orders one cycle after the pick cycles of
-  the reference model (delay 21 instead of 20). Which side the specification backs is not
-  settled yet.
-- Use case 4 is checked only with reloads of the same tables (uc4_reload). The reference model
-  takes one configuration per line epoch, so that every story is scanned wholly by one image and
-  no order mixes two template versions is not checked at the top level.
+- uc5_throughput fails and is kept in the suite (`TOP_KNOWN_FAIL`). At the top level C2H reaches
+  4.90 GB/s and H2C 7.33 GB/s against 6.80 GB/s. C2H2 and C2H3 run at the 2 GB/s that a 64-bit port
+  at 250 MHz carries, C2H0 and C2H1 carry only the event and capture records that the traffic
+  produces, and H2C0 is paced by the table loader. The 85 % target is met at the DMA engine's
+  transaction interface (unit_wt_dma_perf, H2C 8.00 GB/s and C2H 7.46 GB/s at once), which is where
+  the design review places the measurement, but not through the top-level ports.
+- Use case 4 is checked only with reloads of the same tables (uc4_reload). The reference model takes
+  one configuration per line epoch, so that every story is scanned wholly by one image and no order
+  mixes two template versions across a commit of different tables is not checked at the top level.
+- Across a host reset the top-level harness accepts the loss of event records from the last 1,000
+  line periods before it when events go over C2H0 (300 otherwise), because records that C2H0 has
+  taken but not written are lost uncounted, as the specification states.
 - Window 0 is dropped with a NO_CONTEXT event after waiting 8 cycles for a context. Within the
   context budget this cannot happen.
-- Timing at the slow corner is not closed. The full-design `make synth` figure above predates
-  the rework of the order unit. After it, `make synth TOP=wt_ord` meets on every register path by
-  the synthesis layout estimate, but its template RAM read address is one net to 64 macro pins,
-  which the ideal-clock report times unbuffered at -531 ps. The arbitration header path misses by
-  30 ps on ideal clocks, the normalizer's `busy` output and the order unit's `hist_stamp` are
-  combinational paths from inputs, and the dispatcher keeps 12 ps in a trial layout. `make pnr`
-  is not written and no layout, equivalence check or gate-level run has been made.
+- Timing at the slow corner is not closed on ideal clocks. In full-size synthesis (`make synth`) the
+  order unit's template RAM read address is one net to 64 macro pins and misses by 1,278 ps on ideal
+  clocks (the estimate of the layout meets by 8 ps). An earlier full-size run before the order-unit
+  rework missed by 549 ps on the same net. The RAM wrapper can now register and replicate a large
+  RAM's inputs (`READ_LATENCY` 2), but the order unit does not use it yet, because that moves its
+  order pick one cycle earlier. The dispatcher's context pick misses by 72 ps on ideal clocks in `make
+  synth TOP=wt_disp` after two attempts (+36 ps in the layout estimate). Synthesis warns that two
+  reads in the macro branch of the 1R1W and two-clock wrappers can pass the end of a one-row array.
+  `make pnr` is not written and no layout, equivalence check or gate-level run has been made.
+- The sequence arbiter's compare file, wt_arb_seq, still holds 657 lines of logic after its split,
+  above the 600-line guide.
+- Unused-signal lint is still waived for whole files in wt_pkg, the order unit and the DMA engine
+  (`rtl/wt_lint.vlt`). Every other file has per-signal waivers with reasons.
+- The unit-port check for combinational paths from an input to an output was made on every unit
+  except wt_dma and wt_ord, whose ports were only read, not traced.
 - The release-timing and sequence-win proofs are bounded (9 and 8 cycles), and the sequence proof
-  drives no bad FCS, revert or close.
-- Coverage and formal proofs are not part of CI yet, and coverage does not include the top-level
-  tests, which fail. The test plan has no cover points yet.
+  drives no bad FCS, revert or close. The sequence-win proof was not run again after the arbiter was
+  split, and its bounded check reached its 300 s limit on a loaded machine, so it stands unproved.
+- Coverage and formal proofs are not part of CI yet. The coverage figure predates the DMA engine,
+  the capture and the order-unit rework and does not include the top-level tests. The test plan has
+  no cover points yet.
 - Planted faults that survive their test (`MUTANT_KNOWN` of the Makefile):
   - M14 (dispatcher, delayed buffer free) is waived. It only changes which free result buffer a
     window gets in the first cycles after a reset, and any free buffer is correct. The unit test
-    accepts every legal choice and still passes with full-rate loads from the first cycle the
-    lanes allow after a reset. It is not shown equivalent.
+    accepts every legal choice and still passes with full-rate loads from the first cycle the lanes
+    allow after a reset. The equivalence tool finds it not equivalent, because the buffer number of a
+    context load differs 10 cycles after reset.
   - M20 (scan array, window write range) is waived. It widens the range only to entries eight or
     more places past a write's first offset, whose symbol index lies outside the write's eight
     symbols. Both simulators read that element as an invalid symbol, so no stimulus can show it.
     Synthesis may give that read any value, so it is not shown equivalent.
-  - M16 (dispatcher event queue, two records in a cycle with one free place) is open. The branch
-    it changes is not reached: with every window of full-rate headlines on both lanes dropped,
-    the highest NO_CONTEXT rate the lanes can give, the 4-record queue drops nothing
-    (unit_wt_dispeq, NO_CONTEXT burst). It is neither killed nor shown equivalent.
-- The RAM wrappers' macro branch is parsed but not simulated.
+  - M16 (dispatcher event queue, two records in a cycle with one free place) is open. The branch it
+    changes is not reached: with every window of full-rate headlines on both lanes dropped, the
+    highest NO_CONTEXT rate the lanes can give, the 4-record queue drops nothing (unit_wt_dispeq,
+    NO_CONTEXT burst). It is neither killed nor shown equivalent.
