@@ -120,7 +120,7 @@ counts the two apart.
 | full-size synthesis, ASAP7 RVT SS, whole design with the DMA engine | 2,787,802 cells, 366,692 registers, 943,708 um2; clk_line met with 8 ps to spare in the synthesis layout estimate, worst slack -1,278 ps on ideal clocks, every reported failing endpoint on the order unit's template RAM read address (one unbuffered net to 64 macro pins); clk_host +41 ps on ideal clocks | 2.56 ns and 4 ns met on every register path | `make synth` |
 | synthesis by unit, worst setup slack on ideal clocks / in the synthesis layout estimate | wt_arb +69 / +11 ps; wt_norm +543 / +251 ps; wt_disp -72 / +36 ps; wt_time +1,550 / +126 ps (2.56 ns); wt_dma 124,319 cells, +162 / +65 ps (4 ns); wt_dma_engine alone +14 ps in the estimate | met | `make synth TOP=unit` |
 | RAM macros after least-area tiling | whole design 1,690 macros, 534,011 um2 (1,024 fakeram7_256x32, 646 fakeregfile_128x64, 16 fakeregfile_64x64, 4 fakeregfile_32x46); the units that existed before the DMA engine and the capture: 1,624 macros, 516,582 um2, against 1,622 macros and 551,936 um2 with the earlier tiling | least area | `make synth` |
-| RAM wrappers' macro branch on the macro models | unit_wt_ram_macro and scan-test-macro pass | runs | `make test` (unit_wt_ram_macro), `make scan-test-macro` |
+| RAM wrappers' macro branch on the macro models | unit_wt_ram_macro, scan-test-macro and uc1_directed pass; uc1_directed gives the same 31 exact and 2 flagged first orders as on the behavioural RAMs | runs | `make test` (unit_wt_ram_macro), `make scan-test-macro`, `make top-macro-uc1_directed` |
 | elaboration with the chip rules | no latch, loop, undriven or multiply driven net, no out-of-range read | none | `make elab` |
 | line and branch coverage of the RTL, unit and scan tests only, before the DMA engine, the capture and the order-unit rework | 99.0 % of lines, 97.2 % of branches (not run again since) | 90 % | `make coverage` |
 | formal proofs at small sizes, before the split of the sequence arbiter | crossing FIFO order and gray pointers, one-shot rule exclusivity: unbounded; release timing: 9 cycles; sequence wins: 8 cycles, good FCS only (not run again since, see known issues) | proved | `make formal` |
