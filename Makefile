@@ -1,5 +1,6 @@
 SHELL := /bin/bash
 .ONESHELL:
+MAKEFLAGS += --output-sync=target
 .DEFAULT_GOAL := ci
 
 BUILD ?= build
@@ -72,18 +73,8 @@ TOP_PASSING += uc2_lines uc3_rules uc3_kill_reg uc4_reload uc6_stamps uc6_exact 
 TOP_PASSING += uc5_dma uc5_host_reset uc5_host_reset2
 TOP_KNOWN_FAIL := $(filter-out $(TOP_PASSING),$(TOP_TESTS))
 
-top-test: top-model top-build
-	fail=0
-	for t in $(TOP_TESTS); do
-	  if $(MAKE) --no-print-directory top-$$t; then
-	    :
-	  elif [ -n "$$(echo ' $(TOP_KNOWN_FAIL) ' | grep " $$t ")" ]; then
-	    echo "known issue: $$t fails"
-	  else
-	    fail=1
-	  fi
-	done
-	exit $$fail
+# The top-level tests share one harness build and run side by side under make -j.
+top-test: top-model $(addprefix top-,$(TOP_TESTS))
 
 # $(1) test name, $(2) top module, $(3) sources, $(4) run arguments
 define VTEST

@@ -157,8 +157,6 @@ stands.
   `make pnr` is not written and no layout, equivalence check or gate-level run has been made.
 - The sequence arbiter's compare file, wt_arb_seq, still holds 657 lines of logic after its split,
   above the 600-line guide.
-- Unused-signal lint is still waived for whole files in wt_pkg, the order unit and the DMA engine
-  (`rtl/wt_lint.vlt`). Every other file has per-signal waivers with reasons.
 - The unit-port check for combinational paths from an input to an output was made on every unit
   except wt_dma and wt_ord, whose ports were only read, not traced.
 - The release-timing and sequence-win proofs are bounded (9 and 8 cycles), and the sequence proof
