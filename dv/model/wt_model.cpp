@@ -310,8 +310,17 @@ class Model {
   const ModelInput& in_;
   const Config& cfg_;
   ModelOutput out_;
-  Trie trie_;
   Settings zero_settings_;
+
+  // configurations of the epoch: the first commit's, then one per later commit
+  std::vector<const Config*> configs_;
+  std::vector<const Image*> images_;
+  std::vector<Trie> tries_;
+  std::vector<bool> arm_applied_;
+  uint64_t active_order_id_base_ = 0;
+  const Config& story_cfg(int serial) const { return *configs_[stories_[serial].info.version]; }
+  int version_at(int64_t decided, int serial);
+  const Settings* settings_at(int64_t cycle, bool filter, const std::string& what);
 
   std::vector<Frame> frames_;
   std::vector<Story> stories_;
@@ -480,13 +489,13 @@ void Model::parse_frame(int index) {
     size_t l4 = l3 + ip_bytes;
     if (n < l4 + 4) break;
     int64_t filter_cycle = frame.cycle[l4 + 3];
-    const Settings* settings = &cfg_.settings;
-    if (filter_cycle < in_.config_from) {
-      settings = &zero_settings_;
-    } else if (filter_cycle <= in_.config_to) {
+    if (filter_cycle >= in_.config_from && filter_cycle <= in_.config_to) {
       error("frame on line " + std::to_string(line) + " at cycle " + std::to_string(frame.first_cycle) +
             " is filtered while the commit may land");
     }
+    const Settings* settings =
+        settings_at(filter_cycle, true, "frame on line " + std::to_string(line) + " at cycle " +
+                                            std::to_string(frame.first_cycle) + " filtered");
     uint32_t group = be32(b, l3 + 16);
     uint16_t port = be16(b, l4 + 2);
     int match = -1;
@@ -550,20 +559,22 @@ void Model::scan_story(Story& story, const Frame& frame, const Header& header) {
     headline.push_back(frame.bytes[i]);
     stamps.push_back(frame.cycle[i]);
   }
-  Folded folded = fold(cfg_.map[header.feed], headline);
+  const Config& config = *configs_[story.info.version];
+  const Trie& trie = tries_[story.info.version];
+  Folded folded = fold(config.map[header.feed], headline);
   const Symbols& text = folded.symbols;
   story.info.symbols = static_cast<int>(text.size());
 
   // own automaton, brute force and the image's windowed scan must agree at every position
-  std::vector<std::vector<uint8_t>> windows = scan_windows(in_.image, text);
+  std::vector<std::vector<uint8_t>> windows = scan_windows(*images_[story.info.version], text);
   std::map<int64_t, KeywordSet> by_stamp;
   int node = 0;
   for (size_t pos = 0; pos < text.size(); pos++) {
-    node = trie_.step(node, text[pos]);
-    std::vector<uint8_t> automaton = trie_.outputs[node];
+    node = trie.step(node, text[pos]);
+    std::vector<uint8_t> automaton = trie.outputs[node];
     std::vector<uint8_t> brute;
-    for (size_t id = 0; id < cfg_.keywords.size(); id++) {
-      const Symbols& word = cfg_.keywords[id];
+    for (size_t id = 0; id < config.keywords.size(); id++) {
+      const Symbols& word = config.keywords[id];
       if (word.empty() || word.size() > pos + 1) continue;
       if (std::equal(word.begin(), word.end(), text.begin() + (pos + 1 - word.size()))) {
         brute.push_back(static_cast<uint8_t>(id));
@@ -615,6 +626,7 @@ int Model::create_story(int lane, const Header& header, int64_t decided, bool pr
   story.info.seq = header.seq;
   story.info.story_id = header.story_id;
   story.info.header_stamp = decided - 2;
+  story.info.version = version_at(decided, story.info.serial);
   story.info.last_stamp = frame.complete ? frame.last_cycle : -1;
   story.info.fcs_bad = frame.fcs_bad;
   story.provisional = provisional;
@@ -850,6 +862,53 @@ void Model::bad_answer(int serial, bool close, int64_t c) {
   log(event);
 }
 
+// VERSIONS
+
+// Commits are applied in issue order and one at a time, so their windows do not overlap
+int Model::version_at(int64_t decided, int serial) {
+  int version = 0;
+  for (size_t k = 0; k < in_.changes.size(); k++) {
+    const ConfigChange& change = in_.changes[k];
+    if (decided < change.from) break;
+    if (decided <= change.to) {
+      error("story " + std::to_string(serial) + " header decided in cycle " + std::to_string(decided) +
+            " inside the window of commit " + std::to_string(k + 1) + " (" + std::to_string(change.from) + " to " +
+            std::to_string(change.to) + ")");
+    }
+    version = static_cast<int>(k) + 1;
+  }
+  return version;
+}
+
+// Settings active in a cycle. Inside a settings commit's window they are known only where the
+// commit leaves unchanged what the caller reads: the filter, or the caps and ORDER_ID.
+const Settings* Model::settings_at(int64_t cycle, bool filter, const std::string& what) {
+  const Settings* settings = cycle < in_.config_from ? &zero_settings_ : &cfg_.settings;
+  for (size_t k = 0; k < in_.changes.size(); k++) {
+    const ConfigChange& change = in_.changes[k];
+    if (!change.settings || cycle < change.from) continue;
+    const Settings& next = change.config.settings;
+    bool same = true;
+    if (filter) {
+      for (int i = 0; i < kFilters; i++) {
+        const Filter& a = settings->filter[i];
+        const Filter& b = next.filter[i];
+        same &= a.valid == b.valid && (!a.valid || (a.lines == b.lines && a.feed == b.feed &&
+                                                     a.udp_port == b.udp_port && a.group == b.group));
+      }
+    } else {
+      same = settings->story_cap == next.story_cap && settings->second_cap == next.second_cap &&
+             settings->order_id_base == next.order_id_base;
+    }
+    if (cycle <= change.to && !same) {
+      error(what + " in cycle " + std::to_string(cycle) + " inside the window of settings commit " +
+            std::to_string(k + 1));
+    }
+    settings = &next;
+  }
+  return settings;
+}
+
 // RULES
 
 void Model::evaluate(int serial, int release_index, int64_t cycle) {
@@ -859,9 +918,10 @@ void Model::evaluate(int serial, int release_index, int64_t cycle) {
   story.seen |= release.released;
   const KeywordSet& seen = story.seen;
   std::vector<int> fired;
+  const Config& config = story_cfg(serial);
   if (rules_enabled_) {
     for (int j = 0; j < kRules; j++) {
-      const Rule& rule = cfg_.rules[j];
+      const Rule& rule = config.rules[j];
       if (!rule.enable) continue;
       if (!((rule.category_mask >> story.info.category) & 1)) continue;
       if (!rule.rearm && !armed_[j]) continue;
@@ -885,7 +945,15 @@ void Model::evaluate(int serial, int release_index, int64_t cycle) {
   }
   for (int j : fired) {
     story.fired.insert(j);
-    if (!cfg_.rules[j].rearm) armed_[j] = false;
+    if (config.rules[j].rearm) continue;
+    armed_[j] = false;
+    for (const ArmWrite& write : in_.arm_writes) {
+      if (fire_cycle >= write.from && fire_cycle <= write.to && ((write.words[j / 64] >> (j % 64)) & 1)) {
+        error("one-shot rule " + std::to_string(j) + " fires in cycle " + std::to_string(fire_cycle) +
+              " while an ARM write that sets it may land (" + std::to_string(write.from) + " to " +
+              std::to_string(write.to) + ")");
+      }
+    }
   }
   if (!fired.empty()) {
     count(kCntFires);
@@ -917,12 +985,12 @@ Event Model::order_event(int kind, const Order& order, int64_t cycle) const {
 }
 
 void Model::rearm_later(const Order& order, int64_t cycle) {
-  if (!cfg_.rules[order.info.rule].rearm) arm_sets_[cycle + 3].push_back(order.info.rule);
+  if (!story_cfg(order.info.story).rules[order.info.rule].rearm) arm_sets_[cycle + 3].push_back(order.info.rule);
 }
 
 void Model::build_bytes(Order& order) {
   const Story& story = stories_[order.info.story];
-  const Template& tmpl = cfg_.templates[order.info.tmpl];
+  const Template& tmpl = story_cfg(order.info.story).templates[order.info.tmpl];
   int length = std::max(1, std::min<int>(tmpl.desc.length, kTemplateBytes));
   std::vector<uint8_t> bytes(tmpl.data.begin(), tmpl.data.begin() + length);
   auto patch = [&](bool enable, int offset, uint64_t value) {
@@ -959,7 +1027,7 @@ void Model::new_order(Order& o, const FireRecord& record, size_t k, bool first) 
   o.info.story = record.story;
   o.info.lane = record.lane;
   o.info.rule = record.rules[k];
-  o.info.tmpl = cfg_.rules[record.rules[k]].template_index;
+  o.info.tmpl = story_cfg(record.story).rules[record.rules[k]].template_index;
   o.info.first = first;
   o.info.trigger = record.trigger;
   o.info.due = record.trigger + kN;
@@ -1034,7 +1102,7 @@ void Model::fire_records(int64_t c) {
       x.retract = true;
       x.retract_cycle = c;
       for (int rule : record.rules) {
-        if (!cfg_.rules[rule].rearm) arm_sets_[c + 3].push_back(rule);
+        if (!story_cfg(record.story).rules[rule].rearm) arm_sets_[c + 3].push_back(rule);
       }
       expander_arrivals_[record.lane][c + 1].push_back(x);
       continue;
@@ -1159,7 +1227,7 @@ void Model::pick(int64_t c) {
     if (from_further) further_queue_.erase(std::find(further_queue_.begin(), further_queue_.end(), chosen));
     if (replay) replay_ = -1;
     uint64_t second = in_.tod(slot - 3) >> 32;
-    const Settings& settings = cfg_.settings;
+    const Settings& settings = *settings_at(c, false, "order of story " + std::to_string(o.info.story) + " started");
     bool is_stale = stale(o.info.story);
     int dropped = -1;
     if (!is_stale && story.verdict == 2) {
@@ -1275,7 +1343,7 @@ std::vector<bool> Model::order_step(int64_t c, const std::vector<int>& verdict_s
         x.retract = true;
         x.retract_cycle = c;
         for (size_t k = x.next; k < x.record.rules.size(); k++) {
-          if (!cfg_.rules[x.record.rules[k]].rearm) arm_sets_[c + 3].push_back(x.record.rules[k]);
+          if (!story_cfg(x.record.story).rules[x.record.rules[k]].rearm) arm_sets_[c + 3].push_back(x.record.rules[k]);
         }
       }
     }
@@ -1286,7 +1354,7 @@ std::vector<bool> Model::order_step(int64_t c, const std::vector<int>& verdict_s
           x.retract = true;
           x.retract_cycle = c;
           for (size_t k = x.next; k < x.record.rules.size(); k++) {
-            if (!cfg_.rules[x.record.rules[k]].rearm) arm_sets_[c + 3].push_back(x.record.rules[k]);
+            if (!story_cfg(x.record.story).rules[x.record.rules[k]].rearm) arm_sets_[c + 3].push_back(x.record.rules[k]);
           }
         }
       }
@@ -1355,8 +1423,17 @@ std::vector<bool> Model::order_step(int64_t c, const std::vector<int>& verdict_s
 // MAIN LOOP
 
 ModelOutput Model::run() {
-  trie_.build(cfg_.keywords);
+  configs_.push_back(&cfg_);
+  images_.push_back(&in_.image);
+  for (const ConfigChange& change : in_.changes) {
+    configs_.push_back(&change.config);
+    images_.push_back(&change.image);
+  }
+  tries_.resize(configs_.size());
+  for (size_t k = 0; k < configs_.size(); k++) tries_[k].build(configs_[k]->keywords);
+  arm_applied_.assign(in_.arm_writes.size(), false);
   next_order_id_ = cfg_.settings.order_id_base;
+  active_order_id_base_ = next_order_id_;
   for (int j = 0; j < kRules; j++) armed_[j] = (cfg_.arm[j / 64] >> (j % 64)) & 1;
   out_.stream.assign(std::max<int64_t>(in_.end_cycle, 0), OrdBeat());
 
@@ -1374,6 +1451,15 @@ ModelOutput Model::run() {
 
   for (int64_t c = 0; c < in_.end_cycle; c++) {
     rules_enabled_ = c > in_.config_to;
+
+    // a settings commit restarts the client order ID when ORDER_ID changes
+    for (const ConfigChange& change : in_.changes) {
+      if (!change.settings || change.from != c) continue;
+      if (change.config.settings.order_id_base != active_order_id_base_) {
+        active_order_id_base_ = change.config.settings.order_id_base;
+        next_order_id_ = active_order_id_base_;
+      }
+    }
 
     // order unit, with the verdicts that reach it in this cycle; its answers reach the arbiter
     // two cycles later
@@ -1402,6 +1488,12 @@ ModelOutput Model::run() {
     auto sets = arm_sets_.find(c + (kFireAt - kReleaseAt));
     if (sets != arm_sets_.end()) {
       for (int j : sets->second) armed_[j] = true;
+    }
+    for (size_t k = 0; k < in_.arm_writes.size(); k++) {
+      const ArmWrite& write = in_.arm_writes[k];
+      if (arm_applied_[k] || c + (kFireAt - kReleaseAt) < write.from) continue;
+      arm_applied_[k] = true;
+      for (int j = 0; j < kRules; j++) armed_[j] = armed_[j] || ((write.words[j / 64] >> (j % 64)) & 1);
     }
     auto r = releases_.find(c);
     if (r != releases_.end()) {

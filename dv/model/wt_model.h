@@ -111,6 +111,22 @@ struct RxBeat {
   bool user;
 };
 
+// A commit of other tables within the epoch, applied in one cycle of [from, to]
+struct ConfigChange {
+  int64_t from = 0;
+  int64_t to = 0;
+  Config config;            // tables of the active copies after it
+  Image image;              // image built from config.keywords
+  bool settings = false;    // config.settings become active
+};
+
+// An ARM register write reaching the line domain in one cycle of [from, to]
+struct ArmWrite {
+  int64_t from = 0;
+  int64_t to = 0;
+  std::array<uint64_t, 4> words{};
+};
+
 struct ModelInput {
   Config config;
   Image image;                                  // image built from config.keywords
@@ -123,6 +139,8 @@ struct ModelInput {
   // before it see zero settings, frames filtered inside it cannot be predicted.
   int64_t config_from = 0;
   int64_t config_to = 0;
+  std::vector<ConfigChange> changes;            // later commits, in issue order
+  std::vector<ArmWrite> arm_writes;
 };
 
 // MODEL OUTPUT
@@ -227,6 +245,7 @@ struct StoryInfo {
   uint64_t story_id = 0;
   int64_t header_stamp = 0;
   int64_t last_stamp = -1;
+  int version = 0;          // configuration latched at the header: 0, or 1 + index of its change
   bool fcs_bad = false;
   bool trunc = false;
   int symbols = 0;

@@ -67,6 +67,17 @@ bool load_case(const std::string& path, Case* c, std::string* error) {
       *error = path + ":" + std::to_string(number) + ": " + why;
       return false;
     };
+    // a load's own lines change its copy of the tables
+    wtm::Config* target = &c->config;
+    CaseLoad* load = nullptr;
+    if (word.rfind("load_", 0) == 0) {
+      size_t k = 0;
+      line >> k;
+      if (k < 1 || k > c->loads.size()) return fail("load " + std::to_string(k) + " is not open");
+      load = &c->loads[k - 1];
+      target = &load->config;
+      word = word.substr(5);
+    }
     if (word == "case") {
       line >> c->name;
     } else if (word == "pcap") {
@@ -79,17 +90,18 @@ bool load_case(const std::string& path, Case* c, std::string* error) {
       std::string list;
       line >> id >> list;
       wtm::Symbols symbols;
+      if (list == "none") list.clear();
       std::istringstream items(list);
       std::string item;
       while (std::getline(items, item, ',')) symbols.push_back(static_cast<uint8_t>(std::stoi(item)));
-      c->config.keywords.at(id) = symbols;
+      target->keywords.at(id) = symbols;
     } else if (word == "map") {
       int feed;
       std::string hex;
       line >> feed >> hex;
       std::vector<uint8_t> entries = from_hex(hex);
       if (entries.size() != 256) return fail("map needs 256 entries");
-      for (int i = 0; i < 256; i++) c->config.map.at(feed)[i] = entries[i];
+      for (int i = 0; i < 256; i++) target->map.at(feed)[i] = entries[i];
     } else if (word == "rule") {
       int id, enable, at_end, rearm;
       int refs[6];
@@ -98,7 +110,7 @@ bool load_case(const std::string& path, Case* c, std::string* error) {
       line >> id >> enable >> at_end >> rearm;
       for (int& r : refs) line >> r;
       line >> mask >> tmpl;
-      wtm::Rule& rule = c->config.rules.at(id);
+      wtm::Rule& rule = target->rules.at(id);
       rule.enable = enable;
       rule.at_end = at_end;
       rule.rearm = rearm;
@@ -110,7 +122,8 @@ bool load_case(const std::string& path, Case* c, std::string* error) {
       int id, length, order_id, story_id, trigger;
       std::string hex;
       line >> id >> length >> order_id >> story_id >> trigger >> hex;
-      wtm::Template& t = c->config.templates.at(id);
+      wtm::Template& t = target->templates.at(id);
+      t = wtm::Template();
       t.desc.length = static_cast<uint8_t>(length);
       t.desc.order_id_en = order_id >= 0;
       t.desc.order_id_offset = static_cast<uint8_t>(order_id & 0x7F);
@@ -124,7 +137,7 @@ bool load_case(const std::string& path, Case* c, std::string* error) {
       int i, lines, feed, port;
       std::string group;
       line >> i >> lines >> feed >> port >> group;
-      wtm::Filter& f = c->config.settings.filter.at(i);
+      wtm::Filter& f = target->settings.filter.at(i);
       f.valid = true;
       f.lines = static_cast<uint8_t>(lines);
       f.feed = static_cast<uint8_t>(feed);
@@ -133,12 +146,23 @@ bool load_case(const std::string& path, Case* c, std::string* error) {
     } else if (word == "caps") {
       int story, second;
       line >> story >> second;
-      c->config.settings.story_cap = static_cast<uint8_t>(story);
-      c->config.settings.second_cap = static_cast<uint16_t>(second);
+      target->settings.story_cap = static_cast<uint8_t>(story);
+      target->settings.second_cap = static_cast<uint16_t>(second);
     } else if (word == "order_id") {
       std::string hex;
       line >> hex;
-      c->config.settings.order_id_base = std::stoull(hex, nullptr, 16);
+      target->settings.order_id_base = std::stoull(hex, nullptr, 16);
+    } else if (word == "filter_off" && load) {
+      int i;
+      line >> i;
+      load->config.settings.filter.at(i) = wtm::Filter();
+    } else if (word == "arm" && load) {
+      load->arm = true;
+      for (auto& w : load->arm_words) {
+        std::string hex;
+        line >> hex;
+        w = std::stoull(hex, nullptr, 16);
+      }
     } else if (word == "arm") {
       for (auto& w : c->config.arm) {
         std::string hex;
@@ -197,6 +221,22 @@ bool load_case(const std::string& path, Case* c, std::string* error) {
       std::pair<int, int64_t> r;
       line >> r.first >> r.second;
       c->reloads.push_back(r);
+    } else if (word == "load" && !load) {
+      size_t k = 0;
+      CaseLoad next;
+      line >> k >> next.segment >> next.at;
+      if (k != c->loads.size() + 1) return fail("loads must be numbered 1, 2 and so on");
+      next.config = c->loads.empty() ? c->config : c->loads.back().config;
+      next.arm = false;
+      c->loads.push_back(next);
+    } else if (word == "commit") {
+      size_t k = 0;
+      std::string bits;
+      line >> k;
+      if (k < 1 || k > c->loads.size()) return fail("commit of a load that is not open");
+      CaseLoad& l = c->loads[k - 1];
+      line >> l.commit_segment >> l.commit_at >> bits;
+      l.commit_bits = static_cast<uint8_t>(std::stoul(bits, nullptr, 16) & 0x1F);
     } else if (word == "kill_write") {
       line >> c->kill_write_segment >> c->kill_write_at;
     } else if (word == "tod_step") {

@@ -25,6 +25,18 @@ struct CaseReset {
   int64_t cycles = 0;           // in the domain's own clock
 };
 
+// Other tables loaded during traffic and committed within the same line epoch
+struct CaseLoad {
+  int segment = 0;
+  int64_t at = 0;                     // segment-relative line cycle of the first table write
+  wtm::Config config;                 // the tables and settings registers the load leaves
+  bool arm = false;                   // ARM words written once the commit is counted
+  std::array<uint64_t, 4> arm_words{};
+  int commit_segment = -1;
+  int64_t commit_at = 0;              // COMMIT write, no earlier than the load's last table write
+  uint8_t commit_bits = 0;            // wt_commit_t
+};
+
 struct Case {
   std::string name;
   wtm::Config config;
@@ -42,6 +54,7 @@ struct Case {
   std::vector<std::string> dma;   // use case 5 options, empty without DMA
   std::vector<std::string> expects;   // use-case targets, see wt_expect.h
   std::vector<std::pair<int, int64_t>> reloads;  // segment and cycle of a reload of the same tables
+  std::vector<CaseLoad> loads;        // in commit order
   int kill_write_segment = -1;        // KILL register write, segment-relative line cycle
   int64_t kill_write_at = -1;
   int tod_step_segment = -1;          // the ToD jumps forward from this segment-relative cycle

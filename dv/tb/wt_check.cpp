@@ -202,11 +202,16 @@ void check_stream(const Epoch& epoch, const TimeSource& time, const std::vector<
                    " expected at line cycle " + std::to_string(m.start_accept));
     }
   }
-  // a one-shot rule completes at most once per arming: the ARM write and each automatic re-arm
+  // a one-shot rule completes at most once per arming: the ARM writes and each automatic re-arm.
+  // A rule that re-arms in any rule bank of the epoch is left out.
   for (const auto& item : rule_complete) {
-    const wtm::Rule& rule = epoch.input.config.rules[item.first];
-    if (rule.rearm) continue;
+    bool rearm = epoch.input.config.rules[item.first].rearm;
+    for (const wtm::ConfigChange& change : epoch.input.changes) rearm |= change.config.rules[item.first].rearm;
+    if (rearm) continue;
     int armings = static_cast<int>((epoch.input.config.arm[item.first / 64] >> (item.first % 64)) & 1);
+    for (const wtm::ArmWrite& write : epoch.input.arm_writes) {
+      armings += static_cast<int>((write.words[item.first / 64] >> (item.first % 64)) & 1);
+    }
     for (const wtm::Event& e : model.events) armings += e.kind == wtm::kEvRetracted && e.rule == item.first;
     if (item.second > armings) {
       report->fail("one-shot rule fired more often than armed: rule " + std::to_string(item.first) + " completed " +

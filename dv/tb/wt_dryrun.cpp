@@ -56,6 +56,23 @@ int main(int argc, char** argv) {
   epoch.input.config_from = 100;
   epoch.input.config_to = 150;
   if (c.kill_segment >= 0) epoch.input.kill_cycle = base[c.kill_segment] + c.kill_at;
+  // loads with every group flipped, applied a little after the commit cycle and armed later
+  for (const CaseLoad& l : c.loads) {
+    if (l.commit_segment < 0 || base[l.commit_segment] < 0) continue;
+    wtm::ConfigChange change;
+    change.from = base[l.commit_segment] + l.commit_at + 10;
+    change.to = change.from + 60;
+    change.config = l.config;
+    change.settings = (l.commit_bits >> 4) & 1;
+    if ((l.commit_bits & 0xF) != 0xF) printf("NOTE dryrun flips every group of a commit with bits %x\n", l.commit_bits);
+    error = wtm::build_image(l.config.keywords, &change.image);
+    if (!error.empty()) {
+      printf("FAIL dryrun %s: image of a load: %s\n", c.name.c_str(), error.c_str());
+      return 1;
+    }
+    epoch.input.changes.push_back(change);
+    if (l.arm) epoch.input.arm_writes.push_back({change.to + 5, change.to + 60, l.arm_words});
+  }
   epoch.expected = wtm::run_model(epoch.input);
   epoch.end_cycle = period;
   for (const wtm::OrdBeat& b : epoch.expected.stream) {

@@ -12,6 +12,7 @@ namespace {
 struct StoryOrders {
   int complete = 0;
   int cut = 0;
+  std::vector<int> tags;              // byte 25 of every order that reached it
   std::vector<int> rules;             // of complete orders, in stream order
   int64_t first_latency = -1;         // of the earliest order, in line cycles
 };
@@ -62,6 +63,7 @@ void check_expectations(const Case& c, const std::vector<Epoch>& epochs, int64_t
       OrderFields f = order_fields(o.bytes);
       if (!f.valid) continue;
       StoryOrders& s = stories[f.story_id];
+      if (o.bytes.size() > 25) s.tags.push_back(o.bytes[25]);
       if (o.cut) {
         s.cut++;
       } else {
@@ -95,7 +97,22 @@ void check_expectations(const Case& c, const std::vector<Epoch>& epochs, int64_t
     checked++;
     bool ok = true;
     std::string seen;
-    if (what == "order" || what == "cut" || what == "none" || what == "rules") {
+    if (what == "version") {
+      uint64_t sid = 0;
+      std::string tag;
+      in >> sid >> tag;
+      int want = static_cast<int>(std::stoul(tag, nullptr, 16));
+      const StoryOrders s = stories.count(sid) ? stories[sid] : StoryOrders();
+      ok = !s.tags.empty();
+      seen = "tags";
+      for (int t : s.tags) {
+        ok &= t == want;
+        char text[8];
+        snprintf(text, sizeof(text), " %02x", t);
+        seen += text;
+      }
+      if (s.tags.empty()) seen = "no order";
+    } else if (what == "order" || what == "cut" || what == "none" || what == "rules") {
       uint64_t sid = 0;
       in >> sid;
       const StoryOrders s = stories.count(sid) ? stories[sid] : StoryOrders();

@@ -14,6 +14,8 @@ namespace wtb {
 //   cut SID             no complete order of SID, and at least one ended with tuser
 //   none SID            no order of SID at all
 //   rules SID R...      the complete orders of SID carry these rules, in this order
+//   version SID TAG     every order of SID carries TAG (hex) in byte 25, the template version's
+//                       own mark, and there is at least one
 //   late 0              the first order of every SID of an order line leaves exactly N
 //                       line cycles after its trigger beat
 //   counter INDEX VALUE a counter reads VALUE at the end

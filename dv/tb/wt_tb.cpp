@@ -243,6 +243,24 @@ class Harness {
   // scripts
   std::vector<Step> config_script(int segment);
   std::vector<Step> reload_script();
+
+  // loads of other tables within an epoch: what each copy of a table group holds (-1 the reset
+  // contents, 0 the case's tables, k load k) and the version bits, image group first
+  enum LoadState { kLoadIdle, kLoadWriting, kLoadWritten, kCommitQueued, kCommitIssued, kLoadDone };
+  std::vector<wtm::Config> sources_;
+  std::vector<wtm::Image> source_images_;
+  std::array<std::array<int, 2>, 4> copies_{};
+  std::array<int, 4> versions_{};
+  wtm::Settings settings_registers_;
+  wtm::Settings active_settings_;
+  std::vector<int> load_state_;
+  int commits_counted_ = 0;               // commits of loads seen by COMMIT_COUNT
+  void advance_loads();
+  std::map<uint32_t, uint64_t> group_words(int source, int group) const;
+  std::vector<Step> load_script(int k);
+  std::vector<Step> commit_script(int k);
+  std::vector<Step> arm_script(int k, int epoch_index);
+  std::vector<Step> table_writes(const std::vector<wtm::TableRecord>& records);
   std::vector<Step> poll(uint16_t addr, std::function<bool(uint64_t)> good, const std::string& what,
                          std::function<void()> then);
   void event_loop();
@@ -277,6 +295,14 @@ void Harness::start_epoch(int64_t base) {
   e.input.config_from = std::numeric_limits<int64_t>::max() / 4;
   e.input.config_to = e.input.config_from;
   epochs_.push_back(e);
+
+  // the configuration script loads the case's tables into copy 1 and commits every flip
+  for (int g = 0; g < 4; g++) {
+    copies_[g] = {-1, 0};
+    versions_[g] = 1;
+  }
+  settings_registers_ = case_.config.settings;
+  active_settings_ = case_.config.settings;
 }
 
 void Harness::line_sample() {
@@ -379,6 +405,7 @@ void Harness::line_drive() {
   if (case_.tod_step_segment >= 0 && segment_base_[case_.tod_step_segment] >= 0 && time_.step_period < 0) {
     time_.step_period = segment_base_[case_.tod_step_segment] + case_.tod_step_at;
   }
+  advance_loads();
   for (const auto& r : case_.reloads) {
     if (segment_base_[r.first] >= 0 && p == segment_base_[r.first] + r.second) host_.front(reload_script());
   }
@@ -747,6 +774,238 @@ std::vector<Step> Harness::reload_script() {
     host_.front(poll(kRegCommitCount, [before](uint64_t v) { return (v & 0xFFFFFFFF) > *before; },
                      "COMMIT_COUNT after a reload", done));
   }));
+  return s;
+}
+
+// LOADS WITHIN AN EPOCH
+
+std::vector<Step> Harness::table_writes(const std::vector<wtm::TableRecord>& records) {
+  std::vector<Step> s;
+  int last_table = -1;
+  int last_addr = -2;
+  for (const wtm::TableRecord& r : records) {
+    if (r.table != last_table || r.addr != ((last_addr + 1) & 0xFFFF)) {
+      s.push_back(write_step(kRegTwAddr, (uint64_t(r.table) << 16) | r.addr));
+    }
+    s.push_back(write_step(kRegTwData, r.data));
+    last_table = r.table;
+    last_addr = r.addr;
+  }
+  return s;
+}
+
+// Table words of one group as a source leaves them, keyed by table id and address. Map words
+// are listed only where they differ from the default map.
+std::map<uint32_t, uint64_t> Harness::group_words(int source, int group) const {
+  static const wtm::Config empty;
+  static const wtm::Image empty_image;
+  const wtm::Config& config = source < 0 ? empty : sources_[source];
+  const wtm::Image& image = source < 0 ? empty_image : source_images_[source];
+  std::map<uint32_t, uint64_t> words;
+  for (const wtm::TableRecord& r : wtm::config_records(config, image)) {
+    int g = r.table == wtm::kTableMap ? 1 : r.table <= wtm::kTableOutput ? 0 : r.table == wtm::kTableRule ? 2 : 3;
+    if (g == group) words[(uint32_t(r.table) << 16) | r.addr] = r.data;
+  }
+  return words;
+}
+
+// Starts a load once its cycle has come and the load before it is counted with its ARM writes,
+// and issues a commit once its cycle has come and its load is written. The reads that measure a
+// window are never queued behind another load's writes, which would widen it.
+void Harness::advance_loads() {
+  if (case_.loads.empty() || !line_ready() || !host_ready() || config_epoch_ < 0) return;
+  if (load_state_.empty()) load_state_.assign(case_.loads.size(), kLoadIdle);
+  for (size_t k = 0; k < case_.loads.size(); k++) {
+    const CaseLoad& l = case_.loads[k];
+    int& state = load_state_[k];
+    if (state == kLoadIdle) {
+      if (k > 0 && load_state_[k - 1] < kLoadDone) return;
+      if (segment_base_[l.segment] < 0 || line_period_ < segment_base_[l.segment] + l.at) return;
+      state = kLoadWriting;
+      host_.front(load_script(static_cast<int>(k)));
+      return;
+    }
+    if (state == kLoadWriting) return;
+    if (state == kLoadWritten) {
+      if (l.commit_segment < 0 || segment_base_[l.commit_segment] < 0 ||
+          line_period_ < segment_base_[l.commit_segment] + l.commit_at) {
+        return;
+      }
+      state = kCommitQueued;
+      host_.front(commit_script(static_cast<int>(k)));
+      return;
+    }
+  }
+}
+
+// Writes into each group's shadow copy only the words in which it differs from the load's
+// tables, then the settings registers that change
+std::vector<Step> Harness::load_script(int k) {
+  const CaseLoad& l = case_.loads[k];
+  int source = k + 1;
+  std::vector<wtm::TableRecord> records;
+  for (int g = 0; g < 4; g++) {
+    int shadow = 1 - versions_[g];
+    std::map<uint32_t, uint64_t> have = group_words(copies_[g][shadow], g);
+    std::map<uint32_t, uint64_t> want = group_words(source, g);
+    auto baseline = [](uint32_t key) {
+      if ((key >> 16) != wtm::kTableMap) return uint64_t(0);
+      int word = static_cast<int>(key & 0x1F);
+      uint64_t data = 0;
+      for (int i = 0; i < 8; i++) data |= uint64_t(wtm::default_map_entry(static_cast<uint8_t>(8 * word + i))) << (8 * i);
+      return data;
+    };
+    std::set<uint32_t> keys;
+    for (auto& item : have) keys.insert(item.first);
+    for (auto& item : want) keys.insert(item.first);
+    for (uint32_t key : keys) {
+      uint64_t from = have.count(key) ? have[key] : baseline(key);
+      uint64_t to = want.count(key) ? want[key] : baseline(key);
+      if (from != to) records.push_back({static_cast<uint8_t>(key >> 16), static_cast<uint16_t>(key & 0xFFFF), to});
+    }
+    copies_[g][shadow] = source;
+  }
+  std::vector<Step> s = table_writes(records);
+  const wtm::Settings& want = l.config.settings;
+  for (int i = 0; i < wtm::kFilters; i++) {
+    uint64_t value = wtm::encode_filter(want.filter[i]);
+    if (value != wtm::encode_filter(settings_registers_.filter[i])) s.push_back(write_step(kRegFilter + 8 * i, value));
+  }
+  uint64_t caps = wtm::encode_caps(want.story_cap, want.second_cap);
+  if (caps != wtm::encode_caps(settings_registers_.story_cap, settings_registers_.second_cap)) {
+    s.push_back(write_step(kRegCaps, caps));
+  }
+  if (want.order_id_base != settings_registers_.order_id_base) s.push_back(write_step(kRegOrderId, want.order_id_base));
+  settings_registers_ = want;
+  size_t count = records.size();
+  s.push_back(call_step([this, k, count] {
+    load_state_[k] = kLoadWritten;
+    access_log_.push_back("load " + std::to_string(k + 1) + ": " + std::to_string(count) +
+                          " table writes issued by line period " + std::to_string(line_period_));
+    advance_loads();
+  }));
+  return s;
+}
+
+// The commit's window runs from just before its write is queued to the completion of the first
+// of back-to-back COMMIT_COUNT reads that shows it
+std::vector<Step> Harness::commit_script(int k) {
+  const CaseLoad& l = case_.loads[k];
+  int epoch_index = static_cast<int>(epochs_.size()) - 1;
+  auto before = std::make_shared<uint64_t>(0);
+  auto change_index = std::make_shared<size_t>(0);
+  std::vector<Step> s;
+  s.push_back(read_step(kRegCommitCount, [before](const Completion& c) { *before = c.data & 0xFFFFFFFF; }));
+  s.push_back(barrier_step());
+  s.push_back(call_step([this, k, epoch_index, change_index] {
+    const CaseLoad& load = case_.loads[k];
+    wtm::ConfigChange change;
+    change.from = line_period_ - epochs_[epoch_index].base_period;
+    change.to = std::numeric_limits<int64_t>::max() / 4;
+    for (int g = 0; g < 4; g++) {
+      if ((load.commit_bits >> (3 - g)) & 1) versions_[g] ^= 1;
+    }
+    auto active = [this](int g) -> const wtm::Config& {
+      static const wtm::Config empty;
+      int source = copies_[g][versions_[g]];
+      return source < 0 ? empty : sources_[source];
+    };
+    int image_source = copies_[0][versions_[0]];
+    change.config.keywords = active(0).keywords;
+    change.image = image_source < 0 ? wtm::Image() : source_images_[image_source];
+    change.config.map = active(1).map;
+    change.config.rules = active(2).rules;
+    change.config.templates = active(3).templates;
+    change.settings = (load.commit_bits >> 4) & 1;
+    if (change.settings) active_settings_ = settings_registers_;
+    change.config.settings = active_settings_;
+    *change_index = epochs_[epoch_index].input.changes.size();
+    epochs_[epoch_index].input.changes.push_back(change);
+    load_state_[k] = kCommitIssued;
+  }));
+  s.push_back(write_step(kRegCommit, l.commit_bits));
+  auto tries = std::make_shared<int>(0);
+  auto poll = std::make_shared<std::function<void()>>();
+  *poll = [this, k, epoch_index, before, change_index, tries, poll]() {
+    auto value = std::make_shared<uint64_t>(0);
+    std::vector<Step> t;
+    t.push_back(read_step(kRegCommitCount, [value](const Completion& c) { *value = c.data & 0xFFFFFFFF; }));
+    t.push_back(barrier_step());
+    t.push_back(call_step([this, k, epoch_index, before, change_index, tries, poll, value] {
+      if (*value <= *before) {
+        if (++*tries > 20000) {
+          report_.fail("commit of load " + std::to_string(k + 1) + " not counted after 20,000 reads");
+          return;
+        }
+        host_.front({call_step(*poll)});
+        return;
+      }
+      Epoch& e = epochs_[epoch_index];
+      wtm::ConfigChange& change = e.input.changes[*change_index];
+      change.to = line_period_ - e.base_period;
+      commits_counted_++;
+      access_log_.push_back("commit " + std::to_string(k + 1) + " applied in line cycles " +
+                            std::to_string(change.from) + " to " + std::to_string(change.to));
+      printf("RESULT %s commit %d window=%lld\n", case_.name.c_str(), k + 1,
+             static_cast<long long>(change.to - change.from + 1));
+      if (case_.loads[k].arm) {
+        host_.front(arm_script(k, epoch_index));
+      } else {
+        load_state_[k] = kLoadDone;
+      }
+    }));
+    host_.front(t);
+  };
+  s.push_back(call_step(*poll));
+  return s;
+}
+
+// ARM writes land in a window from their issue to the ARM reads that show every bit written
+std::vector<Step> Harness::arm_script(int k, int epoch_index) {
+  const std::array<uint64_t, 4> words = case_.loads[k].arm_words;
+  auto index = std::make_shared<size_t>(0);
+  std::vector<Step> s;
+  s.push_back(call_step([this, epoch_index, words, index] {
+    wtm::ArmWrite write;
+    write.from = line_period_ - epochs_[epoch_index].base_period;
+    write.to = std::numeric_limits<int64_t>::max() / 4;
+    write.words = words;
+    *index = epochs_[epoch_index].input.arm_writes.size();
+    epochs_[epoch_index].input.arm_writes.push_back(write);
+  }));
+  for (int w = 0; w < 4; w++) {
+    if (words[w]) s.push_back(write_step(kRegArm + 8 * w, words[w]));
+  }
+  auto tries = std::make_shared<int>(0);
+  auto poll = std::make_shared<std::function<void()>>();
+  *poll = [this, k, epoch_index, words, index, tries, poll]() {
+    auto seen = std::make_shared<std::array<uint64_t, 4>>();
+    std::vector<Step> t;
+    for (int w = 0; w < 4; w++) {
+      if (words[w]) t.push_back(read_step(kRegArm + 8 * w, [seen, w](const Completion& c) { (*seen)[w] = c.data; }));
+    }
+    t.push_back(barrier_step());
+    t.push_back(call_step([this, k, epoch_index, words, index, tries, poll, seen] {
+      bool all = true;
+      for (int w = 0; w < 4; w++) all &= ((*seen)[w] & words[w]) == words[w];
+      if (!all) {
+        if (++*tries > 20000) {
+          report_.fail("ARM write of a load not seen in ARM after 20,000 reads");
+          return;
+        }
+        host_.front({call_step(*poll)});
+        return;
+      }
+      Epoch& e = epochs_[epoch_index];
+      wtm::ArmWrite& write = e.input.arm_writes[*index];
+      write.to = line_period_ - e.base_period;
+      load_state_[k] = kLoadDone;
+      access_log_.push_back("ARM write landed in line cycles " + std::to_string(write.from) + " to " +
+                            std::to_string(write.to));
+    }));
+    host_.front(t);
+  };
+  s.push_back(call_step(*poll));
   return s;
 }
 
@@ -1169,6 +1428,10 @@ void Harness::finish() {
     }
   }
   check_expectations(case_, epochs_, kill_period_, counters_, time_, reloads_done_, &report_);
+  if (commits_counted_ != static_cast<int>(case_.loads.size())) {
+    report_.fail("commits of loads counted " + std::to_string(commits_counted_) + " of " +
+                 std::to_string(case_.loads.size()));
+  }
 
   // sequences never fire twice: one story number per (feed, sequence) among order events, unless
   // the model lets a reverted sequence win again from a gap fill
@@ -1198,6 +1461,18 @@ int Harness::run() {
   if (!error.empty()) {
     printf("FAIL %s: image builder rejects the keyword set: %s\n", case_.name.c_str(), error.c_str());
     return 1;
+  }
+  sources_.push_back(case_.config);
+  source_images_.push_back(image_);
+  for (size_t k = 0; k < case_.loads.size(); k++) {
+    sources_.push_back(case_.loads[k].config);
+    source_images_.emplace_back();
+    error = wtm::build_image(case_.loads[k].config.keywords, &source_images_.back());
+    if (!error.empty()) {
+      printf("FAIL %s: image builder rejects the keyword set of load %zu: %s\n", case_.name.c_str(), k + 1,
+             error.c_str());
+      return 1;
+    }
   }
   // The reset pins fall after the first evaluation, so the asynchronous resets see an edge and
   // clear the random initial state before any clock edge.
