@@ -1049,6 +1049,125 @@ def case_uc4_reload():
     return case
 
 
+def case_uc4_image():
+    case = Case("uc4_image", 94, "Image A, image B committed while long stories of A are in flight on both lines, then "
+                                 "image A again with a third template version and a new order ID base.")
+    standard_filters(case)
+    rng = case.rng
+    words = {1: "alpha", 2: "bravo", 3: "delta", 4: "echo", 10: "kilo", 11: "lima", 20: "oscar", 21: "papa"}
+    only_a, only_b = (10, 11), (20, 21)
+    for kid in (1, 2, 3, 4, 10, 11):
+        add_keyword(case, kid, words[kid])
+    # rules by bank: (required, excluded, at_end, rearm) for A and B, None when disabled
+    bank_a = {1: ([1], [], False, False), 2: ([2], [], False, True), 3: ([3], [], False, False),
+              4: ([4], [], False, True), 5: ([10], [], False, True), 6: ([20], [], False, True),
+              7: ([4], [21], True, True), 8: ([11], [], False, True)}
+    bank_b = dict(bank_a)
+    bank_b.update({1: ([1], [], False, True), 2: ([2], [], False, False), 3: None, 8: ([21], [], False, True)})
+    tags = {"A": 0xA0, "B": 0xB0, "C": 0xC0}
+
+    def rule_line(load, rid, spec):
+        if spec is None:
+            return "load_rule %d %d 0 0 0 -1 -1 -1 -1 -1 -1 0 %d" % (load, rid, rid)
+        req, exc, at_end, rearm = spec
+        refs = (req + [-1] * 4)[:4] + (exc + [-1] * 2)[:2]
+        return "load_rule %d %d 1 %d %d %s %x %d" % (load, rid, int(at_end), int(rearm), " ".join(map(str, refs)),
+                                                    (1 << 64) - 1, rid)
+
+    def template_data(rid, tag):
+        data = bytearray(rng.getrandbits(8) for _ in range(128))
+        data[16], data[25] = rid, tag
+        return bytes(data)
+
+    def template_line(load, rid, tag):
+        return "load_template %d %d 40 17 8 0 %s" % (load, rid, template_data(rid, tag)[:40].hex())
+
+    def symbols(kid):
+        return ",".join(str(s) for s in fold(words[kid].encode(), default_map()))
+
+    # template byte 25 marks the version, so the orders show which tables a story used
+    for rid, spec in bank_a.items():
+        add_rule(case, rid, spec[0], spec[1], spec[2], spec[3], length=40)
+        case.templates[rid]["data"] = template_data(rid, tags["A"])
+    case.arm = [(1 << 1) | (1 << 3), 0, 0, 0]     # one-shot rules 1 and 3 armed, not rule 2
+
+    # traffic: line 0 carries feed 1, line 1 feed 2, both back to back with 930-byte frames, so a
+    # header is decided every 121 cycles on each line and 110 cycles in between hold none
+    def story(line, feed, texts, ends):
+        seq, sid = case.next_story(feed)
+        data = frame(message(feed, 5, seq, sid, headline_with(case, texts, ends), after=600), GROUPS[feed])
+        return sid, data
+
+    flush_frames(case)
+    at = [400, 403]
+    plan = []               # (phase, story ID, index) of every story
+    commits = []
+    texts = {"A": ["echo", "alpha", "bravo", "delta", "kilo", "oscar"],
+             "B": ["echo", "alpha", "bravo", "oscar", "kilo", "papa"],
+             "C": ["echo", "alpha", "bravo", "delta", "lima", "oscar"]}
+    ends = [30, 60, 90, 120, 236, 250]
+    phase = "A"
+    for i in range(44):
+        for line, feed in ((0, 1), (1, 2)):
+            chosen, places = texts["C" if phase == "D" else phase], ends
+            if i % 3 == 1:
+                chosen, places = chosen[:1] + chosen[4:], ends[:1] + ends[4:]
+            sid, data = story(line, feed, chosen, places)
+            start = case.add(line, data, start=at[line])
+            at[line] = case.next_free[line]
+            plan.append((phase, sid, i))
+        # commits 1 and 2 come just after the headers of stories 12 and 26 (line 0 at frame beat 9,
+        # line 1 three cycles later), which straddle them on both lines
+        if i in (12, 26):
+            commits.append(start + 11 + 3)
+            phase = "B" if i == 12 else "C"
+        if i == 35:
+            # commit 3 changes only the settings, in a gap without headers or orders
+            commits.append(max(at) + 1500)
+            at = [commits[-1] + 800, commits[-1] + 803]
+            phase = "D"
+
+    # load 1: image B, bank B, template version B
+    case.extra.append("load 1 0 200")
+    for kid in only_a:
+        case.extra.append("load_keyword 1 %d none" % kid)
+    for kid in only_b:
+        case.extra.append("load_keyword 1 %d %s" % (kid, symbols(kid)))
+    for rid, spec in bank_b.items():
+        case.extra.append(rule_line(1, rid, spec))
+        case.extra.append(template_line(1, rid, tags["B"]))
+    case.extra.append("load_arm 1 4 0 0 0")                      # rule 2, one-shot in bank B
+    case.extra.append("commit 1 0 %d f" % commits[0])
+    # load 2, written while stories of A still hold the shadow copies: image A and bank A again,
+    # a third template version
+    case.extra.append("load 2 0 %d" % commits[0])
+    for kid in only_a:
+        case.extra.append("load_keyword 2 %d %s" % (kid, symbols(kid)))
+    for kid in only_b:
+        case.extra.append("load_keyword 2 %d none" % kid)
+    for rid, spec in bank_a.items():
+        case.extra.append(rule_line(2, rid, spec))
+        case.extra.append(template_line(2, rid, tags["C"]))
+    case.extra.append("load_arm 2 8 0 0 0")                      # rule 3, one-shot in bank A again
+    case.extra.append("commit 2 0 %d f" % commits[1])
+    # load 3: a new ORDER_ID and a per-story cap of 2, settings only
+    case.extra.append("load 3 0 %d" % commits[1])
+    case.extra.append("load_order_id 3 6000000000000000")
+    case.extra.append("load_caps 3 2 65535")
+    case.extra.append("commit 3 0 %d 10" % commits[2])
+
+    # which tables each story used, read from its orders: the template mark, and for the stories
+    # that straddle commits 1 and 2 the rules, which show the keywords the image found
+    for phase, sid, i in plan:
+        expect(case, "version", sid, "%x" % tags["C" if phase == "D" else phase])
+        if i == 12:
+            expect(case, "rules", sid, 4, 2, 5, 7)
+        if i == 26:
+            expect(case, "rules", sid, 4, 1, 6, 8)
+    case.extra.append("drain 3000")
+    return case
+
+
 def main():
     parser = argparse.ArgumentParser(description="Writes the pcap and case files of the top-level tests.")
     parser.add_argument("cases", nargs="*", help="case names, all when empty")
@@ -1073,6 +1192,7 @@ def main():
         "uc3_kill_reg": case_uc3_kill_register,
         "uc6_exact": case_uc6_exact,
         "uc4_reload": case_uc4_reload,
+        "uc4_image": case_uc4_image,
     }
     for name in args.cases or makers:
         makers[name]().write()
