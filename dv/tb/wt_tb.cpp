@@ -838,13 +838,14 @@ void Harness::advance_loads() {
   }
 }
 
-// Writes into each group's shadow copy only the words in which it differs from the load's
-// tables, then the settings registers that change
+// Writes into the shadow copy of each group that the load's commit flips only the words in
+// which it differs from the load's tables, then the settings registers that change
 std::vector<Step> Harness::load_script(int k) {
   const CaseLoad& l = case_.loads[k];
   int source = k + 1;
   std::vector<wtm::TableRecord> records;
   for (int g = 0; g < 4; g++) {
+    if (!((l.commit_bits >> (3 - g)) & 1)) continue;
     int shadow = 1 - versions_[g];
     std::map<uint32_t, uint64_t> have = group_words(copies_[g][shadow], g);
     std::map<uint32_t, uint64_t> want = group_words(source, g);

@@ -1051,7 +1051,8 @@ def case_uc4_reload():
 
 def case_uc4_image():
     case = Case("uc4_image", 94, "Image A, image B committed while long stories of A are in flight on both lines, then "
-                                 "image A again with a third template version and a new order ID base.")
+                                 "image A again with a third template version, settings, and a commit behind writes "
+                                 "that wait for the copies in use.")
     standard_filters(case)
     rng = case.rng
     words = {1: "alpha", 2: "bravo", 3: "delta", 4: "echo", 10: "kilo", 11: "lima", 20: "oscar", 21: "papa"}
@@ -1064,7 +1065,7 @@ def case_uc4_image():
               7: ([4], [21], True, True), 8: ([11], [], False, True)}
     bank_b = dict(bank_a)
     bank_b.update({1: ([1], [], False, True), 2: ([2], [], False, False), 3: None, 8: ([21], [], False, True)})
-    tags = {"A": 0xA0, "B": 0xB0, "C": 0xC0}
+    tags = {"A": 0xA0, "B": 0xB0, "C": 0xC0, "D": 0xC0, "E": 0xC0, "F": 0xD0}
 
     def rule_line(load, rid, spec):
         if spec is None:
@@ -1107,9 +1108,9 @@ def case_uc4_image():
              "C": ["echo", "alpha", "bravo", "delta", "lima", "oscar"]}
     ends = [30, 60, 90, 120, 236, 250]
     phase = "A"
-    for i in range(44):
+    for i in range(56):
         for line, feed in ((0, 1), (1, 2)):
-            chosen, places = texts["C" if phase == "D" else phase], ends
+            chosen, places = texts["C" if phase in "DE" else "B" if phase == "F" else phase], ends
             if i % 3 == 1:
                 chosen, places = chosen[:1] + chosen[4:], ends[:1] + ends[4:]
             sid, data = story(line, feed, chosen, places)
@@ -1126,6 +1127,14 @@ def case_uc4_image():
             commits.append(max(at) + 1500)
             at = [commits[-1] + 800, commits[-1] + 803]
             phase = "D"
+        if i == 43:
+            phase = "E"
+        if i == 49:
+            # commit 4 after the headers of stories 49, then a gap: load 5 writes the copies those
+            # stories still use, so its commit waits behind the writes
+            commits.append(start + 11 + 3)
+            at = [commits[-1] + 1200, commits[-1] + 1203]
+            phase = "F"
 
     # load 1: image B, bank B, template version B
     case.extra.append("load 1 0 200")
@@ -1153,17 +1162,37 @@ def case_uc4_image():
     # load 3: a new ORDER_ID and a per-story cap of 2, settings only
     case.extra.append("load 3 0 %d" % commits[1])
     case.extra.append("load_order_id 3 6000000000000000")
-    case.extra.append("load_caps 3 2 65535")
+    case.extra.append("load_caps 3 3 65535")
     case.extra.append("commit 3 0 %d 10" % commits[2])
+    # load 4: image B, bank B and template version B again
+    case.extra.append("load 4 0 %d" % commits[2])
+    for kid in only_a:
+        case.extra.append("load_keyword 4 %d none" % kid)
+    for kid in only_b:
+        case.extra.append("load_keyword 4 %d %s" % (kid, symbols(kid)))
+    for rid, spec in bank_b.items():
+        case.extra.append(rule_line(4, rid, spec))
+        case.extra.append(template_line(4, rid, tags["B"]))
+    case.extra.append("commit 4 0 %d f" % commits[3])
+    # load 5, a fourth template version alone, written with its commit right behind while the
+    # stories of commit 4 still hold the shadow copy, so the commit lands well after its issue
+    case.extra.append("load 5 0 %d" % commits[3])
+    for rid in bank_b:
+        case.extra.append(template_line(5, rid, tags["F"]))
+    case.extra.append("commit 5 0 %d 1" % commits[3])
 
     # which tables each story used, read from its orders: the template mark, and for the stories
     # that straddle commits 1 and 2 the rules, which show the keywords the image found
     for phase, sid, i in plan:
-        expect(case, "version", sid, "%x" % tags["C" if phase == "D" else phase])
+        expect(case, "version", sid, "%x" % tags[phase])
         if i == 12:
             expect(case, "rules", sid, 4, 2, 5, 7)
         if i == 26:
             expect(case, "rules", sid, 4, 1, 6, 8)
+        if i == 49:
+            expect(case, "rules", sid, 4, 8, 7)       # capped at three orders
+        if i == 50:
+            expect(case, "rules", sid, 4, 1, 6)
     case.extra.append("drain 3000")
     return case
 
