@@ -1463,6 +1463,11 @@ int Harness::run() {
     printf("FAIL %s: image builder rejects the keyword set: %s\n", case_.name.c_str(), error.c_str());
     return 1;
   }
+  // a reload writes the case's tables over copies it takes to be cleared or to hold them already
+  if (!case_.loads.empty() && !case_.reloads.empty()) {
+    printf("FAIL %s: a case cannot have both reload and load lines\n", case_.name.c_str());
+    return 1;
+  }
   sources_.push_back(case_.config);
   source_images_.push_back(image_);
   for (size_t k = 0; k < case_.loads.size(); k++) {
