@@ -803,6 +803,75 @@ static void test_window_example() {
         "placement run 164 to 179");
 }
 
+// A commit of other tables within the epoch: every story keeps the tables latched at its header
+static void test_commits() {
+  Setup s;
+  s.keyword(1, "gold", 16);
+  ConfigChange change;
+  change.from = 300;
+  change.to = 310;
+  change.config = s.input.config;
+  Config& next = change.config;
+  next.keywords[1].clear();
+  next.keywords[2] = text_symbols("silver");
+  for (int j : {2, 3}) {
+    Rule& rule = next.rules[j];
+    rule.enable = true;
+    rule.rearm = j == 2;
+    rule.required[0] = {true, 2};
+    rule.category_mask = ~0ull;
+    rule.template_index = 1;
+  }
+  Template& t = next.templates[1];
+  for (int i = 0; i < kTemplateBytes; i++) t.data[i] = static_cast<uint8_t>(0xA0 + i);
+  t.desc.order_id_en = true;
+  t.desc.order_id_offset = 0;
+  change.settings = true;
+  next.settings.order_id_base = 0x900;
+  CHECK(build_image(next.keywords, &change.image).empty(), "image of the change");
+  s.input.changes.push_back(change);
+  s.input.arm_writes.push_back({500, 520, {uint64_t(1) << 3, 0, 0, 0}});
+
+  // story 0 decided before the window sees only the old keyword, with the old template
+  MessageSpec m;
+  m.headline = "gold then silver, a long headline that runs on past the commit";
+  play(s.input.rx[0], build_frame(m), 200);
+  // stories 1 to 3 after it, the last two after the ARM write
+  const char* texts[] = {"gold and silver", "silver again", "silver once more"};
+  for (int k = 0; k < 3; k++) {
+    MessageSpec n = m;
+    n.seq = 1001 + k;
+    n.headline = texts[k];
+    play(s.input.rx[0], build_frame(n), 400 + 200 * k);
+  }
+  ModelOutput out = s.run();
+  CHECK(out.stories.size() == 4, "stories %zu", out.stories.size());
+  if (out.stories.size() != 4) return;
+  CHECK(out.stories[0].version == 0 && out.stories[1].version == 1 && out.stories[3].version == 1, "versions");
+  std::vector<std::pair<int, int>> fired;  // story, rule
+  for (const OrderInfo& o : out.orders) {
+    fired.push_back({o.story, o.rule});
+    if (o.bytes.size() < 8) continue;
+    if (o.story == 0) CHECK(o.bytes[0] == 1 && o.bytes[7] == 8, "old template for story 0");
+    uint64_t id = 0;
+    for (int i = 0; i < 8; i++) id = (id << 8) | o.bytes[i];
+    if (o.story == 1) CHECK(id == 0x900, "order ID restarts at the commit: %llx", static_cast<unsigned long long>(id));
+    if (o.story > 0) CHECK(o.bytes[8] == 0xA8, "new template for story %d", o.story);
+  }
+  std::vector<std::pair<int, int>> want = {{0, 1}, {1, 2}, {2, 2}, {2, 3}, {3, 2}};
+  CHECK(fired == want, "fires by story and rule, %zu orders", fired.size());
+
+  // a header inside the window cannot be predicted and fails
+  Setup u;
+  u.keyword(1, "gold", 16);
+  u.input.changes.push_back(s.input.changes[0]);
+  play(u.input.rx[0], build_frame(m), 295);
+  CHECK(build_image(u.input.config.keywords, &u.input.image).empty(), "image");
+  ModelOutput bad = run_model(u.input);
+  CHECK(bad.errors.size() == 1 && bad.errors[0].find("inside the window of commit 1") != std::string::npos,
+        "header inside a commit window");
+}
+
 int main() {
   test_spec_examples();
   test_image_random();
@@ -817,6 +886,7 @@ int main() {
   test_held_cut();
   test_second_cap();
   test_window_example();
+  test_commits();
   if (failures) {
     printf("FAIL model_selftest: %d checks failed\n", failures);
     return 1;
