@@ -1159,7 +1159,7 @@ def case_uc4_image():
         case.extra.append(template_line(2, rid, tags["C"]))
     case.extra.append("load_arm 2 8 0 0 0")                      # rule 3, one-shot in bank A again
     case.extra.append("commit 2 0 %d f" % commits[1])
-    # load 3: a new ORDER_ID and a per-story cap of 2, settings only
+    # load 3: a new ORDER_ID and a per-story cap of 3, settings only
     case.extra.append("load 3 0 %d" % commits[1])
     case.extra.append("load_order_id 3 6000000000000000")
     case.extra.append("load_caps 3 3 65535")
