@@ -561,9 +561,9 @@ std::vector<RegWrite> DmaHost::start() {
 }
 
 // Table records and a commit record in H2C0 buffers, then the doorbell.
-std::vector<RegWrite> DmaHost::load(const std::vector<std::array<uint64_t, 3>>& records) {
+std::vector<RegWrite> DmaHost::load(const std::vector<std::array<uint64_t, 3>>& records, uint8_t commit_bits) {
   std::vector<std::array<uint64_t, 3>> all = records;
-  all.push_back({15, 0, 0x1f});
+  all.push_back({15, 0, commit_bits});
   size_t per_buffer = kLoadBuffer / kRecordBytes;
   for (size_t first = 0; first < all.size(); first += per_buffer) {
     size_t n = std::min(per_buffer, all.size() - first);

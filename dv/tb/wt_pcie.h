@@ -228,7 +228,8 @@ class DmaHost {
   void tick();
 
   std::vector<RegWrite> start();
-  std::vector<RegWrite> load(const std::vector<std::array<uint64_t, 3>>& records);
+  // table-write records (table, address, data) and a commit record with these bits
+  std::vector<RegWrite> load(const std::vector<std::array<uint64_t, 3>>& records, uint8_t commit_bits = 0x1F);
   std::vector<RegWrite> refill();
   std::vector<RegWrite> close_buffers();
   struct Event {

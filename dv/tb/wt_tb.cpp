@@ -254,6 +254,7 @@ class Harness {
   wtm::Settings settings_registers_;
   wtm::Settings active_settings_;
   std::vector<int> load_state_;
+  std::vector<std::vector<std::array<uint64_t, 3>>> load_records_;  // kept for H2C0 with the commit
   int commits_counted_ = 0;               // commits of loads seen by COMMIT_COUNT
   void advance_loads();
   std::map<uint32_t, uint64_t> group_words(int source, int group) const;
@@ -814,7 +815,10 @@ std::map<uint32_t, uint64_t> Harness::group_words(int source, int group) const {
 // window are never queued behind another load's writes, which would widen it.
 void Harness::advance_loads() {
   if (case_.loads.empty() || !line_ready() || !host_ready() || config_epoch_ < 0) return;
-  if (load_state_.empty()) load_state_.assign(case_.loads.size(), kLoadIdle);
+  if (load_state_.empty()) {
+    load_state_.assign(case_.loads.size(), kLoadIdle);
+    load_records_.resize(case_.loads.size());
+  }
   for (size_t k = 0; k < case_.loads.size(); k++) {
     const CaseLoad& l = case_.loads[k];
     int& state = load_state_[k];
@@ -866,7 +870,14 @@ std::vector<Step> Harness::load_script(int k) {
     }
     copies_[g][shadow] = source;
   }
-  std::vector<Step> s = table_writes(records);
+
+  // USE CASE 5 HOOK: with tables over H2C0 the records go with the commit record
+  std::vector<Step> s;
+  if (dma_ && dma_->tables) {
+    for (const wtm::TableRecord& r : records) load_records_[k].push_back({uint64_t(r.table), uint64_t(r.addr), r.data});
+  } else {
+    s = table_writes(records);
+  }
   const wtm::Settings& want = l.config.settings;
   for (int i = 0; i < wtm::kFilters; i++) {
     uint64_t value = wtm::encode_filter(want.filter[i]);
@@ -888,8 +899,9 @@ std::vector<Step> Harness::load_script(int k) {
   return s;
 }
 
-// The commit's window runs from just before its write is queued to the completion of the first
-// of back-to-back COMMIT_COUNT reads that shows it
+// The commit's window runs from just before its write (or the H2C0 doorbell of the records and the
+// commit record) is queued to the completion of the first of back-to-back COMMIT_COUNT reads that
+// shows it
 std::vector<Step> Harness::commit_script(int k) {
   const CaseLoad& l = case_.loads[k];
   int epoch_index = static_cast<int>(epochs_.size()) - 1;
@@ -924,7 +936,17 @@ std::vector<Step> Harness::commit_script(int k) {
     epochs_[epoch_index].input.changes.push_back(change);
     load_state_[k] = kCommitIssued;
   }));
-  s.push_back(write_step(kRegCommit, l.commit_bits));
+  if (dma_ && dma_->tables) {
+    s.push_back(call_step([this, k] {
+      std::vector<Step> t;
+      for (const RegWrite& w : dma_->load(load_records_[k], case_.loads[k].commit_bits)) {
+        t.push_back(write_step(w.addr, w.data));
+      }
+      host_.front(t);
+    }));
+  } else {
+    s.push_back(write_step(kRegCommit, l.commit_bits));
+  }
   auto tries = std::make_shared<int>(0);
   auto poll = std::make_shared<std::function<void()>>();
   *poll = [this, k, epoch_index, before, change_index, tries, poll]() {

@@ -1049,10 +1049,13 @@ def case_uc4_reload():
     return case
 
 
-def case_uc4_image():
-    case = Case("uc4_image", 94, "Image A, image B committed while long stories of A are in flight on both lines, then "
-                                 "image A again with a third template version, settings, and a commit behind writes "
-                                 "that wait for the copies in use.")
+def case_uc4_image(name="uc4_image", seed=94, dma=None):
+    """With dma the loads and their commit records go over H2C0, whose read latency makes a
+    commit's window up to 1,800 cycles long, so every commit gets a gap of 2,500 cycles without
+    headers, and commits 4 and 5 together one of 5,000."""
+    case = Case(name, seed, "Image A, image B committed while long stories of A are in flight on both lines, then "
+                            "image A again with a third template version, settings, and a commit behind writes "
+                            "that wait for the copies in use." + (" Tables over H2C0." if dma else ""))
     standard_filters(case)
     rng = case.rng
     words = {1: "alpha", 2: "bravo", 3: "delta", 4: "echo", 10: "kilo", 11: "lima", 20: "oscar", 21: "papa"}
@@ -1122,10 +1125,12 @@ def case_uc4_image():
         if i in (12, 26):
             commits.append(start + 11 + 3)
             phase = "B" if i == 12 else "C"
+            if dma:
+                at = [commits[-1] + 2500, commits[-1] + 2503]
         if i == 35:
             # commit 3 changes only the settings, in a gap without headers or orders
             commits.append(max(at) + 1500)
-            at = [commits[-1] + 800, commits[-1] + 803]
+            at = [commits[-1] + (2500 if dma else 800), commits[-1] + (2503 if dma else 803)]
             phase = "D"
         if i == 43:
             phase = "E"
@@ -1133,7 +1138,7 @@ def case_uc4_image():
             # commit 4 after the headers of stories 49, then a gap: load 5 writes the copies those
             # stories still use, so its commit waits behind the writes
             commits.append(start + 11 + 3)
-            at = [commits[-1] + 1200, commits[-1] + 1203]
+            at = [commits[-1] + (5000 if dma else 1200), commits[-1] + (5003 if dma else 1203)]
             phase = "F"
 
     # load 1: image B, bank B, template version B
@@ -1194,6 +1199,8 @@ def case_uc4_image():
         if i == 50:
             expect(case, "rules", sid, 4, 1, 6)
     case.extra.append("drain 3000")
+    if dma:
+        case.extra.append("dma " + dma)
     return case
 
 
@@ -1222,6 +1229,7 @@ def main():
         "uc6_exact": case_uc6_exact,
         "uc4_reload": case_uc4_reload,
         "uc4_image": case_uc4_image,
+        "uc5_image": lambda: case_uc4_image("uc5_image", 95, "tables events reorder split jitter 200"),
     }
     for name in args.cases or makers:
         makers[name]().write()
