@@ -4,6 +4,7 @@
 
 #include <cstdio>
 #include <fstream>
+#include <set>
 #include <sstream>
 
 namespace wtb {
@@ -77,6 +78,9 @@ bool load_case(const std::string& path, Case* c, std::string* error) {
       load = &c->loads[k - 1];
       target = &load->config;
       word = word.substr(5);
+      static const std::set<std::string> changes = {"keyword", "map",      "rule", "template", "filter",
+                                                    "filter_off", "caps", "order_id", "arm"};
+      if (!changes.count(word)) return fail("a load cannot change " + word);
     }
     if (word == "case") {
       line >> c->name;
@@ -227,7 +231,6 @@ bool load_case(const std::string& path, Case* c, std::string* error) {
       line >> k >> next.segment >> next.at;
       if (k != c->loads.size() + 1) return fail("loads must be numbered 1, 2 and so on");
       next.config = c->loads.empty() ? c->config : c->loads.back().config;
-      next.arm = false;
       c->loads.push_back(next);
     } else if (word == "commit") {
       size_t k = 0;

@@ -1490,6 +1490,13 @@ int Harness::run() {
     printf("FAIL %s: a case cannot have both reload and load lines\n", case_.name.c_str());
     return 1;
   }
+  for (const CaseLoad& l : case_.loads) {
+    if (l.segment >= case_.segments || l.commit_segment < 0 || l.commit_segment >= case_.segments) {
+      printf("FAIL %s: a load or its commit names no segment of the case, or the commit is missing\n",
+             case_.name.c_str());
+      return 1;
+    }
+  }
   sources_.push_back(case_.config);
   source_images_.push_back(image_);
   for (size_t k = 0; k < case_.loads.size(); k++) {
