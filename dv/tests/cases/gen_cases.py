@@ -1058,14 +1058,20 @@ def case_uc4_image(name="uc4_image", seed=94, dma=None):
                             "that wait for the copies in use." + (" Tables over H2C0." if dma else ""))
     standard_filters(case)
     rng = case.rng
-    words = {1: "alpha", 2: "bravo", 3: "delta", 4: "echo", 10: "kilo", 11: "lima", 20: "oscar", 21: "papa"}
+    words = {1: "alpha", 2: "bravo", 3: "delta", 4: "echo", 5: "zulu", 10: "kilo", 11: "lima", 20: "oscar",
+             21: "papa"}
     only_a, only_b = (10, 11), (20, 21)
-    for kid in (1, 2, 3, 4, 10, 11):
+    for kid in (1, 2, 3, 4, 5, 10, 11):
         add_keyword(case, kid, words[kid])
     # rules by bank: (required, excluded, at_end, rearm) for A and B, None when disabled
     bank_a = {1: ([1], [], False, False), 2: ([2], [], False, True), 3: ([3], [], False, False),
               4: ([4], [], False, True), 5: ([10], [], False, True), 6: ([20], [], False, True),
               7: ([4], [21], True, True), 8: ([11], [], False, True)}
+    # "zulu" ends only the stories that straddle a commit with seven 128-byte orders, so the first
+    # orders of the stories after the commit cut them and they are replayed
+    long_rules = range(9, 16)
+    for rid in long_rules:
+        bank_a[rid] = ([5], [], True, True)
     bank_b = dict(bank_a)
     bank_b.update({1: ([1], [], False, True), 2: ([2], [], False, False), 3: None, 8: ([21], [], False, True)})
     tags = {"A": 0xA0, "B": 0xB0, "C": 0xC0, "D": 0xC0, "E": 0xC0, "F": 0xD0}
@@ -1078,20 +1084,26 @@ def case_uc4_image(name="uc4_image", seed=94, dma=None):
         return "load_rule %d %d 1 %d %d %s %x %d" % (load, rid, int(at_end), int(rearm), " ".join(map(str, refs)),
                                                     (1 << 64) - 1, rid)
 
+    made = {}
+
     def template_data(rid, tag):
-        data = bytearray(rng.getrandbits(8) for _ in range(128))
-        data[16], data[25] = rid, tag
-        return bytes(data)
+        """The same bytes for every load of one template version."""
+        if (rid, tag) not in made:
+            data = bytearray(rng.getrandbits(8) for _ in range(128))
+            data[16], data[25] = rid, tag
+            made[rid, tag] = bytes(data)
+        return made[rid, tag]
 
     def template_line(load, rid, tag):
-        return "load_template %d %d 40 17 8 0 %s" % (load, rid, template_data(rid, tag)[:40].hex())
+        length = 128 if rid in long_rules else 40
+        return "load_template %d %d %d 17 8 0 %s" % (load, rid, length, template_data(rid, tag)[:length].hex())
 
     def symbols(kid):
         return ",".join(str(s) for s in fold(words[kid].encode(), default_map()))
 
     # template byte 25 marks the version, so the orders show which tables a story used
     for rid, spec in bank_a.items():
-        add_rule(case, rid, spec[0], spec[1], spec[2], spec[3], length=40)
+        add_rule(case, rid, spec[0], spec[1], spec[2], spec[3], length=128 if rid in long_rules else 40)
         case.templates[rid]["data"] = template_data(rid, tags["A"])
     case.arm = [(1 << 1) | (1 << 3), 0, 0, 0]     # one-shot rules 1 and 3 armed, not rule 2
 
@@ -1116,6 +1128,8 @@ def case_uc4_image(name="uc4_image", seed=94, dma=None):
             chosen, places = texts["C" if phase in "DE" else "B" if phase == "F" else phase], ends
             if i % 3 == 1:
                 chosen, places = chosen[:1] + chosen[4:], ends[:1] + ends[4:]
+            if i in (12, 26, 49):
+                chosen, places = chosen + ["zulu"], places + [200]
             sid, data = story(line, feed, chosen, places)
             start = case.add(line, data, start=at[line])
             at[line] = case.next_free[line]
@@ -1179,11 +1193,12 @@ def case_uc4_image(name="uc4_image", seed=94, dma=None):
         case.extra.append(rule_line(4, rid, spec))
         case.extra.append(template_line(4, rid, tags["B"]))
     case.extra.append("commit 4 0 %d f" % commits[3])
-    # load 5, a fourth template version alone, written with its commit right behind while the
+    # load 5, a fourth version of the short templates alone (the long ones as the shadow copy
+    # already holds them, so the load is short), written with its commit right behind while the
     # stories of commit 4 still hold the shadow copy, so the commit lands well after its issue
     case.extra.append("load 5 0 %d" % commits[3])
     for rid in bank_b:
-        case.extra.append(template_line(5, rid, tags["F"]))
+        case.extra.append(template_line(5, rid, tags["C" if rid in long_rules else "F"]))
     case.extra.append("commit 5 0 %d 1" % commits[3])
 
     # which tables each story used, read from its orders: the template mark, and for the stories
@@ -1191,9 +1206,9 @@ def case_uc4_image(name="uc4_image", seed=94, dma=None):
     for phase, sid, i in plan:
         expect(case, "version", sid, "%x" % tags[phase])
         if i == 12:
-            expect(case, "rules", sid, 4, 2, 5, 7)
+            expect(case, "rules", sid, 4, 2, 5, 7, *long_rules)
         if i == 26:
-            expect(case, "rules", sid, 4, 1, 6, 8)
+            expect(case, "rules", sid, 4, 1, 6, 8, *long_rules)
         if i == 49:
             expect(case, "rules", sid, 4, 8, 7)       # capped at three orders
         if i == 50:
