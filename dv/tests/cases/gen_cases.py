@@ -1101,6 +1101,13 @@ def case_uc4_image(name="uc4_image", seed=94, dma=None):
     def symbols(kid):
         return ",".join(str(s) for s in fold(words[kid].encode(), default_map()))
 
+    def map_line(load, entries):
+        return "load_map %d 1 %s" % (load, "".join("%02x" % ((a << 6) | s) for a, s in entries))
+
+    # map B of feed 1 folds "z" to "o", so "zulu" is no keyword on line 0 under it
+    map_b = default_map()
+    map_b[ord("z")] = (EMIT, ord("o") - 0x60)
+
     # template byte 25 marks the version, so the orders show which tables a story used
     for rid, spec in bank_a.items():
         add_rule(case, rid, spec[0], spec[1], spec[2], spec[3], length=128 if rid in long_rules else 40)
@@ -1116,7 +1123,7 @@ def case_uc4_image(name="uc4_image", seed=94, dma=None):
 
     flush_frames(case)
     at = [400, 403]
-    plan = []               # (phase, story ID, index) of every story
+    plan = []               # (phase, story ID, index, line) of every story
     commits = []
     texts = {"A": ["echo", "alpha", "bravo", "delta", "kilo", "oscar"],
              "B": ["echo", "alpha", "bravo", "oscar", "kilo", "papa"],
@@ -1133,7 +1140,7 @@ def case_uc4_image(name="uc4_image", seed=94, dma=None):
             sid, data = story(line, feed, chosen, places)
             start = case.add(line, data, start=at[line])
             at[line] = case.next_free[line]
-            plan.append((phase, sid, i))
+            plan.append((phase, sid, i, line))
         # commits 1 and 2 come just after the headers of stories 12 and 26 (line 0 at frame beat 9,
         # line 1 three cycles later), which straddle them on both lines
         if i in (12, 26):
@@ -1164,6 +1171,7 @@ def case_uc4_image(name="uc4_image", seed=94, dma=None):
     for rid, spec in bank_b.items():
         case.extra.append(rule_line(1, rid, spec))
         case.extra.append(template_line(1, rid, tags["B"]))
+    case.extra.append(map_line(1, map_b))
     case.extra.append("load_arm 1 4 0 0 0")                      # rule 2, one-shot in bank B
     case.extra.append("commit 1 0 %d f" % commits[0])
     # load 2, written while stories of A still hold the shadow copies: image A and bank A again,
@@ -1176,6 +1184,7 @@ def case_uc4_image(name="uc4_image", seed=94, dma=None):
     for rid, spec in bank_a.items():
         case.extra.append(rule_line(2, rid, spec))
         case.extra.append(template_line(2, rid, tags["C"]))
+    case.extra.append(map_line(2, default_map()))
     case.extra.append("load_arm 2 8 0 0 0")                      # rule 3, one-shot in bank A again
     case.extra.append("commit 2 0 %d f" % commits[1])
     # load 3: a new ORDER_ID and a per-story cap of 3, settings only
@@ -1202,13 +1211,13 @@ def case_uc4_image(name="uc4_image", seed=94, dma=None):
     case.extra.append("commit 5 0 %d 1" % commits[3])
 
     # which tables each story used, read from its orders: the template mark, and for the stories
-    # that straddle commits 1 and 2 the rules, which show the keywords the image found
-    for phase, sid, i in plan:
+    # that straddle commits 1 and 2 the rules, which show the keywords the image and map found
+    for phase, sid, i, line in plan:
         expect(case, "version", sid, "%x" % tags[phase])
         if i == 12:
             expect(case, "rules", sid, 4, 2, 5, 7, *long_rules)
         if i == 26:
-            expect(case, "rules", sid, 4, 1, 6, 8, *long_rules)
+            expect(case, "rules", sid, 4, 1, 6, 8, *(long_rules if line else ()))
         if i == 49:
             expect(case, "rules", sid, 4, 8, 7)       # capped at three orders
         if i == 50:
