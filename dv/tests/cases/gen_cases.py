@@ -1049,6 +1049,185 @@ def case_uc4_reload():
     return case
 
 
+def case_uc4_image(name="uc4_image", seed=94, dma=None):
+    """With dma the loads and their commit records go over H2C0, whose read latency makes a
+    commit's window up to 1,800 cycles long, so every commit gets a gap of 2,500 cycles without
+    headers, and commits 4 and 5 together one of 5,000."""
+    case = Case(name, seed, "Image A, image B committed while long stories of A are in flight on both lines, then "
+                            "image A again with a third template version, settings, and a commit behind writes "
+                            "that wait for the copies in use." + (" Tables over H2C0." if dma else ""))
+    standard_filters(case)
+    rng = case.rng
+    words = {1: "alpha", 2: "bravo", 3: "delta", 4: "echo", 5: "zulu", 10: "kilo", 11: "lima", 20: "oscar",
+             21: "papa"}
+    only_a, only_b = (10, 11), (20, 21)
+    for kid in (1, 2, 3, 4, 5, 10, 11):
+        add_keyword(case, kid, words[kid])
+    # rules by bank: (required, excluded, at_end, rearm) for A and B, None when disabled
+    bank_a = {1: ([1], [], False, False), 2: ([2], [], False, True), 3: ([3], [], False, False),
+              4: ([4], [], False, True), 5: ([10], [], False, True), 6: ([20], [], False, True),
+              7: ([4], [21], True, True), 8: ([11], [], False, True)}
+    # "zulu" ends only the stories that straddle a commit with seven 128-byte orders, so the first
+    # orders of the stories after the commit cut them and they are replayed
+    long_rules = range(9, 16)
+    for rid in long_rules:
+        bank_a[rid] = ([5], [], True, True)
+    bank_b = dict(bank_a)
+    bank_b.update({1: ([1], [], False, True), 2: ([2], [], False, False), 3: None, 8: ([21], [], False, True)})
+    tags = {"A": 0xA0, "B": 0xB0, "C": 0xC0, "D": 0xC0, "E": 0xC0, "F": 0xD0}
+
+    def rule_line(load, rid, spec):
+        if spec is None:
+            return "load_rule %d %d 0 0 0 -1 -1 -1 -1 -1 -1 0 %d" % (load, rid, rid)
+        req, exc, at_end, rearm = spec
+        refs = (req + [-1] * 4)[:4] + (exc + [-1] * 2)[:2]
+        return "load_rule %d %d 1 %d %d %s %x %d" % (load, rid, int(at_end), int(rearm), " ".join(map(str, refs)),
+                                                    (1 << 64) - 1, rid)
+
+    made = {}
+
+    def template_data(rid, tag):
+        """The same bytes for every load of one template version."""
+        if (rid, tag) not in made:
+            data = bytearray(rng.getrandbits(8) for _ in range(128))
+            data[16], data[25] = rid, tag
+            made[rid, tag] = bytes(data)
+        return made[rid, tag]
+
+    def template_line(load, rid, tag):
+        length = 128 if rid in long_rules else 40
+        return "load_template %d %d %d 17 8 0 %s" % (load, rid, length, template_data(rid, tag)[:length].hex())
+
+    def symbols(kid):
+        return ",".join(str(s) for s in fold(words[kid].encode(), default_map()))
+
+    def map_line(load, entries):
+        return "load_map %d 1 %s" % (load, "".join("%02x" % ((a << 6) | s) for a, s in entries))
+
+    # map B of feed 1 folds "z" to "o", so "zulu" is no keyword on line 0 under it
+    map_b = default_map()
+    map_b[ord("z")] = (EMIT, ord("o") - 0x60)
+
+    # template byte 25 marks the version, so the orders show which tables a story used
+    for rid, spec in bank_a.items():
+        add_rule(case, rid, spec[0], spec[1], spec[2], spec[3], length=128 if rid in long_rules else 40)
+        case.templates[rid]["data"] = template_data(rid, tags["A"])
+    case.arm = [(1 << 1) | (1 << 3), 0, 0, 0]     # one-shot rules 1 and 3 armed, not rule 2
+
+    # traffic: line 0 carries feed 1, line 1 feed 2, both back to back with 930-byte frames, so a
+    # header is decided every 121 cycles on each line and 110 cycles in between hold none
+    def story(line, feed, texts, ends):
+        seq, sid = case.next_story(feed)
+        data = frame(message(feed, 5, seq, sid, headline_with(case, texts, ends), after=600), GROUPS[feed])
+        return sid, data
+
+    flush_frames(case)
+    at = [400, 403]
+    plan = []               # (phase, story ID, index, line) of every story
+    commits = []
+    texts = {"A": ["echo", "alpha", "bravo", "delta", "kilo", "oscar"],
+             "B": ["echo", "alpha", "bravo", "oscar", "kilo", "papa"],
+             "C": ["echo", "alpha", "bravo", "delta", "lima", "oscar"]}
+    ends = [30, 60, 90, 120, 236, 250]
+    phase = "A"
+    for i in range(56):
+        for line, feed in ((0, 1), (1, 2)):
+            chosen, places = texts["C" if phase in "DE" else "B" if phase == "F" else phase], ends
+            if i % 3 == 1:
+                chosen, places = chosen[:1] + chosen[4:], ends[:1] + ends[4:]
+            if i in (12, 26, 49):
+                chosen, places = chosen + ["zulu"], places + [200]
+            sid, data = story(line, feed, chosen, places)
+            start = case.add(line, data, start=at[line])
+            at[line] = case.next_free[line]
+            plan.append((phase, sid, i, line))
+        # commits 1 and 2 come just after the headers of stories 12 and 26 (line 0 at frame beat 9,
+        # line 1 three cycles later), which straddle them on both lines
+        if i in (12, 26):
+            commits.append(start + 11 + 3)
+            phase = "B" if i == 12 else "C"
+            if dma:
+                at = [commits[-1] + 2500, commits[-1] + 2503]
+        if i == 35:
+            # commit 3 changes only the settings, in a gap without headers or orders
+            commits.append(max(at) + 1500)
+            at = [commits[-1] + (2500 if dma else 800), commits[-1] + (2503 if dma else 803)]
+            phase = "D"
+        if i == 43:
+            phase = "E"
+        if i == 49:
+            # commit 4 after the headers of stories 49, then a gap: load 5 writes the copies those
+            # stories still use, so its commit waits behind the writes
+            commits.append(start + 11 + 3)
+            at = [commits[-1] + (5000 if dma else 1200), commits[-1] + (5003 if dma else 1203)]
+            phase = "F"
+
+    # load 1: image B, bank B, template version B
+    case.extra.append("load 1 0 200")
+    for kid in only_a:
+        case.extra.append("load_keyword 1 %d none" % kid)
+    for kid in only_b:
+        case.extra.append("load_keyword 1 %d %s" % (kid, symbols(kid)))
+    for rid, spec in bank_b.items():
+        case.extra.append(rule_line(1, rid, spec))
+        case.extra.append(template_line(1, rid, tags["B"]))
+    case.extra.append(map_line(1, map_b))
+    case.extra.append("load_arm 1 4 0 0 0")                      # rule 2, one-shot in bank B
+    case.extra.append("commit 1 0 %d f" % commits[0])
+    # load 2, written while stories of A still hold the shadow copies: image A and bank A again,
+    # a third template version
+    case.extra.append("load 2 0 %d" % commits[0])
+    for kid in only_a:
+        case.extra.append("load_keyword 2 %d %s" % (kid, symbols(kid)))
+    for kid in only_b:
+        case.extra.append("load_keyword 2 %d none" % kid)
+    for rid, spec in bank_a.items():
+        case.extra.append(rule_line(2, rid, spec))
+        case.extra.append(template_line(2, rid, tags["C"]))
+    case.extra.append(map_line(2, default_map()))
+    case.extra.append("load_arm 2 8 0 0 0")                      # rule 3, one-shot in bank A again
+    case.extra.append("commit 2 0 %d f" % commits[1])
+    # load 3: a new ORDER_ID and a per-story cap of 3, settings only
+    case.extra.append("load 3 0 %d" % commits[1])
+    case.extra.append("load_order_id 3 6000000000000000")
+    case.extra.append("load_caps 3 3 65535")
+    case.extra.append("commit 3 0 %d 10" % commits[2])
+    # load 4: image B, bank B and template version B again
+    case.extra.append("load 4 0 %d" % commits[2])
+    for kid in only_a:
+        case.extra.append("load_keyword 4 %d none" % kid)
+    for kid in only_b:
+        case.extra.append("load_keyword 4 %d %s" % (kid, symbols(kid)))
+    for rid, spec in bank_b.items():
+        case.extra.append(rule_line(4, rid, spec))
+        case.extra.append(template_line(4, rid, tags["B"]))
+    case.extra.append("commit 4 0 %d f" % commits[3])
+    # load 5, a fourth version of the short templates alone (the long ones as the shadow copy
+    # already holds them, so the load is short), written with its commit right behind while the
+    # stories of commit 4 still hold the shadow copy, so the commit lands well after its issue
+    case.extra.append("load 5 0 %d" % commits[3])
+    for rid in bank_b:
+        case.extra.append(template_line(5, rid, tags["C" if rid in long_rules else "F"]))
+    case.extra.append("commit 5 0 %d 1" % commits[3])
+
+    # which tables each story used, read from its orders: the template mark, and for the stories
+    # that straddle commits 1 and 2 the rules, which show the keywords the image and map found
+    for phase, sid, i, line in plan:
+        expect(case, "version", sid, "%x" % tags[phase])
+        if i == 12:
+            expect(case, "rules", sid, 4, 2, 5, 7, *long_rules)
+        if i == 26:
+            expect(case, "rules", sid, 4, 1, 6, 8, *(long_rules if line else ()))
+        if i == 49:
+            expect(case, "rules", sid, 4, 8, 7)       # capped at three orders
+        if i == 50:
+            expect(case, "rules", sid, 4, 1, 6)
+    case.extra.append("drain 3000")
+    if dma:
+        case.extra.append("dma " + dma)
+    return case
+
+
 def main():
     parser = argparse.ArgumentParser(description="Writes the pcap and case files of the top-level tests.")
     parser.add_argument("cases", nargs="*", help="case names, all when empty")
@@ -1073,6 +1252,8 @@ def main():
         "uc3_kill_reg": case_uc3_kill_register,
         "uc6_exact": case_uc6_exact,
         "uc4_reload": case_uc4_reload,
+        "uc4_image": case_uc4_image,
+        "uc5_image": lambda: case_uc4_image("uc5_image", 95, "tables events reorder split jitter 200"),
     }
     for name in args.cases or makers:
         makers[name]().write()
