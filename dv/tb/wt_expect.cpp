@@ -14,7 +14,26 @@ struct StoryOrders {
   int cut = 0;
   std::vector<int> rules;             // of complete orders, in stream order
   int64_t first_latency = -1;         // of the earliest order, in line cycles
+  std::map<int, std::vector<SeenOrder>> by_rule;  // every order, cut ones included
 };
+
+// Template bytes outside the patched fields (trigger time, story ID, client order ID)
+bool template_bytes_match(const SeenOrder& order, size_t length, const std::vector<uint8_t>& data, std::string* why) {
+  if (order.cut ? order.bytes.size() > length : order.bytes.size() != length) {
+    *why = std::to_string(order.bytes.size()) + " bytes" + (order.cut ? " cut" : "");
+    return false;
+  }
+  for (size_t i = 0; i < order.bytes.size(); i++) {
+    bool patched = i < 16 || (i >= 17 && i < 25);
+    if (!patched && (i >= data.size() || order.bytes[i] != data[i])) {
+      char text[64];
+      snprintf(text, sizeof(text), "byte %zu is %02x", i, order.bytes[i]);
+      *why = text;
+      return false;
+    }
+  }
+  return true;
+}
 
 }  // namespace
 
@@ -62,6 +81,7 @@ void check_expectations(const Case& c, const std::vector<Epoch>& epochs, int64_t
       OrderFields f = order_fields(o.bytes);
       if (!f.valid) continue;
       StoryOrders& s = stories[f.story_id];
+      s.by_rule[f.rule].push_back(o);
       if (o.cut) {
         s.cut++;
       } else {
@@ -95,6 +115,7 @@ void check_expectations(const Case& c, const std::vector<Epoch>& epochs, int64_t
     checked++;
     bool ok = true;
     std::string seen;
+    std::string text_short;           // for lines too long to print whole
     if (what == "order" || what == "cut" || what == "none" || what == "rules") {
       uint64_t sid = 0;
       in >> sid;
@@ -117,6 +138,44 @@ void check_expectations(const Case& c, const std::vector<Epoch>& epochs, int64_t
         seen = "rules";
         for (int r : s.rules) seen += " " + std::to_string(r);
       }
+    } else if (what == "bytes") {
+      int rule = 0;
+      size_t length = 0;
+      std::string hex;
+      in >> rule >> length >> hex;
+      std::vector<uint8_t> data;
+      for (size_t i = 0; i + 1 < hex.size(); i += 2) data.push_back(static_cast<uint8_t>(std::stoul(hex.substr(i, 2), nullptr, 16)));
+      uint64_t sid = 0;
+      int sids = 0;
+      int orders = 0;
+      int missing = 0;
+      int differ = 0;
+      std::string first;
+      while (in >> sid) {
+        sids++;
+        const auto it = stories.find(sid);
+        const std::vector<SeenOrder> none;
+        const std::vector<SeenOrder>& list =
+            it != stories.end() && it->second.by_rule.count(rule) ? it->second.by_rule.at(rule) : none;
+        if (list.empty()) {
+          if (first.empty()) first = "story ID " + std::to_string(sid) + " has none";
+          missing++;
+        }
+        for (const SeenOrder& o : list) {
+          orders++;
+          std::string why;
+          if (!template_bytes_match(o, length, data, &why)) {
+            if (first.empty() || differ == 0) {
+              first = "story ID " + std::to_string(sid) + " order at line cycle " + std::to_string(o.first_accept) + " " + why;
+            }
+            differ++;
+          }
+        }
+      }
+      ok = missing == 0 && differ == 0;
+      seen = std::to_string(orders) + " orders of " + std::to_string(sids) + " stories, " + std::to_string(missing) +
+             " stories without one, " + std::to_string(differ) + " orders differ" + (first.empty() ? "" : ", first: " + first);
+      text_short = "bytes " + std::to_string(rule) + " " + std::to_string(length) + " (" + std::to_string(sids) + " stories)";
     } else if (what == "late") {
       int64_t late = 0;
       for (uint64_t sid : ordered) {
@@ -155,7 +214,7 @@ void check_expectations(const Case& c, const std::vector<Epoch>& epochs, int64_t
     if (ok) {
       met++;
     } else {
-      report->fail("use case expectation not met: " + text + " (seen " + seen + ")");
+      report->fail("use case expectation not met: " + (text_short.empty() ? text : text_short) + " (seen " + seen + ")");
     }
   }
   printf("RESULT %s expectations=%d met=%d", c.name.c_str(), checked, met);

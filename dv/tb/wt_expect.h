@@ -14,6 +14,10 @@ namespace wtb {
 //   cut SID             no complete order of SID, and at least one ended with tuser
 //   none SID            no order of SID at all
 //   rules SID R...      the complete orders of SID carry these rules, in this order
+//   bytes RULE LENGTH HEX SID...
+//                       every order of RULE of these SIDs, replays and cut orders included, carries
+//                       the template bytes HEX outside the patched fields (bytes 0 to 15 and 17 to
+//                       24), a complete one LENGTH bytes and a cut one a prefix, and each SID has one
 //   late 0              the first order of every SID of an order line leaves exactly N
 //                       line cycles after its trigger beat
 //   counter INDEX VALUE a counter reads VALUE at the end

@@ -1049,6 +1049,138 @@ def case_uc4_reload():
     return case
 
 
+def rule_line(prefix, rid, r):
+    refs = [(-1 if x is None else x) for x in r["required"] + r["excluded"]]
+    return "%s %d %d %d %d %s %x %d" % (prefix, rid, 1, r["at_end"], r["rearm"], " ".join(str(x) for x in refs),
+                                         r["mask"], r["template"])
+
+
+def template_line(prefix, tid, t):
+    return "%s %d %d %d %d %d %s" % (prefix, tid, t["length"], t["order_id"], t["story_id"], t["trigger"],
+                                     t["data"][:t["length"]].hex())
+
+
+def order_bytes_expect(case, rule, template, sids):
+    """Every order of `rule` of these story IDs carries this template version."""
+    if sids:
+        expect(case, "bytes", rule, template["length"], template["data"][:template["length"]].hex(),
+               *sorted(set(sids)))
+
+
+def case_uc4_template():
+    case = Case("uc4_template", 85, "One template number reloaded twice during traffic, a write that waits for "
+                                    "its copy, ARM writes and a re-arm.")
+    standard_filters(case)
+    rng = case.rng
+    target = 200
+    firsts = ["kf" + c for c in "abcdefgh"]
+    furthers = ["zp" + c for c in "abcdefgh"]
+    for i, word in enumerate(firsts):
+        add_keyword(case, 1 + i, word)
+        add_rule(case, 1 + i, [1 + i], length=rng.randint(26, 32))
+    for i, word in enumerate(furthers):
+        add_keyword(case, target + i, word)
+        add_rule(case, target + i, [target + i], length=128)
+    add_keyword(case, 9, "kfi")
+    add_rule(case, 9, [9], rearm=False, length=32)
+    add_keyword(case, 10, "kfj")
+    add_rule(case, 10, [10], rearm=False, length=32)
+    case.arm[0] &= ~(1 << 10)                       # armed by the ARM write after the first commit
+
+    # three versions of the target template, tagged at byte 25
+    versions = [case.templates[target]]
+    for tag, length in ((2, 72), (3, 100)):
+        data = bytearray(rng.getrandbits(8) for _ in range(128))
+        data[16] = target
+        data[25] = tag
+        versions.append(dict(versions[0], length=length, data=bytes(data)))
+    data = bytearray(versions[0]["data"])
+    data[25] = 1
+    versions[0] = case.templates[target] = dict(versions[0], data=bytes(data))
+    rules_new = dict(case.rules[target + 7], required=[target, None, None, None])
+
+    flush_frames(case)
+    sids = {version: [] for version in range(3)}
+    with_target = {version: [] for version in range(3)}
+
+    def story(line, words, start=None, after=0, bad=False):
+        feed = 0 if line == 0 else 2
+        seq, sid = case.next_story(feed)
+        text = " ".join(words).encode()[:16].ljust(16, b" ")
+        case.add(line, frame(message(feed, 5, seq, sid, text, after=after), GROUPS[feed]), start=start, bad_fcs=bad)
+        return sid
+
+    def burst(version, count, at):
+        """Stories on both lines, line 1 seven cycles behind, each with a first order and one to
+        three 128-byte further orders, the target's in most."""
+        case.next_free = [max(case.next_free[0], at), max(case.next_free[1], at + 7)]
+        for _ in range(count):
+            for line in (0, 1):
+                words = [rng.choice(firsts)]
+                extra = rng.sample(furthers[1:], rng.choice([0, 1, 1]))
+                words += ([furthers[0]] if rng.random() < 0.85 or not extra else []) + extra
+                sid = story(line, words, after=64)
+                sids[version].append(sid)
+                if furthers[0] in words:
+                    with_target[version].append(sid)
+
+    def quiet(line, at):
+        """A long frame of no story, so the line carries traffic while no header is decided."""
+        case.add(line, frame(b"\x00" * 900, 0x0A000001), start=max(case.next_free[line], at))
+
+    # version 1: the load of version 2 goes on meanwhile, into the free copy
+    case.extra.append("load 1 0 0")
+    case.extra.append(template_line("load_template 1", target, versions[1]))
+    case.extra.append(rule_line("load_rule 1", target + 7, rules_new))
+    case.extra.append("load_arm 1 %x 0 0 0" % (1 << 10))
+    one_shot = story(0, ["kfi"], start=300)
+    expect(case, "order", one_shot)
+    early_j = story(1, ["kfj"], start=400)
+    expect(case, "none", early_j)
+    burst(0, 10, 1200)
+
+    # first commit while the burst's orders are queued, sent and replayed, with no header near it
+    commit_one = case.next_free[0] + 40
+    case.extra.append("commit 1 0 %d 3" % commit_one)
+    for line in (0, 1):
+        quiet(line, commit_one - 100)
+
+    # version 2: first orders cut old further orders, so old replays follow the commit
+    after_one = commit_one + 160
+    burst(1, 4, after_one)
+    # the next load aims at the copy the old orders still read, so its writes wait
+    case.extra.append("load 2 0 %d" % (commit_one + 120))
+    case.extra.append(template_line("load_template 2", target, versions[2]))
+    case.extra.append("load_arm 2 %x 0 0 0" % (1 << 9))
+    silent = story(0, ["kfi"], start=after_one + 350)       # cleared by the first story
+    expect(case, "none", silent)
+    late_j = story(1, ["kfj"], start=after_one + 380)       # armed after the first commit
+    expect(case, "order", late_j)
+    burst(1, 4, after_one + 450)
+
+    commit_two = case.next_free[0] + 500
+    case.extra.append("commit 2 0 %d 1" % commit_two)
+    for line in (0, 1):
+        quiet(line, commit_two - 100)
+
+    # version 3, the one-shot rule armed again by a write, retracted and re-armed by the retraction
+    after_two = commit_two + 160
+    burst(2, 6, after_two)
+    armed = story(0, ["kfi"], start=case.next_free[0] + 300)
+    expect(case, "order", armed)
+    retracted = story(0, ["kfi"], start=case.next_free[0] + 300, bad=True)
+    expect(case, "none", retracted)
+    rearmed = story(0, ["kfi"], start=case.next_free[0] + 300)
+    expect(case, "order", rearmed)
+    burst(2, 3, case.next_free[0] + 200)
+
+    for version in range(3):
+        order_bytes_expect(case, target, versions[version], with_target[version])
+    case.extra.append("tready random 5 85")
+    case.extra.append("drain 3000")
+    return case
+
+
 def main():
     parser = argparse.ArgumentParser(description="Writes the pcap and case files of the top-level tests.")
     parser.add_argument("cases", nargs="*", help="case names, all when empty")
@@ -1073,6 +1205,7 @@ def main():
         "uc3_kill_reg": case_uc3_kill_register,
         "uc6_exact": case_uc6_exact,
         "uc4_reload": case_uc4_reload,
+        "uc4_template": case_uc4_template,
     }
     for name in args.cases or makers:
         makers[name]().write()
