@@ -1181,6 +1181,67 @@ def case_uc4_template():
     return case
 
 
+def case_uc4_map():
+    case = Case("uc4_map", 86, "A map reload and settings commits during traffic: filter, caps and the order ID base.")
+    standard_filters(case)
+    rng = case.rng
+    firsts = ["kf" + c for c in "abcdefgh"]
+    furthers = ["zp" + c for c in "abcd"]
+    for i, word in enumerate(firsts):
+        add_keyword(case, 1 + i, word)
+        add_rule(case, 1 + i, [1 + i], length=rng.randint(26, 32))
+    for i, word in enumerate(furthers):
+        add_keyword(case, 200 + i, word)
+        add_rule(case, 200 + i, [200 + i], length=40)
+    flush_frames(case)
+    # feed 1's new map folds '#' like 'k', so "#fa" holds keyword 1 only under it
+    new_map = default_map()
+    new_map[ord("#")] = new_map[ord("k")]
+
+    def story(line, feed, words, start):
+        seq, sid = case.next_story(feed)
+        text = " ".join(words).encode()[:16].ljust(16, b" ")
+        case.add(line, frame(message(feed, 5, seq, sid, text), GROUPS[feed]), start=start)
+        return sid
+
+    def round_of(at, settings):
+        """One story of each kind, 200 cycles apart, none of whose orders meet."""
+        picks = rng.sample(firsts[1:], 3)
+        hashed = story(0, 1, ["#fa"], at)
+        plain = story(0, 1, [picks[0]], at + 200)
+        filtered = story(1, 3, [picks[1]], at + 400)
+        many = story(0, 0, [picks[2]] + furthers[:3], at + 600)
+        rules = [1 + firsts.index(picks[2])] + [200, 201, 202]
+        expect(case, "order" if settings["map"] else "none", hashed)
+        expect(case, "order", plain)
+        expect(case, "none" if settings["filter_off"] else "order", filtered)
+        expect(case, "rules", many, *rules[:settings["cap"]])
+        return at + 800
+
+    # the map and settings load goes on during the first round; the commit finds both lines quiet
+    case.extra.append("load 1 0 0")
+    case.extra.append("load_map 1 1 %s" % "".join("%02x" % ((a << 6) | sym) for a, sym in new_map))
+    case.extra.append("load_filter_off 1 3")
+    case.extra.append("load_caps 1 2 65535")
+    case.extra.append("load_order_id 1 %x" % 0x7000_0000_0000_0100)
+    at = 300
+    for _ in range(3):
+        at = round_of(at, dict(map=False, filter_off=False, cap=4))
+    case.extra.append("commit 1 0 %d 14" % (at + 200))
+    at += 700
+    for _ in range(3):
+        at = round_of(at, dict(map=True, filter_off=True, cap=2))
+    # caps back to 255 with the same order ID base, so the counter goes on without a restart
+    case.extra.append("load 2 0 %d" % (at - 1600))
+    case.extra.append("load_caps 2 255 65535")
+    case.extra.append("commit 2 0 %d 10" % (at + 200))
+    at += 700
+    for _ in range(3):
+        at = round_of(at, dict(map=True, filter_off=True, cap=4))
+    case.extra.append("drain 3000")
+    return case
+
+
 def main():
     parser = argparse.ArgumentParser(description="Writes the pcap and case files of the top-level tests.")
     parser.add_argument("cases", nargs="*", help="case names, all when empty")
@@ -1206,6 +1267,7 @@ def main():
         "uc6_exact": case_uc6_exact,
         "uc4_reload": case_uc4_reload,
         "uc4_template": case_uc4_template,
+        "uc4_map": case_uc4_map,
     }
     for name in args.cases or makers:
         makers[name]().write()
