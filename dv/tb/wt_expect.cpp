@@ -16,6 +16,7 @@ struct StoryOrders {
   std::vector<int> rules;             // of complete orders, in stream order
   int64_t first_latency = -1;         // of the earliest order, in line cycles
   std::map<int, std::vector<SeenOrder>> by_rule;  // every order, cut ones included
+  std::vector<std::pair<int64_t, bool>> starts;    // line period of each first beat, replay or not
 };
 
 // Template bytes outside the patched fields (trigger time, story ID, client order ID)
@@ -76,12 +77,20 @@ void check_expectations(const Case& c, const std::vector<Epoch>& epochs, int64_t
   std::map<uint64_t, StoryOrders> stories;
   int64_t last_beat = -1;
   bool kill_hit = false;
+  std::vector<std::pair<int64_t, int64_t>> commits;  // windows in line periods, in commit order
   for (const Epoch& e : epochs) {
+    for (const wtm::ConfigChange& change : e.input.changes) {
+      commits.push_back({e.base_period + change.from, e.base_period + change.to});
+    }
     for (const SeenOrder& o : parse_stream(e.port)) {
       if (o.error_beat || o.first_accept < 0) continue;
       OrderFields f = order_fields(o.bytes);
       if (!f.valid) continue;
       StoryOrders& s = stories[f.story_id];
+      // an order that follows a cut one of the same story and rule is its replay
+      bool replay = false;
+      for (const SeenOrder& before : s.by_rule[f.rule]) replay |= before.cut;
+      s.starts.push_back({e.base_period + o.first_accept, replay});
       s.by_rule[f.rule].push_back(o);
       if (o.bytes.size() > 25) s.tags.push_back(o.bytes[25]);
       if (o.cut) {
@@ -193,6 +202,35 @@ void check_expectations(const Case& c, const std::vector<Epoch>& epochs, int64_t
       seen = std::to_string(orders) + " orders of " + std::to_string(sids) + " stories, " + std::to_string(missing) +
              " stories without one, " + std::to_string(differ) + " orders differ" + (first.empty() ? "" : ", first: " + first);
       text_short = "bytes " + std::to_string(rule) + " " + std::to_string(length) + " (" + std::to_string(sids) + " stories)";
+    } else if (what == "started") {
+      size_t k = 0;
+      std::string edge;
+      int least = 0;
+      int most = 0;
+      int replays_least = 0;
+      in >> k >> edge >> least >> most >> replays_least;
+      int64_t at = k >= 1 && k <= commits.size() ? (edge == "from" ? commits[k - 1].first : commits[k - 1].second) : -1;
+      int orders = 0;
+      int replays = 0;
+      int sids = 0;
+      uint64_t sid = 0;
+      while (in >> sid) {
+        sids++;
+        if (!stories.count(sid)) continue;
+        for (const auto& start : stories[sid].starts) {
+          if (start.first <= at) continue;
+          orders++;
+          replays += start.second;
+        }
+      }
+      ok = at >= 0 && orders >= least && orders <= most && replays >= replays_least;
+      seen = at < 0 ? "no commit " + std::to_string(k)
+                    : std::to_string(orders) + " orders, " + std::to_string(replays) + " replays after line period " +
+                          std::to_string(at);
+      text_short = "started " + std::to_string(k) + " " + edge + " " + std::to_string(least) + " " +
+                   std::to_string(most) + " " + std::to_string(replays_least) + " (" + std::to_string(sids) + " stories)";
+      printf("RESULT %s orders of %d stories started after the %s of commit %zu: %d, replays %d\n", c.name.c_str(), sids,
+             edge == "from" ? "issue" : "window", k, orders, replays);
     } else if (what == "late") {
       int64_t late = 0;
       for (uint64_t sid : ordered) {

@@ -20,6 +20,10 @@ namespace wtb {
 //                       every order of RULE of these SIDs, replays and cut orders included, carries
 //                       the template bytes HEX outside the patched fields (bytes 0 to 15 and 17 to
 //                       24), a complete one LENGTH bytes and a cut one a prefix, and each SID has one
+//   started K EDGE LEAST MOST REPLAYS SID...
+//                       LEAST to MOST orders of these SIDs have their first beat accepted after
+//                       the start (EDGE from) or the end (to) of commit K's window, REPLAYS or more
+//                       of them replays (orders that follow a cut order of the same story and rule)
 //   late 0              the first order of every SID of an order line leaves exactly N
 //                       line cycles after its trigger beat
 //   counter INDEX VALUE a counter reads VALUE at the end

@@ -1244,8 +1244,8 @@ def case_uc4_template():
     rules_new = dict(case.rules[target + 7], required=[target, None, None, None])
 
     flush_frames(case)
-    sids = {version: [] for version in range(3)}
     with_target = {version: [] for version in range(3)}
+    burst_sids = {version: [] for version in range(3)}
 
     def story(line, words, start=None, after=0, bad=False):
         feed = 0 if line == 0 else 2
@@ -1254,69 +1254,70 @@ def case_uc4_template():
         case.add(line, frame(message(feed, 5, seq, sid, text, after=after), GROUPS[feed]), start=start, bad_fcs=bad)
         return sid
 
-    def burst(version, count, at):
-        """Stories on both lines, line 1 seven cycles behind, each with a first order and one to
-        three 128-byte further orders, the target's in most."""
+    def burst(version, count, at, share=0.85, extras=(0, 1, 1), lines=(0, 1), spacing=0):
+        """Stories at line rate (or `spacing` cycles apart), line 1 seven cycles behind, each with a
+        first order and, in most, 128-byte further orders of the target and one more rule."""
         case.next_free = [max(case.next_free[0], at), max(case.next_free[1], at + 7)]
-        for _ in range(count):
-            for line in (0, 1):
+        for n in range(count):
+            for line in lines:
                 words = [rng.choice(firsts)]
-                extra = rng.sample(furthers[1:], rng.choice([0, 1, 1]))
-                words += ([furthers[0]] if rng.random() < 0.85 or not extra else []) + extra
-                sid = story(line, words, after=64)
-                sids[version].append(sid)
+                extra = rng.sample(furthers[1:], rng.choice(extras))
+                words += ([furthers[0]] if rng.random() < share or not extra else []) + extra
+                start = at + n * spacing if spacing else None
+                sid = story(line, words, start=start, after=64)
+                burst_sids[version].append(sid)
                 if furthers[0] in words:
                     with_target[version].append(sid)
 
-    def quiet(line, at):
-        """A long frame of no story, so the line carries traffic while no header is decided."""
-        case.add(line, frame(b"\x00" * 900, 0x0A000001), start=max(case.next_free[line], at))
+    def quiet(until):
+        """Long frames of no story on both lines, so they carry traffic while no header is decided."""
+        for line in (0, 1):
+            while case.next_free[line] < until:
+                case.add(line, frame(b"\x00" * 900, 0x0A000001), start=case.next_free[line])
 
-    # version 1: the load of version 2 goes on meanwhile, into the free copy
+    # version 1: the load of version 2 goes on meanwhile, into the free copy. Rule 9 fires once
+    # and is then cleared, rule 10 is not armed yet.
     case.extra.append("load 1 0 0")
     case.extra.append(template_line("load_template 1", target, versions[1]))
     case.extra.append(rule_line("load_rule 1", target + 7, rules_new))
     case.extra.append("load_arm 1 %x 0 0 0" % (1 << 10))
-    one_shot = story(0, ["kfi"], start=300)
-    expect(case, "order", one_shot)
-    early_j = story(1, ["kfj"], start=400)
-    expect(case, "none", early_j)
-    burst(0, 10, 1200)
+    expect(case, "order", story(0, ["kfi"], start=300))
+    expect(case, "none", story(1, ["kfj"], start=400))
+    expect(case, "none", story(0, ["kfi"], start=600))
+    burst(0, 8, 1200)
 
     # first commit while the burst's orders are queued, sent and replayed, with no header near it
     commit_one = case.next_free[0] + 40
     case.extra.append("commit 1 0 %d 3" % commit_one)
-    for line in (0, 1):
-        quiet(line, commit_one - 100)
 
-    # version 2: first orders cut old further orders, so old replays follow the commit
-    after_one = commit_one + 160
-    burst(1, 4, after_one)
-    # the next load aims at the copy the old orders still read, so its writes wait
-    case.extra.append("load 2 0 %d" % (commit_one + 120))
+    # version 2: first orders spaced so that each cuts an old further order, and old replays
+    # follow the commit
+    burst(1, 5, commit_one + 30, share=0.5, extras=(0,), lines=(0,), spacing=40)
+
+    # the target written again into the copy the old orders still read: the writes wait, and the
+    # commit right behind them with them, while no header comes
+    load_two = case.next_free[0] + 40
+    case.extra.append("load 2 0 %d" % load_two)
     case.extra.append(template_line("load_template 2", target, versions[2]))
     case.extra.append("load_arm 2 %x 0 0 0" % (1 << 9))
-    silent = story(0, ["kfi"], start=after_one + 350)       # cleared by the first story
-    expect(case, "none", silent)
-    late_j = story(1, ["kfj"], start=after_one + 380)       # armed after the first commit
-    expect(case, "order", late_j)
-    burst(1, 4, after_one + 450)
+    case.extra.append("commit 2 0 %d 1" % load_two)
+    quiet(load_two + 1000)
 
-    commit_two = case.next_free[0] + 500
-    case.extra.append("commit 2 0 %d 1" % commit_two)
-    for line in (0, 1):
-        quiet(line, commit_two - 100)
-
-    # version 3, the one-shot rule armed again by a write, retracted and re-armed by the retraction
-    after_two = commit_two + 160
-    burst(2, 6, after_two)
-    armed = story(0, ["kfi"], start=case.next_free[0] + 300)
-    expect(case, "order", armed)
-    retracted = story(0, ["kfi"], start=case.next_free[0] + 300, bad=True)
-    expect(case, "none", retracted)
-    rearmed = story(0, ["kfi"], start=case.next_free[0] + 300)
-    expect(case, "order", rearmed)
-    burst(2, 3, case.next_free[0] + 200)
+    # version 3: rule 10 armed by the first ARM write, rule 9 by the second, then a retraction
+    # that arms it again, a fire that clears it, and a story that finds it cleared
+    after_two = load_two + 1000
+    expect(case, "order", story(1, ["kfj"], start=after_two))
+    burst(2, 4, after_two + 100)
+    expect(case, "none", story(0, ["kfi"], start=case.next_free[0] + 300, bad=True))
+    expect(case, "order", story(0, ["kfi"], start=case.next_free[0] + 300))
+    expect(case, "none", story(0, ["kfi"], start=case.next_free[0] + 300))
+    burst(2, 2, case.next_free[0] + 200)
+    expect(case, "counter", 23, 0)                 # QUEUE_FULL: every order of a story is created
+    # old orders go on after the first commit, replays among them, and after the second load's
+    # writes are issued, but none starts once the second commit is counted
+    expect(case, "started", 1, "to", 8, 999, 2, *burst_sids[0])
+    expect(case, "started", 2, "from", 2, 999, 0, *burst_sids[0])
+    expect(case, "started", 2, "to", 0, 0, 0, *burst_sids[0])
 
     for version in range(3):
         order_bytes_expect(case, target, versions[version], with_target[version])
