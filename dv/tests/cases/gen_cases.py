@@ -1266,6 +1266,13 @@ def case_uc4_template():
                 start = at + n * spacing if spacing else None
                 sid = story(line, words, start=start, after=64)
                 burst_sids[version].append(sid)
+                # rule 207 answers keyword 207 in the first bank and keyword 200 in the second
+                fired = {1 + firsts.index(words[0])} | {target + furthers.index(w) for w in words[1:]}
+                if version > 0:
+                    fired.discard(target + 7)
+                    if furthers[0] in words:
+                        fired.add(target + 7)
+                expect(case, "rules", sid, *sorted(fired))
                 if furthers[0] in words:
                     with_target[version].append(sid)
 
