@@ -14,6 +14,7 @@ struct StoryOrders {
   int cut = 0;
   std::vector<int> tags;              // byte 25 of every order that reached it
   std::vector<int> rules;             // of complete orders, in stream order
+  std::vector<uint64_t> order_ids;    // of complete orders, in stream order
   int64_t first_latency = -1;         // of the earliest order, in line cycles
   std::map<int, std::vector<SeenOrder>> by_rule;  // every order, cut ones included
   std::vector<std::pair<int64_t, bool>> starts;    // line period of each first beat, replay or not
@@ -98,6 +99,7 @@ void check_expectations(const Case& c, const std::vector<Epoch>& epochs, int64_t
       } else {
         s.complete++;
         s.rules.push_back(f.rule);
+        s.order_ids.push_back(f.order_id);
       }
       int64_t trigger = time.period_of(f.trigger_tod);
       int64_t latency = trigger < 0 ? -1 : e.base_period + o.first_accept - trigger;
@@ -202,6 +204,16 @@ void check_expectations(const Case& c, const std::vector<Epoch>& epochs, int64_t
       seen = std::to_string(orders) + " orders of " + std::to_string(sids) + " stories, " + std::to_string(missing) +
              " stories without one, " + std::to_string(differ) + " orders differ" + (first.empty() ? "" : ", first: " + first);
       text_short = "bytes " + std::to_string(rule) + " " + std::to_string(length) + " (" + std::to_string(sids) + " stories)";
+    } else if (what == "order_ids") {
+      uint64_t sid = 0;
+      in >> sid;
+      std::vector<uint64_t> want;
+      std::string hex;
+      while (in >> hex) want.push_back(std::stoull(hex, nullptr, 16));
+      const StoryOrders s = stories.count(sid) ? stories[sid] : StoryOrders();
+      ok = s.order_ids == want;
+      seen = "client order IDs";
+      for (uint64_t id : s.order_ids) seen += " " + hex64(id);
     } else if (what == "started") {
       size_t k = 0;
       std::string edge;

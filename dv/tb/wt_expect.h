@@ -14,6 +14,7 @@ namespace wtb {
 //   cut SID             no complete order of SID, and at least one ended with tuser
 //   none SID            no order of SID at all
 //   rules SID R...      the complete orders of SID carry these rules, in this order
+//   order_ids SID ID... the complete orders of SID carry these client order IDs (hex), in this order
 //   version SID TAG     every order of SID carries TAG (hex) in byte 25, the template version's
 //                       own mark, and there is at least one
 //   bytes RULE LENGTH HEX SID...

@@ -1356,6 +1356,14 @@ def case_uc4_map():
         case.add(line, frame(message(feed, 5, seq, sid, text), GROUPS[feed]), start=start)
         return sid
 
+    # client order IDs in start order: each story's orders start before the next story's
+    next_id = [case.order_id]
+
+    def ids(count):
+        out = ["%x" % (next_id[0] + i) for i in range(count)]
+        next_id[0] += count
+        return out
+
     def round_of(at, settings):
         """One story of each kind, 200 cycles apart, none of whose orders meet."""
         picks = rng.sample(firsts[1:], 3)
@@ -1363,11 +1371,18 @@ def case_uc4_map():
         plain = story(0, 1, [picks[0]], at + 200)
         filtered = story(1, 3, [picks[1]], at + 400)
         many = story(0, 0, [picks[2]] + furthers[:3], at + 600)
-        rules = [1 + firsts.index(picks[2])] + [200, 201, 202]
-        expect(case, "order" if settings["map"] else "none", hashed)
-        expect(case, "order", plain)
-        expect(case, "none" if settings["filter_off"] else "order", filtered)
-        expect(case, "rules", many, *rules[:settings["cap"]])
+        rules = ([1 + firsts.index(picks[2])] + [200, 201, 202])[:settings["cap"]]
+        if settings["map"]:
+            expect(case, "order_ids", hashed, *ids(1))
+        else:
+            expect(case, "none", hashed)
+        expect(case, "order_ids", plain, *ids(1))
+        if settings["filter_off"]:
+            expect(case, "none", filtered)
+        else:
+            expect(case, "order_ids", filtered, *ids(1))
+        expect(case, "rules", many, *rules)
+        expect(case, "order_ids", many, *ids(len(rules)))
         return at + 800
 
     # the map and settings load goes on during the first round; the commit finds both lines quiet
@@ -1380,10 +1395,11 @@ def case_uc4_map():
     for _ in range(3):
         at = round_of(at, dict(map=False, filter_off=False, cap=4))
     case.extra.append("commit 1 0 %d 14" % (at + 200))
+    next_id[0] = 0x7000_0000_0000_0100              # restarts, as the base changed
     at += 700
     for _ in range(3):
         at = round_of(at, dict(map=True, filter_off=True, cap=2))
-    # caps back to 255 with the same order ID base, so the counter goes on without a restart
+    # caps back to 255 with the same order ID base: the counter goes on without a restart
     case.extra.append("load 2 0 %d" % (at - 1600))
     case.extra.append("load_caps 2 255 65535")
     case.extra.append("commit 2 0 %d 10" % (at + 200))
