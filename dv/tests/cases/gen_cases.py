@@ -1299,11 +1299,12 @@ def case_uc4_template():
 
     # version 2: first orders spaced so that each cuts an old further order, and old replays
     # follow the commit
-    burst(1, 5, commit_one + 30, share=0.5, extras=(0,), lines=(0,), spacing=40)
+    burst(1, 7, commit_one + 30, share=0.5, extras=(0,), lines=(0,), spacing=33)
 
     # the target written again into the copy the old orders still read: the writes wait, and the
-    # commit right behind them with them, while no header comes
-    load_two = case.next_free[0] + 40
+    # commit right behind them with them, while no header comes. The first orders of the last
+    # stories above still cut old further orders meanwhile.
+    load_two = case.next_free[0] + 7
     case.extra.append("load 2 0 %d" % load_two)
     case.extra.append(template_line("load_template 2", target, versions[2]))
     case.extra.append("load_arm 2 %x 0 0 0" % (1 << 9))
@@ -1323,7 +1324,7 @@ def case_uc4_template():
     # old orders go on after the first commit, replays among them, and after the second load's
     # writes are issued, but none starts once the second commit is counted
     expect(case, "started", 1, "to", 8, 999, 2, *burst_sids[0])
-    expect(case, "started", 2, "from", 2, 999, 0, *burst_sids[0])
+    expect(case, "started", 2, "from", 2, 999, 1, *burst_sids[0])
     expect(case, "started", 2, "to", 0, 0, 0, *burst_sids[0])
 
     for version in range(3):
