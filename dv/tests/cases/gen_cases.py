@@ -1198,6 +1198,12 @@ def case_uc4_image(name="uc4_image", seed=94, dma=None):
             expect(case, "rules", sid, 4, 8, 7)       # capped at three orders
         if i == 50:
             expect(case, "rules", sid, 4, 1, 6)
+    case.extra.append("drain 3000")
+    if dma:
+        case.extra.append("dma " + dma)
+    return case
+
+
 def rule_line(prefix, rid, r):
     refs = [(-1 if x is None else x) for x in r["required"] + r["excluded"]]
     return "%s %d %d %d %d %s %x %d" % (prefix, rid, 1, r["at_end"], r["rearm"], " ".join(str(x) for x in refs),
@@ -1413,8 +1419,6 @@ def case_uc4_map():
     for _ in range(3):
         at = round_of(at, dict(map=True, filter_off=True, cap=4))
     case.extra.append("drain 3000")
-    if dma:
-        case.extra.append("dma " + dma)
     return case
 
 
