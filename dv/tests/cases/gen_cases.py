@@ -1222,9 +1222,12 @@ def order_bytes_expect(case, rule, template, sids):
                *sorted(set(sids)))
 
 
-def case_uc4_template():
-    case = Case("uc4_template", 85, "One template number reloaded twice during traffic, a write that waits for "
-                                    "its copy, ARM writes and a re-arm.")
+def case_uc4_template(name="uc4_template", seed=85, dma=None):
+    """With dma the loads go over H2C0 with their commit records, which makes a commit's window up
+    to 1,800 cycles long. The gaps without headers are then 2,500 and 3,500 cycles, and a long
+    ord_tready stall keeps the old further orders queued across the first commit."""
+    case = Case(name, seed, "One template number reloaded twice during traffic, a write that waits for its copy, "
+                            "ARM writes and a re-arm." + (" Tables over H2C0." if dma else ""))
     standard_filters(case)
     rng = case.rng
     target = 200
@@ -1302,7 +1305,7 @@ def case_uc4_template():
     expect(case, "order", story(0, ["kfi"], start=300))
     expect(case, "none", story(1, ["kfj"], start=400))
     expect(case, "none", story(0, ["kfi"], start=600))
-    burst(0, 8, 1200)
+    burst(0, 7 if dma else 8, 1200)
 
     # first commit while the burst's orders are queued, sent and replayed, with no header near it
     commit_one = case.next_free[0] + 40
@@ -1310,7 +1313,11 @@ def case_uc4_template():
 
     # version 2: first orders spaced so that each cuts an old further order, and old replays
     # follow the commit
-    burst(1, 7, commit_one + 30, share=0.5, extras=(0,), lines=(0,), spacing=33)
+    gap = 2500 if dma else 30
+    stall = case.next_free[0] + 300                 # once the old queue is down to about 12 orders
+    burst(1, 7, commit_one + gap, share=0.5, extras=(0,), lines=(0,), spacing=33)
+    if dma:
+        case.extra.append("tready stall %d %d" % (stall, commit_one + gap + 90 - stall))
 
     # the target written again into the copy the old orders still read: the writes wait, and the
     # commit right behind them with them, while no header comes. The first orders of the last
@@ -1320,11 +1327,11 @@ def case_uc4_template():
     case.extra.append(template_line("load_template 2", target, versions[2]))
     case.extra.append("load_arm 2 %x 0 0 0" % (1 << 9))
     case.extra.append("commit 2 0 %d 1" % load_two)
-    quiet(load_two + 1000)
+    quiet(load_two + (3500 if dma else 1000))
 
     # version 3: rule 10 armed by the first ARM write, rule 9 by the second, then a retraction
     # that arms it again, a fire that clears it, and a story that finds it cleared
-    after_two = load_two + 1000
+    after_two = load_two + (3500 if dma else 1000)
     expect(case, "order", story(1, ["kfj"], start=after_two))
     burst(2, 4, after_two + 100)
     expect(case, "none", story(0, ["kfi"], start=case.next_free[0] + 300, bad=True))
@@ -1342,6 +1349,8 @@ def case_uc4_template():
         order_bytes_expect(case, target, versions[version], with_target[version])
     case.extra.append("tready random 5 85")
     case.extra.append("drain 3000")
+    if dma:
+        case.extra.append("dma " + dma)
     return case
 
 
@@ -1450,6 +1459,7 @@ def main():
         "uc4_template": case_uc4_template,
         "uc4_map": case_uc4_map,
         "uc5_image": lambda: case_uc4_image("uc5_image", 95, "tables events reorder split jitter 200"),
+        "uc5_template": lambda: case_uc4_template("uc5_template", 87, "tables events reorder split jitter 200"),
     }
     for name in args.cases or makers:
         makers[name]().write()
