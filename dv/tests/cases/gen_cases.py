@@ -1313,7 +1313,7 @@ def case_uc4_template(name="uc4_template", seed=85, dma=None):
 
     # version 2: first orders spaced so that each cuts an old further order, and old replays
     # follow the commit
-    gap = 2500 if dma else 30
+    gap = 2500 if dma else 80
     stall = case.next_free[0] + 300                 # once the old queue is down to about 12 orders
     burst(1, 7, commit_one + gap, share=0.5, extras=(0,), lines=(0,), spacing=33)
     if dma:
