@@ -1385,6 +1385,21 @@ def case_uc4_map():
         next_id[0] += count
         return out
 
+    # every order of the case starts in one second of the ToD, so the per-second count never restarts
+    started = [0]
+
+    def take(count, settings):
+        """Client order IDs of those of `count` orders of one story that start under both caps."""
+        count = min(count, settings["cap"], max(0, settings["second"] - started[0]))
+        started[0] += count
+        return ids(count)
+
+    def expect_ids(sid, taken):
+        if taken:
+            expect(case, "order_ids", sid, *taken)
+        else:
+            expect(case, "none", sid)
+
     def round_of(at, settings):
         """One story of each kind, 200 cycles apart, none of whose orders meet."""
         picks = rng.sample(firsts[1:], 3)
@@ -1392,18 +1407,13 @@ def case_uc4_map():
         plain = story(0, 1, [picks[0]], at + 200)
         filtered = story(1, 3, [picks[1]], at + 400)
         many = story(0, 0, [picks[2]] + furthers[:3], at + 600)
-        rules = ([1 + firsts.index(picks[2])] + [200, 201, 202])[:settings["cap"]]
-        if settings["map"]:
-            expect(case, "order_ids", hashed, *ids(1))
-        else:
-            expect(case, "none", hashed)
-        expect(case, "order_ids", plain, *ids(1))
-        if settings["filter_off"]:
-            expect(case, "none", filtered)
-        else:
-            expect(case, "order_ids", filtered, *ids(1))
-        expect(case, "rules", many, *rules)
-        expect(case, "order_ids", many, *ids(len(rules)))
+        expect_ids(hashed, take(1, settings) if settings["map"] else [])
+        expect_ids(plain, take(1, settings))
+        expect_ids(filtered, [] if settings["filter_off"] else take(1, settings))
+        taken = take(4, settings)
+        if taken:
+            expect(case, "rules", many, *([1 + firsts.index(picks[2])] + [200, 201, 202])[:len(taken)])
+        expect_ids(many, taken)
         return at + 800
 
     # the map and settings load goes on during the first round; the commit finds both lines quiet
@@ -1414,19 +1424,20 @@ def case_uc4_map():
     case.extra.append("load_order_id 1 %x" % 0x7000_0000_0000_0100)
     at = 300
     for _ in range(3):
-        at = round_of(at, dict(map=False, filter_off=False, cap=4))
+        at = round_of(at, dict(map=False, filter_off=False, cap=255, second=65535))
     case.extra.append("commit 1 0 %d 14" % (at + 200))
     next_id[0] = 0x7000_0000_0000_0100              # restarts, as the base changed
     at += 700
     for _ in range(3):
-        at = round_of(at, dict(map=True, filter_off=True, cap=2))
-    # caps back to 255 with the same order ID base: the counter goes on without a restart
+        at = round_of(at, dict(map=True, filter_off=True, cap=2, second=65535))
+    # the per-story cap back to 255 and a per-second cap of 40, which the 30 orders of this
+    # second so far count against, with the same order ID base: the counter goes on
     case.extra.append("load 2 0 %d" % (at - 1600))
-    case.extra.append("load_caps 2 255 65535")
+    case.extra.append("load_caps 2 255 40")
     case.extra.append("commit 2 0 %d 10" % (at + 200))
     at += 700
     for _ in range(3):
-        at = round_of(at, dict(map=True, filter_off=True, cap=4))
+        at = round_of(at, dict(map=True, filter_off=True, cap=255, second=40))
     case.extra.append("drain 3000")
     return case
 
