@@ -1305,7 +1305,11 @@ def case_uc4_template(name="uc4_template", seed=85, dma=None):
     expect(case, "order", story(0, ["kfi"], start=300))
     expect(case, "none", story(1, ["kfj"], start=400))
     expect(case, "none", story(0, ["kfi"], start=600))
-    burst(0, 7 if dma else 8, 1200)
+    # a long frame with a bad FCS: its first order is sent whole before the verdict, so the
+    # decision is close, the further order being sent is cut and the queued one dropped
+    retracted = story(0, ["kfa", "zpa", "zpb"], start=1100, after=700, bad=True)
+    expect(case, "rules", retracted, 1)
+    burst(0, 6 if dma else 8, 1200)
 
     # first commit while the burst's orders are queued, sent and replayed, with no header near it
     commit_one = case.next_free[0] + 40
@@ -1314,7 +1318,7 @@ def case_uc4_template(name="uc4_template", seed=85, dma=None):
     # version 2: first orders spaced so that each cuts an old further order, and old replays
     # follow the commit
     gap = 2500 if dma else 80
-    stall = case.next_free[0] + 300                 # once the old queue is down to about 12 orders
+    stall = case.next_free[0] + 300                 # once the burst's first orders are sent
     burst(1, 7, commit_one + gap, share=0.5, extras=(0,), lines=(0,), spacing=33)
     if dma:
         case.extra.append("tready stall %d %d" % (stall, commit_one + gap + 90 - stall))
