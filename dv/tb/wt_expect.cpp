@@ -14,8 +14,29 @@ struct StoryOrders {
   int cut = 0;
   std::vector<int> tags;              // byte 25 of every order that reached it
   std::vector<int> rules;             // of complete orders, in stream order
+  std::vector<uint64_t> order_ids;    // of complete orders, in stream order
   int64_t first_latency = -1;         // of the earliest order, in line cycles
+  std::map<int, std::vector<SeenOrder>> by_rule;  // every order, cut ones included
+  std::vector<std::pair<int64_t, bool>> starts;    // line period of each first beat, replay or not
 };
+
+// Template bytes outside the patched fields (trigger time, story ID, client order ID)
+bool template_bytes_match(const SeenOrder& order, size_t length, const std::vector<uint8_t>& data, std::string* why) {
+  if (order.cut ? order.bytes.size() > length : order.bytes.size() != length) {
+    *why = std::to_string(order.bytes.size()) + " bytes" + (order.cut ? " cut" : "");
+    return false;
+  }
+  for (size_t i = 0; i < order.bytes.size(); i++) {
+    bool patched = i < 16 || (i >= 17 && i < 25);
+    if (!patched && (i >= data.size() || order.bytes[i] != data[i])) {
+      char text[64];
+      snprintf(text, sizeof(text), "byte %zu is %02x", i, order.bytes[i]);
+      *why = text;
+      return false;
+    }
+  }
+  return true;
+}
 
 }  // namespace
 
@@ -57,18 +78,28 @@ void check_expectations(const Case& c, const std::vector<Epoch>& epochs, int64_t
   std::map<uint64_t, StoryOrders> stories;
   int64_t last_beat = -1;
   bool kill_hit = false;
+  std::vector<std::pair<int64_t, int64_t>> commits;  // windows in line periods, in commit order
   for (const Epoch& e : epochs) {
+    for (const wtm::ConfigChange& change : e.input.changes) {
+      commits.push_back({e.base_period + change.from, e.base_period + change.to});
+    }
     for (const SeenOrder& o : parse_stream(e.port)) {
       if (o.error_beat || o.first_accept < 0) continue;
       OrderFields f = order_fields(o.bytes);
       if (!f.valid) continue;
       StoryOrders& s = stories[f.story_id];
+      // an order that follows a cut one of the same story and rule is its replay
+      bool replay = false;
+      for (const SeenOrder& before : s.by_rule[f.rule]) replay |= before.cut;
+      s.starts.push_back({e.base_period + o.first_accept, replay});
+      s.by_rule[f.rule].push_back(o);
       if (o.bytes.size() > 25) s.tags.push_back(o.bytes[25]);
       if (o.cut) {
         s.cut++;
       } else {
         s.complete++;
         s.rules.push_back(f.rule);
+        s.order_ids.push_back(f.order_id);
       }
       int64_t trigger = time.period_of(f.trigger_tod);
       int64_t latency = trigger < 0 ? -1 : e.base_period + o.first_accept - trigger;
@@ -97,6 +128,7 @@ void check_expectations(const Case& c, const std::vector<Epoch>& epochs, int64_t
     checked++;
     bool ok = true;
     std::string seen;
+    std::string text_short;           // for lines too long to print whole
     if (what == "version") {
       uint64_t sid = 0;
       std::string tag;
@@ -134,6 +166,83 @@ void check_expectations(const Case& c, const std::vector<Epoch>& epochs, int64_t
         seen = "rules";
         for (int r : s.rules) seen += " " + std::to_string(r);
       }
+    } else if (what == "bytes") {
+      int rule = 0;
+      size_t length = 0;
+      std::string hex;
+      in >> rule >> length >> hex;
+      std::vector<uint8_t> data;
+      for (size_t i = 0; i + 1 < hex.size(); i += 2) data.push_back(static_cast<uint8_t>(std::stoul(hex.substr(i, 2), nullptr, 16)));
+      uint64_t sid = 0;
+      int sids = 0;
+      int orders = 0;
+      int missing = 0;
+      int differ = 0;
+      std::string first;
+      while (in >> sid) {
+        sids++;
+        const auto it = stories.find(sid);
+        const std::vector<SeenOrder> none;
+        const std::vector<SeenOrder>& list =
+            it != stories.end() && it->second.by_rule.count(rule) ? it->second.by_rule.at(rule) : none;
+        if (list.empty()) {
+          if (first.empty()) first = "story ID " + std::to_string(sid) + " has none";
+          missing++;
+        }
+        for (const SeenOrder& o : list) {
+          orders++;
+          std::string why;
+          if (!template_bytes_match(o, length, data, &why)) {
+            if (first.empty() || differ == 0) {
+              first = "story ID " + std::to_string(sid) + " order at line cycle " + std::to_string(o.first_accept) + " " + why;
+            }
+            differ++;
+          }
+        }
+      }
+      ok = missing == 0 && differ == 0;
+      seen = std::to_string(orders) + " orders of " + std::to_string(sids) + " stories, " + std::to_string(missing) +
+             " stories without one, " + std::to_string(differ) + " orders differ" + (first.empty() ? "" : ", first: " + first);
+      text_short = "bytes " + std::to_string(rule) + " " + std::to_string(length) + " (" + std::to_string(sids) + " stories)";
+    } else if (what == "order_ids") {
+      uint64_t sid = 0;
+      in >> sid;
+      std::vector<uint64_t> want;
+      std::string hex;
+      while (in >> hex) want.push_back(std::stoull(hex, nullptr, 16));
+      const StoryOrders s = stories.count(sid) ? stories[sid] : StoryOrders();
+      ok = s.order_ids == want;
+      seen = "client order IDs";
+      for (uint64_t id : s.order_ids) seen += " " + hex64(id);
+    } else if (what == "started") {
+      size_t k = 0;
+      std::string edge;
+      int least = 0;
+      int most = 0;
+      int replays_least = 0;
+      in >> k >> edge >> least >> most >> replays_least;
+      int64_t at = k >= 1 && k <= commits.size() ? (edge == "from" ? commits[k - 1].first : commits[k - 1].second) : -1;
+      int orders = 0;
+      int replays = 0;
+      int sids = 0;
+      uint64_t sid = 0;
+      while (in >> sid) {
+        sids++;
+        if (!stories.count(sid)) continue;
+        for (const auto& start : stories[sid].starts) {
+          if (start.first <= at) continue;
+          orders++;
+          replays += start.second;
+        }
+      }
+      ok = at >= 0 && orders >= least && orders <= most && replays >= replays_least;
+      seen = at < 0 ? "no commit " + std::to_string(k)
+                    : std::to_string(orders) + " orders, " + std::to_string(replays) + " replays after line period " +
+                          std::to_string(at);
+      text_short = "started " + std::to_string(k) + " " + edge + " " + std::to_string(least) + " " +
+                   std::to_string(most) + " " + std::to_string(replays_least) + " (" + std::to_string(sids) + " stories)";
+      printf("RESULT %s orders of %d stories started after the %s of commit %zu: %d, replays %d\n", c.name.c_str(), sids,
+             edge == "from" ? "issue" : "window", k, orders, replays);
     } else if (what == "late") {
       int64_t late = 0;
       for (uint64_t sid : ordered) {
@@ -172,7 +281,7 @@ void check_expectations(const Case& c, const std::vector<Epoch>& epochs, int64_t
     if (ok) {
       met++;
     } else {
-      report->fail("use case expectation not met: " + text + " (seen " + seen + ")");
+      report->fail("use case expectation not met: " + (text_short.empty() ? text : text_short) + " (seen " + seen + ")");
     }
   }
   printf("RESULT %s expectations=%d met=%d", c.name.c_str(), checked, met);

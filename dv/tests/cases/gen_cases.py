@@ -1231,6 +1231,248 @@ def case_uc4_image(name="uc4_image", seed=94, dma=None):
     return case
 
 
+def rule_line(prefix, rid, r):
+    refs = [(-1 if x is None else x) for x in r["required"] + r["excluded"]]
+    return "%s %d %d %d %d %s %x %d" % (prefix, rid, 1, r["at_end"], r["rearm"], " ".join(str(x) for x in refs),
+                                         r["mask"], r["template"])
+
+
+def template_line(prefix, tid, t):
+    return "%s %d %d %d %d %d %s" % (prefix, tid, t["length"], t["order_id"], t["story_id"], t["trigger"],
+                                     t["data"][:t["length"]].hex())
+
+
+def order_bytes_expect(case, rule, template, sids):
+    """Every order of `rule` of these story IDs carries this template version."""
+    if sids:
+        expect(case, "bytes", rule, template["length"], template["data"][:template["length"]].hex(),
+               *sorted(set(sids)))
+
+
+def case_uc4_template(name="uc4_template", seed=85, dma=None):
+    """With dma the loads go over H2C0 with their commit records, which makes a commit's window up
+    to 1,800 cycles long. The gaps without headers are then 2,500 and 3,500 cycles, and a long
+    ord_tready stall keeps the old further orders queued across the first commit."""
+    case = Case(name, seed, "One template number reloaded twice during traffic, a write that waits for its copy, "
+                            "ARM writes and a re-arm." + (" Tables over H2C0." if dma else ""))
+    standard_filters(case)
+    rng = case.rng
+    target = 200
+    firsts = ["kf" + c for c in "abcdefgh"]
+    furthers = ["zp" + c for c in "abcdefgh"]
+    for i, word in enumerate(firsts):
+        add_keyword(case, 1 + i, word)
+        add_rule(case, 1 + i, [1 + i], length=rng.randint(26, 32))
+    for i, word in enumerate(furthers):
+        add_keyword(case, target + i, word)
+        add_rule(case, target + i, [target + i], length=128)
+    add_keyword(case, 9, "kfi")
+    add_rule(case, 9, [9], rearm=False, length=32)
+    add_keyword(case, 10, "kfj")
+    add_rule(case, 10, [10], rearm=False, length=32)
+    case.arm[0] &= ~(1 << 10)                       # armed by the ARM write after the first commit
+
+    # three versions of the target template, tagged at byte 25
+    versions = [case.templates[target]]
+    for tag, length in ((2, 72), (3, 100)):
+        data = bytearray(rng.getrandbits(8) for _ in range(128))
+        data[16] = target
+        data[25] = tag
+        versions.append(dict(versions[0], length=length, data=bytes(data)))
+    data = bytearray(versions[0]["data"])
+    data[25] = 1
+    versions[0] = case.templates[target] = dict(versions[0], data=bytes(data))
+    rules_new = dict(case.rules[target + 7], required=[target, None, None, None])
+
+    flush_frames(case)
+    with_target = {version: [] for version in range(3)}
+    burst_sids = {version: [] for version in range(3)}
+
+    def story(line, words, start=None, after=0, bad=False):
+        feed = 0 if line == 0 else 2
+        seq, sid = case.next_story(feed)
+        text = " ".join(words).encode()[:16].ljust(16, b" ")
+        case.add(line, frame(message(feed, 5, seq, sid, text, after=after), GROUPS[feed]), start=start, bad_fcs=bad)
+        return sid
+
+    def burst(version, count, at, share=0.85, extras=(0, 1, 1), lines=(0, 1), spacing=0):
+        """Stories at line rate (or `spacing` cycles apart), line 1 seven cycles behind, each with a
+        first order and, in most, 128-byte further orders of the target and one more rule."""
+        case.next_free = [max(case.next_free[0], at), max(case.next_free[1], at + 7)]
+        for n in range(count):
+            for line in lines:
+                words = [rng.choice(firsts)]
+                extra = rng.sample(furthers[1:], rng.choice(extras))
+                words += ([furthers[0]] if rng.random() < share or not extra else []) + extra
+                start = at + n * spacing if spacing else None
+                sid = story(line, words, start=start, after=64)
+                burst_sids[version].append(sid)
+                # rule 207 answers keyword 207 in the first bank and keyword 200 in the second
+                fired = {1 + firsts.index(words[0])} | {target + furthers.index(w) for w in words[1:]}
+                if version > 0:
+                    fired.discard(target + 7)
+                    if furthers[0] in words:
+                        fired.add(target + 7)
+                expect(case, "rules", sid, *sorted(fired))
+                if furthers[0] in words:
+                    with_target[version].append(sid)
+
+    def quiet(until):
+        """Long frames of no story on both lines, so they carry traffic while no header is decided."""
+        for line in (0, 1):
+            while case.next_free[line] < until:
+                case.add(line, frame(b"\x00" * 900, 0x0A000001), start=case.next_free[line])
+
+    # version 1: the load of version 2 goes on meanwhile, into the free copy. Rule 9 fires once
+    # and is then cleared, rule 10 is not armed yet.
+    case.extra.append("load 1 0 0")
+    case.extra.append(template_line("load_template 1", target, versions[1]))
+    case.extra.append(rule_line("load_rule 1", target + 7, rules_new))
+    case.extra.append("load_arm 1 %x 0 0 0" % (1 << 10))
+    expect(case, "order", story(0, ["kfi"], start=300))
+    expect(case, "none", story(1, ["kfj"], start=400))
+    expect(case, "none", story(0, ["kfi"], start=600))
+    # a long frame with a bad FCS: its first order is sent whole before the verdict, so the
+    # decision is close, the further order being sent is cut and the queued one dropped
+    retracted = story(0, ["kfa", "zpa", "zpb"], start=1100, after=700, bad=True)
+    expect(case, "rules", retracted, 1)
+    burst(0, 6 if dma else 8, 1200)
+
+    # first commit while the burst's orders are queued, sent and replayed, with no header near it
+    commit_one = case.next_free[0] + 40
+    case.extra.append("commit 1 0 %d 3" % commit_one)
+
+    # version 2: first orders spaced so that each cuts an old further order, and old replays
+    # follow the commit
+    gap = 2500 if dma else 80
+    stall = case.next_free[0] + 300                 # once the burst's first orders are sent
+    burst(1, 7, commit_one + gap, share=0.5, extras=(0,), lines=(0,), spacing=33)
+    if dma:
+        case.extra.append("tready stall %d %d" % (stall, commit_one + gap + 90 - stall))
+
+    # the target written again into the copy the old orders still read: the writes wait, and the
+    # commit right behind them with them, while no header comes. The first orders of the last
+    # stories above still cut old further orders meanwhile.
+    load_two = case.next_free[0] + 7
+    case.extra.append("load 2 0 %d" % load_two)
+    case.extra.append(template_line("load_template 2", target, versions[2]))
+    case.extra.append("load_arm 2 %x 0 0 0" % (1 << 9))
+    case.extra.append("commit 2 0 %d 1" % load_two)
+    quiet(load_two + (3500 if dma else 1000))
+
+    # version 3: rule 10 armed by the first ARM write, rule 9 by the second, then a retraction
+    # that arms it again, a fire that clears it, and a story that finds it cleared
+    after_two = load_two + (3500 if dma else 1000)
+    expect(case, "order", story(1, ["kfj"], start=after_two))
+    burst(2, 4, after_two + 100)
+    expect(case, "none", story(0, ["kfi"], start=case.next_free[0] + 300, bad=True))
+    expect(case, "order", story(0, ["kfi"], start=case.next_free[0] + 300))
+    expect(case, "none", story(0, ["kfi"], start=case.next_free[0] + 300))
+    burst(2, 2, case.next_free[0] + 200)
+    expect(case, "counter", 23, 0)                 # QUEUE_FULL: every order of a story is created
+    # old orders go on after the first commit, replays among them, and after the second load's
+    # writes are issued, but none starts once the second commit is counted
+    expect(case, "started", 1, "to", 8, 999, 2, *burst_sids[0])
+    expect(case, "started", 2, "from", 2, 999, 1, *burst_sids[0])
+    expect(case, "started", 2, "to", 0, 0, 0, *burst_sids[0])
+
+    for version in range(3):
+        order_bytes_expect(case, target, versions[version], with_target[version])
+    case.extra.append("tready random 5 85")
+    case.extra.append("drain 3000")
+    if dma:
+        case.extra.append("dma " + dma)
+    return case
+
+
+def case_uc4_map():
+    case = Case("uc4_map", 86, "A map reload and settings commits during traffic: filter, caps and the order ID base.")
+    standard_filters(case)
+    rng = case.rng
+    firsts = ["kf" + c for c in "abcdefgh"]
+    furthers = ["zp" + c for c in "abcd"]
+    for i, word in enumerate(firsts):
+        add_keyword(case, 1 + i, word)
+        add_rule(case, 1 + i, [1 + i], length=rng.randint(26, 32))
+    for i, word in enumerate(furthers):
+        add_keyword(case, 200 + i, word)
+        add_rule(case, 200 + i, [200 + i], length=40)
+    flush_frames(case)
+    # feed 1's new map folds '#' like 'k', so "#fa" holds keyword 1 only under it
+    new_map = default_map()
+    new_map[ord("#")] = new_map[ord("k")]
+
+    def story(line, feed, words, start):
+        seq, sid = case.next_story(feed)
+        text = " ".join(words).encode()[:16].ljust(16, b" ")
+        case.add(line, frame(message(feed, 5, seq, sid, text), GROUPS[feed]), start=start)
+        return sid
+
+    # client order IDs in start order: each story's orders start before the next story's
+    next_id = [case.order_id]
+
+    def ids(count):
+        out = ["%x" % (next_id[0] + i) for i in range(count)]
+        next_id[0] += count
+        return out
+
+    # every order of the case starts in one second of the ToD, so the per-second count never restarts
+    started = [0]
+
+    def take(count, settings):
+        """Client order IDs of those of `count` orders of one story that start under both caps."""
+        count = min(count, settings["cap"], max(0, settings["second"] - started[0]))
+        started[0] += count
+        return ids(count)
+
+    def expect_ids(sid, taken):
+        if taken:
+            expect(case, "order_ids", sid, *taken)
+        else:
+            expect(case, "none", sid)
+
+    def round_of(at, settings):
+        """One story of each kind, 200 cycles apart, none of whose orders meet."""
+        picks = rng.sample(firsts[1:], 3)
+        hashed = story(0, 1, ["#fa"], at)
+        plain = story(0, 1, [picks[0]], at + 200)
+        filtered = story(1, 3, [picks[1]], at + 400)
+        many = story(0, 0, [picks[2]] + furthers[:3], at + 600)
+        expect_ids(hashed, take(1, settings) if settings["map"] else [])
+        expect_ids(plain, take(1, settings))
+        expect_ids(filtered, [] if settings["filter_off"] else take(1, settings))
+        taken = take(4, settings)
+        if taken:
+            expect(case, "rules", many, *([1 + firsts.index(picks[2])] + [200, 201, 202])[:len(taken)])
+        expect_ids(many, taken)
+        return at + 800
+
+    # the map and settings load goes on during the first round; the commit finds both lines quiet
+    case.extra.append("load 1 0 0")
+    case.extra.append("load_map 1 1 %s" % "".join("%02x" % ((a << 6) | sym) for a, sym in new_map))
+    case.extra.append("load_filter_off 1 3")
+    case.extra.append("load_caps 1 2 65535")
+    case.extra.append("load_order_id 1 %x" % 0x7000_0000_0000_0100)
+    at = 300
+    for _ in range(3):
+        at = round_of(at, dict(map=False, filter_off=False, cap=255, second=65535))
+    case.extra.append("commit 1 0 %d 14" % (at + 200))
+    next_id[0] = 0x7000_0000_0000_0100              # restarts, as the base changed
+    at += 700
+    for _ in range(3):
+        at = round_of(at, dict(map=True, filter_off=True, cap=2, second=65535))
+    # the per-story cap back to 255 and a per-second cap of 40, which the 30 orders of this
+    # second so far count against, with the same order ID base: the counter goes on
+    case.extra.append("load 2 0 %d" % (at - 1600))
+    case.extra.append("load_caps 2 255 40")
+    case.extra.append("commit 2 0 %d 10" % (at + 200))
+    at += 700
+    for _ in range(3):
+        at = round_of(at, dict(map=True, filter_off=True, cap=255, second=40))
+    case.extra.append("drain 3000")
+    return case
+
+
 def main():
     parser = argparse.ArgumentParser(description="Writes the pcap and case files of the top-level tests.")
     parser.add_argument("cases", nargs="*", help="case names, all when empty")
@@ -1256,7 +1498,10 @@ def main():
         "uc6_exact": case_uc6_exact,
         "uc4_reload": case_uc4_reload,
         "uc4_image": case_uc4_image,
+        "uc4_template": case_uc4_template,
+        "uc4_map": case_uc4_map,
         "uc5_image": lambda: case_uc4_image("uc5_image", 95, "tables events reorder split jitter 200"),
+        "uc5_template": lambda: case_uc4_template("uc5_template", 87, "tables events reorder split jitter 200"),
     }
     for name in args.cases or makers:
         makers[name]().write()
