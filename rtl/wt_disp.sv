@@ -436,6 +436,11 @@ module wt_disp
   assert property (@(posedge clk) disable iff (!rst_n) event_dropped == '0)
   else $error("wt_disp: event queue overflow");
 
+  a_event_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (event_count <= (EVENT_W + 1)'(EVENT_DEPTH)) && ((EVENT_W + 1)'(event_push) <= event_space))
+  else $error("wt_disp: more no-context records than free event queue places");
+
   for (genvar lane = 0; lane < WT_LANES; lane++) begin : g_checks
     a_grant_free :
     assert property (@(posedge clk) disable iff (!rst_n)
