@@ -123,9 +123,11 @@ model:
 
 # MUTANTS
 # Rows of units whose own tests pass. A survivor listed in MUTANT_KNOWN is a known issue of the
-# README and does not fail the run.
+# README, and one in MUTANT_EQUIVALENT is proved equivalent (M16 by make formal-m16); neither
+# fails the run.
 MUTANT_IDS ?= $(shell awk -F'\t' 'NR > 1 { print $$1 }' dv/mutants/mutants.tsv)
-MUTANT_KNOWN := M14 M16 M20
+MUTANT_KNOWN := M14 M20
+MUTANT_EQUIVALENT := M16
 MUTANT_JOBS ?= 6
 
 .PHONY: mutants
@@ -136,7 +138,11 @@ mutants:
 	fail=0
 	while read -r id result rest; do
 	  [ "$$result" = killed ] && continue
-	  case " $(MUTANT_KNOWN) " in *" $$id "*) echo "known issue: $$id $$result" ;; *) fail=1 ;; esac
+	  case " $(MUTANT_KNOWN) " in *" $$id "*) echo "known issue: $$id $$result"; continue ;; esac
+	  case " $(MUTANT_EQUIVALENT) " in
+	    *" $$id "*) echo "proved equivalent: $$id $$result"; [ "$$result" = survived ] || fail=1 ;;
+	    *) fail=1 ;;
+	  esac
 	done < $(BUILD)/mutants/summary.txt
 	echo "killed: $$(grep -c ' killed' $(BUILD)/mutants/summary.txt) of $(words $(MUTANT_IDS))"
 	exit $$fail
