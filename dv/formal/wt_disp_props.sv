@@ -9,18 +9,18 @@
 module wt_disp_taps
   import wt_pkg::*;
 (
-    input  logic                               clk,
-    input  logic                               rst_n,
-    input  wt_sym_group_t [WT_LANES-1:0]       sym,
-    input  wt_story_rec_t [WT_LANES-1:0]       story,
-    output logic          [         1:0]       event_push,
-    output logic          [         1:0]       event_kept,
-    output logic          [         2:0]       event_space,
-    output logic          [         2:0]       event_count,
-    output logic          [WT_LANES-1:0]       headline_active,
-    output logic          [WT_LANES-1:0]       w0_pending,
-    output logic          [WT_LANES-1:0]       w0_open,
-    output logic          [WT_LANES-1:0][ 8:0] received
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  wt_sym_group_t [WT_LANES-1:0]      sym,
+    input  wt_story_rec_t [WT_LANES-1:0]      story,
+    output logic          [         1:0]      event_push,
+    output logic          [         1:0]      event_kept,
+    output logic          [         2:0]      event_space,
+    output logic          [         2:0]      event_count,
+    output logic          [WT_LANES-1:0]      headline_active,
+    output logic          [WT_LANES-1:0]      w0_pending,
+    output logic          [WT_LANES-1:0]      w0_open,
+    output logic          [WT_LANES-1:0][8:0] received
 );
 
   wt_disp #(
@@ -42,8 +42,8 @@ module wt_disp_taps
       .count()
   );
 
-  assign event_push = u_disp.event_push;
-  assign event_kept = u_disp.event_kept;
+  assign event_push  = u_disp.event_push;
+  assign event_kept  = u_disp.event_kept;
   assign event_space = u_disp.event_space;
   assign event_count = u_disp.event_count;
 
@@ -128,8 +128,8 @@ module wt_disp_formal
 #(
     parameter int unsigned GAP = 9
 ) (
-    input logic                          clk,
-    input logic                          rst_n,
+    input logic                         clk,
+    input logic                         rst_n,
     input wt_sym_group_t [WT_LANES-1:0] sym,
     input wt_story_rec_t [WT_LANES-1:0] story
 );
