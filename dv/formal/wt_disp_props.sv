@@ -18,8 +18,6 @@ module wt_disp_taps
     output logic          [         2:0]      event_space,
     output logic          [         2:0]      event_count,
     output logic          [WT_LANES-1:0]      headline_active,
-    output logic          [WT_LANES-1:0]      w0_pending,
-    output logic          [WT_LANES-1:0]      w0_open,
     output logic          [WT_LANES-1:0][8:0] received
 );
 
@@ -47,12 +45,8 @@ module wt_disp_taps
   assign event_space = u_disp.event_space;
   assign event_count = u_disp.event_count;
 
-  // window 0 of the lane's headline still waiting, or loaded and not done
   for (genvar lane = 0; lane < WT_LANES; lane++) begin : g_lane
     assign headline_active[lane] = u_disp.g_lane[lane].u_lane.headline_active;
-    assign w0_pending[lane] = u_disp.g_lane[lane].u_lane.w0_pending;
-    assign w0_open[lane] = !u_disp.g_lane[lane].u_lane.w0_done &&
-        (u_disp.g_lane[lane].u_lane.win_state[u_disp.g_lane[lane].u_lane.tag][0] == 2'd2);
     assign received[lane] = u_disp.g_lane[lane].u_lane.received;
   end
 
@@ -141,8 +135,6 @@ module wt_disp_formal
   logic [2:0] event_space;
   logic [2:0] event_count;
   logic [WT_LANES-1:0] headline_active;
-  logic [WT_LANES-1:0] w0_pending;
-  logic [WT_LANES-1:0] w0_open;
   logic [WT_LANES-1:0][8:0] received;
 
   wt_disp_taps u_taps (
@@ -155,8 +147,6 @@ module wt_disp_formal
       .event_space(event_space),
       .event_count(event_count),
       .headline_active(headline_active),
-      .w0_pending(w0_pending),
-      .w0_open(w0_open),
       .received(received)
   );
 
@@ -203,7 +193,6 @@ module wt_disp_formal
         assume (!((sym[lane].valid != '0) || sym[lane].last) || sym[lane].start ||
             headline_active[lane]);
         assume (!sym[lane].start || !headline_active[lane]);
-        assume (!sym[lane].start || (!w0_pending[lane] && !w0_open[lane]));
         assume (received[lane] <= 9'd256);
       end
     end
