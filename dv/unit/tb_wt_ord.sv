@@ -1035,8 +1035,12 @@ module tb_wt_ord;
     return n;
   endfunction
 
+  // Large and often-called tasks stay out of line to keep the generated C++ small. They use the
+  // testbench's own variables, which the simulator reports as impure for such a task.
+  /*verilator lint_off IMPURE*/
   task automatic expect_events(input string what, input wt_event_e kind, input int n,
                                input int story_number = -1, input int delay = -1);
+    /*verilator no_inline_task*/
     int seen;
     seen = dut_event_count(kind, story_number, delay);
     if (seen != n) fail($sformatf("%s: %0d %s events, expected %0d", what, seen, kind.name(), n));
@@ -1073,6 +1077,7 @@ module tb_wt_ord;
   task automatic load_template(input int t, input int length, input bit order_id_en,
                                input int oid_offset, input bit story_id_en, input int sid_offset,
                                input bit trigger_en, input int trig_offset);
+    /*verilator no_inline_task*/
     wt_tmpl_desc_t desc;
     bit [7:0] bytes[128];
     desc.length = 8'(length);
@@ -1098,6 +1103,7 @@ module tb_wt_ord;
   endtask
 
   task automatic wait_idle_version(input bit version);
+    /*verilator no_inline_task*/
     int guard;
     guard = 0;
     close_open_stories();
@@ -1122,6 +1128,7 @@ module tb_wt_ord;
   int tb_open_story[2];
 
   task automatic close_open_stories();
+    /*verilator no_inline_task*/
     bit any;
     any = 0;
     for (int l = 0; l < 2; l++) begin
@@ -1134,6 +1141,7 @@ module tb_wt_ord;
   endtask
 
   task automatic start_story(input int lane, output int number);
+    /*verilator no_inline_task*/
     if (tb_open_valid[lane] && !verdict[lane].valid) put_verdict(lane, tb_open_story[lane], 0);
     tb_open_valid[lane] = 1;
     tb_open_story[lane] = story_counter % 256;
@@ -1157,6 +1165,7 @@ module tb_wt_ord;
   // Fire presented now for a trigger beat stamped now - 77 + early, due in 3 - early cycles.
   task automatic put_fire(input int lane, input int number, input bit [255:0] rules,
                           input int lateness);
+    /*verilator no_inline_task*/
     fire[lane].valid = 1;
     fire[lane].lane  = 1'(lane);
     fire[lane].story = 8'(number);
@@ -1169,6 +1178,7 @@ module tb_wt_ord;
   endtask
 
   task automatic put_verdict(input int lane, input int number, input bit bad);
+    /*verilator no_inline_task*/
     if (tb_open_valid[lane] && tb_open_story[lane] == number) tb_open_valid[lane] = 0;
     verdict[lane].valid = 1;
     verdict[lane].lane = 1'(lane);
@@ -1177,6 +1187,7 @@ module tb_wt_ord;
   endtask
 
   task automatic reset_dut(input int hold);
+    /*verilator no_inline_task*/
     tb_open_valid = '{0, 0};
     rst_n = 0;
     idle_inputs();
@@ -1185,6 +1196,7 @@ module tb_wt_ord;
   endtask
 
   task automatic drain(input int cycles_max);
+    /*verilator no_inline_task*/
     int quiet;
     quiet = 0;
     for (int i = 0; i < cycles_max && quiet < 40; i++) begin
@@ -1211,6 +1223,7 @@ module tb_wt_ord;
   // Directed tests keep byte 0, the rule marker, clear of patches.
   int patch_low = 8;
   task automatic setup_tables(input int lengths[$], input int oneshot_mode);
+    /*verilator no_inline_task*/
     wait_idle_version(~ver.tmpl);
     foreach (lengths[t]) begin
       load_template(t, lengths[t], $urandom_range(0, 5) != 0, $urandom_range(patch_low, 127),
@@ -1225,6 +1238,7 @@ module tb_wt_ord;
   // DIRECTED TESTS
   // Exact N: one first order per story, lengths 1 to 128 bytes.
   task automatic test_exact_n();
+    /*verilator no_inline_task*/
     int lengths[$];
     int n;
     lengths = {1, 8, 9, 16, 64, 100, 128, 127};
@@ -1260,6 +1274,7 @@ module tb_wt_ord;
 
   // Further orders back to back, and a first order arriving late.
   task automatic test_further();
+    /*verilator no_inline_task*/
     int lengths[$];
     int n;
     lengths = {16, 24, 8, 128, 40};
@@ -1295,6 +1310,7 @@ module tb_wt_ord;
 
   // DR-5: first orders colliding in the same cycle and 13 cycles apart.
   task automatic test_collisions();
+    /*verilator no_inline_task*/
     int lengths[$];
     int a;
     int b;
@@ -1325,6 +1341,7 @@ module tb_wt_ord;
   // DR-4: stories every 18 cycles with two 128-byte orders, then every 10 cycles with
   // three; every order completes or is logged as dropped.
   task automatic test_overload();
+    /*verilator no_inline_task*/
     int lengths[$];
     int stories[$];
     for (int t = 0; t < 6; t++) lengths.push_back(128);
@@ -1368,6 +1385,7 @@ module tb_wt_ord;
   // A due first order cuts a further order once. The replay is never cut again: a first
   // order due while it is being sent waits and is late.
   task automatic test_replay_cut();
+    /*verilator no_inline_task*/
     int lengths[$];
     int a;
     int b;
@@ -1399,6 +1417,7 @@ module tb_wt_ord;
   // DR-6 order side: bad FCS before the first beat, mid-order, with the last beat
   // presented, and after the order; then a later copy fires again.
   task automatic test_fcs();
+    /*verilator no_inline_task*/
     int lengths[$];
     int n;
     lengths = {64, 64, 64};
@@ -1478,6 +1497,7 @@ module tb_wt_ord;
   end
 
   task automatic expect_close(input int number, input int close, input string what);
+    /*verilator no_inline_task*/
     if (!decide_close.exists(number)) fail({what, ": no decide"});
     else if (decide_close[number] != close)
       fail($sformatf("%s: decide close %0d, expected %0d", what, decide_close[number], close));
@@ -1485,6 +1505,7 @@ module tb_wt_ord;
 
   // The verdict of the story 16 numbers on leaves the queued orders of the old story alone.
   task automatic test_slot_reuse();
+    /*verilator no_inline_task*/
     int lengths[$];
     int first_story;
     int n;
@@ -1520,6 +1541,7 @@ module tb_wt_ord;
 
   // Kill from the pin and from the register: the stream closes within 4 cycles.
   task automatic test_kill();
+    /*verilator no_inline_task*/
     int lengths[$];
     int n;
     int pin_at;
@@ -1574,6 +1596,7 @@ module tb_wt_ord;
 
   // Caps: two orders a story, one order a second window.
   task automatic test_caps();
+    /*verilator no_inline_task*/
     int lengths[$];
     int n;
     lengths = {8, 8, 8, 8};
@@ -1617,6 +1640,7 @@ module tb_wt_ord;
 
   // DR-9: line reset in mid-order, then the error beat before the next order.
   task automatic test_reset_mid_order();
+    /*verilator no_inline_task*/
     int lengths[$];
     int n;
     lengths = {128};
@@ -1653,6 +1677,7 @@ module tb_wt_ord;
   } lane_state_t;
 
   task automatic random_traffic(input int n_cycles, input int rate, input bit with_reset);
+    /*verilator no_inline_task*/
     lane_state_t lanes[2];
     int reset_at;
     int lengths[$];
@@ -1728,6 +1753,7 @@ module tb_wt_ord;
   // Without the cycle model: every beat accepted once and in order, data held while
   // stalled, and first orders delayed by a stall flagged late with the right delay.
   task automatic test_stalls();
+    /*verilator no_inline_task*/
     int lengths[$];
     int n;
     lengths  = {40, 128, 16, 8};
@@ -1843,6 +1869,7 @@ module tb_wt_ord;
   // A further order on a free stream leaves in its due cycle, and the further orders of one
   // fire follow back to back in rule order.
   task automatic test_further_on_time();
+    /*verilator no_inline_task*/
     int lengths[$];
     int n;
     int due;
@@ -1874,6 +1901,7 @@ module tb_wt_ord;
   // Record delays and stamps: CUT, QUEUE_FULL, RETRACTED and UNRETRACTABLE carry the cycle
   // and delay the specification gives.
   task automatic test_record_stamps();
+    /*verilator no_inline_task*/
     int lengths[$];
     int a;
     int b;
@@ -1927,6 +1955,7 @@ module tb_wt_ord;
   // Both lanes create a further order in one cycle with one queue entry free: lane A's is
   // created and lane B's is logged as QUEUE_FULL. The stream is held by ord_tready.
   task automatic test_both_lanes();
+    /*verilator no_inline_task*/
     int lengths[$];
     int s0;
     int a;
@@ -1962,6 +1991,7 @@ module tb_wt_ord;
   // dropped with a record before its story is 256 stories old, none is cut twice, and the
   // cycle model checks that first orders on a free stream stay exact.
   task automatic test_sustained();
+    /*verilator no_inline_task*/
     int lengths[$];
     int stories[$];
     longint ids[$];
@@ -2010,6 +2040,7 @@ module tb_wt_ord;
   // orders of an old story are dropped before its number comes round again, so the new
   // story with that number keeps its own cap count and verdict.
   task automatic test_story_age();
+    /*verilator no_inline_task*/
     int lengths[$];
     int x;
     int y;
@@ -2092,6 +2123,7 @@ module tb_wt_ord;
   int seed = 1;
 
   task automatic compare_results(input string what);
+    /*verilator no_inline_task*/
     string model_sorted[$];
     string dut_sorted  [$];
     model_sorted = m_events;
@@ -2120,6 +2152,7 @@ module tb_wt_ord;
   // Records still inside the unit at a line reset are lost with it: every event the unit
   // gave must be in the model, and the model's extra ones must be from the last cycles.
   task automatic compare_at_reset();
+    /*verilator no_inline_task*/
     int missing[string];
     int extra_kinds[32];
     foreach (m_events[i]) missing[m_events[i]] += 1;
@@ -2159,6 +2192,7 @@ module tb_wt_ord;
   endtask
 
   task automatic run(input string name, input int which);
+    /*verilator no_inline_task*/
     clear_results();
     test_errors = 0;
     case (which)
