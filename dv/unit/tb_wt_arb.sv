@@ -107,7 +107,11 @@ module tb_wt_arb;
   // RANDOM NUMBERS
   u64 rng_state = 64'h9e37_79b9_7f4a_7c15;
 
+  // Often-called functions and tasks stay out of line to keep the generated C++ small. They use
+  // the testbench's own variables, which the simulator reports as impure for such a routine.
+  /*verilator lint_off IMPURE*/
   function automatic u64 rnd64();
+    /*verilator no_inline_task*/
     rng_state ^= rng_state << 13;
     rng_state ^= rng_state >> 7;
     rng_state ^= rng_state << 17;
@@ -115,6 +119,7 @@ module tb_wt_arb;
   endfunction
 
   function automatic int rnd(int n);
+    /*verilator no_inline_task*/
     return int'(rnd64() % u64'(n));
   endfunction
 
@@ -123,6 +128,7 @@ module tb_wt_arb;
   string first_error = "";
 
   function automatic void fail(string text);
+    /*verilator no_inline_task*/
     if (errors == 0) begin
       first_error = text;
     end
@@ -682,6 +688,7 @@ module tb_wt_arb;
   bit hold_close[int];
 
   function automatic frame_t frame(int feed, u64 seq);
+    /*verilator no_inline_task*/
     frame_t fr;
     fr.feed = feed;
     fr.seq = seq;
@@ -698,6 +705,7 @@ module tb_wt_arb;
   endfunction
 
   function automatic void build(frame_t fr, ref wt_rx_beat_t q[$]);
+    /*verilator no_inline_task*/
     wt_msg_hdr_t fields;
     wt_rx_beat_t beat;
     int          left;
@@ -772,6 +780,7 @@ module tb_wt_arb;
 
   // Frame on one line from cycle at, returns the cycle of its header beat
   function automatic longint put(int lane, longint at, frame_t fr);
+    /*verilator no_inline_task*/
     wt_rx_beat_t q[$];
     build(fr, q);
     frames++;
@@ -786,6 +795,7 @@ module tb_wt_arb;
   endfunction
 
   function automatic longint frame_beats(frame_t fr);
+    /*verilator no_inline_task*/
     wt_rx_beat_t q[$];
     u64 saved;
     saved = rng_state;
@@ -797,6 +807,7 @@ module tb_wt_arb;
   // RECONCILE
   // Events and counts of one phase, allowing for causes too recent to have reached the outputs
   function automatic void reconcile(longint now, string phase);
+    /*verilator no_inline_task*/
     string pending[$];
     int    totals[WT_COUNTERS];
     int    recent[WT_COUNTERS];
@@ -1016,6 +1027,7 @@ module tb_wt_arb;
   endtask
 
   task automatic line_reset(int cycles);
+    /*verilator no_inline_task*/
     reset_request = 1'b1;
     wait_cycles(cycles);
     reset_request = 1'b0;
@@ -1025,6 +1037,7 @@ module tb_wt_arb;
   endtask
 
   function automatic int count_wins(int feed, u64 seq, int lane);
+    /*verilator no_inline_task*/
     int n;
     n = 0;
     for (int k = phase_wins; k < wins.size(); k++) begin
@@ -1036,6 +1049,7 @@ module tb_wt_arb;
   endfunction
 
   function automatic void expect_wins(string what, int feed, u64 seq, int lane, int n);
+    /*verilator no_inline_task*/
     int got;
     got = count_wins(feed, seq, lane);
     if (got != n) begin
@@ -1052,6 +1066,7 @@ module tb_wt_arb;
   endfunction
 
   function automatic int count_events(string kind, int feed, u64 seq, u64 run);
+    /*verilator no_inline_task*/
     string pattern;
     int    n;
     pattern = $sformatf("%s lane=", kind);
@@ -1083,6 +1098,7 @@ module tb_wt_arb;
 
   function automatic void expect_events(string what, string kind, int feed, u64 seq, u64 run,
                                         int n);
+    /*verilator no_inline_task*/
     int got;
     got = count_events(kind, feed, seq, run);
     if (got != n) begin
@@ -1102,6 +1118,7 @@ module tb_wt_arb;
   // Send a frame with defaults and return its header cycle
   function automatic longint send(int lane, longint at, int feed, u64 seq, bit bad = 1'b0,
                                   int hl_length = 8);
+    /*verilator no_inline_task*/
     frame_t fr;
     fr = frame(feed, seq);
     fr.fcs_bad = bad;
@@ -1114,6 +1131,7 @@ module tb_wt_arb;
 
   // DIRECTED TESTS
   task automatic test_first_access();
+    /*verilator no_inline_task*/
     longint t;
     line_reset(3);
     // header beat in the first cycle after reset
@@ -1128,6 +1146,7 @@ module tb_wt_arb;
   endtask
 
   task automatic test_duplicates();
+    /*verilator no_inline_task*/
     longint t;
     line_reset(2);
     close_mode = 0;
@@ -1166,6 +1185,7 @@ module tb_wt_arb;
   endtask
 
   task automatic test_gap_fill();
+    /*verilator no_inline_task*/
     longint t;
     frame_t fr;
     line_reset(2);
@@ -1189,6 +1209,7 @@ module tb_wt_arb;
   endtask
 
   task automatic test_stale();
+    /*verilator no_inline_task*/
     longint t;
     u64 first;
     line_reset(2);
@@ -1220,6 +1241,7 @@ module tb_wt_arb;
   endtask
 
   task automatic test_fcs_revert_close();
+    /*verilator no_inline_task*/
     longint t;
     line_reset(2);
     t = tb_cycle + 5;
@@ -1280,6 +1302,7 @@ module tb_wt_arb;
   endtask
 
   task automatic test_corrupt_sequence(int mode);
+    /*verilator no_inline_task*/
     longint t;
     u64 bogus;
     line_reset(2);
@@ -1311,6 +1334,7 @@ module tb_wt_arb;
   endtask
 
   task automatic test_jump();
+    /*verilator no_inline_task*/
     longint t;
     u64 far;
     line_reset(2);
@@ -1341,6 +1365,7 @@ module tb_wt_arb;
   endtask
 
   task automatic test_shapes();
+    /*verilator no_inline_task*/
     longint t;
     frame_t fr;
     line_reset(2);
@@ -1406,6 +1431,7 @@ module tb_wt_arb;
   } traffic_t;
 
   task automatic test_random(traffic_t knobs);
+    /*verilator no_inline_task*/
     u64     next_seq    [FEEDS];
     frame_t master      [    $];
     frame_t copies      [LANES] [$];
@@ -1536,6 +1562,7 @@ module tb_wt_arb;
   endtask
 
   task automatic test_place();
+    /*verilator no_inline_task*/
     longint t;
     frame_t fr;
     line_reset(2);
@@ -1574,6 +1601,7 @@ module tb_wt_arb;
   // An answer that comes after its story slot was reused names the full story number, so it
   // must not touch the slot's new story. wt_ord breaks the contract here, so assertions are off.
   task automatic test_late_decide();
+    /*verilator no_inline_task*/
     longint t;
     line_reset(2);
     t = tb_cycle + 5;
@@ -1602,6 +1630,7 @@ module tb_wt_arb;
   // A long story on line A while line B wins more than sixteen stories: its verdict and its
   // revert must still find it.
   task automatic test_long_story();
+    /*verilator no_inline_task*/
     longint t;
     frame_t fr;
     line_reset(2);
@@ -1628,6 +1657,7 @@ module tb_wt_arb;
   // Truncated winners log one TRUNC record each, stamped with the frame's last beat; a
   // truncated copy that loses logs nothing.
   task automatic test_trunc_event();
+    /*verilator no_inline_task*/
     longint    t;
     longint    first;
     frame_t    cut;
@@ -1706,6 +1736,7 @@ module tb_wt_arb;
   endtask
 
   task automatic test_scrub();
+    /*verilator no_inline_task*/
     longint t;
     line_reset(2);
     close_mode = 2;
