@@ -128,7 +128,11 @@ module tb_wt_rx;
   int dr9_checked = 0;
   int held_by_ready = 0;  // beats presented in the first cycle after a reset
 
+  // Often-called functions and tasks stay out of line to keep the generated C++ small. They use
+  // the testbench's own variables, which the simulator reports as impure for such a routine.
+  /*verilator lint_off IMPURE*/
   function automatic longint key(input int unsigned c, input int line);
+    /*verilator no_inline_task*/
     return longint'(c) * 2 + longint'(line);
   endfunction
 
@@ -138,6 +142,7 @@ module tb_wt_rx;
   endfunction
 
   function automatic void add_count(input int unsigned c, input int line, input int index);
+    /*verilator no_inline_task*/
     count_t value;
     value = exp_count.exists(key(c, line)) ? exp_count[key(c, line)] : '0;
     value[index] = value[index] + 2'd1;
@@ -146,6 +151,7 @@ module tb_wt_rx;
 
   // Drop every expectation for an output cycle after the reset point.
   function automatic void flush_after(input int unsigned c);
+    /*verilator no_inline_task*/
     longint keys[$];
     foreach (exp_beat[k]) if (k >= key(c + 1, 0)) keys.push_back(k);
     foreach (keys[i]) exp_beat.delete(keys[i]);
@@ -267,6 +273,7 @@ module tb_wt_rx;
   endfunction
 
   function automatic bytes_t build_frame(input frame_cfg_t f);
+    /*verilator no_inline_task*/
     bytes_t b;
     int ip_start;
     int ip_bytes;
@@ -342,6 +349,7 @@ module tb_wt_rx;
   // Byte offsets straight from the frame. A field counts at an early end only when all its
   // bytes lie in beats before the tlast beat.
   function automatic int be(input bytes_t b, input int position, input int bytes);
+    /*verilator no_inline_task*/
     int value;
     value = 0;
     for (int i = 0; i < bytes; i++)
@@ -350,6 +358,7 @@ module tb_wt_rx;
   endfunction
 
   function automatic result_t model_parse(input bytes_t b, input int line);
+    /*verilator no_inline_task*/
     result_t r;
     int length;
     int last_beat;
@@ -457,6 +466,7 @@ module tb_wt_rx;
 
   // DRIVER
   task automatic idle(input int cycles);
+    /*verilator no_inline_task*/
     repeat (cycles) begin
       @(negedge clk);
       rx_tvalid = 1'b0;
@@ -468,6 +478,7 @@ module tb_wt_rx;
   endtask
 
   task automatic line_reset(input int cycles);
+    /*verilator no_inline_task*/
     @(negedge clk);
     flush_after(tb_cycle);
     rx_tvalid = 1'b0;
@@ -480,6 +491,7 @@ module tb_wt_rx;
 
   // Sends one frame; reset_beat >= 0 applies a line reset before that beat.
   task automatic send_frame(input frame_cfg_t f, input int gap_percent, input int reset_beat);
+    /*verilator no_inline_task*/
     bytes_t b;
     result_t r[LINES];
     int beats;
@@ -559,6 +571,7 @@ module tb_wt_rx;
 
   // FRAME CONFIGURATIONS
   function automatic frame_cfg_t good_frame(input int entry);
+    /*verilator no_inline_task*/
     frame_cfg_t f;
     f.vlan = 1'($urandom_range(0, 1));
     f.ethertype = 16'h0800;
@@ -595,6 +608,7 @@ module tb_wt_rx;
   endfunction
 
   function automatic frame_cfg_t random_frame();
+    /*verilator no_inline_task*/
     frame_cfg_t f;
     int kind;
     f = good_frame(good_entry());
