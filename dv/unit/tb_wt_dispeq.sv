@@ -77,7 +77,11 @@ module tb_wt_dispeq;
   // RANDOM NUMBERS
   int unsigned rng_state = 32'h1234_5678;
 
+  // Often-called functions and tasks stay out of line to keep the generated C++ small. They use
+  // the testbench's own variables, which the simulator reports as impure for such a routine.
+  /*verilator lint_off IMPURE*/
   function automatic int rnd(int n);
+    /*verilator no_inline_task*/
     rng_state ^= rng_state << 13;
     rng_state ^= rng_state >> 17;
     rng_state ^= rng_state << 5;
@@ -85,6 +89,7 @@ module tb_wt_dispeq;
   endfunction
 
   function automatic logic [31:0] rnd32();
+    /*verilator no_inline_task*/
     void'(rnd(2));
     return rng_state;
   endfunction
@@ -93,6 +98,7 @@ module tb_wt_dispeq;
   int errors = 0;
 
   function automatic void fail(string msg);
+    /*verilator no_inline_task*/
     errors++;
     if (errors <= 20) $display("[%0t] ERROR %s", $time, msg);
   endfunction
@@ -219,6 +225,7 @@ module tb_wt_dispeq;
   endfunction
 
   function automatic void compute_hits(Headline h);
+    /*verilator no_inline_task*/
     for (int p = 0; p < h.n; p++) begin
       h.hit_n[p] = 0;
       for (int i = 0; i < KWS; i++) begin
@@ -244,6 +251,7 @@ module tb_wt_dispeq;
   // first_group is the cycle of its first group at wt_disp.
   function automatic Headline add_headline(int lane, int first_group, int counts[$], int hold_pct,
                                            bit trunc, int forced[$]);
+    /*verilator no_inline_task*/
     Headline h;
     int beats;
     int pos;
@@ -345,6 +353,7 @@ module tb_wt_dispeq;
   endfunction
 
   function automatic void make_windows(Headline h, int first_group, int beats, bit hold[$]);
+    /*verilator no_inline_task*/
     int pos;
     int end_pos;
     Win order[$];
@@ -393,6 +402,7 @@ module tb_wt_dispeq;
   endfunction
 
   function automatic Win new_win(Headline h, int k);
+    /*verilator no_inline_task*/
     Win w;
     w = new();
     w.lane = h.lane;
@@ -411,6 +421,7 @@ module tb_wt_dispeq;
   endfunction
 
   function automatic void make_beats(Headline h);
+    /*verilator no_inline_task*/
     BeatExp cur;
     bit first;
     first = 1'b1;
@@ -446,6 +457,7 @@ module tb_wt_dispeq;
   endfunction
 
   function automatic void push_beat(Headline h, BeatExp e);
+    /*verilator no_inline_task*/
     expect_map[h.lane].push_back(e);
     expect_release[h.lane].push_back(e);
   endfunction
@@ -459,6 +471,7 @@ module tb_wt_dispeq;
 
   function automatic void shape_counts(shape_e shape, int length, ref int counts[$],
                                        output int hold_pct, output bit trunc);
+    /*verilator no_inline_task*/
     int total;
     counts.delete();
     hold_pct = 0;
@@ -506,6 +519,7 @@ module tb_wt_dispeq;
 
   // Fills both lanes from cycle `from` with `count` headlines each; returns the last cycle used.
   function automatic int add_traffic(int from, int count, shape_e shape, int length, int gap_extra);
+    /*verilator no_inline_task*/
     int last_cycle;
     int empty_forced[$];
     last_cycle = from;
@@ -536,6 +550,7 @@ module tb_wt_dispeq;
 
   // writes go to the shadow image named by ver when each record is driven
   function automatic void queue_d2_image();
+    /*verilator no_inline_task*/
     for (int p = 0; p < 64; p++) begin
       wt_twr_t w;
       logic [63:0] mask;
@@ -556,6 +571,7 @@ module tb_wt_dispeq;
 
   function automatic void ref_d2(int image, int prev, bit prev_valid, int s, output bit hit,
                                  output int state);
+    /*verilator no_inline_task*/
     int n;
     n = 0;
     for (int i = 0; i < s; i++) if (ref_mask[image][prev][i]) n++;
@@ -588,6 +604,7 @@ module tb_wt_dispeq;
   ResultWrite result_queue[$];
 
   function automatic wt_out_list_t model_outs(int c, int offset);
+    /*verilator no_inline_task*/
     wt_out_list_t outs;
     int n;
     outs = '0;
@@ -663,6 +680,7 @@ module tb_wt_dispeq;
   endfunction
 
   function automatic void check_map(MapSeen m);
+    /*verilator no_inline_task*/
     BeatExp  e;
     Headline h;
     e = m.e;
@@ -740,6 +758,7 @@ module tb_wt_dispeq;
   endfunction
 
   function automatic void observe(int n);
+    /*verilator no_inline_task*/
     int busy_contexts;
     int busy_buffers;
 
@@ -1158,6 +1177,7 @@ module tb_wt_dispeq;
   endfunction
 
   function automatic void clear_model();
+    /*verilator no_inline_task*/
     for (int c = 0; c < CONTEXTS; c++) begin
       ctx_state[c] = 0;
       ctx_win[c]   = null;
@@ -1202,6 +1222,7 @@ module tb_wt_dispeq;
   // EVENT ACCOUNTING
   // Every counted event leaves its unit or is counted as dropped, once the unit is idle.
   function automatic void check_event_balance(string where);
+    /*verilator no_inline_task*/
     if (disp_events + disp_dropped != nocontext_total) begin
       fail($sformatf("%s: wt_disp %0d events and %0d dropped for %0d counted",
                      where, disp_events, disp_dropped, nocontext_total));
@@ -1213,6 +1234,7 @@ module tb_wt_dispeq;
   endfunction
 
   function automatic wt_event_t nocontext_record(Win w);
+    /*verilator no_inline_task*/
     wt_event_t r;
     Headline h;
     h = headlines[w.hl];
@@ -1231,6 +1253,7 @@ module tb_wt_dispeq;
   // Each NO_CONTEXT record names one lost window; the lost windows left over are the dropped
   // records.
   function automatic void match_nocontext(string where);
+    /*verilator no_inline_task*/
     int unmatched;
     unmatched = 0;
     foreach (nocontext_records[i]) begin
@@ -1306,10 +1329,12 @@ module tb_wt_dispeq;
 
   // PHASES
   task automatic wait_until(int c);
+    /*verilator no_inline_task*/
     while (cyc < c) @(posedge clk);
   endtask
 
   task automatic load_images();
+    /*verilator no_inline_task*/
     // image 1 first while image 0 is active, then the other way round
     ver = '0;
     queue_d2_image();
@@ -1323,6 +1348,7 @@ module tb_wt_dispeq;
   endtask
 
   task automatic drain();
+    /*verilator no_inline_task*/
     int guard;
     guard = 0;
     while ((expect_release[0].size() > 0 || expect_release[1].size() > 0 ||
@@ -1335,6 +1361,7 @@ module tb_wt_dispeq;
   endtask
 
   task automatic check_idle(string where);
+    /*verilator no_inline_task*/
     for (int c = 0; c < CONTEXTS; c++) begin
       if (ctx_state[c] != 0) fail($sformatf("%s: context %0d still busy", where, c));
     end
@@ -1630,6 +1657,7 @@ module tb_wt_dispeq;
 
   function automatic Headline add_headline_slow(int lane, int first_group, int counts[$],
                                                 int forced[$]);
+    /*verilator no_inline_task*/
     Headline h;
     // window 1 of the next headline built is slow; the flag is read in new_win
     slow_next = 1'b1;
@@ -1640,6 +1668,7 @@ module tb_wt_dispeq;
 
   function automatic Headline add_headline_flagged(int lane, int first_group, int counts[$],
                                                    int forced[$]);
+    /*verilator no_inline_task*/
     return add_headline(lane, first_group, counts, 0, 1'b0, forced);
   endfunction
 
