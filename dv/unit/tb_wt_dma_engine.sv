@@ -61,7 +61,11 @@ module tb_wt_dma_engine;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // Often-called tasks stay out of line to keep the generated C++ small. They use the
+  // testbench's own variables, which the simulator reports as impure for such a task.
+  /*verilator lint_off IMPURE*/
   task automatic check(input bit ok, input string what);
+    /*verilator no_inline_task*/
     if (!ok) begin
       errors++;
       $display("ERROR at cycle %0d: %s", cycle, what);
@@ -91,6 +95,7 @@ module tb_wt_dma_engine;
   assign credit.nonposted_hdr = 8'(late_nph);
 
   task automatic give_back(input int ph, input int pd, input int nph);
+    /*verilator no_inline_task*/
     repeat (CREDIT_RETURN) @(posedge clk);
     level_ph += ph;
     level_pd += pd;
@@ -212,6 +217,7 @@ module tb_wt_dma_engine;
   end
 
   task automatic do_write(input int s, input logic [63:0] addr, input int dwords);
+    /*verilator no_inline_task*/
     @(negedge clk);
     src_dwords[s] = dwords;
     src_beat[s]   = 0;
@@ -310,6 +316,7 @@ module tb_wt_dma_engine;
   // Issue a read on channel c and return its tag.
   task automatic do_read(input int c, input logic [63:0] addr, input int bytes, input bit deliver,
                          output logic [7:0] tag);
+    /*verilator no_inline_task*/
     logic [63:0] key;
     @(negedge clk);
     rd_req[c].valid = 1'b1;
@@ -335,6 +342,7 @@ module tb_wt_dma_engine;
 
   // MRd length and byte enables of a read of bytes at addr
   task automatic check_mrd(input wt_req_hdr_t h, input logic [63:0] addr, input int bytes);
+    /*verilator no_inline_task*/
     int dwords;
     logic [3:0] first_be;
     logic [3:0] last_be;
@@ -380,6 +388,7 @@ module tb_wt_dma_engine;
   task automatic send_cpl(input logic [7:0] tag, input logic [63:0] first, input int byte_count,
                           input int len, input wt_cpl_status_e status, input bit poison,
                           input int dwords_override);
+    /*verilator no_inline_task*/
     int dwords;
     int beats;
     logic [63:0] dword_addr;
@@ -423,12 +432,14 @@ module tb_wt_dma_engine;
   // Part of a read from offset off, len bytes
   task automatic send_part(input logic [7:0] tag, input logic [63:0] addr, input int bytes,
                            input int off, input int len);
+    /*verilator no_inline_task*/
     send_cpl(tag, addr + 64'(off), bytes - off, len, WT_CPL_SC, 1'b0, -1);
   endtask
 
   // Whole read in parts cut at rcb-byte boundaries
   task automatic send_split(input logic [7:0] tag, input logic [63:0] addr, input int bytes,
                             input int rcb);
+    /*verilator no_inline_task*/
     int off;
     off = 0;
     while (off < bytes) begin
@@ -446,6 +457,7 @@ module tb_wt_dma_engine;
   endtask
 
   task automatic wait_delivered(input int c, input int n);
+    /*verilator no_inline_task*/
     int guard;
     guard = 0;
     while ((delivered[c] < n) && (guard < 2000)) begin
@@ -457,6 +469,7 @@ module tb_wt_dma_engine;
   endtask
 
   task automatic clear_channel(input int c);
+    /*verilator no_inline_task*/
     @(negedge clk);
     chan_stop[c] = 1'b1;
     idle(3);
@@ -466,6 +479,7 @@ module tb_wt_dma_engine;
   endtask
 
   task automatic set_timing(input int tick, input int timeout, input int quarantine);
+    /*verilator no_inline_task*/
     @(negedge clk);
     cfg.tick = 10'(tick);
     cfg.timeout = 16'(timeout);
@@ -475,6 +489,7 @@ module tb_wt_dma_engine;
 
   // CASES
   task automatic case_split_reorder();
+    /*verilator no_inline_task*/
     logic [7:0] t0;
     logic [7:0] t1;
     logic [7:0] t2;
@@ -496,6 +511,7 @@ module tb_wt_dma_engine;
   endtask
 
   task automatic case_m1();
+    /*verilator no_inline_task*/
     logic [7:0] ta;
     logic [7:0] tb;
     logic [7:0] tc;
@@ -515,6 +531,7 @@ module tb_wt_dma_engine;
   endtask
 
   task automatic case_m2();
+    /*verilator no_inline_task*/
     logic [7:0] tp;
     logic [7:0] t;
     int errs;
@@ -542,6 +559,7 @@ module tb_wt_dma_engine;
   endtask
 
   task automatic case_m3();
+    /*verilator no_inline_task*/
     logic [7:0] tm;
     logic [7:0] t;
     int dropped;
@@ -569,6 +587,7 @@ module tb_wt_dma_engine;
   // Error causes of single completions
   task automatic case_status(input wt_cpl_status_e status, input wt_dma_cause_e cause,
                              input bit quarantined);
+    /*verilator no_inline_task*/
     logic [7:0] t;
     int quar;
     int poisoned;
@@ -586,6 +605,7 @@ module tb_wt_dma_engine;
   endtask
 
   task automatic case_malformed_kinds();
+    /*verilator no_inline_task*/
     logic [7:0] t;
     $display("case: malformed address and length");
     do_read(6, 64'h6_0000_0010, 100, 1'b0, t);
@@ -616,6 +636,7 @@ module tb_wt_dma_engine;
   end
 
   task automatic case_p1();
+    /*verilator no_inline_task*/
     logic [7:0] t;
     int errs;
     int forwards;
@@ -646,6 +667,7 @@ module tb_wt_dma_engine;
 
   // Timeouts on a fast tick; the completion is sent d cycles after the MRd
   task automatic case_p2();
+    /*verilator no_inline_task*/
     int timeouts;
     int dropped;
     int outcomes_cpl;
@@ -690,6 +712,7 @@ module tb_wt_dma_engine;
   // Issue a read unless the channel fails first; a failed channel may withdraw its request.
   task automatic try_read(input int c, input logic [63:0] addr, input int bytes, input int errs,
                           output bit granted, output logic [7:0] tag);
+    /*verilator no_inline_task*/
     logic [63:0] key;
     @(negedge clk);
     rd_req[c].valid = 1'b1;
@@ -737,6 +760,7 @@ module tb_wt_dma_engine;
 
   // P3: timeouts of a channel meet its issues and a stage 2 retire
   task automatic case_p3();
+    /*verilator no_inline_task*/
     logic [7:0] t[3];
     $display("case: P3 timeout and issue in one cycle");
     set_timing(1, 10, 1);
@@ -780,6 +804,7 @@ module tb_wt_dma_engine;
 
   // M4: malformed right after issue, the rest held back, the index reused after T+Q
   task automatic case_m4();
+    /*verilator no_inline_task*/
     logic [7:0] tm;
     logic [7:0] t;
     int back;
@@ -822,6 +847,7 @@ module tb_wt_dma_engine;
   // M5: timeout, then the late completion inside the quarantine, after one reissue and after
   // the eighth reissue
   task automatic case_m5();
+    /*verilator no_inline_task*/
     logic [7:0] tt;
     logic [7:0] t;
     int dropped;
@@ -871,6 +897,7 @@ module tb_wt_dma_engine;
 
   // Eight channels at once: one MRd a cycle, and delivery as fast as the completions arrive
   task automatic case_throughput();
+    /*verilator no_inline_task*/
     int first;
     int beats;
     $display("case: throughput");
@@ -916,6 +943,7 @@ module tb_wt_dma_engine;
   logic [7:0] held_tag;
 
   task automatic held_read(input int c, input logic [63:0] addr);
+    /*verilator no_inline_task*/
     fork
       begin
         logic [7:0] tag;
@@ -927,6 +955,7 @@ module tb_wt_dma_engine;
   endtask
 
   task automatic wait_held();
+    /*verilator no_inline_task*/
     int guard;
     guard = 0;
     while ((held_done == 0) && (guard < 200)) begin
@@ -937,6 +966,7 @@ module tb_wt_dma_engine;
   endtask
 
   task automatic case_masks();
+    /*verilator no_inline_task*/
     logic [7:0] t0;
     logic [7:0] t1;
     int mrd_before;
@@ -983,6 +1013,7 @@ module tb_wt_dma_engine;
 
   // Reads inside one dword, and TICK 0 acting as a tick every cycle
   task automatic case_short();
+    /*verilator no_inline_task*/
     logic [7:0] t;
     int errs;
     int start;
@@ -1007,6 +1038,7 @@ module tb_wt_dma_engine;
   endtask
 
   task automatic case_writes();
+    /*verilator no_inline_task*/
     $display("case: writes with credits");
     @(negedge clk);
     level_ph = 2;
@@ -1049,6 +1081,7 @@ module tb_wt_dma_engine;
 
   // Many channels at once, random splits
   task automatic case_random(input int reads);
+    /*verilator no_inline_task*/
     $display("case: random reads on all channels");
     rc_gaps = 1'b1;
     fork
