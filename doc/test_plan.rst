@@ -1,0 +1,484 @@
+Test plan
+=========
+
+Walleye-T2T is verified at two levels. Unit testbenches check the hardest
+units alone, and the top-level tests run ``wt_top`` in the C++ harness
+against the transaction-level reference model, cycle by cycle on the order
+port and record by record on the event log. This plan lists, for each use
+case of the requirements and for the resets, the scenarios that must be seen,
+the top-level test meant to reach each one, and the cover point that shows it
+was reached.
+
+How points are counted
+----------------------
+
+The harness counts the points of a run after the model has run on every
+line epoch, and prints one line per point it hit, ``COVER <point> <count>``,
+before the test's PASS or FAIL line. A point is counted from what the harness
+observed wherever the ports show it:
+
+- order bytes on the port (latency from the trigger time patched at byte 0),
+- event records read from the event window or from the C2H0 ring,
+- counters read over BAR0 at the end of the run,
+- captures, halted-channel status and table loads seen by the host model.
+
+Where a point is a model fact, for example that two first orders were due in
+one cycle, it is counted from the model's own orders, stories and events of
+the epoch. The harness compares these with the DUT before the point is
+printed, so a passing test shows the same fact on the port.
+
+``make top-cover`` reads the logs of the top-level tests, prints the table of
+points with their counts and the tests that hit them, and fails when a point
+of this plan is hit by no passing test. Points listed under "Points not
+reached" are reported as excluded, with their reason, and do not fail it.
+Logs of failing tests are not counted. The target needs the logs of every
+top-level test in the build folder, so it runs after ``make top-tests`` and
+fails when a log is missing.
+
+Use case 1, fire at fixed latency
+---------------------------------
+
+A first order must leave exactly N = 80 line cycles after the beat that
+carries its keyword's last byte, whatever the position of the keyword, the
+length of the headline, the number of hits and the load on both lines and on
+the host path. We need the directed keyword positions of the requirements,
+both lines at line rate, and the two ways a first order can be flagged late.
+Further orders of one fire record leave back to back in rule order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 42 28
+
+   * - point
+     - scenario
+     - test
+   * - ``uc1.first_exact``
+     - a first order starts exactly N cycles after its trigger beat
+     - every test, uc1_random
+   * - ``uc1.first_late_collision``
+     - a first order is flagged late because another first order or the
+       replay holds the stream
+     - uc1_directed, uc1_replay
+   * - ``uc1.first_late_tready``
+     - a first order is flagged late because ``ord_tready`` was low
+     - uc1_tready, uc1_wrap
+   * - ``uc1.two_first_due_one_cycle``
+     - two first orders of the two lanes are due in one cycle
+     - uc1_directed
+   * - ``uc1.further_order``
+     - a further order of a story starts
+     - uc1_replay, uc3_rules
+   * - ``uc1.further_back_to_back``
+     - two orders of one fire record start back to back in rule order
+     - uc3_kill_reg, uc1_replay
+   * - ``uc1.keyword_16_symbols``
+     - a 16-symbol keyword hits
+     - uc1_directed
+   * - ``uc1.keyword_on_last_symbol``
+     - a keyword ends on the last symbol of a whole headline
+     - uc1_directed
+   * - ``uc1.keyword_across_window``
+     - a keyword starts in one 16-symbol window and ends in the next, so
+       only the warm-up of the later window finds it
+     - uc1_directed
+   * - ``uc1.overlapping_keywords``
+     - two different keywords overlap in one headline
+     - uc1_directed, uc1_random
+   * - ``uc1.hits_16_one_cycle``
+     - 16 keyword hits are released in one cycle
+     - uc1_directed
+   * - ``uc1.both_lines_one_cycle``
+     - both rx ports accept a beat in the same cycle
+     - uc1_random, uc2_lines
+   * - ``uc1.first_exact_with_dma``
+     - a first order leaves exactly at N while the DMA channels run
+     - uc5_dma
+
+Use case 2, survive the lines
+-----------------------------
+
+Both lines carry the same feeds. The first copy of each sequence wins, later
+copies are dropped at their headers, gaps are reported and a gap fill from
+the other line is scanned like any other story. A bad FCS after an order
+started cuts it on the stream with ``tuser``, and a bad FCS after an order is
+complete logs it as unretractable. Frames that fail a check are counted and
+dropped.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 42 28
+
+   * - point
+     - scenario
+     - test
+   * - ``uc2.duplicate``
+     - a header is dropped as a duplicate
+     - uc2_lines, uc1_random
+   * - ``uc2.stale``
+     - a header is dropped as stale
+     - uc1_errors
+   * - ``uc2.gap``
+     - a ``GAP`` record reports a run of missing sequences
+     - uc2_lines, uc1_errors
+   * - ``uc2.gap_fill_other_line``
+     - a story wins whose sequence the other lane reported in a ``GAP`` or
+       ``REVERT`` record
+     - uc2_lines, uc1_errors
+   * - ``uc2.gap_fill_mid_story``
+     - such a gap fill arrives while a story of the other lane is still
+       being received
+     - uc2_lines
+   * - ``uc2.fcs_bad``
+     - a frame ends with a bad FCS
+     - uc1_errors, uc2_lines
+   * - ``uc2.revert``
+     - a window story with a bad FCS and no complete order is reverted
+     - uc1_errors
+   * - ``uc2.retracted_on_stream``
+     - an order is cut by a bad FCS while on the stream
+     - uc1_errors, uc2_lines
+   * - ``uc2.retracted_dropped``
+     - a queued order of a story with a bad FCS is dropped as ``RETRACTED``
+     - uc1_replay, uc1_wrap
+   * - ``uc2.unretractable``
+     - a complete order of a story with a bad FCS is logged
+       ``UNRETRACTABLE``
+     - uc1_errors, uc2_lines
+   * - ``uc2.trunc``
+     - a winning story's frame ends before its headline does
+     - uc1_trunc, uc1_errors
+   * - ``uc2.drop_filter``
+     - a frame is dropped by the EtherType, protocol or multicast filter
+     - uc1_errors
+   * - ``uc2.drop_header``
+     - a frame is dropped by an IPv4, UDP length or message header check
+     - uc1_errors
+   * - ``uc2.drop_runt``
+     - a frame ends inside its message header
+     - uc1_errors
+
+Use case 3, rules and throttles
+-------------------------------
+
+Rules combine required and excluded keywords with a category mask, fire on
+match or at headline end, and are one-shot or re-arming. Orders are bounded
+by the per-story and per-second caps, by the 32-entry queue and its expanders,
+by story age and by the kill switch from the pin or the KILL register.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 42 28
+
+   * - point
+     - scenario
+     - test
+   * - ``uc3.rule_and``
+     - an on-match rule with two or more required keywords starts an order
+     - uc3_rules
+   * - ``uc3.rule_not``
+     - a rule with an excluded keyword starts an order
+     - uc3_rules
+   * - ``uc3.rule_at_end``
+     - an at-end rule with required keywords starts an order
+     - uc3_rules, uc1_trunc
+   * - ``uc3.rule_at_end_category_only``
+     - an at-end rule with no required keyword fires on category alone
+     - uc3_rules
+   * - ``uc3.rearming_rule_again``
+     - a re-arming rule starts orders for two stories
+     - uc3_rules
+   * - ``uc3.one_shot_rule_again``
+     - a one-shot rule starts orders for two stories, armed again in between
+     - uc3_rules
+   * - ``uc3.one_shot_rearmed_by_retraction``
+     - a one-shot rule fires again after its order was retracted
+     - uc3_rules
+   * - ``uc3.cut``
+     - a further order is cut for a first order (``CUT``)
+     - uc1_replay
+   * - ``uc3.replay_sent``
+     - a cut order is sent again whole as the replay
+     - uc1_replay
+   * - ``uc3.queue_full``
+     - an order or fire record is dropped as ``QUEUE_FULL`` because the
+       queue or an expander is full
+     - uc1_replay
+   * - ``uc3.story_age_drop``
+     - an order is dropped as ``QUEUE_FULL`` because its story is 96 or
+       more stories old
+     - uc1_wrap
+   * - ``uc3.cap_story``
+     - an order is dropped by the per-story cap
+     - uc3_rules
+   * - ``uc3.cap_second``
+     - an order is dropped by the per-second cap
+     - uc6_stamps
+   * - ``uc3.kill_pin``
+     - an order is dropped or cut after the ``kill`` pin rises
+     - uc3_rules
+   * - ``uc3.kill_register``
+     - an order is dropped or cut after a KILL register write
+     - uc3_kill_reg
+   * - ``uc3.kill_cut_on_stream``
+     - the kill switch cuts an order on the stream
+     - uc3_rules, uc3_kill_reg
+
+Use case 4, reconfigure without a gap
+-------------------------------------
+
+Table loads and commits land during traffic. Every story is scanned wholly
+by the image latched at its header, and every order of a story, replays
+included, uses the story's template version. We count commits that land
+while stories and orders of the old versions are still in flight.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 42 28
+
+   * - point
+     - scenario
+     - test
+   * - ``uc4.reload_committed``
+     - a reload of the tables is committed during traffic
+     - uc4_reload
+   * - ``uc4.commit_story_in_flight``
+     - a commit lands while a story decided before it still has releases
+       to come
+     - uc4_reload
+   * - ``uc4.commit_order_queued``
+     - a commit lands while an order created before it has not started
+     - uc4_reload
+   * - ``uc4.line_reset_during_load``
+     - a line reset comes in the middle of a table load
+     - uc4_reload
+
+Use case 5, host path
+---------------------
+
+Tables load over H2C0, event records leave over C2H0 and headline captures
+over C2H1 while the host model reorders, splits, delays and poisons
+completions and lets reads time out. A channel halted by a completion error
+must not disturb any other channel, and each direction must sustain 85 % of
+8 GB/s at 1 us read latency.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 42 28
+
+   * - point
+     - scenario
+     - test
+   * - ``uc5.table_load_h2c0``
+     - a table load and its commit record arrive over H2C0
+     - uc5_dma
+   * - ``uc5.event_record_c2h0``
+     - event records are written to host memory over C2H0
+     - uc5_dma
+   * - ``uc5.capture_record``
+     - a capture record is written over C2H1
+     - uc5_dma
+   * - ``uc5.capture_truncated``
+     - a capture record of a truncated headline
+     - uc5_dma
+   * - ``uc5.capture_fcs_bad``
+     - a capture record with the FCS bad bit
+     - uc5_dma
+   * - ``uc5.capture_dropped``
+     - capture records are dropped and counted with capture on
+     - uc5_dma, uc5_throughput
+   * - ``uc5.dma_timeout``
+     - a channel halts with cause timeout
+     - uc5_dma, uc5_host_reset
+   * - ``uc5.dma_poisoned``
+     - a channel halts with cause poisoned
+     - uc5_dma
+   * - ``uc5.late_completion``
+     - a completion part arrives after its read timed out
+     - uc5_dma
+   * - ``uc5.host_reset_with_dma``
+     - a host reset while the channels run
+     - uc5_host_reset, uc5_host_reset2
+   * - ``uc5.throughput_window``
+     - every channel of both directions runs at once over the measured
+       window
+     - uc5_throughput
+   * - ``uc5.dma_ur``
+     - a channel halts with cause UR
+     - none yet
+   * - ``uc5.dma_ca``
+     - a channel halts with cause CA
+     - none yet
+   * - ``uc5.dma_malformed``
+     - a channel halts with cause malformed completion
+     - none yet
+   * - ``uc5.dma_abort``
+     - a channel halts with cause abort
+     - none yet
+   * - ``uc5.dma_descriptor_error``
+     - a channel halts with cause descriptor error
+     - none yet
+   * - ``uc5.msix_message``
+     - an MSI-X message is written
+     - none yet
+   * - ``uc5.msix_coalesced``
+     - one MSI-X message covers more than one counted event
+     - none yet
+
+Use case 6, timestamps
+----------------------
+
+Every event record carries stamps exact to the line cycle. The harness time
+source puts a second boundary inside the traffic, and some cases step the
+ToD forward.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 42 28
+
+   * - point
+     - scenario
+     - test
+   * - ``uc6.records_matched``
+     - an event record matches the model's record, stamps included
+     - every test
+   * - ``uc6.second_boundary``
+     - orders start on both sides of a second boundary
+     - uc6_exact, uc1_random
+   * - ``uc6.order_across_second``
+     - an order is triggered in one second and starts in the next
+     - uc6_exact
+   * - ``uc6.tod_step``
+     - an order starts after a forward ToD step
+     - uc6_stamps, uc6_exact
+
+Resets
+------
+
+Each domain is reset alone in mid-traffic, and the first access after each
+reset is checked. A line reset cuts what is on the order port, which then
+shows the error beat before any order. A host reset leaves the line path
+firing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 42 28
+
+   * - point
+     - scenario
+     - test
+   * - ``rst.first_access_power_up``
+     - a BAR0 read in the first host cycle out of reset
+     - every test
+   * - ``rst.first_access_line_reset``
+     - a BAR0 read of a line register as soon as the line domain is out of
+       reset
+     - uc1_line_reset, rst_line_order
+   * - ``rst.first_access_host_reset``
+     - a BAR0 read in the first host cycle after a host reset
+     - uc1_host_reset, rst_host_traffic
+   * - ``rst.line_reset_mid_frame``
+     - a line reset while a frame is on an rx port
+     - uc1_line_reset
+   * - ``rst.line_reset_mid_order``
+     - a line reset while an order is on the order port
+     - rst_line_order
+   * - ``rst.error_beat``
+     - the error beat is the first beat after a line reset
+     - rst_line_order, uc1_line_reset
+   * - ``rst.rx_beat_first_ready_cycle``
+     - an rx beat is accepted in the first cycle ``tready`` is high after a
+       line reset
+     - rst_line_order
+   * - ``rst.line_reset_record``
+     - a ``LINE_RESET`` record is read
+     - uc1_line_reset
+   * - ``rst.treset``
+     - ``TRESET`` counts a line reset
+     - uc1_line_reset
+   * - ``rst.host_reset_orders``
+     - orders start while the host domain is in reset
+     - rst_host_traffic, uc1_host_reset
+
+Errors and the event path
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 42 28
+
+   * - point
+     - scenario
+     - test
+   * - ``err.bar0_unsupported``
+     - unsupported BAR0 reads complete with UR and a bad write sets
+       BAD_ACCESS
+     - uc1_errors
+   * - ``err.events_dropped``
+     - event records are dropped and counted
+     - uc1_host_reset
+   * - ``err.late_hit``
+     - a ``LATE_HIT`` record
+     - none
+   * - ``err.no_context``
+     - a ``NO_CONTEXT`` record
+     - none
+
+Scenarios without a cover point
+-------------------------------
+
+The specification makes these cases distinct, and the harness does not count
+them yet. They are checked where a test happens to reach them, but nothing
+shows that one did:
+
+- a header won into a provisional entry and its later placement into the
+  window, and a header dropped as ``STALE`` for a busy provisional entry;
+- a table write aimed at a shadow copy in use, which must wait;
+- a COMMIT write while a commit is pending (COMMIT_OVERRUN), and an H2C0
+  commit record that waits behind a pending commit;
+- a capture record cut by a crossing reset while on C2H1;
+- a KILL clear while the pin is high, and ARM writes that meet a fire;
+- a cut for a first order and a kill cut on one beat, and an FCS cut and a
+  kill cut on one beat.
+
+Points not reached
+------------------
+
+These points are in the plan but no top-level test reaches them yet. The
+cover check reports them as excluded instead of failing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - point
+     - reason
+   * - ``err.late_hit``
+     - The latency budget rules out late hits, so a record marks a design
+       fault. A test would need a design weakened to miss its budget.
+   * - ``err.no_context``
+     - The latency budget rules out dropped windows, so a record marks a
+       design fault, as for ``err.late_hit``.
+   * - ``uc5.dma_ur``
+     - The host model of the harness answers no read with UR. The unit
+       testbench of the DMA unit drives UR completions.
+   * - ``uc5.dma_ca``
+     - The host model answers no read with CA. The unit testbench of the
+       DMA unit drives CA completions.
+   * - ``uc5.dma_malformed``
+     - The host model sends no malformed completion. The unit testbench
+       of the DMA unit drives them.
+   * - ``uc5.dma_abort``
+     - No top-level case writes ABORT. The unit testbench of the DMA unit
+       aborts channels.
+   * - ``uc5.dma_descriptor_error``
+     - No top-level case posts a bad descriptor. The unit testbenches of
+       the DMA unit and of its channels post descriptors of length 0 and
+       above 2^24.
+   * - ``uc5.msix_message``
+     - The top-level cases set IRQ_EN on no channel and leave ERR_IRQ
+       disabled, so no vector is sent. The unit testbench of the DMA unit
+       sends every vector.
+   * - ``uc5.msix_coalesced``
+     - As for ``uc5.msix_message``, and the harness has no count of the
+       events behind each message. The unit testbench of the DMA unit
+       checks messages against the count thresholds.
