@@ -15,7 +15,8 @@ TOP_BIN := $(TOP_DIR)/obj/Vwt_top
 TOP_CASES := dv/tests/cases
 TOP_RTL := $(shell grep -v '^[#+]' $(RTL_F))
 TOP_MODEL_SRC := dv/model/wt_model.cpp dv/model/wt_automaton.cpp
-TOP_TB_SRC := dv/tb/wt_tb.cpp dv/tb/wt_case.cpp dv/tb/wt_check.cpp dv/tb/wt_expect.cpp dv/tb/wt_pcie.cpp
+TOP_TB_SRC := dv/tb/wt_tb.cpp dv/tb/wt_case.cpp dv/tb/wt_check.cpp dv/tb/wt_expect.cpp dv/tb/wt_pcie.cpp \
+  dv/tb/wt_cover.cpp
 TOP_HDR := $(wildcard dv/model/*.h dv/tb/*.h)
 TOP_CXXFLAGS := -O2 -std=c++17 -I$(abspath dv/model) -I$(abspath dv/tb)
 TOP_VFLAGS := --cc --exe -O2 --assert --x-assign unique --x-initial unique \
@@ -147,3 +148,67 @@ top-dryrun: $(TOP_DIR)/dryrun
 # Regenerates the committed pcap and case files (needs Scapy)
 top-cases:
 	python3 $(TOP_CASES)/gen_cases.py
+
+# COVER POINTS
+# The points of the test plan against the COVER lines of the top-level test logs. A point that no
+# passing test hits fails the check, unless the plan lists it under "Points not reached".
+TEST_PLAN := doc/test_plan.rst
+
+.PHONY: top-cover
+
+top-cover:
+	@awk -v tests="$(TOP_TESTS)" -v dir="$(TOP_DIR)" '
+	  /^Points not reached/ { excluded = 1 }
+	  /^   \* - ``[a-z0-9_]+\.[a-z0-9_]+``$$/ {
+	    point = $$3
+	    gsub(/`/, "", point)
+	    if (!(point in state)) order[++points] = point
+	    state[point] = excluded ? "excluded" : "planned"
+	  }
+	  END {
+	    fail = 0
+	    n = split(tests, list, " ")
+	    for (i = 1; i <= n; i++) {
+	      file = dir "/" list[i] ".log"
+	      lines = 0
+	      last = ""
+	      found = 0
+	      while ((getline line < file) > 0) {
+	        lines++
+	        last = line
+	        if (line ~ /^COVER /) held[++found] = line
+	      }
+	      close(file)
+	      if (lines == 0) {
+	        print "no log of " list[i] ", run the top-level tests first"
+	        fail = 1
+	        continue
+	      }
+	      if (last !~ /^PASS/) {
+	        print "not counted: " list[i] " did not pass"
+	        continue
+	      }
+	      for (j = 1; j <= found; j++) {
+	        split(held[j], field, " ")
+	        if (!(field[2] in state)) {
+	          print "COVER point " field[2] " of " list[i] " is not in the test plan"
+	          fail = 1
+	          continue
+	        }
+	        count[field[2]] += field[3]
+	        who[field[2]] = who[field[2]] " " list[i]
+	      }
+	    }
+	    printf "%-36s %10s  %-9s %s\n", "point", "count", "status", "tests"
+	    missed = 0
+	    for (i = 1; i <= points; i++) {
+	      p = order[i]
+	      status = count[p] > 0 ? "hit" : state[p] == "excluded" ? "excluded" : "MISSED"
+	      if (status == "hit" && state[p] == "excluded") status = "hit, excl"
+	      printf "%-36s %10d  %-9s%s\n", p, count[p], status, who[p]
+	      if (status == "MISSED") missed++
+	    }
+	    printf "%d points, %d missed\n", points, missed
+	    if (points == 0) print "no cover point found in the test plan"
+	    exit fail || missed > 0 || points == 0
+	  }' $(TEST_PLAN)

@@ -12,6 +12,7 @@
 #include "verilated.h"
 #include "wt_case.h"
 #include "wt_check.h"
+#include "wt_cover.h"
 #include "wt_pcie.h"
 #include "wt_expect.h"
 
@@ -217,6 +218,7 @@ class Harness {
   int64_t kill_period_ = -1;
   int64_t kill_write_period_ = -1;        // KILL register write issued
   int reloads_done_ = 0;                  // commits of reloads seen by COMMIT_COUNT
+  std::vector<ReloadSpan> reload_spans_;
   int64_t last_activity_ = 0;
   int64_t last_progress_ = 0;             // line period of the last accepted request or completion
   int64_t lost_beats_ = 0;
@@ -723,6 +725,8 @@ std::vector<Step> Harness::poll(uint16_t addr, std::function<bool(uint64_t)> goo
 // version and applies the same settings, so the model's single configuration still holds.
 std::vector<Step> Harness::reload_script() {
   std::vector<Step> s;
+  size_t span = reload_spans_.size();
+  reload_spans_.push_back({line_period_});
   std::vector<wtm::TableRecord> records = wtm::config_records(case_.config, image_);
   int last_table = -1;
   int last_addr = -2;
@@ -737,9 +741,11 @@ std::vector<Step> Harness::reload_script() {
   auto before = std::make_shared<uint64_t>(0);
   s.push_back(read_step(kRegCommitCount, [before](const Completion& c) { *before = c.data & 0xFFFFFFFF; }));
   s.push_back(barrier_step());
+  s.push_back(call_step([this, span] { reload_spans_[span].commit_issued = line_period_; }));
   s.push_back(write_step(kRegCommit, 0x1F));
-  s.push_back(call_step([this, before] {
-    auto done = [this] {
+  s.push_back(call_step([this, before, span] {
+    auto done = [this, span] {
+      reload_spans_[span].commit_seen = line_period_;
       reloads_done_++;
       access_log_.push_back("reload " + std::to_string(reloads_done_) + " committed by line period " +
                             std::to_string(line_period_));
@@ -1292,6 +1298,10 @@ int Harness::run() {
          static_cast<long long>(last.positions_checked), last.max_hits_per_cycle);
   for (const std::string& n : report_.notes) printf("NOTE %s\n", n.c_str());
   printf("RESULT %s %s\n", case_.name.c_str(), report_.figures().c_str());
+  if (counters_read_) {
+    print_cover({&case_, &epochs_, &events_.read, &counters_, &report_, dma_.get(), &access_log_, &host_reset_windows_,
+                 &reload_spans_, &time_});
+  }
   for (const auto& c : report_.categories) printf("FAILURES %6d x %s\n", c.second, c.first.c_str());
   for (const std::string& f : report_.failures) printf("  %s\n", f.c_str());
   if (!report_.failures.empty()) {
