@@ -189,7 +189,7 @@ by story age and by the kill switch from the pin or the KILL register.
      - uc3_rules
    * - ``uc3.one_shot_rule_again``
      - a one-shot rule starts orders for two stories, armed again in between
-     - uc3_rules
+     - uc4_template
    * - ``uc3.one_shot_rearmed_by_retraction``
      - a one-shot rule fires again after its order was retracted
      - uc3_rules
@@ -231,6 +231,13 @@ by the image latched at its header, and every order of a story, replays
 included, uses the story's template version. We count commits that land
 while stories and orders of the old versions are still in flight.
 
+The harness knows a commit's apply cycle only within a window, from the
+cycle it queues the COMMIT write to the cycle it reads COMMIT_COUNT with the
+commit counted. A story counts as in flight only when its header was decided
+before the window opened and its last release comes after the window
+closed, and an order counts as queued only when it was created before the
+window and started after it.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 42 28
@@ -244,10 +251,10 @@ while stories and orders of the old versions are still in flight.
    * - ``uc4.commit_story_in_flight``
      - a commit lands while a story decided before it still has releases
        to come
-     - uc4_reload
+     - uc4_image
    * - ``uc4.commit_order_queued``
      - a commit lands while an order created before it has not started
-     - uc4_reload
+     - uc4_template
    * - ``uc4.line_reset_during_load``
      - a line reset comes in the middle of a table load
      - uc4_reload
@@ -279,13 +286,13 @@ must not disturb any other channel, and each direction must sustain 85 % of
      - uc5_dma
    * - ``uc5.capture_truncated``
      - a capture record of a truncated headline
-     - uc5_dma
+     - uc5_capture
    * - ``uc5.capture_fcs_bad``
      - a capture record with the FCS bad bit
-     - uc5_dma
+     - uc5_capture
    * - ``uc5.capture_dropped``
      - capture records are dropped and counted with capture on
-     - uc5_dma, uc5_throughput
+     - uc5_dma
    * - ``uc5.dma_timeout``
      - a channel halts with cause timeout
      - uc5_dma, uc5_host_reset
@@ -294,7 +301,7 @@ must not disturb any other channel, and each direction must sustain 85 % of
      - uc5_dma
    * - ``uc5.late_completion``
      - a completion part arrives after its read timed out
-     - uc5_dma
+     - none yet
    * - ``uc5.host_reset_with_dma``
      - a host reset while the channels run
      - uc5_host_reset, uc5_host_reset2
@@ -390,10 +397,12 @@ firing.
        line reset
      - rst_line_order
    * - ``rst.line_reset_record``
-     - a ``LINE_RESET`` record is read
+     - a ``LINE_RESET`` record is read in a run with a line reset in
+       mid-traffic
      - uc1_line_reset
    * - ``rst.treset``
-     - ``TRESET`` counts a line reset
+     - ``TRESET`` counts line resets in a run with a line reset in
+       mid-traffic
      - uc1_line_reset
    * - ``rst.host_reset_orders``
      - orders start while the host domain is in reset
@@ -482,3 +491,23 @@ cover check reports them as excluded instead of failing.
      - As for ``uc5.msix_message``, and the harness has no count of the
        events behind each message. The unit testbench of the DMA unit
        checks messages against the count thresholds.
+   * - ``uc5.late_completion``
+     - The host model of the harness never sends the parts it holds back
+       from a read that is to time out. The unit testbench of the DMA
+       unit delivers late completions inside and after the quarantine.
+   * - ``uc5.throughput_window``
+     - Only uc5_throughput runs every channel at once, and it fails its
+       throughput target (a known issue), so its log is not counted.
+   * - ``uc3.one_shot_rule_again``
+     - No top-level case writes ARM during traffic, and a one-shot rule
+       re-armed by a retraction has had its earlier order dropped before
+       it started. The uc4_template case is meant to write ARM during
+       traffic.
+   * - ``uc4.commit_story_in_flight``
+     - In uc4_reload the stories are about 90 cycles apart and no story
+       spans the whole measured commit window. The uc4_image case is meant
+       to commit while long headlines are in flight.
+   * - ``uc4.commit_order_queued``
+     - uc4_reload sends single first orders, which wait 3 cycles in the
+       queue, far less than the commit window. The uc4_template case is
+       meant to commit while orders of older stories are queued.

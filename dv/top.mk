@@ -49,11 +49,12 @@ TOP_SEED_rst_line_order := 71
 TOP_SEED_rst_host_traffic := 72
 
 # use case 5, the host path, against the PCIe controller and host memory model
-TOP_TESTS += uc5_dma uc5_host_reset uc5_host_reset2 uc5_throughput
+TOP_TESTS += uc5_dma uc5_host_reset uc5_host_reset2 uc5_throughput uc5_capture
 TOP_SEED_uc5_dma := 51
 TOP_SEED_uc5_host_reset := 52
 TOP_SEED_uc5_host_reset2 := 6
 TOP_SEED_uc5_throughput := 53
+TOP_SEED_uc5_capture := 54
 
 FORCE:
 

@@ -268,8 +268,11 @@ void print_cover(const CoverInput& in) {
   add("err.no_context", by_kind[wtm::kEvNoContext]);
   add("err.events_dropped", static_cast<int64_t>(counters[wtm::kCntEventsDropped]));
   add("err.bar0_unsupported", test.bar0_errors);
-  add("rst.line_reset_record", by_kind[wtm::kEvLineReset]);
-  add("rst.treset", static_cast<int64_t>(counters[wtm::kCntTreset]));
+  // the host domain also sees the line domain leave its power-up reset
+  if (epochs.size() > 1) {
+    add("rst.line_reset_record", by_kind[wtm::kEvLineReset]);
+    add("rst.treset", static_cast<int64_t>(counters[wtm::kCntTreset]));
+  }
 
   // USE CASE 4: RELOADS
   for (const ReloadSpan& r : *in.reloads) add("uc4.reload_committed", r.commit_seen >= 0);
