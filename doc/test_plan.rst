@@ -4,9 +4,9 @@ Test plan
 Walleye-T2T is verified at two levels. Unit testbenches check the hardest
 units alone, and the top-level tests run ``wt_top`` in the C++ harness
 against the transaction-level reference model, cycle by cycle on the order
-port and record by record on the event log. This plan lists, for each use
-case of the requirements and for the resets, the scenarios that must be seen,
-the top-level test meant to reach each one, and the cover point that shows it
+port and record by record on the event log. For each use case of the
+requirements and for the resets we list the scenarios that must be seen, the
+top-level test meant to reach each one, and the cover point that shows it
 was reached.
 
 How points are counted
@@ -24,8 +24,11 @@ observed wherever the ports show it:
 
 Where a point is a model fact, for example that two first orders were due in
 one cycle, it is counted from the model's own orders, stories and events of
-the epoch. The harness compares these with the DUT before the point is
-printed, so a passing test shows the same fact on the port.
+the epoch. In a passing test the model's order stream, event records and
+counters equal the DUT's, so these facts hold for the DUT wherever the ports
+show them. Keyword hits are the exception: the model checks them against
+brute-force search, and the DUT shows them only through the orders and
+records they cause. The last column of each table names the source.
 
 ``make top-cover`` reads the logs of the top-level tests, prints the table of
 points with their counts and the tests that hit them, and fails when a point
@@ -47,52 +50,66 @@ Further orders of one fire record leave back to back in rule order.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 42 28
+   :widths: 28 40 18 14
 
    * - point
      - scenario
      - test
+     - counted from
    * - ``uc1.first_exact``
      - a first order starts exactly N cycles after its trigger beat
      - every test, uc1_random
+     - order port
    * - ``uc1.first_late_collision``
      - a first order is flagged late because another first order or the
        replay holds the stream
      - uc1_directed, uc1_replay
+     - order port
    * - ``uc1.first_late_tready``
      - a first order is flagged late because ``ord_tready`` was low
      - uc1_tready, uc1_wrap
+     - order port
    * - ``uc1.two_first_due_one_cycle``
      - two first orders of the two lanes are due in one cycle
      - uc1_directed
+     - model
    * - ``uc1.further_order``
      - a further order of a story starts
      - uc1_replay, uc3_rules
+     - order port
    * - ``uc1.further_back_to_back``
      - two orders of one fire record start back to back in rule order
      - uc3_kill_reg, uc1_replay
+     - model
    * - ``uc1.keyword_16_symbols``
      - a 16-symbol keyword hits
      - uc1_directed
+     - model
    * - ``uc1.keyword_on_last_symbol``
      - a keyword ends on the last symbol of a whole headline
      - uc1_directed
+     - model
    * - ``uc1.keyword_across_window``
      - a keyword starts in one 16-symbol window and ends in the next, so
        only the warm-up of the later window finds it
      - uc1_directed
+     - model
    * - ``uc1.overlapping_keywords``
      - two different keywords overlap in one headline
      - uc1_directed, uc1_random
+     - model
    * - ``uc1.hits_16_one_cycle``
      - 16 keyword hits are released in one cycle
      - uc1_directed
+     - model
    * - ``uc1.both_lines_one_cycle``
      - both rx ports accept a beat in the same cycle
      - uc1_random, uc2_lines
+     - rx ports
    * - ``uc1.first_exact_with_dma``
      - a first order leaves exactly at N while the DMA channels run
      - uc5_dma
+     - order port
 
 Use case 2, survive the lines
 -----------------------------
@@ -106,56 +123,76 @@ dropped.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 42 28
+   :widths: 28 40 18 14
 
    * - point
      - scenario
      - test
+     - counted from
    * - ``uc2.duplicate``
      - a header is dropped as a duplicate
      - uc2_lines, uc1_random
+     - counter
    * - ``uc2.stale``
      - a header is dropped as stale
      - uc1_errors
+     - counter
    * - ``uc2.gap``
      - a ``GAP`` record reports a run of missing sequences
      - uc2_lines, uc1_errors
+     - event record
    * - ``uc2.gap_fill_other_line``
      - a story wins whose sequence the other lane reported in a ``GAP`` or
        ``REVERT`` record
      - uc2_lines, uc1_errors
+     - model
    * - ``uc2.gap_fill_mid_story``
      - such a gap fill arrives while a story of the other lane is still
        being received
      - uc2_lines
+     - model
+   * - ``uc2.provisional_story``
+     - a header above the window, or one that meets the first header of
+       its feed, wins into a provisional entry
+     - uc1_errors
+     - model
    * - ``uc2.fcs_bad``
      - a frame ends with a bad FCS
      - uc1_errors, uc2_lines
+     - counter
    * - ``uc2.revert``
      - a window story with a bad FCS and no complete order is reverted
      - uc1_errors
+     - event record
    * - ``uc2.retracted_on_stream``
      - an order is cut by a bad FCS while on the stream
      - uc1_errors, uc2_lines
+     - model
    * - ``uc2.retracted_dropped``
      - a queued order of a story with a bad FCS is dropped as ``RETRACTED``
      - uc1_replay, uc1_wrap
+     - model
    * - ``uc2.unretractable``
      - a complete order of a story with a bad FCS is logged
        ``UNRETRACTABLE``
      - uc1_errors, uc2_lines
+     - event record
    * - ``uc2.trunc``
      - a winning story's frame ends before its headline does
      - uc1_trunc, uc1_errors
+     - event record
    * - ``uc2.drop_filter``
      - a frame is dropped by the EtherType, protocol or multicast filter
      - uc1_errors
+     - counter
    * - ``uc2.drop_header``
      - a frame is dropped by an IPv4, UDP length or message header check
      - uc1_errors
+     - counter
    * - ``uc2.drop_runt``
      - a frame ends inside its message header
      - uc1_errors
+     - counter
 
 Use case 3, rules and throttles
 -------------------------------
@@ -167,61 +204,78 @@ by story age and by the kill switch from the pin or the KILL register.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 42 28
+   :widths: 28 40 18 14
 
    * - point
      - scenario
      - test
+     - counted from
    * - ``uc3.rule_and``
      - an on-match rule with two or more required keywords starts an order
      - uc3_rules
+     - model
    * - ``uc3.rule_not``
      - a rule with an excluded keyword starts an order
      - uc3_rules
+     - model
    * - ``uc3.rule_at_end``
      - an at-end rule with required keywords starts an order
      - uc3_rules, uc1_trunc
+     - model
    * - ``uc3.rule_at_end_category_only``
      - an at-end rule with no required keyword fires on category alone
      - uc3_rules
+     - model
    * - ``uc3.rearming_rule_again``
      - a re-arming rule starts orders for two stories
      - uc3_rules
+     - model
    * - ``uc3.one_shot_rule_again``
      - a one-shot rule starts orders for two stories, armed again in between
      - uc4_template
+     - model
    * - ``uc3.one_shot_rearmed_by_retraction``
      - a one-shot rule fires again after its order was retracted
      - uc3_rules
+     - model
    * - ``uc3.cut``
      - a further order is cut for a first order (``CUT``)
      - uc1_replay
+     - event record
    * - ``uc3.replay_sent``
      - a cut order is sent again whole as the replay
      - uc1_replay
+     - model
    * - ``uc3.queue_full``
      - an order or fire record is dropped as ``QUEUE_FULL`` because the
        queue or an expander is full
      - uc1_replay
+     - model
    * - ``uc3.story_age_drop``
      - an order is dropped as ``QUEUE_FULL`` because its story is 96 or
        more stories old
      - uc1_wrap
+     - model
    * - ``uc3.cap_story``
      - an order is dropped by the per-story cap
      - uc3_rules
+     - event record
    * - ``uc3.cap_second``
      - an order is dropped by the per-second cap
      - uc6_stamps
+     - event record
    * - ``uc3.kill_pin``
      - an order is dropped or cut after the ``kill`` pin rises
      - uc3_rules
+     - event record
    * - ``uc3.kill_register``
      - an order is dropped or cut after a KILL register write
      - uc3_kill_reg
+     - event record
    * - ``uc3.kill_cut_on_stream``
      - the kill switch cuts an order on the stream
      - uc3_rules, uc3_kill_reg
+     - model
 
 Use case 4, reconfigure without a gap
 -------------------------------------
@@ -240,24 +294,29 @@ window and started after it.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 42 28
+   :widths: 28 40 18 14
 
    * - point
      - scenario
      - test
+     - counted from
    * - ``uc4.reload_committed``
      - a reload of the tables is committed during traffic
      - uc4_reload
+     - BAR0 read
    * - ``uc4.commit_story_in_flight``
      - a commit lands while a story decided before it still has releases
        to come
      - uc4_image
+     - model, BAR0 read
    * - ``uc4.commit_order_queued``
      - a commit lands while an order created before it has not started
      - uc4_template
+     - model, BAR0 read
    * - ``uc4.line_reset_during_load``
      - a line reset comes in the middle of a table load
      - uc4_reload
+     - harness
 
 Use case 5, host path
 ---------------------
@@ -270,66 +329,85 @@ must not disturb any other channel, and each direction must sustain 85 % of
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 42 28
+   :widths: 28 40 18 14
 
    * - point
      - scenario
      - test
+     - counted from
    * - ``uc5.table_load_h2c0``
      - a table load and its commit record arrive over H2C0
      - uc5_dma
+     - host model
    * - ``uc5.event_record_c2h0``
      - event records are written to host memory over C2H0
      - uc5_dma
+     - host model
    * - ``uc5.capture_record``
      - a capture record is written over C2H1
      - uc5_dma
+     - host model
    * - ``uc5.capture_truncated``
      - a capture record of a truncated headline
      - uc5_capture
+     - host model
    * - ``uc5.capture_fcs_bad``
      - a capture record with the FCS bad bit
      - uc5_capture
+     - host model
    * - ``uc5.capture_dropped``
      - capture records are dropped and counted with capture on
      - uc5_dma
+     - counter
    * - ``uc5.dma_timeout``
      - a channel halts with cause timeout
      - uc5_dma, uc5_host_reset
+     - channel STATUS
    * - ``uc5.dma_poisoned``
      - a channel halts with cause poisoned
      - uc5_dma
+     - channel STATUS
    * - ``uc5.late_completion``
      - a completion part arrives after its read timed out
      - none yet
+     - host model
    * - ``uc5.host_reset_with_dma``
      - a host reset while the channels run
      - uc5_host_reset, uc5_host_reset2
+     - host model
    * - ``uc5.throughput_window``
      - every channel of both directions runs at once over the measured
        window
      - uc5_throughput
+     - host model
    * - ``uc5.dma_ur``
      - a channel halts with cause UR
      - none yet
+     - channel STATUS
    * - ``uc5.dma_ca``
      - a channel halts with cause CA
      - none yet
+     - channel STATUS
    * - ``uc5.dma_malformed``
      - a channel halts with cause malformed completion
      - none yet
+     - channel STATUS
    * - ``uc5.dma_abort``
      - a channel halts with cause abort
      - none yet
+     - channel STATUS
    * - ``uc5.dma_descriptor_error``
      - a channel halts with cause descriptor error
      - none yet
+     - channel STATUS
    * - ``uc5.msix_message``
      - an MSI-X message is written
      - none yet
+     - host model
    * - ``uc5.msix_coalesced``
      - one MSI-X message covers more than one counted event
      - none yet
+     - host model
 
 Use case 6, timestamps
 ----------------------
@@ -340,23 +418,28 @@ ToD forward.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 42 28
+   :widths: 28 40 18 14
 
    * - point
      - scenario
      - test
+     - counted from
    * - ``uc6.records_matched``
      - an event record matches the model's record, stamps included
      - every test
+     - event record
    * - ``uc6.second_boundary``
      - orders start on both sides of a second boundary
      - uc6_exact, uc1_random
+     - event record
    * - ``uc6.order_across_second``
      - an order is triggered in one second and starts in the next
      - uc6_exact
+     - event record
    * - ``uc6.tod_step``
      - an order starts after a forward ToD step
      - uc6_stamps, uc6_exact
+     - event record
 
 Resets
 ------
@@ -368,69 +451,85 @@ firing.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 42 28
+   :widths: 28 40 18 14
 
    * - point
      - scenario
      - test
+     - counted from
    * - ``rst.first_access_power_up``
      - a BAR0 read in the first host cycle out of reset
      - every test
+     - BAR0 read
    * - ``rst.first_access_line_reset``
      - a BAR0 read of a line register as soon as the line domain is out of
        reset
      - uc1_line_reset, rst_line_order
+     - BAR0 read
    * - ``rst.first_access_host_reset``
      - a BAR0 read in the first host cycle after a host reset
      - uc1_host_reset, rst_host_traffic
+     - BAR0 read
    * - ``rst.line_reset_mid_frame``
      - a line reset while a frame is on an rx port
      - uc1_line_reset
+     - rx ports
    * - ``rst.line_reset_mid_order``
      - a line reset while an order is on the order port
      - rst_line_order
+     - order port
    * - ``rst.error_beat``
      - the error beat is the first beat after a line reset
      - rst_line_order, uc1_line_reset
+     - order port
    * - ``rst.rx_beat_first_ready_cycle``
      - an rx beat is accepted in the first cycle ``tready`` is high after a
        line reset
      - rst_line_order
+     - rx ports
    * - ``rst.line_reset_record``
      - a ``LINE_RESET`` record is read in a run with a line reset in
        mid-traffic
      - uc1_line_reset
+     - event record
    * - ``rst.treset``
      - ``TRESET`` counts line resets in a run with a line reset in
        mid-traffic
      - uc1_line_reset
+     - counter
    * - ``rst.host_reset_orders``
      - orders start while the host domain is in reset
      - rst_host_traffic, uc1_host_reset
+     - model
 
 Errors and the event path
 -------------------------
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 42 28
+   :widths: 28 40 18 14
 
    * - point
      - scenario
      - test
+     - counted from
    * - ``err.bar0_unsupported``
      - unsupported BAR0 reads complete with UR and a bad write sets
        BAD_ACCESS
      - uc1_errors
+     - BAR0 read
    * - ``err.events_dropped``
      - event records are dropped and counted
      - uc1_host_reset
+     - counter
    * - ``err.late_hit``
      - a ``LATE_HIT`` record
      - none
+     - event record
    * - ``err.no_context``
      - a ``NO_CONTEXT`` record
      - none
+     - event record
 
 Scenarios without a cover point
 -------------------------------
@@ -439,8 +538,8 @@ The specification makes these cases distinct, and the harness does not count
 them yet. They are checked where a test happens to reach them, but nothing
 shows that one did:
 
-- a header won into a provisional entry and its later placement into the
-  window, and a header dropped as ``STALE`` for a busy provisional entry;
+- the placement of a provisional entry into the window, and a header
+  dropped as ``STALE`` for a busy provisional entry;
 - a table write aimed at a shadow copy in use, which must wait;
 - a COMMIT write while a commit is pending (COMMIT_OVERRUN), and an H2C0
   commit record that waits behind a pending commit;

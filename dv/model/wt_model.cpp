@@ -618,6 +618,7 @@ int Model::create_story(int lane, const Header& header, int64_t decided, bool pr
   story.info.last_stamp = frame.complete ? frame.last_cycle : -1;
   story.info.fcs_bad = frame.fcs_bad;
   story.provisional = provisional;
+  story.info.provisional = provisional;
   story.tod_frame = in_.tod(frame.first_cycle);
   scan_story(story, frame, header);
   count(kCntStories);

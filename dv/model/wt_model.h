@@ -229,6 +229,7 @@ struct StoryInfo {
   int64_t last_stamp = -1;
   bool fcs_bad = false;
   bool trunc = false;
+  bool provisional = false;    // won into a provisional entry
   int symbols = 0;
   int hits = 0;
   int max_release_hits = 0;

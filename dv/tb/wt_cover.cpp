@@ -99,6 +99,7 @@ void print_cover(const CoverInput& in) {
         }
       }
       add("uc1.overlapping_keywords", overlap);
+      add("uc2.provisional_story", st.provisional);
     }
     add("uc1.hits_16_one_cycle", out.max_hits_per_cycle >= 16);
 
