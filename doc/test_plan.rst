@@ -17,10 +17,10 @@ line epoch, and prints one line per point it hit, ``COVER <point> <count>``,
 before the test's PASS or FAIL line. A point is counted from what the harness
 observed wherever the ports show it:
 
-- order bytes on the port (latency from the trigger time patched at byte 0),
-- event records read from the event window or from the C2H0 ring,
-- counters read over BAR0 at the end of the run,
-- captures, halted-channel status and table loads seen by the host model.
+- order bytes on the port (latency from the trigger time patched at byte 0)
+- event records read from the event window or from the C2H0 ring
+- counters read over BAR0 at the end of the run
+- captures, halted-channel status and table loads seen by the host model
 
 Where a point is a model fact, for example that two first orders were due in
 one cycle, it is counted from the model's own orders, stories and events of
@@ -539,14 +539,14 @@ them yet. They are checked where a test happens to reach them, but nothing
 shows that one did:
 
 - the placement of a provisional entry into the window, and a header
-  dropped as ``STALE`` for a busy provisional entry;
-- a table write aimed at a shadow copy in use, which must wait;
+  dropped as ``STALE`` for a busy provisional entry
+- a table write aimed at a shadow copy in use, which must wait
 - a COMMIT write while a commit is pending (COMMIT_OVERRUN), and an H2C0
-  commit record that waits behind a pending commit;
-- a capture record cut by a crossing reset while on C2H1;
-- a KILL clear while the pin is high, and ARM writes that meet a fire;
+  commit record that waits behind a pending commit
+- a capture record cut by a crossing reset while on C2H1
+- a KILL clear while the pin is high, and ARM writes that meet a fire
 - a cut for a first order and a kill cut on one beat, and an FCS cut and a
-  kill cut on one beat.
+  kill cut on one beat
 
 Points not reached
 ------------------
