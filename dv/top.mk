@@ -38,8 +38,9 @@ TOP_SEED_uc1_wrap := 9
 TOP_SEED_uc1_trunc := 10
 
 # use cases 2, 3 and 6 and resets, with the targets each case states in its expect lines
-TOP_TESTS += uc2_lines uc3_rules uc3_kill_reg uc4_reload uc6_stamps uc6_exact rst_line_order rst_host_traffic
+TOP_TESTS += uc2_lines uc3_rules uc3_kill_reg uc4_reload uc4_image uc6_stamps uc6_exact rst_line_order rst_host_traffic
 TOP_SEED_uc4_reload := 41
+TOP_SEED_uc4_image := 42
 TOP_SEED_uc6_exact := 81
 TOP_SEED_uc3_kill_reg := 33
 TOP_SEED_uc2_lines := 21
@@ -49,12 +50,13 @@ TOP_SEED_rst_line_order := 71
 TOP_SEED_rst_host_traffic := 72
 
 # use case 5, the host path, against the PCIe controller and host memory model
-TOP_TESTS += uc5_dma uc5_host_reset uc5_host_reset2 uc5_throughput uc5_capture
+TOP_TESTS += uc5_dma uc5_host_reset uc5_host_reset2 uc5_throughput uc5_image uc5_capture
 TOP_SEED_uc5_dma := 51
 TOP_SEED_uc5_host_reset := 52
 TOP_SEED_uc5_host_reset2 := 6
 TOP_SEED_uc5_throughput := 53
-TOP_SEED_uc5_capture := 54
+TOP_SEED_uc5_image := 54
+TOP_SEED_uc5_capture := 55
 
 FORCE:
 
