@@ -232,7 +232,7 @@ by story age and by the kill switch from the pin or the KILL register.
      - model
    * - ``uc3.one_shot_rule_again``
      - a one-shot rule starts orders for two stories, armed again in between
-     - uc4_template
+     - uc4_image, uc5_image
      - model
    * - ``uc3.one_shot_rearmed_by_retraction``
      - a one-shot rule fires again after its order was retracted
@@ -304,6 +304,10 @@ window and started after it.
      - a reload of the tables is committed during traffic
      - uc4_reload
      - BAR0 read
+   * - ``uc4.load_committed``
+     - a load of other tables is committed during traffic
+     - uc4_image, uc5_image
+     - model, BAR0 read
    * - ``uc4.commit_story_in_flight``
      - a commit lands while a story decided before it still has releases
        to come
@@ -597,15 +601,6 @@ cover check reports them as excluded instead of failing.
    * - ``uc5.throughput_window``
      - Only uc5_throughput runs every channel at once, and it fails its
        throughput target (a known issue), so its log is not counted.
-   * - ``uc3.one_shot_rule_again``
-     - No top-level case writes ARM during traffic, and a one-shot rule
-       re-armed by a retraction has had its earlier order dropped before
-       it started. The uc4_template case is meant to write ARM during
-       traffic.
-   * - ``uc4.commit_story_in_flight``
-     - In uc4_reload the stories are about 90 cycles apart and no story
-       spans the whole measured commit window. The uc4_image case is meant
-       to commit while long headlines are in flight.
    * - ``uc4.commit_order_queued``
      - uc4_reload sends single first orders, which wait 3 cycles in the
        queue, far less than the commit window. The uc4_template case is

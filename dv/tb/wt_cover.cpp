@@ -33,6 +33,14 @@ Record decode(const ReadEvent& r) {
   return d;
 }
 
+// Tables a story latched at its header: the epoch's first configuration or a later commit's
+const wtm::Config& config_of(const Epoch& epoch, int version) {
+  if (version > 0 && version <= static_cast<int>(epoch.input.changes.size())) {
+    return epoch.input.changes[version - 1].config;
+  }
+  return epoch.input.config;
+}
+
 int beats_of(const wtm::OrderInfo& o) { return static_cast<int>((o.bytes.size() + 7) / 8); }
 
 // Newest story number at the order unit before cycle x, from the model's stories of one epoch
@@ -55,7 +63,6 @@ void print_cover(const CoverInput& in) {
   const std::vector<Epoch>& epochs = *in.epochs;
   const std::array<uint64_t, 32>& counters = *in.counters;
   const Report& report = *in.report;
-  const wtm::Config& config = test.config;
 
   // USE CASE 1: FIRST ORDERS ON THE PORT
   add("uc1.first_exact", report.exact_n);
@@ -81,6 +88,7 @@ void print_cover(const CoverInput& in) {
 
     // keyword positions
     for (const wtm::StoryInfo& st : out.stories) {
+      const wtm::Config& config = config_of(ep, st.version);
       bool overlap = false;
       for (size_t i = 0; i < st.hit_list.size(); i++) {
         int64_t pos = st.hit_list[i][0];
@@ -138,10 +146,18 @@ void print_cover(const CoverInput& in) {
     // rules of the orders that started
     std::map<int, std::set<int>> stories_of_rule;
     std::map<int, std::vector<const wtm::OrderInfo*>> orders_of_rule;
-    for (const wtm::OrderInfo& o : out.orders) orders_of_rule[o.rule].push_back(&o);
+    std::map<int, bool> rearming;
+    auto rule_of = [&ep, &out](const wtm::OrderInfo& o) -> const wtm::Rule& {
+      int version = o.story >= 0 && o.story < static_cast<int>(out.stories.size()) ? out.stories[o.story].version : 0;
+      return config_of(ep, version).rules[o.rule];
+    };
+    for (const wtm::OrderInfo& o : out.orders) {
+      orders_of_rule[o.rule].push_back(&o);
+      rearming[o.rule] = rule_of(o).rearm;
+    }
     for (const wtm::OrderInfo& o : out.orders) {
       if (o.start_accept < 0) continue;
-      const wtm::Rule& rule = config.rules[o.rule];
+      const wtm::Rule& rule = rule_of(o);
       int required = 0;
       int excluded = 0;
       for (const wtm::KeywordRef& k : rule.required) required += k.valid;
@@ -153,12 +169,11 @@ void print_cover(const CoverInput& in) {
       stories_of_rule[o.rule].insert(o.story);
     }
     for (const auto& r : stories_of_rule) {
-      const wtm::Rule& rule = config.rules[r.first];
-      add("uc3.rearming_rule_again", rule.rearm && r.second.size() >= 2);
-      add("uc3.one_shot_rule_again", !rule.rearm && r.second.size() >= 2);
+      add("uc3.rearming_rule_again", rearming[r.first] && r.second.size() >= 2);
+      add("uc3.one_shot_rule_again", !rearming[r.first] && r.second.size() >= 2);
     }
     for (const auto& r : orders_of_rule) {
-      if (config.rules[r.first].rearm) continue;
+      if (rearming[r.first]) continue;
       bool retracted = false;
       for (const wtm::OrderInfo* o : r.second) {
         if (retracted && o->start_accept >= 0) {
@@ -198,17 +213,26 @@ void print_cover(const CoverInput& in) {
       add("uc2.gap_fill_mid_story", mid);
     }
 
-    // commits during traffic
+    // commits during traffic, each in its measured window of absolute line periods: reloads of the
+    // same tables, and the model's changes of tables within the epoch
+    std::vector<std::pair<int64_t, int64_t>> windows;
     for (const ReloadSpan& r : *in.reloads) {
       if (r.commit_issued < base || (e + 1 < epochs.size() && r.commit_issued >= base + ep.end_cycle)) continue;
-      if (r.commit_seen < 0) continue;
+      if (r.commit_seen >= 0) windows.push_back({r.commit_issued, r.commit_seen});
+    }
+    for (const wtm::ConfigChange& change : ep.input.changes) {
+      if (change.to >= ep.end_cycle) continue;
+      windows.push_back({base + change.from, base + change.to});
+      add("uc4.load_committed", 1);
+    }
+    for (const auto& w : windows) {
       for (const wtm::StoryInfo& st : out.stories) {
-        add("uc4.commit_story_in_flight",
-            base + st.header_stamp + 2 < r.commit_issued && base + st.last_stamp + wtm::kReleaseAt > r.commit_seen);
+        add("uc4.commit_story_in_flight", st.last_stamp >= 0 && base + st.header_stamp + 2 < w.first &&
+                                              base + st.last_stamp + wtm::kReleaseAt > w.second);
       }
       for (const wtm::OrderInfo& o : out.orders) {
-        add("uc4.commit_order_queued", o.created && base + o.trigger + wtm::kFireAt < r.commit_issued &&
-                                           o.start_accept >= 0 && base + o.start_accept > r.commit_seen);
+        add("uc4.commit_order_queued", o.created && base + o.trigger + wtm::kFireAt < w.first &&
+                                           o.start_accept >= 0 && base + o.start_accept > w.second);
       }
     }
 
