@@ -154,13 +154,16 @@ top-cases:
 
 # COVER POINTS
 # The points of the test plan against the COVER lines of the top-level test logs. A point that no
-# passing test hits fails the check, unless the plan lists it under "Points not reached".
+# passing test hits fails the check, unless the plan lists it under "Points not reached". The logs
+# are those of the last top-level test run in this build folder, so the check runs after the tests
+# (COVER_LOGS=$(COV_DIR)/top reads the logs of the coverage run instead).
 TEST_PLAN := doc/test_plan.rst
+COVER_LOGS ?= $(TOP_DIR)
 
 .PHONY: top-cover
 
 top-cover:
-	@awk -v tests="$(TOP_TESTS)" -v dir="$(TOP_DIR)" '
+	@awk -v tests="$(TOP_TESTS)" -v dir="$(COVER_LOGS)" '
 	  /^Points not reached/ { excluded = 1 }
 	  /^   \* - ``[a-z0-9_]+\.[a-z0-9_]+``$$/ {
 	    point = $$3
