@@ -14,8 +14,17 @@ namespace wtb {
 //   cut SID             no complete order of SID, and at least one ended with tuser
 //   none SID            no order of SID at all
 //   rules SID R...      the complete orders of SID carry these rules, in this order
+//   order_ids SID ID... the complete orders of SID carry these client order IDs (hex), in this order
 //   version SID TAG     every order of SID carries TAG (hex) in byte 25, the template version's
 //                       own mark, and there is at least one
+//   bytes RULE LENGTH HEX SID...
+//                       every order of RULE of these SIDs, replays and cut orders included, carries
+//                       the template bytes HEX outside the patched fields (bytes 0 to 15 and 17 to
+//                       24), a complete one LENGTH bytes and a cut one a prefix, and each SID has one
+//   started K EDGE LEAST MOST REPLAYS SID...
+//                       LEAST to MOST orders of these SIDs have their first beat accepted after
+//                       the start (EDGE from) or the end (to) of commit K's window, REPLAYS or more
+//                       of them replays (orders that follow a cut order of the same story and rule)
 //   late 0              the first order of every SID of an order line leaves exactly N
 //                       line cycles after its trigger beat
 //   counter INDEX VALUE a counter reads VALUE at the end
