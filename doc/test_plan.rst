@@ -306,7 +306,7 @@ window and started after it.
      - BAR0 read
    * - ``uc4.load_committed``
      - a load of other tables is committed during traffic
-     - uc4_image, uc5_image
+     - uc4_image, uc4_map, uc4_template
      - model, BAR0 read
    * - ``uc4.commit_story_in_flight``
      - a commit lands while a story decided before it still has releases
@@ -315,7 +315,7 @@ window and started after it.
      - model, BAR0 read
    * - ``uc4.commit_order_queued``
      - a commit lands while an order created before it has not started
-     - uc4_template
+     - uc4_template, uc5_template
      - model, BAR0 read
    * - ``uc4.line_reset_during_load``
      - a line reset comes in the middle of a table load
@@ -601,7 +601,3 @@ cover check reports them as excluded instead of failing.
    * - ``uc5.throughput_window``
      - Only uc5_throughput runs every channel at once, and it fails its
        throughput target (a known issue), so its log is not counted.
-   * - ``uc4.commit_order_queued``
-     - uc4_reload sends single first orders, which wait 3 cycles in the
-       queue, far less than the commit window. The uc4_template case is
-       meant to commit while orders of older stories are queued.
