@@ -1329,7 +1329,11 @@ def case_uc4_template(name="uc4_template", seed=85, dma=None):
     expect(case, "order", story(0, ["kfi"], start=300))
     expect(case, "none", story(1, ["kfj"], start=400))
     expect(case, "none", story(0, ["kfi"], start=600))
-    burst(0, 7 if dma else 8, 1200)
+    # a long frame with a bad FCS: its first order is sent whole before the verdict, so the
+    # decision is close, the further order being sent is cut and the queued one dropped
+    retracted = story(0, ["kfa", "zpa", "zpb"], start=1100, after=700, bad=True)
+    expect(case, "rules", retracted, 1)
+    burst(0, 6 if dma else 8, 1200)
 
     # first commit while the burst's orders are queued, sent and replayed, with no header near it
     commit_one = case.next_free[0] + 40
@@ -1338,7 +1342,7 @@ def case_uc4_template(name="uc4_template", seed=85, dma=None):
     # version 2: first orders spaced so that each cuts an old further order, and old replays
     # follow the commit
     gap = 2500 if dma else 80
-    stall = case.next_free[0] + 300                 # once the old queue is down to about 12 orders
+    stall = case.next_free[0] + 300                 # once the burst's first orders are sent
     burst(1, 7, commit_one + gap, share=0.5, extras=(0,), lines=(0,), spacing=33)
     if dma:
         case.extra.append("tready stall %d %d" % (stall, commit_one + gap + 90 - stall))
@@ -1409,6 +1413,21 @@ def case_uc4_map():
         next_id[0] += count
         return out
 
+    # every order of the case starts in one second of the ToD, so the per-second count never restarts
+    started = [0]
+
+    def take(count, settings):
+        """Client order IDs of those of `count` orders of one story that start under both caps."""
+        count = min(count, settings["cap"], max(0, settings["second"] - started[0]))
+        started[0] += count
+        return ids(count)
+
+    def expect_ids(sid, taken):
+        if taken:
+            expect(case, "order_ids", sid, *taken)
+        else:
+            expect(case, "none", sid)
+
     def round_of(at, settings):
         """One story of each kind, 200 cycles apart, none of whose orders meet."""
         picks = rng.sample(firsts[1:], 3)
@@ -1416,18 +1435,13 @@ def case_uc4_map():
         plain = story(0, 1, [picks[0]], at + 200)
         filtered = story(1, 3, [picks[1]], at + 400)
         many = story(0, 0, [picks[2]] + furthers[:3], at + 600)
-        rules = ([1 + firsts.index(picks[2])] + [200, 201, 202])[:settings["cap"]]
-        if settings["map"]:
-            expect(case, "order_ids", hashed, *ids(1))
-        else:
-            expect(case, "none", hashed)
-        expect(case, "order_ids", plain, *ids(1))
-        if settings["filter_off"]:
-            expect(case, "none", filtered)
-        else:
-            expect(case, "order_ids", filtered, *ids(1))
-        expect(case, "rules", many, *rules)
-        expect(case, "order_ids", many, *ids(len(rules)))
+        expect_ids(hashed, take(1, settings) if settings["map"] else [])
+        expect_ids(plain, take(1, settings))
+        expect_ids(filtered, [] if settings["filter_off"] else take(1, settings))
+        taken = take(4, settings)
+        if taken:
+            expect(case, "rules", many, *([1 + firsts.index(picks[2])] + [200, 201, 202])[:len(taken)])
+        expect_ids(many, taken)
         return at + 800
 
     # the map and settings load goes on during the first round; the commit finds both lines quiet
@@ -1438,19 +1452,20 @@ def case_uc4_map():
     case.extra.append("load_order_id 1 %x" % 0x7000_0000_0000_0100)
     at = 300
     for _ in range(3):
-        at = round_of(at, dict(map=False, filter_off=False, cap=4))
+        at = round_of(at, dict(map=False, filter_off=False, cap=255, second=65535))
     case.extra.append("commit 1 0 %d 14" % (at + 200))
     next_id[0] = 0x7000_0000_0000_0100              # restarts, as the base changed
     at += 700
     for _ in range(3):
-        at = round_of(at, dict(map=True, filter_off=True, cap=2))
-    # caps back to 255 with the same order ID base: the counter goes on without a restart
+        at = round_of(at, dict(map=True, filter_off=True, cap=2, second=65535))
+    # the per-story cap back to 255 and a per-second cap of 40, which the 30 orders of this
+    # second so far count against, with the same order ID base: the counter goes on
     case.extra.append("load 2 0 %d" % (at - 1600))
-    case.extra.append("load_caps 2 255 65535")
+    case.extra.append("load_caps 2 255 40")
     case.extra.append("commit 2 0 %d 10" % (at + 200))
     at += 700
     for _ in range(3):
-        at = round_of(at, dict(map=True, filter_off=True, cap=4))
+        at = round_of(at, dict(map=True, filter_off=True, cap=255, second=40))
     case.extra.append("drain 3000")
     return case
 
