@@ -248,6 +248,7 @@ struct StoryInfo {
   int version = 0;          // configuration latched at the header: 0, or 1 + index of its change
   bool fcs_bad = false;
   bool trunc = false;
+  bool provisional = false;    // won into a provisional entry
   int symbols = 0;
   int hits = 0;
   int max_release_hits = 0;
