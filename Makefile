@@ -44,6 +44,8 @@ synth:
 TB_FLAGS := --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique \
   -O2 --build-jobs 4 -Irtl
 
+# sets COV_FLAGS and COV_FILE, which the test rules below and dv/top.mk read
+include dv/coverage.mk
 include dv/tests.mk
 
 TEST_PASS := $(addprefix $(BUILD)/test/,$(addsuffix .pass,$(TESTS)))
@@ -56,8 +58,11 @@ test: $(TEST_PASS) scan-test top-test
 	done
 
 # scan-core testbench, small and full array
+# With coverage, the build flags and the data files come from dv/coverage/scan.mk.
 scan-test:
-	$(MAKE) -f dv/scan/Makefile test BUILD=$(abspath $(BUILD))/scan SEED=$(SEED)
+	rm -f $(COV_DATA)/scan_*.dat
+	$(MAKE) -f dv/scan/Makefile $(if $(COV_FLAGS),-f dv/coverage/scan.mk COV_DATA=$(abspath $(COV_DATA)) COV_STAMP=$(abspath $(COV_STAMP))) \
+	  test BUILD=$(abspath $(BUILD))/scan SEED=$(SEED) || { rm -f $(COV_DATA)/scan_*.dat; exit 1; }
 
 # the same on the RAM wrappers' macro branch, with the macro models of dv/macros
 scan-test-macro:
@@ -87,26 +92,25 @@ top-test: top-model top-build
 
 # $(1) test name, $(2) top module, $(3) sources, $(4) run arguments
 define VTEST
-$(BUILD)/test/$(1)/V$(2): $(3) $(RTL_F) $(wildcard rtl/*.sv)
+$(BUILD)/test/$(1)/V$(2): $(3) $(RTL_F) $(wildcard rtl/*.sv) $(COV_STAMP) $(COV_DEPS)
 	mkdir -p $(BUILD)/test/$(1)
-	$(VERILATOR) $(TB_FLAGS) --top-module $(2) -Mdir $(BUILD)/test/$(1) $(3) > $(BUILD)/test/$(1).build.log 2>&1 \
+	$(VERILATOR) $(TB_FLAGS) $(COV_FLAGS) --top-module $(2) -Mdir $(BUILD)/test/$(1) $(3) > $(BUILD)/test/$(1).build.log 2>&1 \
 	  || { tail -40 $(BUILD)/test/$(1).build.log; exit 1; }
 
 $(BUILD)/test/$(1).pass: $(BUILD)/test/$(1)/V$(2)
-	rm -f $(BUILD)/test/$(1).fail
-	if $(BUILD)/test/$(1)/V$(2) +verilator+rand+reset+2 +verilator+seed+$(SEED) $(4) > $(BUILD)/test/$(1).log 2>&1 \
-	  && grep -q '^PASS' $(BUILD)/test/$(1).log; then
+	rm -f $(BUILD)/test/$(1).fail $(COV_DATA)/$(1).dat
+	if $(BUILD)/test/$(1)/V$(2) +verilator+rand+reset+2 +verilator+seed+$(SEED) $(call COV_FILE,$(1)) $(4) \
+	  > $(BUILD)/test/$(1).log 2>&1 && grep -q '^PASS' $(BUILD)/test/$(1).log; then
 	  touch $$@; tail -1 $(BUILD)/test/$(1).log
 	else
-	  tail -20 $(BUILD)/test/$(1).log; touch $(BUILD)/test/$(1).fail
+	  tail -20 $(BUILD)/test/$(1).log; touch $(BUILD)/test/$(1).fail; rm -f $(COV_DATA)/$(1).dat
 	  if [ -n "$(filter $(1),$(KNOWN_FAIL))" ]; then echo "known issue: $(1) fails"; touch $$@; else exit 1; fi
 	fi
 endef
 
 $(foreach t,$(TESTS),$(eval $(call VTEST,$(t),$(TOP_$(t)),$(SRC_$(t)),$(ARGS_$(t)))))
 
-# COVERAGE AND FORMAL
-include dv/coverage.mk
+# FORMAL
 include dv/formal.mk
 
 # MODEL

@@ -4,13 +4,23 @@
 
 # TOP_SIM=simulator builds the same harness with the simulator instead of Verilator, in its own folder
 TOP_SIM ?= verilator
+# The Verilator build takes line coverage with the tests when COV_FLAGS is set (dv/coverage.mk).
 ifeq ($(TOP_SIM),simulator)
 TOP_DIR := $(BUILD)/top-simulator
 TOP_VERILATE = $(TOOL_VERILATE)
+TOP_COV_FLAGS :=
+TOP_COV_SRC :=
+TOP_COV_FILE =
+TOP_COV_DAT =
 else
 TOP_DIR := $(BUILD)/top
 TOP_VERILATE = $(VERILATOR)
+TOP_COV_FLAGS := $(if $(COV_FLAGS),$(COV_FLAGS) +define+WT_COVERAGE_TOP=wt_top)
+TOP_COV_SRC := $(if $(COV_FLAGS),$(COV_HOOK))
+TOP_COV_FILE = $(call COV_FILE,top_$(1))
+TOP_COV_DAT = $(if $(COV_FLAGS),$(COV_DATA)/top_$(1).dat)
 endif
+TOP_JOBS ?= 3
 TOP_BIN := $(TOP_DIR)/obj/Vwt_top
 TOP_CASES := dv/tests/cases
 TOP_RTL := $(shell grep -v '^[#+]' $(RTL_F))
@@ -68,28 +78,30 @@ top-build: $(TOP_BIN)
 # The model of the RTL is generated only when the RTL or the list of harness sources changes,
 # so a harness change recompiles the harness alone.
 TOP_SOURCE_LIST := $(TOP_DIR)/sources.list
-TOP_SOURCES := $(TOP_MODEL_SRC) $(TOP_TB_SRC)
+TOP_SOURCES := $(TOP_MODEL_SRC) $(TOP_TB_SRC) $(TOP_COV_FLAGS) $(TOP_COV_SRC)
 $(shell mkdir -p $(TOP_DIR) && (echo '$(TOP_SOURCES)' | cmp -s - $(TOP_SOURCE_LIST) || echo '$(TOP_SOURCES)' > $(TOP_SOURCE_LIST)))
 
-$(TOP_DIR)/obj/Vwt_top.mk: $(TOP_RTL) $(RTL_F) $(TOP_SOURCE_LIST)
+$(TOP_DIR)/obj/Vwt_top.mk: $(TOP_RTL) $(RTL_F) $(TOP_SOURCE_LIST) $(if $(TOP_COV_SRC),$(COV_VLT) $(COV_HOOK))
 	mkdir -p $(TOP_DIR)
-	$(TOP_VERILATE) $(TOP_VFLAGS) -Mdir $(TOP_DIR)/obj -f $(RTL_F) $(abspath $(TOP_MODEL_SRC) $(TOP_TB_SRC)) \
+	$(TOP_VERILATE) $(TOP_VFLAGS) $(TOP_COV_FLAGS) -Mdir $(TOP_DIR)/obj -f $(RTL_F) $(TOP_COV_SRC) \
+	  $(abspath $(TOP_MODEL_SRC) $(TOP_TB_SRC)) \
 	  > $(TOP_DIR)/verilate.log 2>&1 || { tail -40 $(TOP_DIR)/verilate.log; exit 1; }
 
 # Always handed to the generated makefile, which keeps the object dependencies, so a source
 # edited during a build is still picked up by the next one.
 $(TOP_BIN): $(TOP_DIR)/obj/Vwt_top.mk FORCE
-	$(MAKE) -C $(TOP_DIR)/obj -f Vwt_top.mk -j 3 Vwt_top > $(TOP_DIR)/build.log 2>&1 \
+	$(MAKE) -C $(TOP_DIR)/obj -f Vwt_top.mk -j $(TOP_JOBS) Vwt_top > $(TOP_DIR)/build.log 2>&1 \
 	  || { tail -40 $(TOP_DIR)/build.log; exit 1; }
 
 # $(1) test name
 define TOP_TEST
 top-$(1): $(TOP_BIN)
+	rm -f $(call TOP_COV_DAT,$(1))
 	if $(TOP_BIN) +case=$(TOP_CASES)/$(1).case +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED_$(1)) \
-	  > $(TOP_DIR)/$(1).log 2>&1 && tail -1 $(TOP_DIR)/$(1).log | grep -q '^PASS'; then
+	  $(call TOP_COV_FILE,$(1)) > $(TOP_DIR)/$(1).log 2>&1 && tail -1 $(TOP_DIR)/$(1).log | grep -q '^PASS'; then
 	  grep '^RESULT' $(TOP_DIR)/$(1).log; tail -1 $(TOP_DIR)/$(1).log
 	else
-	  tail -30 $(TOP_DIR)/$(1).log; exit 1
+	  rm -f $(call TOP_COV_DAT,$(1)); tail -30 $(TOP_DIR)/$(1).log; exit 1
 	fi
 endef
 $(foreach t,$(TOP_TESTS),$(eval $(call TOP_TEST,$(t))))

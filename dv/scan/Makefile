@@ -17,6 +17,8 @@ MACRO_SRCS := $(wildcard $(ROOT)/dv/macros/*.sv)
 VERILATOR_FLAGS := --cc --exe --build -j $(JOBS) --assert --x-assign unique --x-initial unique \
 	-Wno-fatal -Wno-lint -Wno-style --top-module tb_scan -CFLAGS "-O1 -std=c++17 -I$(DV)"
 RUN_FLAGS := +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED)
+# $(1) run name, for the arguments of a coverage build (dv/coverage/scan.mk)
+COV_RUN =
 
 .PHONY: test small full lint small-build full-build test-macro small-macro full-macro
 
@@ -51,9 +53,9 @@ $(BUILD)/full-macro/Vtb_scan: $(DEPS) $(MACRO_SRCS)
 		--Mdir $(BUILD)/full-macro -o Vtb_scan $(MACRO_SRCS) $(RTL_SRCS) $(TB_SRCS) $(CPP_SRCS)
 
 small full small-macro full-macro: %: $(BUILD)/%/Vtb_scan
-	$(BUILD)/$*/Vtb_scan $(RUN_FLAGS) | tee $(BUILD)/$*/test.log
+	$(BUILD)/$*/Vtb_scan $(RUN_FLAGS) $(call COV_RUN,$*) | tee $(BUILD)/$*/test.log
 	@grep -q '^PASS ' $(BUILD)/$*/test.log
-	$(BUILD)/$*/Vtb_scan +test=dr3 $(RUN_FLAGS) > $(BUILD)/$*/dr3.log 2>&1 || true
+	$(BUILD)/$*/Vtb_scan +test=dr3 $(RUN_FLAGS) $(call COV_RUN,$*_dr3) > $(BUILD)/$*/dr3.log 2>&1 || true
 	@grep -q 'position written twice' $(BUILD)/$*/dr3.log && grep '^PASS ' $(BUILD)/$*/dr3.log \
 		|| (echo "FAIL $*: buffer-reuse assertion did not fire"; exit 1)
 
