@@ -90,16 +90,18 @@ top-test: top-model top-build
 	done
 	exit $$fail
 
-# $(1) test name, $(2) top module, $(3) sources, $(4) run arguments
+# $(1) test name, $(2) top module, $(3) sources, $(4) run arguments, $(5) test whose build it runs
 define VTEST
-$(BUILD)/test/$(1)/V$(2): $(3) $(RTL_F) $(wildcard rtl/*.sv) $(COV_STAMP) $(COV_DEPS)
+ifeq ($(5),$(1))
+$(BUILD)/test/$(1)/V$(2): $(3) $(RTL_F) $(wildcard rtl/*.sv) $(COV_STAMP)
 	mkdir -p $(BUILD)/test/$(1)
 	$(VERILATOR) $(TB_FLAGS) $(COV_FLAGS) --top-module $(2) -Mdir $(BUILD)/test/$(1) $(3) > $(BUILD)/test/$(1).build.log 2>&1 \
 	  || { tail -40 $(BUILD)/test/$(1).build.log; exit 1; }
+endif
 
-$(BUILD)/test/$(1).pass: $(BUILD)/test/$(1)/V$(2)
+$(BUILD)/test/$(1).pass: $(BUILD)/test/$(5)/V$(2)
 	rm -f $(BUILD)/test/$(1).fail $(COV_DATA)/$(1).dat
-	if $(BUILD)/test/$(1)/V$(2) +verilator+rand+reset+2 +verilator+seed+$(SEED) $(call COV_FILE,$(1)) $(4) \
+	if $(BUILD)/test/$(5)/V$(2) +verilator+rand+reset+2 +verilator+seed+$(SEED) $(call COV_FILE,$(1)) $(4) \
 	  > $(BUILD)/test/$(1).log 2>&1 && grep -q '^PASS' $(BUILD)/test/$(1).log; then
 	  touch $$@; tail -1 $(BUILD)/test/$(1).log
 	else
@@ -108,7 +110,8 @@ $(BUILD)/test/$(1).pass: $(BUILD)/test/$(1)/V$(2)
 	fi
 endef
 
-$(foreach t,$(TESTS),$(eval $(call VTEST,$(t),$(TOP_$(t)),$(SRC_$(t)),$(ARGS_$(t)))))
+# A test with BIN_<test> set runs the build of that test, which has the same top and sources.
+$(foreach t,$(TESTS),$(eval $(call VTEST,$(t),$(TOP_$(t)),$(SRC_$(t)),$(ARGS_$(t)),$(or $(BIN_$(t)),$(t)))))
 
 # FORMAL
 include dv/formal.mk

@@ -65,6 +65,7 @@ ARGS_unit_wt_dma := +seed=1
 TESTS += unit_wt_dma_perf
 TOP_unit_wt_dma_perf := tb_wt_dma
 SRC_unit_wt_dma_perf := $(SRC_unit_wt_dma)
+BIN_unit_wt_dma_perf := unit_wt_dma
 ARGS_unit_wt_dma_perf := +seed=1 +mode=perf
 
 KNOWN_FAIL :=

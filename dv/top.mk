@@ -81,7 +81,7 @@ TOP_SOURCE_LIST := $(TOP_DIR)/sources.list
 TOP_SOURCES := $(TOP_MODEL_SRC) $(TOP_TB_SRC) $(TOP_COV_FLAGS) $(TOP_COV_SRC)
 $(shell mkdir -p $(TOP_DIR) && (echo '$(TOP_SOURCES)' | cmp -s - $(TOP_SOURCE_LIST) || echo '$(TOP_SOURCES)' > $(TOP_SOURCE_LIST)))
 
-$(TOP_DIR)/obj/Vwt_top.mk: $(TOP_RTL) $(RTL_F) $(TOP_SOURCE_LIST) $(if $(TOP_COV_SRC),$(COV_VLT) $(COV_HOOK))
+$(TOP_DIR)/obj/Vwt_top.mk: $(TOP_RTL) $(RTL_F) $(TOP_SOURCE_LIST) $(TOP_COV_SRC)
 	mkdir -p $(TOP_DIR)
 	$(TOP_VERILATE) $(TOP_VFLAGS) $(TOP_COV_FLAGS) -Mdir $(TOP_DIR)/obj -f $(RTL_F) $(TOP_COV_SRC) \
 	  $(abspath $(TOP_MODEL_SRC) $(TOP_TB_SRC)) \

@@ -31,11 +31,28 @@ for file in rtl/wt_*.sv; do
   echo "$file $(grep -n '^ *// ASSERTIONS' "$file" | head -1 | cut -d: -f1)"
 done > "$dir/sections.txt"
 
+# EXCLUSIONS
+# Lines move when the design is edited, so the first excluded line must still start with the
+# text the entry gives.
+stale=0
+: > "$dir/excluded.txt"
+echo "excluded ranges (dv/coverage/exclusions.txt):" > "$dir/excluded.log"
+while read -r file range expected; do
+  first=$(sed -n "${range%%-*}p" "$file" 2>/dev/null | sed -E 's/^ +//')
+  if [ -n "$expected" ] && [[ "$first" == "$expected"* ]]; then
+    echo "  $file:$range: $first" >> "$dir/excluded.log"
+    echo "$file ${range%%-*} ${range##*-}" >> "$dir/excluded.txt"
+  else
+    echo "  $file:$range: out of date, line ${range%%-*} reads '$first', not '$expected'" >> "$dir/excluded.log"
+    stale=1
+  fi
+done < <(grep -Ev '^[[:space:]]*(#|$)' dv/coverage/exclusions.txt)
+
 # LINES AND BRANCHES
 # Lines are the DA records of the info file. Branches come from the merged data, because the
 # info file lists a branch only on a line that holds two or more points. A branch is one arm of
 # an if, else if, else, case item or ?: and counts once for all instances of its module.
-awk -v info="$dir/merged.info" -v sections="$dir/sections.txt" -v minimum="$minimum" \
+awk -v info="$dir/merged.info" -v sections="$dir/sections.txt" -v excluded="$dir/excluded.txt" -v minimum="$minimum" \
   -v uncovered="$dir/uncovered.txt" '
   function design(path) {
     if (path !~ /(^|\/)rtl\/wt_[A-Za-z0-9_]+\.sv$/) return ""
@@ -43,11 +60,21 @@ awk -v info="$dir/merged.info" -v sections="$dir/sections.txt" -v minimum="$mini
     return path
   }
   function checker(file, line) { return (file in assertions) && assertions[file] != "" && line + 0 >= assertions[file] + 0 }
+  function waived(file, line,    i) {
+    for (i = 1; i <= count_ranges; i++)
+      if (range_file[i] == file && line + 0 >= range_low[i] && line + 0 <= range_high[i]) return 1
+    return 0
+  }
   function percent(hit, total) { return total ? sprintf("%5.1f%%", 100 * hit / total) : "    -" }
   BEGIN {
     while ((getline text < sections) > 0) {
       split(text, field, " ")
       assertions[field[1]] = field[2]
+    }
+    while ((getline text < excluded) > 0) {
+      split(text, field, " ")
+      count_ranges++
+      range_file[count_ranges] = field[1]; range_low[count_ranges] = field[2] + 0; range_high[count_ranges] = field[3] + 0
     }
     while ((getline text < info) > 0) {
       if (text ~ /^SF:/) file = design(substr(text, 4))
@@ -55,6 +82,7 @@ awk -v info="$dir/merged.info" -v sections="$dir/sections.txt" -v minimum="$mini
         split(substr(text, 4), field, ",")
         files[file] = 1
         if (checker(file, field[1])) { checker_lines[file SUBSEP field[1]] = 1; continue }
+        if (waived(file, field[1])) { waived_lines[file SUBSEP field[1]] = 1; continue }
         key = file SUBSEP field[1]
         if (!(key in line_count)) line_count[key] = 0
         if (field[2] + 0 > line_count[key]) line_count[key] = field[2] + 0
@@ -75,6 +103,7 @@ awk -v info="$dir/merged.info" -v sections="$dir/sections.txt" -v minimum="$mini
     if (file == "" || !(point["o"] in arms)) next
     arm = file SUBSEP point["l"] SUBSEP point["n"] SUBSEP point["o"]
     if (checker(file, point["l"])) { checker_arms[arm] = 1; next }
+    if (waived(file, point["l"])) { waived_arms[arm] = 1; next }
     branch_count[arm] += count
   }
   END {
@@ -92,6 +121,8 @@ awk -v info="$dir/merged.info" -v sections="$dir/sections.txt" -v minimum="$mini
     }
     for (key in checker_lines) left_lines++
     for (arm in checker_arms) left_arms++
+    for (key in waived_lines) excluded_lines++
+    for (arm in waived_arms) excluded_arms++
     printf "%-26s %15s %8s %15s %8s\n", "file", "lines", "", "branches", ""
     count_files = 0
     for (file in files) names[++count_files] = file
@@ -105,10 +136,27 @@ awk -v info="$dir/merged.info" -v sections="$dir/sections.txt" -v minimum="$mini
       all_line_hit += line_hit[file]; all_line_total += line_total[file]
       all_branch_hit += branch_hit[file]; all_branch_total += branch_total[file]
     }
+    printf "\n%-26s %15s %8s %15s %8s\n", "unit", "lines", "", "branches", ""
+    for (i = 1; i <= count_files; i++) {
+      unit = names[i]
+      sub(/^rtl\/wt_/, "", unit)
+      sub(/_.*$/, "", unit)
+      sub(/\.sv$/, "", unit)
+      if (!(unit in unit_seen)) { unit_seen[unit] = 1; units[++count_units] = unit }
+      unit_line_hit[unit] += line_hit[names[i]]; unit_line_total[unit] += line_total[names[i]]
+      unit_branch_hit[unit] += branch_hit[names[i]]; unit_branch_total[unit] += branch_total[names[i]]
+    }
+    for (i = 1; i <= count_units; i++) {
+      unit = units[i]
+      printf "%-26s %7d / %5d %8s %7d / %5d %8s\n", unit, unit_line_hit[unit], unit_line_total[unit],
+        percent(unit_line_hit[unit], unit_line_total[unit]), unit_branch_hit[unit], unit_branch_total[unit],
+        percent(unit_branch_hit[unit], unit_branch_total[unit])
+    }
     printf "%-26s %7d / %5d %8s %7d / %5d %8s\n", "overall", all_line_hit, all_line_total,
       percent(all_line_hit, all_line_total), all_branch_hit, all_branch_total,
       percent(all_branch_hit, all_branch_total)
     printf "left out as assertion code: %d lines, %d branches\n", left_lines, left_arms
+    printf "left out by the exclusions: %d lines, %d branches\n", excluded_lines, excluded_arms
     missing = ""
     for (file in assertions) if (!(file in files)) missing = missing " " substr(file, 5)
     if (missing != "") print "design files without coverage points:" missing
@@ -121,25 +169,7 @@ if [ -f "$dir/uncovered.txt" ]; then
   sort -t: -k1,1 -k2,2n -o "$dir/uncovered.txt" "$dir/uncovered.txt"
 fi
 
-# EXCLUSIONS
-# Lines move when the design is edited, so the first excluded line must still start with the
-# text the exclusion gives.
-echo "excluded ranges (dv/coverage/wt_coverage.vlt):"
-stale=0
-while IFS= read -r entry; do
-  pattern=$(sed -E 's/.*-file "([^"]*)".*/\1/' <<< "$entry")
-  range=$(sed -E 's/.*-lines ([0-9-]+).*/\1/' <<< "$entry")
-  expected=$(sed -E 's|.*// ||' <<< "$entry")
-  file=rtl/${pattern##*rtl/}
-  first=$(sed -n "${range%%-*}p" "$file" | sed -E 's/^ +//')
-  if [[ "$first" == "$expected"* ]]; then
-    echo "  $file:$range: $first"
-  else
-    echo "  $file:$range: out of date, line ${range%%-*} reads '$first', not '$expected'"
-    stale=1
-  fi
-done < <(grep -E '^coverage_off' dv/coverage/wt_coverage.vlt || true)
-
+cat "$dir/excluded.log"
 echo "inputs: ${#inputs[@]} data files; uncovered lines and arms in $dir/uncovered.txt, annotated sources in $dir/annotated"
 if [ "$stale" -ne 0 ]; then
   echo "FAIL coverage: an exclusion no longer matches its design file"
