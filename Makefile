@@ -80,7 +80,7 @@ TOP_KNOWN_FAIL := $(filter-out $(TOP_PASSING),$(TOP_TESTS))
 top-test: top-model top-build
 	fail=0
 	for t in $(TOP_TESTS); do
-	  if $(MAKE) --no-print-directory top-$$t; then
+	  if $(MAKE) --no-print-directory top-$$t TEST_COVERAGE=$(TEST_COVERAGE); then
 	    :
 	  elif [ -n "$$(echo ' $(TOP_KNOWN_FAIL) ' | grep " $$t ")" ]; then
 	    echo "known issue: $$t fails"

@@ -1,11 +1,14 @@
 # COVERAGE
-# Line and branch coverage of the design files, taken from the runs of make test. Every unit
-# test, the scan-core testbench and the top-level harness are built once with --coverage-line,
-# and each passing run leaves its data file, so coverage adds only the merge and the report.
-# TEST_COVERAGE=0 builds the tests without it (the mutant runs use this). The exclusions are
-# applied by the report, so editing them rebuilds nothing.
+# Line and branch coverage of the design files, taken from the runs of make test. With
+# TEST_COVERAGE=1, which make coverage sets, every unit test, the scan-core testbench and the
+# top-level harness are built once with --coverage-line, and each passing run leaves its data
+# file, so coverage adds only the merge and the report to the tests. A change of TEST_COVERAGE
+# rebuilds every test. The exclusions are applied by the report, so editing them rebuilds nothing.
 
-TEST_COVERAGE ?= 1
+ifneq ($(filter coverage,$(MAKECMDGOALS)),)
+TEST_COVERAGE := 1
+endif
+TEST_COVERAGE ?= 0
 COV_DIR := $(BUILD)/coverage
 COV_DATA := $(COV_DIR)/data
 COV_HOOK := dv/coverage/wt_coverage_hook.sv
@@ -20,7 +23,6 @@ COV_FLAGS :=
 COV_FILE =
 endif
 
-# A change of TEST_COVERAGE rebuilds every test.
 COV_STAMP := $(BUILD)/test/coverage.flag
 $(shell mkdir -p $(BUILD)/test $(COV_DATA) && (echo '$(COV_FLAGS)' | cmp -s - $(COV_STAMP) || echo '$(COV_FLAGS)' > $(COV_STAMP)))
 

@@ -27,8 +27,8 @@ for id in "$@"; do
     build_target=(-f dv/scan/Makefile "BUILD=$copy/build/scan" small-build)
     run_target=(-f dv/scan/Makefile "BUILD=$copy/build/scan" small)
   else
-    build_target=(BUILD=build TEST_COVERAGE=0 "build/test/$test/V$(awk -v k="TOP_$test" '$1 == k { print $3 }' "$root/dv/tests.mk")")
-    run_target=(BUILD=build TEST_COVERAGE=0 KNOWN_FAIL= "build/test/$test.pass")
+    build_target=(BUILD=build "build/test/$test/V$(awk -v k="TOP_$test" '$1 == k { print $3 }' "$root/dv/tests.mk")")
+    run_target=(BUILD=build KNOWN_FAIL= "build/test/$test.pass")
   fi
   if ! make -s -C "$copy" "${build_target[@]}" > "$copy/build.log" 2>&1; then
     echo "$id build error"
