@@ -146,8 +146,14 @@ mutants:
 	exit $$fail
 
 # CI
-.PHONY: ci
-ci: lint elab test mutants
+# Coverage runs every test with coverage on. The cover-point check reads the logs of the
+# top-level tests, so it runs after them.
+.PHONY: ci ci-coverage
+ci: TOP_JOBS := 6
+ci: lint elab ci-coverage formal formal-sim mutants
+
+ci-coverage: coverage
+	$(MAKE) --no-print-directory top-cover TEST_COVERAGE=1
 
 .PHONY: clean
 clean:

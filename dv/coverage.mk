@@ -5,7 +5,7 @@
 # file, so coverage adds only the merge and the report to the tests. A change of TEST_COVERAGE
 # rebuilds every test. The exclusions are applied by the report, so editing them rebuilds nothing.
 
-ifneq ($(filter coverage,$(MAKECMDGOALS)),)
+ifneq ($(filter coverage ci,$(or $(MAKECMDGOALS),ci)),)
 TEST_COVERAGE := 1
 endif
 TEST_COVERAGE ?= 0

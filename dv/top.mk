@@ -28,10 +28,14 @@ TOP_MODEL_SRC := dv/model/wt_model.cpp dv/model/wt_automaton.cpp
 TOP_TB_SRC := dv/tb/wt_tb.cpp dv/tb/wt_case.cpp dv/tb/wt_check.cpp dv/tb/wt_expect.cpp dv/tb/wt_pcie.cpp \
   dv/tb/wt_cover.cpp
 TOP_HDR := $(wildcard dv/model/*.h dv/tb/*.h)
-TOP_CXXFLAGS := -O2 -std=c++17 -I$(abspath dv/model) -I$(abspath dv/tb)
+TOP_INCLUDES := -std=c++17 -I$(abspath dv/model) -I$(abspath dv/tb)
+TOP_CXXFLAGS := -O2 $(TOP_INCLUDES)
+# The generated model compiles at -O1: -O2 and the default -Os take far longer to build and run
+# no faster.
+TOP_OPT := OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1
 TOP_VFLAGS := --cc --exe -O2 --assert --x-assign unique --x-initial unique \
   -Wno-fatal -Wno-lint -Wno-style --top-module wt_top \
-  -CFLAGS "$(TOP_CXXFLAGS)" -LDFLAGS -lz
+  -CFLAGS "$(TOP_INCLUDES)" -LDFLAGS -lz
 
 # test name and its fixed seed
 TOP_TESTS := uc1_directed uc1_random uc1_random2 uc1_errors uc1_line_reset uc1_host_reset uc1_tready \
@@ -92,7 +96,7 @@ $(TOP_DIR)/obj/Vwt_top.mk: $(TOP_RTL) $(RTL_F) $(TOP_SOURCE_LIST) $(TOP_COV_SRC)
 # Always handed to the generated makefile, which keeps the object dependencies, so a source
 # edited during a build is still picked up by the next one.
 $(TOP_BIN): $(TOP_DIR)/obj/Vwt_top.mk FORCE
-	$(MAKE) -C $(TOP_DIR)/obj -f Vwt_top.mk -j $(TOP_JOBS) Vwt_top > $(TOP_DIR)/build.log 2>&1 \
+	$(MAKE) -C $(TOP_DIR)/obj -f Vwt_top.mk -j $(TOP_JOBS) $(TOP_OPT) Vwt_top > $(TOP_DIR)/build.log 2>&1 \
 	  || { tail -40 $(TOP_DIR)/build.log; exit 1; }
 
 # $(1) test name
@@ -125,7 +129,7 @@ $(TOP_MACRO_DIR)/obj/Vwt_top.mk: $(TOP_RTL) $(RTL_F) $(TOP_MACRO_SRC)
 	  || { tail -40 $(TOP_MACRO_DIR)/verilate.log; exit 1; }
 
 $(TOP_MACRO_BIN): $(TOP_MACRO_DIR)/obj/Vwt_top.mk $(TOP_MODEL_SRC) $(TOP_TB_SRC) $(TOP_HDR)
-	$(MAKE) -C $(TOP_MACRO_DIR)/obj -f Vwt_top.mk -j 4 Vwt_top > $(TOP_MACRO_DIR)/build.log 2>&1 \
+	$(MAKE) -C $(TOP_MACRO_DIR)/obj -f Vwt_top.mk -j 4 $(TOP_OPT) Vwt_top > $(TOP_MACRO_DIR)/build.log 2>&1 \
 	  || { tail -40 $(TOP_MACRO_DIR)/build.log; exit 1; }
 
 top-macro-uc1_directed: $(TOP_MACRO_BIN)
