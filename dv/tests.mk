@@ -44,7 +44,7 @@ ARGS_unit_wt_csr := +seed=1
 
 TESTS += unit_wt_arb
 TOP_unit_wt_arb := tb_wt_arb
-SRC_unit_wt_arb := $(PKG) rtl/wt_arb_run.sv rtl/wt_arb_gap.sv rtl/wt_arb_cmp.sv rtl/wt_arb_place.sv rtl/wt_arb_slots.sv rtl/wt_arb_events.sv rtl/wt_arb_seq.sv rtl/wt_arb.sv dv/unit/tb_wt_arb.sv
+SRC_unit_wt_arb := $(PKG) rtl/wt_arb_run.sv rtl/wt_arb_gap.sv rtl/wt_arb_cmp.sv rtl/wt_arb_place.sv rtl/wt_arb_slots.sv rtl/wt_arb_events.sv rtl/wt_arb_window.sv rtl/wt_arb_seq.sv rtl/wt_arb.sv dv/unit/tb_wt_arb.sv
 ARGS_unit_wt_arb := +seed=1
 
 TESTS += unit_wt_dma_engine

@@ -46,13 +46,6 @@ module wt_arb_seq
   typedef logic [PROV_W-1:0] prov_index_t;
 
   typedef enum logic [1:0] {
-    SEQ_MISSING  = 2'd0,
-    SEQ_ACTIVE   = 2'd1,
-    SEQ_RECEIVED = 2'd2,
-    SEQ_CLOSED   = 2'd3
-  } seq_state_e;
-
-  typedef enum logic [1:0] {
     PROV_FREE   = 2'd0,
     PROV_ACTIVE = 2'd1,
     PROV_GOOD   = 2'd2,  // good FCS, window move pending
@@ -89,31 +82,13 @@ module wt_arb_seq
     return {sum[LO_W] ? hi_next : hi, sum[LO_W-1:0]};
   endfunction
 
-  // Upper part plus one, written as a prefix AND so that it stays log deep
-  function automatic hi_t increment(input hi_t value);
-    hi_t ones;
-    ones = {value[HI_W-2:0], 1'b1};
-    for (int span = 1; span < HI_W; span = span * 2) begin
-      ones = ones & ((ones << span) | hi_t'((64'd1 << span) - 64'd1));
-    end
-    return value ^ ones;
-  endfunction
-
-  function automatic hi_t increment_two(input hi_t value);
-    hi_t half;
-    half = increment({1'b0, value[HI_W-1:1]});
-    return {half[HI_W-2:0], value[0]};
-  endfunction
-
   // STATE
   logic [WT_FEEDS-1:0] feed_init;
   logic [WT_FEEDS-1:0] feed_starting;  // first header last cycle, upper base being filled in
   hi_t [WT_FEEDS-1:0] base_hi;
   hi_t [WT_FEEDS-1:0] base_hi_next;
-  hi_t [WT_FEEDS-1:0] base_hi_next2;  // base_hi_next plus one, from the cycle before
   lo_t [WT_FEEDS-1:0] base_lo;
   off_t [WT_FEEDS-1:0] next_off;  // next expected minus base
-  seq_state_e state[WT_FEEDS][WINDOW];
 
   prov_state_e prov_state[PROVS];
   seq_t prov_seq[PROVS];
@@ -124,26 +99,13 @@ module wt_arb_seq
   seq_t [WT_LANES-1:0] frame_seq;
   logic [WT_LANES-1:0] frame_provisional;
 
-  // Window writes of the decision cycle land one cycle later and are forwarded meanwhile
+  // Window entries and marks of the last decision, which the compares forward
+  logic [WT_FEEDS-1:0][WINDOW-1:0] missing;
   logic [WT_LANES-1:0] mark_valid;
   wt_feed_t [WT_LANES-1:0] mark_feed;
   lo_t [WT_LANES-1:0] mark_index;
-  off_t [WT_FEEDS-1:0] slide_count;
-  lo_t [WT_FEEDS-1:0] slide_from;
   logic [WT_FEEDS-1:0][WINDOW-1:0] slide_mask;
-
-  // PENDING SLIDE AND NEXT EXPECTED
-  // Entries at or past next expected, looked up by a header instead of subtracting its offset
   logic [WT_FEEDS-1:0][WINDOW-1:0] ahead_mask;
-
-  always_comb begin
-    for (int g = 0; g < WT_FEEDS; g++) begin
-      for (int i = 0; i < WINDOW; i++) begin
-        slide_mask[g][i] = {1'b0, lo_t'(i) - slide_from[g]} < slide_count[g];
-        ahead_mask[g][i] = {1'b0, lo_t'(i) - base_lo[g]} >= next_off[g];
-      end
-    end
-  end
 
   // HEADER COMPARES
   logic [WT_LANES-1:0][WT_FEEDS-1:0] feed_in_window;
@@ -153,16 +115,10 @@ module wt_arb_seq
   logic [WT_LANES-1:0][WT_FEEDS-1:0] feed_start_hit;
   logic [WT_LANES-1:0][WT_FEEDS-1:0] feed_carry;
   logic [WT_LANES-1:0][WT_FEEDS-1:0] feed_ahead;
-  lo_t  [WT_LANES-1:0][WT_FEEDS-1:0] feed_offset;
-  logic [WT_FEEDS-1:0][  WINDOW-1:0] missing;
-  logic [   PROVS-1:0]               prov_held;
+  lo_t [WT_LANES-1:0][WT_FEEDS-1:0] feed_offset;
+  logic [PROVS-1:0] prov_held;
 
   always_comb begin
-    for (int g = 0; g < WT_FEEDS; g++) begin
-      for (int i = 0; i < WINDOW; i++) begin
-        missing[g][i] = state[g][i] == SEQ_MISSING;
-      end
-    end
     for (int p = 0; p < PROVS; p++) begin
       prov_held[p] = prov_state[p] != PROV_FREE;
     end
@@ -208,6 +164,7 @@ module wt_arb_seq
   logic [WT_LANES-1:0] win_window;
   logic [WT_LANES-1:0] win_prov;
   logic [WT_LANES-1:0] ahead_win;
+  logic [WT_LANES-1:0] hdr_carry;
   logic                tie;
   logic                shared_init;
 
@@ -225,6 +182,7 @@ module wt_arb_seq
       known[l] = hdr_valid[l] && feed_init[feed] && !feed_starting[feed];
       held[l] = hdr_valid[l] && feed_starting[feed];
       start_hit[l] = feed_start_hit[l][feed];
+      hdr_carry[l] = feed_carry[l][feed];
     end
 
     // Lane A first: a same-cycle tie goes to it, and it alone starts a fresh feed. Any other
@@ -368,31 +326,25 @@ module wt_arb_seq
   );
 
   // WINDOW WRITES
-  // Verdicts, answers, closed provisional entries and placed provisional entries
-  localparam int unsigned WRITES = 2 * WT_LANES + PROVS + 1;
-  localparam int unsigned WRITE_ADVANCE = WRITES - 1;
-
-  logic       [WRITES-1:0] write_valid;
-  wt_feed_t                write_feed  [WRITES];
-  lo_t                     write_index [WRITES];
-  seq_state_e              write_state [WRITES];
-  logic       [ PROVS-1:0] scrub;
+  // Bad FCS answers and closed provisional entries inside the window
+  logic     [WT_LANES-1:0] settle_write;
+  lo_t      [WT_LANES-1:0] received_index;
+  wt_feed_t [WT_LANES-1:0] settle_feed;
+  lo_t      [WT_LANES-1:0] settle_index;
+  logic     [   PROVS-1:0] scrub;
+  lo_t      [   PROVS-1:0] scrub_index;
+  lo_t                     adv_index;
 
   always_comb begin
     for (int l = 0; l < WT_LANES; l++) begin
       wt_feed_t decide_feed;
       decide_feed = decide_slot[l].feed;
-      write_valid[l] = received[l];
-      write_feed[l] = frame_feed[l];
-      write_index[l] = frame_seq[l][LO_W-1:0];
-      write_state[l] = SEQ_RECEIVED;
-
-      write_valid[WT_LANES+l] = settle[l] && !decide_slot[l].provisional &&
+      settle_feed[l] = decide_feed;
+      settle_index[l] = decide_slot[l].seq[LO_W-1:0];
+      received_index[l] = frame_seq[l][LO_W-1:0];
+      settle_write[l] = settle[l] && !decide_slot[l].provisional &&
           covers(decide_slot[l].seq, base_hi[decide_feed], base_hi_next[decide_feed],
                  base_lo[decide_feed]);
-      write_feed[WT_LANES+l] = decide_feed;
-      write_index[WT_LANES+l] = decide_slot[l].seq[LO_W-1:0];
-      write_state[WT_LANES+l] = decide_close[l] ? SEQ_CLOSED : SEQ_MISSING;
     end
 
     // A closed provisional entry the window has reached moves into the window
@@ -401,203 +353,70 @@ module wt_arb_seq
       feed = wt_feed_t'(p / WT_LANES);
       scrub[p] = prov_state[p] == PROV_CLOSED &&
           covers(prov_seq[p], base_hi[feed], base_hi_next[feed], base_lo[feed]);
-      write_valid[2*WT_LANES+p] = scrub[p];
-      write_feed[2*WT_LANES+p] = feed;
-      write_index[2*WT_LANES+p] = prov_seq[p][LO_W-1:0];
-      write_state[2*WT_LANES+p] = SEQ_CLOSED;
+      scrub_index[p] = prov_seq[p][LO_W-1:0];
     end
-
-    write_valid[WRITE_ADVANCE] = adv_apply && adv_inside;
-    write_feed[WRITE_ADVANCE]  = adv_feed;
-    write_index[WRITE_ADVANCE] = adv_seq[LO_W-1:0];
-    write_state[WRITE_ADVANCE] = SEQ_RECEIVED;
+    adv_index = adv_seq[LO_W-1:0];
   end
 
-  // SLIDE CANDIDATES
-  // Next expected follows the highest winner and the base trails it by PAST. Each header's
-  // slide is worked out before the decision, which then only picks one.
-  off_t [WT_LANES-1:0] cand_next;
-  logic [WT_LANES-1:0] cand_slide;
-  off_t [WT_LANES-1:0] cand_shift;
-  lo_t  [WT_LANES-1:0] cand_lo;
-  logic [WT_LANES-1:0] cand_carry;
-  logic                far_is_b;
-  off_t                adv_next;
-  off_t                adv_shift;
-  off_t                adv_lo_sum;
+  wt_arb_window #(
+      .PAST(PAST)
+  ) u_window (
+      .clk(clk),
+      .rst_n(rst_n),
+      .hdr_feed(hdr_feed),
+      .hdr_seq(hdr_seq),
+      .fresh(fresh),
+      .win_window(win_window),
+      .ahead_win(ahead_win),
+      .offset(offset),
+      .hdr_carry(hdr_carry),
+      .received(received),
+      .received_feed(frame_feed),
+      .received_index(received_index),
+      .settle_write(settle_write),
+      .settle_feed(settle_feed),
+      .settle_index(settle_index),
+      .settle_close(decide_close),
+      .scrub(scrub),
+      .scrub_index(scrub_index),
+      .adv_apply(adv_apply),
+      .adv_feed(adv_feed),
+      .adv_index(adv_index),
+      .adv_inside(adv_inside),
+      .adv_offset(adv_offset),
+      .adv_ahead(adv_ahead),
+      .adv_move(adv_move),
+      .move_distance(move_distance),
+      .adv_move_hi(adv_move_hi),
+      .adv_move_hi_next(adv_move_hi_next),
+      .adv_move_hi_next2(adv_move_hi_next2),
+      .adv_move_lo(adv_move_lo),
+      .feed_init(feed_init),
+      .feed_starting(feed_starting),
+      .base_hi(base_hi),
+      .base_hi_next(base_hi_next),
+      .base_lo(base_lo),
+      .next_off(next_off),
+      .missing(missing),
+      .mark_valid(mark_valid),
+      .mark_feed(mark_feed),
+      .mark_index(mark_index),
+      .slide_mask(slide_mask),
+      .ahead_mask(ahead_mask)
+  );
 
-  always_comb begin
-    for (int l = 0; l < WT_LANES; l++) begin
-      cand_next[l] = {1'b0, offset[l]} + off_t'(1);
-      cand_slide[l] = cand_next[l] > off_t'(PAST);
-      cand_shift[l] = cand_next[l] - off_t'(PAST);
-      cand_lo[l] = hdr_seq[l][LO_W-1:0] + lo_t'(1) - lo_t'(PAST);
-      cand_carry[l] = feed_carry[l][hdr_feed[l]];
-    end
-    far_is_b   = offset[1] > offset[0];
-
-    adv_next   = {1'b0, adv_offset} + off_t'(1);
-    adv_shift  = adv_next - off_t'(PAST);
-    adv_lo_sum = {1'b0, base_lo[adv_feed]} + adv_shift;
-  end
-
-  // FEED UPDATE
-  hi_t        [WT_FEEDS-1:0] base_hi_d;
-  hi_t        [WT_FEEDS-1:0] base_hi_next_d;
-  hi_t        [WT_FEEDS-1:0] base_hi_next2_d;
-  logic       [WT_FEEDS-1:0] carry;
-  lo_t        [WT_FEEDS-1:0] base_lo_d;
-  off_t       [WT_FEEDS-1:0] next_off_d;
-  off_t       [WT_FEEDS-1:0] slide_count_d;
-  logic       [WT_FEEDS-1:0] feed_init_d;
-  seq_state_e                state_d         [WT_FEEDS][WINDOW];
-
-  always_comb begin
-    for (int g = 0; g < WT_FEEDS; g++) begin
-      logic [WT_LANES-1:0] on;
-      logic                pick_b;
-      logic                move_here;
-
-      base_hi_d[g] = base_hi[g];
-      base_hi_next_d[g] = base_hi_next[g];
-      base_hi_next2_d[g] = increment(base_hi_next[g]);
-      carry[g] = 1'b0;
-      base_lo_d[g] = base_lo[g];
-      next_off_d[g] = next_off[g];
-      slide_count_d[g] = '0;
-      feed_init_d[g] = feed_init[g];
-      if (feed_starting[g]) begin
-        base_hi_next_d[g]  = increment(base_hi[g]);
-        base_hi_next2_d[g] = increment_two(base_hi[g]);
-      end
-
-      // Winners ahead of next expected, the farther one when both lanes have one
-      for (int l = 0; l < WT_LANES; l++) begin
-        on[l] = ahead_win[l] && hdr_feed[l] == wt_feed_t'(g);
-      end
-      pick_b = on[1] && (!on[0] || far_is_b);
-      if (on[0] || on[1]) begin
-        if (cand_slide[pick_b]) begin
-          next_off_d[g] = off_t'(PAST);
-          slide_count_d[g] = cand_shift[pick_b];
-          base_lo_d[g] = cand_lo[pick_b];
-          if (cand_carry[pick_b]) begin
-            carry[g] = 1'b1;
-            base_hi_d[g] = base_hi_next[g];
-            base_hi_next_d[g] = base_hi_next2[g];
-          end
-        end else begin
-          next_off_d[g] = cand_next[pick_b];
-        end
-      end else if (adv_ahead && adv_feed == wt_feed_t'(g)) begin
-        if (adv_next > off_t'(PAST)) begin
-          next_off_d[g] = off_t'(PAST);
-          slide_count_d[g] = adv_shift;
-          base_lo_d[g] = adv_lo_sum[LO_W-1:0];
-          if (adv_lo_sum[LO_W]) begin
-            carry[g] = 1'b1;
-            base_hi_d[g] = base_hi_next[g];
-            base_hi_next_d[g] = base_hi_next2[g];
-          end
-        end else begin
-          next_off_d[g] = adv_next;
-        end
-      end
-
-      // First header of the feed
-      for (int l = WT_LANES - 1; l >= 0; l--) begin
-        if (fresh[l] && hdr_feed[l] == wt_feed_t'(g)) begin
-          feed_init_d[g] = 1'b1;
-          base_hi_d[g]   = hdr_seq[l][WT_SEQ_W-1:LO_W];
-          base_lo_d[g]   = hdr_seq[l][LO_W-1:0];
-          next_off_d[g]  = off_t'(1);
-        end
-      end
-
-      // Move to a provisional entry above the window
-      move_here = adv_move && adv_feed == wt_feed_t'(g);
-      if (move_here) begin
-        base_hi_d[g] = adv_move_hi;
-        base_hi_next_d[g] = adv_move_hi_next;
-        base_hi_next2_d[g] = adv_move_hi_next2;
-        base_lo_d[g] = adv_move_lo;
-        next_off_d[g] = off_t'(PAST);
-      end
-
-      // Entries: forwarded marks and slide, then writes, then a move
-      // A write may land in the slot a slide just freed at the top, so it comes after the slide.
-      for (int i = 0; i < WINDOW; i++) begin
-        state_d[g][i] = state[g][i];
-        for (int l = 0; l < WT_LANES; l++) begin
-          if (mark_valid[l] && mark_feed[l] == wt_feed_t'(g) && mark_index[l] == lo_t'(i)) begin
-            state_d[g][i] = SEQ_ACTIVE;
-          end
-        end
-        if (slide_mask[g][i]) begin
-          state_d[g][i] = SEQ_MISSING;
-        end
-        for (int w = 0; w < WRITES; w++) begin
-          if (write_valid[w] && write_feed[w] == wt_feed_t'(g) && write_index[w] == lo_t'(i)) begin
-            state_d[g][i] = write_state[w];
-          end
-        end
-        if (move_here) begin
-          if ({1'b0, lo_t'(i) - base_lo[g]} < move_distance) begin
-            state_d[g][i] = SEQ_MISSING;
-          end
-          if (adv_seq[LO_W-1:0] == lo_t'(i)) begin
-            state_d[g][i] = SEQ_RECEIVED;
-          end
-        end
-      end
-    end
-  end
-
+  // STORY OPEN ON EACH LANE
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      feed_init         <= '0;
-      feed_starting     <= '0;
-      base_hi           <= '0;
-      base_hi_next      <= '0;
-      base_hi_next2     <= '0;
-      base_lo           <= '0;
-      next_off          <= '0;
-      slide_count       <= '0;
-      slide_from        <= '0;
-      mark_valid        <= '0;
-      mark_feed         <= '0;
-      mark_index        <= '0;
       frame_feed        <= '0;
       frame_seq         <= '0;
       frame_provisional <= '0;
-      for (int g = 0; g < WT_FEEDS; g++) begin
-        for (int i = 0; i < WINDOW; i++) begin
-          state[g][i] <= SEQ_MISSING;
-        end
-      end
     end else begin
-      feed_init     <= feed_init_d;
-      feed_starting <= feed_init_d & ~feed_init;
-      base_hi       <= base_hi_d;
-      base_hi_next  <= base_hi_next_d;
-      base_hi_next2 <= base_hi_next2_d;
-      base_lo       <= base_lo_d;
-      next_off      <= next_off_d;
-      slide_count   <= slide_count_d;
-      slide_from    <= base_lo;
       for (int l = 0; l < WT_LANES; l++) begin
-        mark_valid[l] <= fresh[l] || win_window[l];
-        mark_feed[l]  <= hdr_feed[l];
-        mark_index[l] <= hdr_seq[l][LO_W-1:0];
         if (hdr_valid[l]) begin
           frame_feed[l]        <= hdr_feed[l];
           frame_seq[l]         <= hdr_seq[l];
           frame_provisional[l] <= win_prov[l];
-        end
-      end
-      for (int g = 0; g < WT_FEEDS; g++) begin
-        for (int i = 0; i < WINDOW; i++) begin
-          state[g][i] <= state_d[g][i];
         end
       end
     end
@@ -716,13 +535,6 @@ module wt_arb_seq
 
   // ASSERTIONS
   for (genvar l = 0; l < WT_LANES; l++) begin : g_lane_assert
-    // A marked entry was missing before the mark, so no sequence wins twice
-    a_mark_was_missing :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      mark_valid[l] && !slide_mask[mark_feed[l]][mark_index[l]]
-      |-> state[mark_feed[l]][mark_index[l]] == SEQ_MISSING)
-    else $error("wt_arb_seq: lane %0d won an entry that was not missing", l);
-
     a_one_decision :
     assert property (@(posedge clk) disable iff (!rst_n)
       !(win[l] && drop_duplicate[l]) && !(hdr_valid[l] && drop_stale[l] && win[l]))
@@ -741,18 +553,6 @@ module wt_arb_seq
       !(prov_state[2*g] != PROV_FREE && prov_state[2*g+1] != PROV_FREE &&
         prov_seq[2*g] == prov_seq[2*g+1]))
     else $error("wt_arb_seq: feed %0d holds one sequence in two provisional entries", g);
-
-    // A slide wraps the low base at most once in four cycles, so the plus-one copy that trails
-    // the upper base by a cycle is current whenever a wrap takes it
-    a_carry_current :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      carry[g] |-> base_hi_next2[g] == hi_t'(base_hi_next[g] + hi_t'(1)))
-    else $error("wt_arb_seq: feed %0d upper base wrapped with a stale increment", g);
-
-    a_next_in_window :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      feed_init[g] |-> next_off[g] >= off_t'(1) && next_off[g] <= off_t'(WINDOW))
-    else $error("wt_arb_seq: feed %0d next expected outside its window", g);
 
     // The examined window is still the window when the entry is placed
     a_advance_stable :

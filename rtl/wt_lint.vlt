@@ -1,6 +1,6 @@
 `verilator_config
 // The plus-two helper increments the upper bits alone and drops the carry out of the top.
-lint_off -rule UNUSEDSIGNAL -file "*/wt_arb_seq.sv" -match "*'half'*"
+lint_off -rule UNUSEDSIGNAL -file "*/wt_arb_window.sv" -match "*'half'*"
 lint_off -rule UNUSEDSIGNAL -file "*/wt_arb_place.sv" -match "*'half'*"
 // The beat map takes the valid bits, stamps and end fields of a symbol group, not its symbols.
 lint_off -rule UNUSEDSIGNAL -file "*/wt_disp_map.sv" -match "*'group*'*"

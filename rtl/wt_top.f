@@ -14,6 +14,7 @@ rtl/wt_arb_cmp.sv
 rtl/wt_arb_place.sv
 rtl/wt_arb_slots.sv
 rtl/wt_arb_events.sv
+rtl/wt_arb_window.sv
 rtl/wt_arb_seq.sv
 rtl/wt_arb.sv
 rtl/wt_norm.sv
