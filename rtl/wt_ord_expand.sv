@@ -261,16 +261,18 @@ module wt_ord_expand
       (unsigned'($countones(vector_used[1])) == 32'(vector_count[1])))
   else $error("wt_ord_expand: fire vector count and used entries disagree");
 
+  // One implication each, because Verilator does not apply disable iff to implications joined
+  // by and, which then fire on the power-up state while reset is held.
   a_vector_pop :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (vector_pop[0] |-> vector_used[0][vector_read[0]]) and
-      (vector_pop[1] |-> vector_used[1][vector_read[1]]))
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |->
+      (!vector_pop[0] || vector_used[0][vector_read[0]]) &&
+      (!vector_pop[1] || vector_used[1][vector_read[1]]))
   else $error("wt_ord_expand: fire vector taken from an empty slot");
 
   a_vector_push :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (vector_push[0] && !vector_pop[0] |-> !vector_used[0][vector_write[0]]) and
-      (vector_push[1] && !vector_pop[1] |-> !vector_used[1][vector_write[1]]))
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |->
+      !(vector_push[0] && !vector_pop[0] && vector_used[0][vector_write[0]]) &&
+      !(vector_push[1] && !vector_pop[1] && vector_used[1][vector_write[1]]))
   else $error("wt_ord_expand: fire vector written over a waiting one");
 
   a_enqueue_lane_order :

@@ -413,10 +413,12 @@ module wt_ord_queue
       (further_used[FurtherSlots-1:FurtherShare] == '0))
   else $error("wt_ord_queue: further order ring outside its share");
 
+  // Each property below is one implication, because Verilator does not apply disable iff to
+  // implications joined by and, which then fire on the power-up state while reset is held.
   a_first_write_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (first_write[0] |-> !first_used[first_write_index]) and
-      (first_write[0] && first_write[1] |-> !first_used[first_write_second]))
+      first_write[0] |-> !first_used[first_write_index] &&
+      !(first_write[1] && first_used[first_write_second]))
   else $error("wt_ord_queue: first order written over a waiting one");
 
   a_first_written :
@@ -434,9 +436,9 @@ module wt_ord_queue
   else $error("wt_ord_queue: first order taken from an empty queue");
 
   a_take_bypass :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ((first_take == WT_TAKE_BYPASS_A) |-> held_first_valid[0] && (first_count == '0)) and
-      ((first_take == WT_TAKE_BYPASS_B) |-> held_first_valid[1] && (first_count == '0)))
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |->
+      ((first_take != WT_TAKE_BYPASS_A) || held_first_valid[0] && (first_count == '0)) &&
+      ((first_take != WT_TAKE_BYPASS_B) || held_first_valid[1] && (first_count == '0)))
   else $error("wt_ord_queue: first order taken past a queue that is not empty");
 
   a_further_pop :
