@@ -108,7 +108,7 @@ top-$(1): $(TOP_BIN)
 	  grep '^RESULT' $(TOP_DIR)/$(1).log; tail -1 $(TOP_DIR)/$(1).log
 	else
 	  rm -f $(call TOP_COV_DAT,$(1)); tail -30 $(TOP_DIR)/$(1).log
-	  if [ -n "$(filter $(1),$(TOP_KNOWN_FAIL))" ]; then echo "known issue: $(1) fails"; else exit 1; fi
+	  if [ -n "$$(filter $(1),$$(TOP_KNOWN_FAIL))" ]; then echo "known issue: $(1) fails"; else exit 1; fi
 	fi
 endef
 $(foreach t,$(TOP_TESTS),$(eval $(call TOP_TEST,$(t))))
