@@ -65,14 +65,15 @@ table is `doc/design_review.rst`; the register header for software is `sw/wt_reg
 | `dv/mutants/` | planted-fault table and its scripts |
 | `dv/coverage/`, `dv/formal/` | coverage settings and report, formal properties |
 | `model/` | Murphi models of the DMA tag protocol |
-| `doc/` | specification and design review |
+| `doc/` | specification, design review and test plan with its cover points |
 | `syn/` | constraints |
 | `sw/` | register header |
 | `tools/` | the flow's tool settings and scripts, with their versions (see `tools/README.rst`) |
 
 ## Use
 
-The test command is `make ci`, which runs `lint`, `elab`, `test` and `mutants`. `.ci/run` installs the
+The test command is `make ci`, which runs `lint`, `elab`, `coverage` (every test of `test`, built and
+run once with coverage on), `top-cover`, `formal`, `formal-sim` and `mutants`. `.ci/run` installs the
 packages the tests use and runs it. The test inputs are Scapy-built pcap files with zlib's CRC-32 as
 FCS, committed with their generator.
 
@@ -81,11 +82,14 @@ FCS, committed with their generator.
 | `make lint` | Verilator `-Wall` and slang on the shipped build |
 | `make elab` | synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets and out-of-range reads |
 | `make test` | unit tests, scan-core tests and top-level tests, fixed seeds, random initial state, assertions on |
+| `make coverage` | `make test` with line and branch coverage, merged and reported per file and unit; fails under 90 % or on a failing test |
+| `make top-cover` | the cover points of `doc/test_plan.rst` against the COVER lines of the top-level test logs; fails when a planned point is hit by no passing test |
+| `make formal` | formal proofs of `dv/formal` at small sizes, `formal-m16` among them |
+| `make formal-sim` | the unit testbenches with the formal properties bound, under the simulator |
 | `make mutants` | planted faults of `dv/mutants/mutants.tsv` against their tests |
 | `make scan-test-macro`, `make top-macro-uc1_directed` | the scan-core tests and one top-level test on the RAM wrappers' macro branch (outside CI) |
 | `make top-test TOP_SIM=simulator` | the top-level tests built with the simulator of `tools/` instead of Verilator (outside CI) |
 | `make synth`, `make synth TOP=unit` | full-size or per-unit synthesis at the ASAP7 slow corner with a timing report |
-| `make coverage`, `make formal` | line and branch coverage, formal proofs (outside CI) |
 | `make model` | Murphi models of the DMA tag protocol (outside CI) |
 
 ## Measured results
@@ -109,21 +113,26 @@ counts the two apart.
 | use case 3, rules, caps and kill pin | passes: 23 stated targets met; last order beat 4 cycles after the kill cycle | within a fixed number of cycles (k + 4) | `make test` (top-uc3_rules) |
 | use case 3, kill by the KILL register | passes: 5 stated targets met, every order cut or dropped | as specified | `make test` (top-uc3_kill_reg) |
 | use case 4, the same tables reloaded and committed twice during traffic, a line reset in a third load | passes: 225 first orders all exact, 2 commits | every story under one image | `make test` (top-uc4_reload) |
-| use case 5, tables over H2C0, events over C2H0, captures over C2H1, H2C1 timing out, H2C2 poisoned, H2C3 whole, completions split, reordered and delayed | passes: 324 reads, 1,081 completions, 4 reads dropped to time out, channels halted with causes 2 and 3, the others uncorrupted | every tag retired once, no completion in another channel's buffer | `make test` (top-uc5_dma) |
+| use case 4, image, map, rule bank and templates committed while 256-byte headlines straddle the commit on both lines at line rate, back again, a settings-only commit, a commit behind writes that wait for copies in use, replays across a commit | passes: 120 stated targets met (template version of all 112 stories read from their orders, rules of 8 straddling stories), 5 commits in windows of 18 to 48 line cycles and 162 behind waiting writes, stream identical to the model | every story scanned wholly by one image, no order mixing two template versions | `make test` (top-uc4_image) |
+| use case 4, template 200 reloaded with new data and length while older stories' orders are queued, sent and replayed, then rewritten into the copy those orders still read, with ARM writes and a re-arm by retraction | passes: 50 stated targets met; commit windows 18 and 148 cycles; after the first commit 25 old orders started (6 replays), after the second was issued 6 (1 replay), after it was counted none; every order byte-exact to its story's template version; 39 first orders, 12 exact, 27 flagged (9 by collisions, 18 by a low `ord_tready`), latency 80 to 88 | no order mixes two template versions or uses one newer than its story | `make test` (top-uc4_template) |
+| use case 4, map reload and settings commits during traffic (filter entry off, caps of 2 per story and 40 per second, new order ID base) | passes: 44 stated targets met; the client order ID restarts at the first commit only; 24 first orders all exact, 6 CAP_STORY, 8 CAP_SECOND | every story under one map and one set of settings | `make test` (top-uc4_map) || use case 5, tables over H2C0, events over C2H0, captures over C2H1, H2C1 timing out, H2C2 poisoned, H2C3 whole, completions split, reordered and delayed | passes: 324 reads, 1,081 completions, 4 reads dropped to time out, channels halted with causes 2 and 3, the others uncorrupted | every tag retired once, no completion in another channel's buffer | `make test` (top-uc5_dma) |
 | use case 5, host reset in mid-traffic from two random initial states | passes | first access after the reset served | `make test` (top-uc5_host_reset, top-uc5_host_reset2) |
-| DMA throughput at the transaction interface, 1 us read latency, 512-byte reads, MPS 256, completions split at 256 bytes, both directions at once | H2C 8.00 GB/s, C2H 7.46 GB/s | 6.80 GB/s each | `make test` (unit_wt_dma_perf) |
+| use cases 4 and 5, the loads and commits of uc4_image and uc4_template over H2C0 with completions reordered, split and delayed | both pass: 120 and 46 stated targets met, commit windows 1,037 to 2,010 and 1,479 to 1,779 line cycles | as over BAR0 | `make test` (top-uc5_image, top-uc5_template) |
+| use case 5, captures of truncated headlines and bad FCS verdicts over C2H1 | passes | capture records carry the truncated and FCS bad bits | `make test` (top-uc5_capture) || DMA throughput at the transaction interface, 1 us read latency, 512-byte reads, MPS 256, completions split at 256 bytes, both directions at once | H2C 8.00 GB/s, C2H 7.46 GB/s | 6.80 GB/s each | `make test` (unit_wt_dma_perf) |
 | DMA throughput at the top level, every channel of each direction at once | H2C 7.33 GB/s, C2H 4.90 GB/s (see known issues) | 6.80 GB/s each | `make test` (top-uc5_throughput) |
 | use case 6, random traffic across a forward ToD step of 1.5 s, per-second cap | passes: 299 first orders, 256 exact and 43 flagged by collisions | stamps exact to the line cycle | `make test` (top-uc6_stamps) |
 | use case 6, stamps across a second boundary and a ToD step | passes: 162 first orders all exact, 181 event records with every stamp exact | stamps exact to the line cycle | `make test` (top-uc6_exact) |
 | resets in mid-traffic | line reset 6 beats into an order and host reset: all targets met, 92 first orders all exact | every first order exact | `make test` (top-rst_line_order, top-rst_host_traffic) |
-| planted faults, 35 rows (29 of the first draw, whose M09 left with its line, and 6 drawn from the DMA engine), all marked as deliberate test bugs | 32 killed, 3 survive (M14 and M20 waived, M16 open, listed below) | all killed or shown equivalent, at most two waived | `make mutants` |
+| planted faults, 35 rows (29 of the first draw, whose M09 left with its line, and 6 drawn from the DMA engine), all marked as deliberate test bugs | 32 killed, M16 proved equivalent (`make formal-m16`), M14 and M20 waived (listed below) | all killed or shown equivalent, at most two waived | `make mutants` |
 | full-size synthesis, ASAP7 RVT SS, whole design with the DMA engine | 2,787,802 cells, 366,692 registers, 943,708 um2; clk_line met with 8 ps to spare in the synthesis layout estimate, worst slack -1,278 ps on ideal clocks, every reported failing endpoint on the order unit's template RAM read address (one unbuffered net to 64 macro pins); clk_host +41 ps on ideal clocks | 2.56 ns and 4 ns met on every register path | `make synth` |
 | synthesis by unit, worst setup slack on ideal clocks / in the synthesis layout estimate | wt_arb +69 / +11 ps; wt_norm +543 / +251 ps; wt_disp -72 / +36 ps; wt_time +1,550 / +126 ps (2.56 ns); wt_dma 124,319 cells, +162 / +65 ps (4 ns); wt_dma_engine alone +14 ps in the estimate | met | `make synth TOP=unit` |
 | RAM macros after least-area tiling | whole design 1,690 macros, 534,011 um2 (1,024 fakeram7_256x32, 646 fakeregfile_128x64, 16 fakeregfile_64x64, 4 fakeregfile_32x46); the units that existed before the DMA engine and the capture: 1,624 macros, 516,582 um2, against 1,622 macros and 551,936 um2 with the earlier tiling | least area | `make synth` |
 | RAM wrappers' macro branch on the macro models | unit_wt_ram_macro, scan-test-macro and uc1_directed pass; uc1_directed gives the same 31 exact and 2 flagged first orders as on the behavioural RAMs | runs | `make test` (unit_wt_ram_macro), `make scan-test-macro`, `make top-macro-uc1_directed` |
 | elaboration with the chip rules | no latch, loop, undriven or multiply driven net, no out-of-range read | none | `make elab` |
 | line and branch coverage of the RTL, unit and scan tests only, before the DMA engine, the capture and the order-unit rework | 99.0 % of lines, 97.2 % of branches (not run again since) | 90 % | `make coverage` |
-| formal proofs at small sizes, before the split of the sequence arbiter | crossing FIFO order and gray pointers, one-shot rule exclusivity: unbounded; release timing: 9 cycles; sequence wins: 8 cycles, good FCS only (not run again since, see known issues) | proved | `make formal` |
+| formal proofs at small sizes | crossing FIFO order and gray pointers, one-shot rule exclusivity, the dispatcher's event queue keeping every no-context record (any context pick, headlines of a lane at least 9 idle cycles apart): unbounded; release timing: 9 cycles; sequence wins on the split arbiter: 8 cycles, good FCS only; all pass, 5 min 58 s one file after another | proved | `make formal` |
+| formal properties bound into the unit testbenches under the simulator | tb_wt_csr, tb_wt_rule, tb_wt_dispeq and tb_wt_arb pass | every bound property holds | `make formal-sim` |
+| test plan cover points | 85 points: 74 hit by passing top-level tests, 11 listed as not reached with reasons, none missed | every point hit or excluded with a reason | `make top-cover` |
 | Murphi model of the DMA tags | 7,458,992 states, no error, liveness holds | no error | `make model` |
 | Murphi model of the completion pipeline | 4,428,141 states, no error | no error | `make model` |
 
@@ -138,9 +147,11 @@ stands.
   produces, and H2C0 is paced by the table loader. The 85 % target is met at the DMA engine's
   transaction interface (unit_wt_dma_perf, H2C 8.00 GB/s and C2H 7.46 GB/s at once), which is where
   the design review places the measurement, but not through the top-level ports.
-- Use case 4 is checked only with reloads of the same tables (uc4_reload). The reference model takes
-  one configuration per line epoch, so that every story is scanned wholly by one image and no order
-  mixes two template versions across a commit of different tables is not checked at the top level.
+- The harness knows the cycle in which a commit or an ARM write is applied only to within a window
+  it measures (about 20 line cycles over BAR0, up to about 2,000 over H2C0). The use-case-4 cases
+  therefore decide no header, filter check or ARM-armed fire inside a window, and the model fails
+  the test if one lands there. A fault that acts only inside such a window is not seen at the top
+  level.
 - Across a host reset the top-level harness accepts the loss of event records from the last 1,000
   line periods before it when events go over C2H0 (300 otherwise), because records that C2H0 has
   taken but not written are lost uncounted, as the specification states.
@@ -155,17 +166,17 @@ stands.
   synth TOP=wt_disp` after two attempts (+36 ps in the layout estimate). Synthesis warns that two
   reads in the macro branch of the 1R1W and two-clock wrappers can pass the end of a one-row array.
   `make pnr` is not written and no layout, equivalence check or gate-level run has been made.
-- The sequence arbiter's compare file, wt_arb_seq, still holds 657 lines of logic after its split,
-  above the 600-line guide.
-- The unit-port check for combinational paths from an input to an output was made on every unit
-  except wt_dma and wt_ord, whose ports were only read, not traced.
 - The release-timing and sequence-win proofs are bounded (9 and 8 cycles), and the sequence proof
-  drives no bad FCS, revert or close. The sequence-win proof was not run again after the arbiter was
-  split, and its bounded check reached its 300 s limit on a loaded machine, so it stands unproved.
-- Coverage and formal proofs are not part of CI yet. The coverage figure predates the DMA engine,
-  the capture and the order-unit rework and does not include the top-level tests. The test plan has
-  no cover points yet.
-- Planted faults that survive their test (`MUTANT_KNOWN` of the Makefile):
+  drives no bad FCS, revert or close. An unbounded engine on the sequence proof had not finished
+  after 8 minutes.
+- Eleven cover points of the test plan are reached by no top-level test and are excluded from the
+  check with their reasons in `doc/test_plan.rst`: LATE_HIT and NO_CONTEXT (ruled out by the latency
+  budget), UR, CA and malformed completions, ABORT, descriptor errors, MSI-X messages and coalescing
+  and late completions (the harness's host model produces none of them, and the DMA unit
+  testbenches drive each), and the throughput window (only the failing uc5_throughput reaches it).
+- Some branches stay uncovered in the order unit, the DMA channels, the capture, the release unit,
+  the rule unit and the sequence window; `dv/coverage/README.rst` lists them by file and line.
+- Planted faults that survive their test (`MUTANT_KNOWN` and `MUTANT_EQUIVALENT` of the Makefile):
   - M14 (dispatcher, delayed buffer free) is waived. It only changes which free result buffer a
     window gets in the first cycles after a reset, and any free buffer is correct. The unit test
     accepts every legal choice and still passes with full-rate loads from the first cycle the lanes
@@ -175,7 +186,8 @@ stands.
     more places past a write's first offset, whose symbol index lies outside the write's eight
     symbols. Both simulators read that element as an invalid symbol, so no stimulus can show it.
     Synthesis may give that read any value, so it is not shown equivalent.
-  - M16 (dispatcher event queue, two records in a cycle with one free place) is open. The branch it
-    changes is not reached: with every window of full-rate headlines on both lanes dropped, the
-    highest NO_CONTEXT rate the lanes can give, the 4-record queue drops nothing (unit_wt_dispeq,
-    NO_CONTEXT burst). It is neither killed nor shown equivalent.
+  - M16 (dispatcher event queue, two records in a cycle with one free place) survives its test and
+    is proved equivalent. `make formal-m16` proves, on the unit and on a copy with the row applied,
+    that every no-context record is queued and at most four are held, for any context pick and
+    headlines of a lane at least 9 idle cycles apart, as the frame layout gives. With 8 idle cycles
+    the branch it changes is reachable.
