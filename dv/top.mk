@@ -31,8 +31,9 @@ TOP_HDR := $(wildcard dv/model/*.h dv/tb/*.h)
 TOP_INCLUDES := -std=c++17 -I$(abspath dv/model) -I$(abspath dv/tb)
 TOP_CXXFLAGS := -O2 $(TOP_INCLUDES)
 # The generated model compiles at -O1: -O2 and the default -Os take far longer to build and run
-# no faster.
-TOP_OPT := OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1
+# no faster. Code that runs once stays unoptimized, because with coverage its largest file takes
+# about 20 minutes at -O1 and 18 s without.
+TOP_OPT := OPT_FAST=-O1 OPT_GLOBAL=-O1
 TOP_VFLAGS := --cc --exe -O2 --assert --x-assign unique --x-initial unique \
   -Wno-fatal -Wno-lint -Wno-style --top-module wt_top \
   -CFLAGS "$(TOP_INCLUDES)" -LDFLAGS -lz
