@@ -129,7 +129,7 @@ counts the two apart.
 | RAM macros after least-area tiling | whole design 1,690 macros, 534,011 um2 (1,024 fakeram7_256x32, 646 fakeregfile_128x64, 16 fakeregfile_64x64, 4 fakeregfile_32x46); the units that existed before the DMA engine and the capture: 1,624 macros, 516,582 um2, against 1,622 macros and 551,936 um2 with the earlier tiling | least area | `make synth` |
 | RAM wrappers' macro branch on the macro models | unit_wt_ram_macro, scan-test-macro and uc1_directed pass; uc1_directed gives the same 31 exact and 2 flagged first orders as on the behavioural RAMs | runs | `make test` (unit_wt_ram_macro), `make scan-test-macro`, `make top-macro-uc1_directed` |
 | elaboration with the chip rules | no latch, loop, undriven or multiply driven net, no out-of-range read | none | `make elab` |
-| line and branch coverage of the RTL, unit and scan tests only, before the DMA engine, the capture and the order-unit rework | 99.0 % of lines, 97.2 % of branches (not run again since) | 90 % | `make coverage` |
+| line and branch coverage of the RTL over the unit, scan-core and top-level tests (45 runs; the failing uc5_throughput gives no data) | 99.1 % of lines (5,207 of 5,253), 97.7 % of branches (1,728 of 1,768); every unit at least 96.8 % and 90.9 %; assertion code and 4 excluded constant functions left out | 90 % | `make coverage` |
 | formal proofs at small sizes | crossing FIFO order and gray pointers, one-shot rule exclusivity, the dispatcher's event queue keeping every no-context record (any context pick, headlines of a lane at least 9 idle cycles apart): unbounded; release timing: 9 cycles; sequence wins on the split arbiter: 8 cycles, good FCS only; all pass, 5 min 58 s one file after another | proved | `make formal` |
 | formal properties bound into the unit testbenches under the simulator | tb_wt_csr, tb_wt_rule, tb_wt_dispeq and tb_wt_arb pass | every bound property holds | `make formal-sim` |
 | test plan cover points | 85 points: 74 hit by passing top-level tests, 11 listed as not reached with reasons, none missed | every point hit or excluded with a reason | `make top-cover` |
