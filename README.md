@@ -102,6 +102,7 @@ counts the two apart.
 
 | figure | result | target | measured by |
 |---|---|---|---|
+| CI run, `.ci/run` on a clean clone, eight cores | passes in 818 s: lint, elab, coverage of every test, cover points, formal proofs, bound properties under the simulator, 35 planted faults | half an hour | `make ci` |
 | unit tests | 14 unit testbenches pass on seed 1 with random initial state and assertions on | all pass | `make test` |
 | scan array, full and reduced size | every position of 8,521 windows checked against brute-force search (139,276 hits) | all hits | `make test` (scan-test) |
 | result of position 15 of a dense full window | 62 to 63 cycles after the window write of its last symbol | 64 (2 + 1 + 59 + 2) | `make test` (scan-test) |
