@@ -205,6 +205,8 @@ bool load_case(const std::string& path, Case* c, std::string* error) {
       }
     } else if (word == "drain") {
       line >> c->drain;
+    } else if (word == "fault_free") {
+      line >> c->fault_free_exact >> c->fault_free_flagged;
     } else if (word == "bar0_errors") {
       c->bar0_errors = true;
     } else if (word == "dma") {

@@ -52,6 +52,8 @@ struct Case {
   int64_t drain = 3000;
   bool bar0_errors = false;
   std::vector<std::string> dma;   // use case 5 options, empty without DMA
+  int fault_free_exact = -1;      // first orders of the same traffic without host faults, by the model
+  int fault_free_flagged = -1;
   std::vector<std::string> expects;   // use-case targets, see wt_expect.h
   std::vector<std::pair<int, int64_t>> reloads;  // segment and cycle of a reload of the same tables
   std::vector<CaseLoad> loads;        // in commit order

@@ -1,6 +1,9 @@
 #include "wt_pcie.h"
 
+#include <algorithm>
 #include <cstdio>
+#include <limits>
+#include <memory>
 
 namespace wtb {
 
@@ -44,6 +47,9 @@ constexpr int kRcValid = 341, kRcSop = 340, kRcEop = 339, kRcKeep = 331, kRcData
 constexpr int kRcStatus = 72, kRcByteCount = 59, kRcLower = 52, kRcDwords = 41, kRcRequester = 25, kRcCompleter = 9,
               kRcTag = 1, kRcPoisoned = 0;
 constexpr uint16_t kCompleterId = 0x0100;
+constexpr int64_t kNever = std::numeric_limits<int64_t>::max() / 4;
+constexpr int kIssueSlack = 20;       // host cycles from an error to the last read it may let out
+constexpr int kHoldLimit = 2000;      // host cycles a channel's parts are held at most
 
 }  // namespace
 
@@ -86,6 +92,8 @@ void Pcie::ring_reset(int chan, int log_size) {
   log_size_[chan] = log_size;
   tail_[chan] = 0;
   open_[chan].clear();
+  posted_[chan].clear();
+  stream_end_[chan] = 0;
 }
 
 uint64_t Pcie::alloc(int chan, uint32_t len) {
@@ -102,6 +110,9 @@ void Pcie::post(int chan, uint64_t addr, uint32_t len, bool irq, bool eop) {
   d.irq = irq;
   d.eop = eop;
   d.idx = tail_[chan];
+  d.offset = stream_end_[chan];
+  stream_end_[chan] += len;
+  posted_[chan].push_back(d);
   uint64_t slot = ring_addr(chan) + 16 * uint64_t(tail_[chan]);
   write64(slot, addr);
   write64(slot + 8, (uint64_t(eop) << 33) | (uint64_t(irq) << 32) | len);
@@ -151,14 +162,36 @@ void Pcie::reset() {
   nph_ = settings.nonposted_hdr;
   sent_ph_ = sent_pd_ = sent_nph_ = 0;
   now_ph_ = now_pd_ = now_nph_ = 0;
-  for (int k = 0; k < kChans; k++) forget(k);
+  for (int k = 0; k < kChans; k++) {
+    forget(k);
+    held_since_[k] = error_at_[k] = stop_at_[k] = -1;
+  }
+  timeout_effects_.clear();
 }
 
 void Pcie::sample(const uint32_t* rq, bool rq_ready, const uint32_t* rc, bool rc_ready, const uint32_t* link) {
   cycle_++;
   requester_id_ = static_cast<uint16_t>(get(link, 9, 16));
   msix_open_ = get(link, 1, 1) && !get(link, 0, 1);
+  mask_history_ = (mask_history_ << 1) | (msix_open_ ? 0u : 1u);
   now_ph_ = now_pd_ = now_nph_ = 0;
+
+  // faults that take effect at a time: timeouts, and parts held too long
+  for (auto it = timeout_effects_.begin(); it != timeout_effects_.end();) {
+    if (it->first <= cycle_) {
+      if (it->second < 0) {
+        hold(-it->second - 1);
+      } else {
+        error(it->second);
+      }
+      it = timeout_effects_.erase(it);
+    } else {
+      ++it;
+    }
+  }
+  for (int k = 0; k < kChans; k++) {
+    if (held_since_[k] >= 0 && cycle_ >= held_since_[k] + kHoldLimit) release(k);
+  }
 
   // requests
   if (get(rq, kRqValid, 1) && rq_ready) {
@@ -243,7 +276,7 @@ void Pcie::drive(uint32_t* rc, bool* rq_ready, uint32_t* credit) {
     if (show) {
       const Part& p = rc_part_;
       uint64_t base = p.addr & ~uint64_t(3);
-      int dwords = static_cast<int>(((p.addr + p.len + 3) >> 2) - (p.addr >> 2));
+      int dwords = p.status != 0 ? 0 : static_cast<int>(((p.addr + p.len + 3) >> 2) - (p.addr >> 2));
       put(rc, kRcValid, 1, 1);
       put(rc, kRcSop, 1, rc_beat_ == 0);
       put(rc, kRcEop, 1, rc_beat_ == rc_beats_ - 1);
@@ -255,14 +288,15 @@ void Pcie::drive(uint32_t* rc, bool* rq_ready, uint32_t* credit) {
         for (int i = 0; i < 4; i++) {
           uint8_t b = read8(base + 4 * d + i);
           if (p.poisoned) b ^= 0xff;
+          if (p.stray) b ^= 0x5a;
           word |= uint32_t(b) << (8 * i);
         }
         put(rc, kRcData + 32 * j, 32, word);
       }
       if (rc_beat_ == 0) {
-        put(rc, kRcStatus, 3, 0);
-        put(rc, kRcByteCount, 13, p.byte_count);
-        put(rc, kRcLower, 7, p.addr & 0x7f);
+        put(rc, kRcStatus, 3, p.status);
+        put(rc, kRcByteCount, 13, p.byte_count + p.byte_count_error);
+        put(rc, kRcLower, 7, (p.addr + p.lower_error) & 0x7f);
         put(rc, kRcDwords, 11, dwords);
         put(rc, kRcRequester, 16, requester_id_);
         put(rc, kRcCompleter, 16, kCompleterId);
@@ -314,6 +348,10 @@ void Pcie::on_read() {
     fail("MRd at " + hex(start) + " outside every ring and H2C buffer");
     chan = 0;
   }
+  if (stop_at_[chan] >= 0 && cycle_ > stop_at_[chan]) {
+    fail((chan < 4 ? "H2C" : "C2H") + std::to_string(chan % 4) + " read at " + hex(start) +
+         " issued after the channel went into error or abort");
+  }
   int index = tag_ & 31;
   int prev = index_read_[index];
   if (prev >= 0) {
@@ -330,6 +368,14 @@ void Pcie::on_read() {
   int id = next_read_++;
   reads_[id] = r;
   index_read_[index] = id;
+
+  // late parts waiting for their index to be issued again go now
+  for (Part& p : parts_) {
+    if (p.stale && (reads_[p.read].tag & 31) == index && p.read != id) {
+      p.stale = false;
+      p.at = cycle_ + 1;
+    }
+  }
   plan(id);
 }
 
@@ -354,6 +400,26 @@ void Pcie::plan(int id) {
     offset += len;
   }
   r.parts = seq;
+  if (!r.desc) {
+    int n = ++data_reads_[r.chan];
+    for (FaultPlan& f : faults) {
+      if (f.chan != r.chan || f.read != n) continue;
+      // the requester takes low indexes first, so a late part waits for a reissue only on one of them
+      if (f.kind == Fault::kStale && (r.tag & 31) > 3) {
+        f.read++;
+        continue;
+      }
+      apply_fault(id, f);
+    }
+    if (held(r.chan)) {
+      for (Part& p : parts_) {
+        if (p.read == id && !p.stray) {
+          p.held = true;
+          p.at = kNever;
+        }
+      }
+    }
+  }
   if (!r.desc && ((settings.drop_chans >> r.chan) & 1) && roll(1000) < settings.drop_permille) {
     int victim = roll(seq);
     for (auto it = parts_.begin(); it != parts_.end();) {
@@ -383,7 +449,7 @@ bool Pcie::pick() {
   parts_.erase(parts_.begin() + i);
   int dwords = static_cast<int>(((rc_part_.addr + rc_part_.len + 3) >> 2) - (rc_part_.addr >> 2));
   rc_beat_ = 0;
-  rc_beats_ = (dwords + 7) / 8;
+  rc_beats_ = rc_part_.status != 0 ? 1 : (dwords + 7) / 8;
   return true;
 }
 
@@ -391,11 +457,162 @@ void Pcie::delivered(const Part& p) {
   completions++;
   Read& r = reads_[p.read];
   r.next++;
+  bool dropped = p.stray || r.done;
+  if (dropped) expect_dropped++;
+  if (p.fault >= 0) fault_parts[p.fault]++;
+  if (r.fault == static_cast<int>(Fault::kLate) && p.stray) quarantine_parts++;
+  if (r.fault == static_cast<int>(Fault::kStale) && p.stray) stale_parts++;
+  if (!dropped && (p.poisoned || p.status != 0)) expect_poisoned++;
+  if (!dropped && (p.status != 0 || p.byte_count_error != 0 || p.lower_error != 0)) r.done = true;
+  if (!dropped && p.fault >= 0) error(r.chan);
   if (cycle_ >= r.issue + settings.timeout_cycles) late_parts++;
   if (p.poisoned) poisoned_parts++;
   r.sent += p.len;
   if (!r.desc) read_bytes[r.chan] += p.len;
   if (r.sent >= r.bytes) r.done = true;
+}
+
+// FAULTS
+
+void Pcie::apply_fault(int id, const FaultPlan& f) {
+  Read& r = reads_[id];
+  r.fault = static_cast<int>(f.kind);
+  int victim = roll(r.parts);
+  uint64_t offset = stream_offset(r.chan, r.addr);
+  if (spoiled_[r.chan] < 0 || static_cast<int64_t>(offset) < spoiled_[r.chan]) spoiled_[r.chan] = static_cast<int64_t>(offset);
+  bool timeout = f.kind == Fault::kTimeout || f.kind == Fault::kLate || f.kind == Fault::kStale;
+  bool ends = f.kind == Fault::kUr || f.kind == Fault::kCa;
+  for (auto it = parts_.begin(); it != parts_.end();) {
+    Part& p = *it;
+    if (p.read != id || p.seq < victim) {
+      ++it;
+      continue;
+    }
+    if ((ends && p.seq > victim) || (f.kind == Fault::kTimeout)) {
+      it = parts_.erase(it);
+      continue;
+    }
+    if (p.seq == victim && f.kind != Fault::kAbort) p.fault = r.fault;
+    switch (f.kind) {
+      case Fault::kUr:
+        p.status = 1;
+        break;
+      case Fault::kCa:
+        p.status = 4;
+        break;
+      case Fault::kByteCount:
+        if (p.seq == victim) p.byte_count_error = 4;
+        p.stray = p.seq > victim;
+        break;
+      case Fault::kLowerAddr:
+        if (p.seq == victim) p.lower_error = 4;
+        p.stray = p.seq > victim;
+        break;
+      case Fault::kPoison:
+        p.poisoned = p.seq == victim;
+        break;
+      case Fault::kLate:
+        // inside the quarantine: 10 us after the timeout, well before T + Q
+        p.stray = true;
+        p.at = r.issue + settings.timeout_cycles + 2500;
+        break;
+      case Fault::kStale:
+        p.stray = true;
+        p.stale = true;
+        p.at = kNever;
+        break;
+      default:
+        break;
+    }
+    ++it;
+  }
+  if (timeout) {
+    expect_timeouts++;
+    // the hold starts before the earliest expiry (T-1 us), so the drain has tags to wait for
+    timeout_effects_.push_back({r.issue + settings.timeout_cycles - 300, -r.chan - 1});
+    timeout_effects_.push_back({r.issue + settings.timeout_cycles, r.chan});
+  }
+  if (f.kind == Fault::kAbort) {
+    hold(r.chan);
+    for (Part& p : parts_) {
+      if (p.read == id) {
+        p.held = true;
+        p.at = kNever;
+      }
+    }
+    if (on_abort) on_abort(r.chan);
+  }
+}
+
+// Reads of the channel still waiting are held, so the channel has tags in flight while it drains.
+void Pcie::error(int chan) {
+  if (error_at_[chan] >= 0) return;
+  error_at_[chan] = cycle_;
+  if (stop_at_[chan] < 0) stop_at_[chan] = cycle_ + kIssueSlack;
+  hold(chan);
+}
+
+void Pcie::hold(int chan) {
+  if (held_since_[chan] >= 0) return;
+  held_since_[chan] = cycle_;
+  for (Part& p : parts_) {
+    const Read& r = reads_[p.read];
+    if (r.chan == chan && !r.desc && !p.stray) {
+      p.held = true;
+      p.at = kNever;
+    }
+  }
+}
+
+void Pcie::release(int chan) {
+  if (held_since_[chan] < 0) return;
+  held_since_[chan] = -1;
+  for (Part& p : parts_) {
+    if (p.held && reads_[p.read].chan == chan) {
+      p.held = false;
+      p.at = cycle_ + 20 + roll(200);
+    }
+  }
+}
+
+bool Pcie::waiting_reissue() const {
+  for (const Part& p : parts_) {
+    if (p.stale) return true;
+  }
+  return false;
+}
+
+// A read counts as retired once its last or faulting part was sent, or once its timeout may
+// have expired, which the DUT's timer allows from T-1 us after a grant at or before the RQ beat.
+int Pcie::open_reads(int chan, int64_t at) const {
+  int n = 0;
+  for (const auto& item : reads_) {
+    const Read& r = item.second;
+    if (r.chan == chan && !r.done && at < r.issue + settings.timeout_cycles - 250 - 50) n++;
+  }
+  return n;
+}
+
+uint64_t Pcie::stream_offset(int chan, uint64_t addr) const {
+  for (const Descriptor& d : posted_[chan]) {
+    if (addr >= d.addr && addr < d.addr + d.len) return d.offset + (addr - d.addr);
+  }
+  return 0;
+}
+
+std::vector<std::string> Pcie::read_check() const {
+  std::vector<std::string> out;
+  for (const auto& item : reads_) {
+    const Read& r = item.second;
+    if (!r.done && cycle_ < r.issue + settings.timeout_cycles) {
+      out.push_back("read of tag " + hex(r.tag) + " at " + hex(r.addr) + " neither completed nor timed out");
+    }
+  }
+  for (const Part& p : parts_) {
+    out.push_back("completion part of tag " + hex(reads_.at(p.read).tag) + " never sent" +
+                  (p.stale ? ", its index was not issued again" : ""));
+  }
+  return out;
 }
 
 void Pcie::on_write() {
@@ -408,8 +625,12 @@ void Pcie::on_write() {
   if ((start >> 12) != ((start + 4 * dwords_ - 1) >> 12)) fail("MWr at " + hex(start) + " crosses 4 KB");
   for (int v = 0; v < kVectors; v++) {
     if (start == msix_addr(v)) {
-      if (dwords_ != 1 || payload_[0] != msix_data(v)) fail("MSI-X write of vector " + std::to_string(v));
-      if (!msix_open_) fail("MSI-X write under the function mask");
+      if (dwords_ != 1 || payload_[0] != msix_data(v) || first_be_ != 0xf) {
+        fail("MSI-X write of vector " + std::to_string(v));
+      }
+      // the mask pin may meet a message already granted, so only a mask held for four cycles counts
+      if ((mask_history_ & 0xf) == 0xf) fail("MSI-X write of vector " + std::to_string(v) + " under the function mask");
+      if (entry_masked_[v]) fail("MSI-X write of vector " + std::to_string(v) + " while its entry is masked");
       msix_messages[v]++;
       if (on_msix) on_msix(v);
       return;
@@ -466,11 +687,28 @@ namespace {
 constexpr uint16_t kRegControl = 0x0008;
 constexpr uint16_t kRegDma = 0x1000;
 constexpr uint16_t kRegTimeout = 0x1200;
+constexpr uint16_t kRegErrIrq = 0x1220;
+constexpr uint16_t kRegTags = 0x1228;
+constexpr uint16_t kRegCplDropped = 0x1230;
+constexpr uint16_t kRegTimeouts = 0x1238;
+constexpr uint16_t kRegPoisoned = 0x1240;
+constexpr uint16_t kRegMsixTable = 0x2000;
+constexpr uint16_t kRegPba = 0x2800;
+constexpr uint64_t kControlRun = 0x1, kControlAbort = 0x2, kControlIrq = 0x4, kControlWb = 0x8;
+constexpr int kTick = 250;            // host cycles a microsecond, TICK at reset
 constexpr int kRingLog = 8;
 constexpr uint32_t kRecordBytes = 16;
 constexpr uint32_t kLoadBuffer = 4096;
 
 uint16_t chan_reg(int chan, int offset) { return static_cast<uint16_t>(kRegDma + 0x40 * chan + offset); }
+
+std::string chan_name(int chan) { return (chan < 4 ? "H2C" : "C2H") + std::to_string(chan % 4); }
+
+// MSI-X test settings of each channel's IRQ register: count threshold, time threshold in us
+constexpr int kIrqCount[8] = {1, 2, 3, 0xffff, 2, 1, 4, 1};
+constexpr int kIrqTime[8] = {0, 0, 0, 4, 0, 0, 0, 0};
+constexpr int kMaskedVector = 1;      // entry masked until the PBA check
+constexpr int kFunctionMaskVector = 7;
 
 }  // namespace
 
@@ -508,6 +746,28 @@ DmaHost::DmaHost(const std::vector<std::string>& options, uint32_t seed) : pcie(
       pcie.settings.split256 = false;
     } else if (o == "jitter") {
       pcie.settings.jitter = number();
+    } else if (o == "fault") {
+      FaultPlan f;
+      f.chan = number();
+      std::string kind = i + 1 < options.size() ? options[++i] : "";
+      f.read = number();
+      static const std::map<std::string, Fault> kKinds = {
+          {"ur", Fault::kUr},           {"ca", Fault::kCa},       {"byte_count", Fault::kByteCount},
+          {"lower_addr", Fault::kLowerAddr}, {"poison", Fault::kPoison}, {"timeout", Fault::kTimeout},
+          {"late", Fault::kLate},       {"stale", Fault::kStale}, {"abort", Fault::kAbort}};
+      auto k = kKinds.find(kind);
+      if (k == kKinds.end() || f.chan < 1 || f.chan > 3 || f.read < 1) {
+        errors.push_back("bad dma fault " + kind);
+      } else {
+        f.kind = k->second;
+        pcie.faults.push_back(f);
+      }
+    } else if (o == "bad_descriptor") {
+      bad_desc_chan = number();
+      bad_desc_index = number();
+      bad_desc_len = static_cast<uint32_t>(number());
+    } else if (o == "msix") {
+      msix = true;
     } else if (o == "backpressure") {
       pcie.settings.rq_ready_percent = 70;
       pcie.settings.rc_valid_percent = 80;
@@ -522,23 +782,55 @@ DmaHost::DmaHost(const std::vector<std::string>& options, uint32_t seed) : pcie(
   };
   pcie.on_head = [this](int chan, int head) {
     if (chan == 0 && head == load_tail_) load_done_ = true;
+    head_seen(chan, head);
   };
+  pcie.on_msix = [this](int v) { msix_seen(v); };
+  pcie.on_abort = [this](int chan) { abort_pending_.push_back(chan); };
+  if (msix) {
+    for (int k = 1; k < 8; k++) {
+      count_threshold_[k] = kIrqCount[k];
+      time_threshold_[k] = kIrqTime[k];
+      irq_enabled_[k] = true;
+    }
+    count_threshold_[8] = 1;
+    irq_enabled_[8] = true;
+  }
 }
 
 std::vector<RegWrite> DmaHost::start_chan(int chan, bool wb) {
   pcie.ring_reset(chan, kRingLog);
-  return {{chan_reg(chan, 0x00), Pcie::ring_addr(chan)},
-          {chan_reg(chan, 0x08), kRingLog},
-          {chan_reg(chan, 0x18), 0},
-          {chan_reg(chan, 0x10), 0},
-          {chan_reg(chan, 0x30), Pcie::wb_addr(chan)},
-          {chan_reg(chan, 0x20), wb ? 0x9u : 0x1u}};
+  counted_[chan] = 0;
+  uint64_t control = kControlRun | (wb ? kControlWb : 0);
+  std::vector<RegWrite> w = {{chan_reg(chan, 0x00), Pcie::ring_addr(chan)},
+                             {chan_reg(chan, 0x08), kRingLog},
+                             {chan_reg(chan, 0x18), 0},
+                             {chan_reg(chan, 0x10), 0},
+                             {chan_reg(chan, 0x30), Pcie::wb_addr(chan)}};
+  if (irq_enabled_[chan]) {
+    w.push_back({chan_reg(chan, 0x38), (uint64_t(time_threshold_[chan]) << 16) | uint64_t(count_threshold_[chan])});
+    control |= kControlIrq;
+  }
+  w.push_back({chan_reg(chan, 0x20), control});
+  return w;
 }
 
 // Channels after power-up or a host reset; the completion timeout is 20 us.
 std::vector<RegWrite> DmaHost::start() {
   std::vector<RegWrite> w = {{kRegTimeout, 20}};
   auto add = [&w](const std::vector<RegWrite>& more) { w.insert(w.end(), more.begin(), more.end()); };
+
+  // MSI-X table: every entry unmasked but one, errors and gaps by count
+  if (msix) {
+    for (int v = 0; v < kVectorCount; v++) {
+      bool masked = v == kMaskedVector;
+      pcie.mask_entry(v, masked);
+      w.push_back({static_cast<uint16_t>(kRegMsixTable + 16 * v), Pcie::msix_addr(v)});
+      w.push_back({static_cast<uint16_t>(kRegMsixTable + 16 * v + 8), (uint64_t(masked) << 32) | Pcie::msix_data(v)});
+    }
+    w.push_back({kRegErrIrq, (uint64_t(1) << 32) | 1});
+    mask_from_ = pcie.cycle() + 3000;
+    mask_to_ = mask_from_ + 4000;
+  }
   if (tables) add(start_chan(0, true));
   if (events) add(start_chan(4, true));
   if (captures) add(start_chan(5, true));
@@ -546,9 +838,16 @@ std::vector<RegWrite> DmaHost::start() {
     add(start_chan(k, true));
     for (int i = 0; i < fifo_descs; i++) {
       uint32_t len = fifo_len ? fifo_len : 64 + 8 * (rng_() % 500);
-      pcie.post(k, pcie.alloc(k, len), len, false, (rng_() & 1) != 0);
+      bool eop = (rng_() & 1) != 0;
+      if (k == bad_desc_chan && i + 1 == bad_desc_index) len = bad_desc_len;
+      pcie.post(k, pcie.alloc(k, len), len, msix && i % 3 != 2, eop);
     }
-    w.push_back({chan_reg(k, 0x10), static_cast<uint64_t>(pcie.tail(k))});
+    // with faults or MSI-X the doorbell waits for the host's event loop, which polls the channels
+    if (checks_faults() || msix) {
+      doorbells_.push_back({chan_reg(k, 0x10), static_cast<uint64_t>(pcie.tail(k))});
+    } else {
+      w.push_back({chan_reg(k, 0x10), static_cast<uint64_t>(pcie.tail(k))});
+    }
   }
   for (int k = 6; k < 8 && packet > 0; k++) {
     add(start_chan(k, true));
@@ -585,17 +884,22 @@ std::vector<RegWrite> DmaHost::load(const std::vector<std::array<uint64_t, 3>>& 
 std::vector<RegWrite> DmaHost::refill() {
   std::vector<RegWrite> w;
   if (events && pcie.outstanding(4) < 8) {
-    while (pcie.outstanding(4) < 16) pcie.post(4, pcie.alloc(4, 4096), 4096, false, false);
+    while (pcie.outstanding(4) < 16) pcie.post(4, pcie.alloc(4, 4096), 4096, msix, false);
     w.push_back({chan_reg(4, 0x10), static_cast<uint64_t>(pcie.tail(4))});
   }
   if (captures && pcie.outstanding(5) < 8) {
-    while (pcie.outstanding(5) < 16) pcie.post(5, pcie.alloc(5, 512), 512, false, false);
+    while (pcie.outstanding(5) < 16) pcie.post(5, pcie.alloc(5, 512), 512, msix, false);
     w.push_back({chan_reg(5, 0x10), static_cast<uint64_t>(pcie.tail(5))});
   }
   for (int k = 6; k < 8 && packet > 0; k++) {
     if (pcie.outstanding(k) >= 32) continue;
-    while (pcie.outstanding(k) < 64) pcie.post(k, pcie.alloc(k, packet), packet, false, false);
+    while (pcie.outstanding(k) < 64) pcie.post(k, pcie.alloc(k, packet), packet, msix, false);
     w.push_back({chan_reg(k, 0x10), static_cast<uint64_t>(pcie.tail(k))});
+  }
+  // H2C3 keeps reading while a late completion waits for its index to be issued again
+  if (pcie.waiting_reissue() && fifo_descs > 0 && pcie.outstanding(3) < 4) {
+    while (pcie.outstanding(3) < 8) pcie.post(3, pcie.alloc(3, 2048), 2048, false, false);
+    w.push_back({chan_reg(3, 0x10), static_cast<uint64_t>(pcie.tail(3))});
   }
   return w;
 }
@@ -703,6 +1007,7 @@ void DmaHost::c2h_taken(int chan) {
 }
 
 void DmaHost::tick() {
+  if (msix) msix_tick();
   int64_t c = pcie.cycle();
   if (window_length == 0 || (c != window_start && c != window_start + window_length)) return;
   uint64_t bytes[kChansHost];
@@ -734,13 +1039,340 @@ void DmaHost::tick() {
 std::vector<std::string> DmaHost::final_check() const {
   std::vector<std::string> out = errors;
   for (int k = 1; k < 4 && fifo_descs > 0; k++) {
-    if (k != drop_chan && k != poison_chan && pcie.outstanding(k) != 0) {
+    std::vector<int> chans = fault_chans();
+    bool faulted = std::find(chans.begin(), chans.end(), k) != chans.end();
+    if (k != drop_chan && k != poison_chan && !faulted && pcie.outstanding(k) != 0) {
       out.push_back("H2C" + std::to_string(k) + " has " + std::to_string(pcie.outstanding(k)) +
                     " descriptors not delivered");
     }
   }
   if (tables && !load_done_) out.push_back("H2C0 load not written back as done");
+
+  // faulted channels: halted, and no data of a spoiled read or descriptor on the port
+  if (checks_faults()) {
+    for (int chan : fault_chans()) {
+      if (!halted_seen_[chan]) out.push_back(chan_name(chan) + " never read as halted");
+      int64_t limit = pcie.spoiled_offset(chan);
+      if (chan == bad_desc_chan && bad_desc_index <= static_cast<int>(pcie.posted(chan).size())) {
+        int64_t at = static_cast<int64_t>(pcie.posted(chan)[bad_desc_index - 1].offset);
+        limit = limit < 0 ? at : std::min(limit, at);
+      }
+      if (limit < 0) {
+        out.push_back(chan_name(chan) + ": the planned fault was never applied, the channel made too few reads");
+      } else if (pcie.port_bytes[chan] > static_cast<uint64_t>(limit)) {
+        out.push_back(chan_name(chan) + " presented " + std::to_string(pcie.port_bytes[chan]) +
+                      " bytes, but its stream is spoiled from byte " + std::to_string(limit));
+      }
+    }
+    for (const std::string& e : pcie.read_check()) out.push_back(e);
+  }
+
+  // MSI-X: the scripted checks ran, and every vector that met its threshold was sent
+  if (msix) {
+    if (pba_state_ != 2) out.push_back("MSI-X pending-bit check did not run");
+    if (!mask_checked_) out.push_back("MSI-X function mask check did not run");
+    for (int v = 1; v < 8; v++) {
+      size_t need = time_threshold_[v] > 0 ? 1 : static_cast<size_t>(std::max(1, count_threshold_[v]));
+      if (event_at_[v].size() >= need && message_at_[v].empty()) {
+        out.push_back("MSI-X vector " + std::to_string(v) + " never sent after " +
+                      std::to_string(event_at_[v].size()) + " events");
+      }
+    }
+  }
   return out;
+}
+
+// FAULTS
+
+std::vector<int> DmaHost::fault_chans() const {
+  std::vector<int> out;
+  for (const FaultPlan& f : pcie.faults) {
+    if (std::find(out.begin(), out.end(), f.chan) == out.end()) out.push_back(f.chan);
+  }
+  if (bad_desc_chan >= 0 && std::find(out.begin(), out.end(), bad_desc_chan) == out.end()) out.push_back(bad_desc_chan);
+  return out;
+}
+
+int DmaHost::expected_cause(int chan) const {
+  for (const FaultPlan& f : pcie.faults) {
+    if (f.chan != chan) continue;
+    switch (f.kind) {
+      case Fault::kAbort:
+        return 1;
+      case Fault::kTimeout:
+      case Fault::kLate:
+      case Fault::kStale:
+        return 2;
+      case Fault::kPoison:
+        return 3;
+      case Fault::kUr:
+        return 4;
+      case Fault::kCa:
+        return 5;
+      default:
+        return 6;
+    }
+  }
+  return 7;
+}
+
+// STATUS of a faulted channel while it drains: halted only once none of its reads can be live
+void DmaHost::status_seen(int chan, uint64_t value) {
+  int64_t t = pcie.cycle();
+  int state = static_cast<int>(value & 3);
+  int cause = static_cast<int>((value >> 8) & 0xf);
+  int tags = static_cast<int>((value >> 16) & 0x3f);
+  std::string where = chan_name(chan) + " STATUS " + hex(value) + " at host cycle " + std::to_string(t);
+  if (state == 2 && tags > 0) {
+    draining_seen_[chan] = true;
+    pcie.release(chan);
+  }
+  if (pcie.error_at(chan) >= 0 && t > pcie.error_at(chan) + 100 && state < 2) {
+    errors.push_back(where + ": still running after its fault");
+  }
+  if (state != 3) return;
+  if (!halted_seen_[chan] && draining_seen_[chan]) halted_after_drain++;
+  halted_seen_[chan] = true;
+  int open = pcie.open_reads(chan, t);
+  if (open > 0) errors.push_back(where + ": halted with " + std::to_string(open) + " of its reads not retired");
+  if (tags != 0 || cause != expected_cause(chan)) {
+    errors.push_back(where + ": expected halted with cause " + std::to_string(expected_cause(chan)) + " and no tags");
+  }
+}
+
+std::vector<BarOp> DmaHost::take_ops() {
+  std::vector<BarOp> ops;
+  for (const RegWrite& d : doorbells_) {
+    BarOp w;
+    w.kind = BarOp::kWrite;
+    w.addr = d.addr;
+    w.data = d.data;
+    ops.push_back(w);
+  }
+  doorbells_.clear();
+  for (int chan : abort_pending_) {
+    BarOp w;
+    w.kind = BarOp::kWrite;
+    w.addr = chan_reg(chan, 0x20);
+    w.data = kControlRun | kControlAbort | kControlWb | (irq_enabled_[chan] ? kControlIrq : 0);
+    ops.push_back(w);
+    BarOp c;
+    c.done = [this, chan](uint64_t) { pcie.error(chan); };
+    ops.push_back(c);
+  }
+  abort_pending_.clear();
+  for (int chan : fault_chans()) {
+    if (halted_seen_[chan] || !started_) continue;
+    BarOp r;
+    r.kind = BarOp::kRead;
+    r.addr = chan_reg(chan, 0x28);
+    r.done = [this, chan](uint64_t v) { status_seen(chan, v); };
+    ops.push_back(r);
+  }
+
+  // a vector pending under its entry mask is sent when the entry is unmasked
+  const int v = kMaskedVector;
+  if (msix && pba_state_ == 0 && started_ && pcie.outstanding(v) == 0 && counted_[v] == pcie.posted(v).size() &&
+      event_at_[v].size() >= static_cast<size_t>(count_threshold_[v])) {
+    pba_state_ = 1;
+    auto unmasked = std::make_shared<int64_t>(-1);
+    BarOp pba;
+    pba.kind = BarOp::kRead;
+    pba.addr = kRegPba;
+    pba.done = [this](uint64_t bits) {
+      if (!((bits >> v) & 1) || pcie.msix_messages[v] != 0) {
+        errors.push_back("MSI-X vector " + std::to_string(v) + " not pending under its entry mask: PBA " + hex(bits));
+      }
+    };
+    ops.push_back(pba);
+    BarOp open;
+    open.done = [this, unmasked](uint64_t) {
+      pcie.mask_entry(v, false);
+      *unmasked = pcie.cycle();
+    };
+    ops.push_back(open);
+    BarOp w;
+    w.kind = BarOp::kWrite;
+    w.addr = static_cast<uint16_t>(kRegMsixTable + 16 * v + 8);
+    w.data = Pcie::msix_data(v);
+    ops.push_back(w);
+    BarOp wait;
+    wait.kind = BarOp::kWait;
+    wait.cycles = 1000;
+    ops.push_back(wait);
+    BarOp sent;
+    sent.done = [this, unmasked](uint64_t) {
+      if (message_at_[v].empty() || message_at_[v].front() < *unmasked) {
+        errors.push_back("MSI-X vector " + std::to_string(v) + " not sent within 1000 cycles of its unmask");
+      } else {
+        msix_after_unmask++;
+      }
+    };
+    ops.push_back(sent);
+    BarOp after;
+    after.kind = BarOp::kRead;
+    after.addr = kRegPba;
+    after.done = [this](uint64_t bits) {
+      if ((bits >> v) & 1) errors.push_back("MSI-X vector " + std::to_string(v) + " still pending after its message");
+      pba_state_ = 2;
+    };
+    ops.push_back(after);
+  }
+  return ops;
+}
+
+std::vector<BarOp> DmaHost::final_ops() {
+  std::vector<BarOp> ops;
+  auto read = [&ops](uint16_t addr, std::function<void(uint64_t)> done) {
+    BarOp r;
+    r.kind = BarOp::kRead;
+    r.addr = addr;
+    r.done = std::move(done);
+    ops.push_back(r);
+  };
+  if (checks_faults()) {
+    for (int chan : fault_chans()) {
+      read(chan_reg(chan, 0x28), [this, chan](uint64_t value) {
+        log.push_back(chan_name(chan) + " STATUS " + hex(value));
+        int cause = static_cast<int>((value >> 8) & 0xf);
+        if ((value & 3) != 3 || cause != expected_cause(chan)) {
+          errors.push_back(chan_name(chan) + " STATUS at the end " + hex(value) + ", expected halted with cause " +
+                           std::to_string(expected_cause(chan)));
+        }
+      });
+    }
+    read(kRegTags, [this](uint64_t value) {
+      log.push_back("TAGS " + hex(value));
+      if ((value & 0x3f) != 0) errors.push_back("TAGS at the end " + hex(value) + ", live tags left");
+    });
+    auto counter = [this, &read](uint16_t addr, const char* name, const uint64_t* expected) {
+      read(addr, [this, name, expected](uint64_t value) {
+        value &= 0xffffffffull;
+        log.push_back(std::string(name) + " " + std::to_string(value) + ", host model " + std::to_string(*expected));
+        if (value != *expected) {
+          errors.push_back(std::string(name) + " reads " + std::to_string(value) + ", the host model expects " +
+                           std::to_string(*expected));
+        }
+      });
+    };
+    counter(kRegCplDropped, "CPL_DROPPED", &pcie.expect_dropped);
+    counter(kRegTimeouts, "TIMEOUTS", &pcie.expect_timeouts);
+    counter(kRegPoisoned, "POISONED", &pcie.expect_poisoned);
+  }
+  if (msix) {
+    read(kRegPba, [this](uint64_t bits) {
+      log.push_back("PBA " + hex(bits));
+      if ((bits & 0x1ff) != 0) errors.push_back("MSI-X vectors still pending at the end: PBA " + hex(bits));
+    });
+  }
+  return ops;
+}
+
+bool DmaHost::quiet() const { return pcie.quiet() || pcie.cycle() >= give_up_; }
+
+bool DmaHost::settled() const {
+  if (pcie.cycle() >= give_up_) return true;
+  if (pcie.waiting_reissue() || !abort_pending_.empty()) return false;
+  for (int chan : fault_chans()) {
+    if (!halted_seen_[chan]) return false;
+  }
+  if (msix && (pba_state_ != 2 || !mask_checked_)) return false;
+  return true;
+}
+
+// MSI-X
+
+uint32_t DmaHost::link_bits() const {
+  if (!msix) return 0;
+  int64_t c = pcie.cycle();
+  return 2u | (c >= mask_from_ && c < mask_to_ ? 1u : 0u);
+}
+
+// Events of a channel's vector: descriptors with IRQ set whose HEAD a head write-back carries
+void DmaHost::head_seen(int chan, int head) {
+  const std::vector<Descriptor>& posted = pcie.posted(chan);
+  uint64_t ring = uint64_t(1) << kRingLog;
+  while (counted_[chan] % ring != static_cast<uint64_t>(head) && counted_[chan] < posted.size()) {
+    if (posted[counted_[chan]].irq) event_at_[chan].push_back(pcie.cycle());
+    counted_[chan]++;
+  }
+  if (counted_[chan] % ring != static_cast<uint64_t>(head)) {
+    errors.push_back(chan_name(chan) + " head write-back of " + std::to_string(head) + " beyond the posted descriptors");
+  }
+}
+
+// Each message covers events already written: at least the count threshold for every message
+// so far, or for a time threshold one event at least T-1 us old.
+void DmaHost::msix_seen(int v) {
+  int64_t t = pcie.cycle();
+  message_at_[v].push_back(t);
+  size_t k = message_at_[v].size();
+  std::string where = "MSI-X message " + std::to_string(k) + " of vector " + std::to_string(v);
+  if (!irq_enabled_[v]) {
+    errors.push_back(where + " with its channel's IRQ_EN clear");
+    return;
+  }
+  if (v == 8) return;
+  size_t events = event_at_[v].size();
+  if (time_threshold_[v] == 0) {
+    size_t need = k * static_cast<size_t>(std::max(1, count_threshold_[v]));
+    if (events < need) {
+      errors.push_back(where + " after " + std::to_string(events) + " events written, " + std::to_string(need) +
+                       " needed");
+    }
+    if (count_threshold_[v] > 1) msix_coalesced++;
+    return;
+  }
+  int64_t previous = k >= 2 ? message_at_[v][k - 2] : -1000000;
+  int64_t oldest = -1;
+  for (int64_t e : event_at_[v]) {
+    if (e > previous - 50) {
+      oldest = e;
+      break;
+    }
+  }
+  if (events < k || oldest < 0) {
+    errors.push_back(where + " with no event written since the previous message");
+  } else if (t < oldest + int64_t(time_threshold_[v] - 1) * kTick - 50) {
+    errors.push_back(where + " at host cycle " + std::to_string(t) + ", before its time threshold from the event at " +
+                     std::to_string(oldest));
+  } else {
+    msix_by_time++;
+  }
+}
+
+void DmaHost::msix_tick() {
+  int64_t c = pcie.cycle();
+  for (int v = 1; v < 8; v++) {
+    if (time_threshold_[v] == 0 || pcie.msix_masked(v)) continue;
+    while (time_checked_[v] < event_at_[v].size()) {
+      int64_t e = event_at_[v][time_checked_[v]];
+      int64_t deadline = e + int64_t(time_threshold_[v]) * kTick + 600;
+      if (e < mask_to_ && deadline > mask_from_) deadline += mask_to_ - mask_from_;
+      if (c < deadline) break;
+      bool sent = false;
+      for (int64_t m : message_at_[v]) sent = sent || m >= e - 50;
+      if (!sent) errors.push_back("MSI-X vector " + std::to_string(v) + " not sent by its time threshold after the event at " + std::to_string(e));
+      time_checked_[v]++;
+    }
+  }
+
+  // the function mask held the C2H3 vector, which goes out once the mask is cleared
+  if (!mask_checked_ && mask_to_ >= 0 && c == mask_to_ + 600) {
+    mask_checked_ = true;
+    const int v = kFunctionMaskVector;
+    int under = 0;
+    for (int64_t e : event_at_[v]) under += e >= mask_from_ + 10 && e < mask_to_;
+    bool sent = false;
+    for (int64_t m : message_at_[v]) sent = sent || (m >= mask_to_ - 4 && m <= mask_to_ + 600);
+    if (under == 0) {
+      errors.push_back("no C2H3 event under the function mask, so its check did not run");
+    } else if (!sent) {
+      errors.push_back("MSI-X vector 7 not sent within 600 cycles of the function unmask");
+    } else {
+      msix_after_function_unmask++;
+    }
+  }
 }
 
 }  // namespace wtb

@@ -37,6 +37,16 @@ struct Descriptor {
   bool irq = false;
   bool eop = false;
   int idx = 0;
+  uint64_t offset = 0;          // channel stream bytes ahead of this descriptor
+};
+
+// A host fault on one data read of an H2C channel
+enum class Fault { kUr, kCa, kByteCount, kLowerAddr, kPoison, kTimeout, kLate, kStale, kAbort };
+
+struct FaultPlan {
+  int chan = 1;
+  Fault kind = Fault::kUr;
+  int read = 1;                 // the channel's n-th data read, from 1
 };
 
 class Pcie {
@@ -52,11 +62,12 @@ class Pcie {
   std::function<void(int, const Descriptor&, uint32_t, bool, bool)> on_done;
   std::function<void(int, int)> on_head;
   std::function<void(int)> on_msix;
+  std::function<void(int)> on_abort;    // the faulted read of an abort plan was issued
 
   // HOST LAYOUT
   static uint64_t ring_addr(int chan) { return 0x100000000ull + uint64_t(chan) * 0x100000; }
   static uint64_t wb_addr(int chan) { return 0x200000000ull + uint64_t(chan) * 0x100; }
-  static uint64_t msix_addr(int v) { return 0xfee00000ull + uint64_t(v) * 16; }
+  static uint64_t msix_addr(int v) { return 0x3fee00000ull + uint64_t(v) * 16; }
   static uint32_t msix_data(int v) { return 0xc0de0000u + v; }
   static uint64_t region(int chan) { return 0x100000000000ull + (uint64_t(chan) << 36); }
   static int region_chan(uint64_t a);
@@ -76,6 +87,7 @@ class Pcie {
   int tail(int chan) const { return tail_[chan]; }
   int outstanding(int chan) const { return static_cast<int>(open_[chan].size()); }
   const std::deque<Descriptor>& open(int chan) const { return open_[chan]; }
+  const std::vector<Descriptor>& posted(int chan) const { return posted_[chan]; }
   void forget(int chan) {
     open_[chan].clear();
     h2c_pos_[chan] = 0;
@@ -90,6 +102,30 @@ class Pcie {
 
   bool quiet() const { return parts_.empty() && !rc_active_; }
   int64_t cycle() const { return cycle_; }
+
+  // FAULTS
+  std::vector<FaultPlan> faults;
+  void error(int chan);         // the channel is in error from now on
+  void hold(int chan);          // parts of the channel's data reads wait for release
+  void release(int chan);
+  bool held(int chan) const { return held_since_[chan] >= 0; }
+  int64_t error_at(int chan) const { return error_at_[chan]; }
+  void stop_issue(int chan, int64_t at) { stop_at_[chan] = at; }
+  bool waiting_reissue() const;
+  // reads of the channel that may still be live in the DUT at cycle at
+  int open_reads(int chan, int64_t at) const;
+  // stream offset of the first data read the faults spoil, -1 when none
+  int64_t spoiled_offset(int chan) const { return spoiled_[chan]; }
+  uint64_t stream_offset(int chan, uint64_t addr) const;
+  std::vector<std::string> read_check() const;
+  uint64_t expect_dropped = 0;  // completions the DUT must drop and count
+  uint64_t expect_timeouts = 0;
+  uint64_t expect_poisoned = 0;
+  uint64_t fault_parts[9] = {};  // completions sent with each fault kind
+  uint64_t stale_parts = 0;     // late parts sent after their index was issued again
+  uint64_t quarantine_parts = 0;  // late parts sent inside the quarantine
+  bool msix_masked(int v) const { return entry_masked_[v]; }
+  void mask_entry(int v, bool masked) { entry_masked_[v] = masked; }
 
   // COUNTS
   uint64_t reads = 0;
@@ -115,6 +151,7 @@ class Pcie {
     int next = 0;
     int sent = 0;
     bool done = false;
+    int fault = -1;             // Fault of this read, -1 when none
   };
   struct Part {
     int read = -1;
@@ -124,6 +161,13 @@ class Pcie {
     int byte_count = 0;
     bool poisoned = false;
     int64_t at = 0;
+    int status = 0;             // 1 UR, 4 CA, no data
+    int byte_count_error = 0;   // added to byte_count
+    int lower_error = 0;        // added to lower_addr
+    bool stray = false;         // must be dropped, data scrambled
+    bool stale = false;         // waits until its index is issued again
+    bool held = false;
+    int fault = -1;             // the fault this part carries
   };
   struct Credit {
     int64_t at;
@@ -139,6 +183,7 @@ class Pcie {
   bool pick();
   void delivered(const Part& p);
   bool live(int id) const;
+  void apply_fault(int id, const FaultPlan& f);
   int roll(int n) { return static_cast<int>(rng_() % static_cast<uint32_t>(n)); }
 
   std::mt19937 rng_;
@@ -151,6 +196,18 @@ class Pcie {
   std::deque<Descriptor> open_[kChans];
   uint64_t next_buffer_[kChans] = {};
   uint32_t h2c_pos_[kChans] = {};
+  uint64_t stream_end_[kChans] = {};
+  std::vector<Descriptor> posted_[kChans];
+
+  // faults
+  int data_reads_[kChans] = {};
+  int64_t held_since_[kChans] = {-1, -1, -1, -1, -1, -1, -1, -1};
+  int64_t error_at_[kChans] = {-1, -1, -1, -1, -1, -1, -1, -1};
+  int64_t stop_at_[kChans] = {-1, -1, -1, -1, -1, -1, -1, -1};
+  int64_t spoiled_[kChans] = {-1, -1, -1, -1, -1, -1, -1, -1};
+  std::vector<std::pair<int64_t, int>> timeout_effects_;  // cycle, channel into error or -1 - channel held
+  bool entry_masked_[kVectors] = {true, true, true, true, true, true, true, true, true};
+  uint32_t mask_history_ = 0;   // function mask of the last cycles, newest in bit 0
 
   // requests
   bool in_tlp_ = false;
@@ -198,6 +255,15 @@ struct RegWrite {
   uint64_t data;
 };
 
+// A BAR0 access or a step of the host's own script; done gets the read data
+struct BarOp {
+  enum Kind { kWrite, kRead, kCall, kWait } kind = kCall;
+  uint16_t addr = 0;
+  uint64_t data = 0;
+  int64_t cycles = 0;           // kWait, host cycles
+  std::function<void(uint64_t)> done;
+};
+
 // Use case 5 on the host side: tables over H2C0, event records over C2H0, captures over C2H1
 // and FIFO traffic on H2C1 to H2C3, with completions that misbehave on chosen channels
 class DmaHost {
@@ -242,6 +308,28 @@ class DmaHost {
   bool load_done() const { return load_done_; }
   std::vector<std::string> final_check() const;
 
+  // FAULTS AND MSI-X
+  int bad_desc_chan = -1;       // H2C channel with a descriptor error
+  int bad_desc_index = 0;       // its n-th descriptor, from 1
+  uint32_t bad_desc_len = 0;
+  bool msix = false;
+  std::vector<std::string> log; // STATUS and counter reads for the run's log
+  std::vector<BarOp> take_ops();     // each pass of the host's event loop
+  std::vector<BarOp> final_ops();    // once the run is idle
+  bool settled() const;
+  bool quiet() const;             // no completion to send, or the run gave up waiting
+  uint32_t link_bits() const;   // msix_enable and msix_mask
+  bool checks_faults() const { return !pcie.faults.empty() || bad_desc_chan >= 0; }
+  std::vector<int> fault_chans() const;
+  int expected_cause(int chan) const;
+
+  // cover counts
+  int halted_after_drain = 0;   // STATUS read as draining with tags, then halted
+  int msix_coalesced = 0;       // messages of a count threshold above 1
+  int msix_by_time = 0;
+  int msix_after_unmask = 0;    // pending under the entry mask, sent on unmask
+  int msix_after_function_unmask = 0;
+
   struct Capture {
     uint64_t words[4];
     std::vector<uint8_t> headline;
@@ -253,6 +341,32 @@ class DmaHost {
  private:
   void done(int chan, const Descriptor& d, uint32_t bytes, bool eop, bool user);
   std::vector<RegWrite> start_chan(int chan, bool wb);
+  void status_seen(int chan, uint64_t value);
+  void head_seen(int chan, int head);
+  void msix_seen(int v);
+  void msix_tick();
+  uint32_t post_irq(int chan, uint32_t n) const;
+
+  // faults
+  std::vector<int> abort_pending_;
+  std::vector<RegWrite> doorbells_;
+  int64_t give_up_ = 250000;    // host cycles, the run ends even if a fault never showed
+  bool halted_seen_[kChansHost] = {};
+  bool draining_seen_[kChansHost] = {};
+
+  // MSI-X: count and time thresholds, events seen on RQ, messages
+  static constexpr int kVectorCount = 9;
+  int count_threshold_[kVectorCount] = {};
+  int time_threshold_[kVectorCount] = {};
+  bool irq_enabled_[kVectorCount] = {};
+  uint64_t counted_[kChansHost] = {};          // descriptors covered by head write-backs
+  std::vector<int64_t> event_at_[kVectorCount];
+  std::vector<int64_t> message_at_[kVectorCount];
+  size_t time_checked_[kVectorCount] = {};     // events whose deadline was checked
+  int64_t mask_from_ = -1;      // function mask window, host cycles
+  int64_t mask_to_ = -1;
+  bool mask_checked_ = false;
+  int pba_state_ = 0;           // 0 waiting, 1 running, 2 done
 
   bool started_ = false;
   bool load_done_ = false;

@@ -274,6 +274,7 @@ class Harness {
   void dma_sample();
   void dma_drive();
   void dma_event_loop();
+  std::vector<Step> bar_steps(std::vector<BarOp> ops);
   int dma_idle_polls_ = 0;
   int dma_events_at_ = 0;
   bool dma_c2h_taken_[2] = {false, false};
@@ -615,6 +616,7 @@ void Harness::host_drive() {
   }
   top_->cc_ready = 1;
   if (dma_) dma_drive();
+  if (dma_) top_->link = (top_->link & ~3u) | dma_->link_bits();
 }
 
 // USE CASE 5 HOOK
@@ -674,6 +676,7 @@ void Harness::dma_event_loop() {
     for (const RegWrite& w : dma_->start()) s.push_back(write_step(w.addr, w.data));
   }
   for (const RegWrite& w : dma_->refill()) s.push_back(write_step(w.addr, w.data));
+  for (Step& step : bar_steps(dma_->take_ops())) s.push_back(step);
   for (const DmaHost::Event& e : dma_->take_events()) {
     ReadEvent record;
     record.host_epoch = e.host_epoch;
@@ -687,7 +690,7 @@ void Harness::dma_event_loop() {
     if (events_paused_) return;
     // The event FIFO drains at once into C2H0, so the end waits until no record has come for
     // five polls, longer than a quiet C2H0 buffer stays open.
-    bool idle = *count == 0 && dma_->pcie.quiet() && dma_->events_seen == dma_events_at_;
+    bool idle = *count == 0 && dma_->quiet() && dma_->events_seen == dma_events_at_ && dma_->settled();
     dma_events_at_ = dma_->events_seen;
     dma_idle_polls_ = idle ? dma_idle_polls_ + 1 : 0;
     if (traffic_done_ && dma_idle_polls_ >= 5) {
@@ -711,7 +714,13 @@ void Harness::dma_event_loop() {
           for (int w = 0; w < 7; w++) record.words[w] = e.words[w];
           events_.read.push_back(record);
         }
-        final_script();
+        std::vector<Step> last = bar_steps(dma_->final_ops());
+        last.push_back(barrier_step());
+        last.push_back(call_step([this] {
+          for (const std::string& line : dma_->log) access_log_.push_back(line);
+          final_script();
+        }));
+        host_.front(last);
       }));
       host_.front(t);
       return;
@@ -720,6 +729,33 @@ void Harness::dma_event_loop() {
     host_.front({wait_step([this, until] { return host_period_ >= until; }), call_step([this] { event_loop(); })});
   }));
   host_.front(s);
+}
+
+// The host model's own accesses: faulted channels, the abort command and the MSI-X checks
+std::vector<Step> Harness::bar_steps(std::vector<BarOp> ops) {
+  std::vector<Step> s;
+  for (BarOp& op : ops) {
+    std::function<void(uint64_t)> done = op.done;
+    if (op.kind == BarOp::kWrite) {
+      s.push_back(write_step(op.addr, op.data));
+    } else if (op.kind == BarOp::kRead) {
+      s.push_back(read_step(op.addr, [done](const Completion& c) {
+        if (done) done(c.data);
+      }));
+    } else if (op.kind == BarOp::kWait) {
+      int64_t cycles = op.cycles;
+      s.push_back(call_step([this, cycles] {
+        int64_t until = host_period_ + cycles;
+        host_.front({wait_step([this, until] { return host_period_ >= until; })});
+      }));
+    } else {
+      s.push_back(barrier_step());
+      s.push_back(call_step([done] {
+        if (done) done(0);
+      }));
+    }
+  }
+  return s;
 }
 
 // SCRIPTS
@@ -1481,6 +1517,45 @@ void Harness::finish() {
     if (item.second.size() > limit) {
       report_.fail("feed " + std::to_string(item.first.first) + " sequence " + std::to_string(item.first.second) +
                    " fired from " + std::to_string(item.second.size()) + " stories");
+    }
+  }
+
+  // USE CASE 5 HOOK: host faults and MSI-X
+  if (dma_ && dma_->checks_faults()) {
+    const Pcie& pcie = dma_->pcie;
+    auto n = [](uint64_t v) { return static_cast<unsigned long long>(v); };
+    printf("RESULT %s host faults ur=%llu ca=%llu byte_count=%llu lower_addr=%llu poisoned=%llu "
+           "late_in_quarantine=%llu late_after_reissue=%llu timeouts=%llu cpl_dropped=%llu poisoned_counted=%llu "
+           "halted_after_drain=%d\n",
+           case_.name.c_str(), n(pcie.fault_parts[0]), n(pcie.fault_parts[1]), n(pcie.fault_parts[2]),
+           n(pcie.fault_parts[3]), n(pcie.fault_parts[4]), n(pcie.quarantine_parts), n(pcie.stale_parts),
+           n(pcie.expect_timeouts), n(pcie.expect_dropped), n(pcie.expect_poisoned), dma_->halted_after_drain);
+  }
+  if (dma_ && dma_->msix) {
+    const Pcie& pcie = dma_->pcie;
+    std::string counts;
+    for (int v = 0; v < Pcie::kVectors; v++) counts += (v ? "," : "") + std::to_string(pcie.msix_messages[v]);
+    printf("RESULT %s msix messages=%s coalesced=%d by_time=%d after_unmask=%d after_function_unmask=%d\n",
+           case_.name.c_str(), counts.c_str(), dma_->msix_coalesced, dma_->msix_by_time, dma_->msix_after_unmask,
+           dma_->msix_after_function_unmask);
+    // vector 8 counts records of these kinds, also those dropped before the host read them
+    uint64_t records = 0;
+    for (const ReadEvent& r : events_.read) {
+      int kind = static_cast<int>(r.words[0] >> 59);
+      records += kind == wtm::kEvGap || kind == wtm::kEvRevert || kind == wtm::kEvTrunc || kind == wtm::kEvQueueFull ||
+                 kind == wtm::kEvLateHit || kind == wtm::kEvNoContext || kind == wtm::kEvLineReset;
+    }
+    uint64_t sent = pcie.msix_messages[8];
+    if ((records > 0 && sent == 0) || sent > records + counters_[wtm::kCntEventsDropped]) {
+      report_.fail("MSI-X vector 8 sent " + std::to_string(sent) + " times for " + std::to_string(records) +
+                   " error and gap records");
+    }
+  }
+  if (case_.fault_free_exact >= 0) {
+    printf("RESULT %s first orders exact_n=%d flagged=%d, the same traffic without host faults %d and %d\n",
+           case_.name.c_str(), report_.exact_n, report_.late, case_.fault_free_exact, case_.fault_free_flagged);
+    if (report_.exact_n != case_.fault_free_exact || report_.late != case_.fault_free_flagged) {
+      report_.fail("first orders differ from the same traffic without host faults");
     }
   }
 }
