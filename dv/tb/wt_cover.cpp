@@ -335,6 +335,15 @@ void print_cover(const CoverInput& in) {
     add("uc5.throughput_window", !dma.throughput.empty());
     add("uc5.host_reset_with_dma", static_cast<int64_t>(in.host_resets->size()));
     for (int v = 0; v < Pcie::kVectors; v++) add("uc5.msix_message", static_cast<int64_t>(dma.pcie.msix_messages[v]));
+    add("uc5.msix_coalesced", dma.msix_coalesced);
+    add("uc5.msix_time_threshold", dma.msix_by_time);
+    add("uc5.msix_entry_unmask", dma.msix_after_unmask);
+    add("uc5.msix_function_unmask", dma.msix_after_function_unmask);
+    add("uc5.late_in_quarantine", static_cast<int64_t>(dma.pcie.quarantine_parts));
+    add("uc5.late_after_reissue", static_cast<int64_t>(dma.pcie.stale_parts));
+    add("uc5.malformed_byte_count", static_cast<int64_t>(dma.pcie.fault_parts[static_cast<int>(Fault::kByteCount)]));
+    add("uc5.malformed_lower_addr", static_cast<int64_t>(dma.pcie.fault_parts[static_cast<int>(Fault::kLowerAddr)]));
+    add("uc5.dma_halt_after_drain", dma.halted_after_drain);
 
     // halted channels as their STATUS read back: state 3 and the cause in bits 11:8
     static const char* const kCause[8] = {nullptr,          "uc5.dma_abort", "uc5.dma_timeout", "uc5.dma_poisoned",
