@@ -76,6 +76,15 @@ TOP_SEED_uc5_image := 54
 TOP_SEED_uc5_template := 55
 TOP_SEED_uc5_capture := 56
 
+# use case 5 with host faults and MSI-X, on the traffic of uc1_directed
+TOP_TESTS += uc5_fault_ur uc5_fault_malformed uc5_fault_poison uc5_fault_late uc5_fault_abort uc5_msix
+TOP_SEED_uc5_fault_ur := 57
+TOP_SEED_uc5_fault_malformed := 58
+TOP_SEED_uc5_fault_poison := 59
+TOP_SEED_uc5_fault_late := 60
+TOP_SEED_uc5_fault_abort := 62
+TOP_SEED_uc5_msix := 63
+
 FORCE:
 
 .PHONY: top-build top-model top-dryrun top-cases $(addprefix top-,$(TOP_TESTS))
