@@ -514,7 +514,7 @@ void Pcie::apply_fault(int id, const FaultPlan& f) {
       case Fault::kLate:
         // inside the quarantine: 10 us after the timeout, well before T + Q
         p.stray = true;
-        p.at = r.issue + settings.timeout_cycles + 2500;
+        p.at = r.issue + settings.timeout_cycles + 10 * settings.tick;
         break;
       case Fault::kStale:
         p.stray = true;
@@ -529,7 +529,7 @@ void Pcie::apply_fault(int id, const FaultPlan& f) {
   if (timeout) {
     expect_timeouts++;
     // the hold starts before the earliest expiry (T-1 us), so the drain has tags to wait for
-    timeout_effects_.push_back({r.issue + settings.timeout_cycles - 300, -r.chan - 1});
+    timeout_effects_.push_back({r.issue + settings.timeout_cycles - settings.tick - 50, -r.chan - 1});
     timeout_effects_.push_back({r.issue + settings.timeout_cycles, r.chan});
   }
   if (f.kind == Fault::kAbort) {
@@ -588,7 +588,7 @@ int Pcie::open_reads(int chan, int64_t at) const {
   int n = 0;
   for (const auto& item : reads_) {
     const Read& r = item.second;
-    if (r.chan == chan && !r.done && at < r.issue + settings.timeout_cycles - 250 - 50) n++;
+    if (r.chan == chan && !r.done && at < r.issue + settings.timeout_cycles - settings.tick - 50) n++;
   }
   return n;
 }
@@ -695,7 +695,8 @@ constexpr uint16_t kRegPoisoned = 0x1240;
 constexpr uint16_t kRegMsixTable = 0x2000;
 constexpr uint16_t kRegPba = 0x2800;
 constexpr uint64_t kControlRun = 0x1, kControlAbort = 0x2, kControlIrq = 0x4, kControlWb = 0x8;
-constexpr int kTick = 250;            // host cycles a microsecond, TICK at reset
+constexpr uint16_t kRegTick = 0x1210;
+constexpr int kTimeoutCycles = 20 * 250;  // completion timeout, 20 us at TICK 250
 constexpr int kRingLog = 8;
 constexpr uint32_t kRecordBytes = 16;
 constexpr uint32_t kLoadBuffer = 4096;
@@ -706,7 +707,7 @@ std::string chan_name(int chan) { return (chan < 4 ? "H2C" : "C2H") + std::to_st
 
 // MSI-X test settings of each channel's IRQ register: count threshold, time threshold in us
 constexpr int kIrqCount[8] = {1, 2, 3, 0xffff, 2, 1, 4, 1};
-constexpr int kIrqTime[8] = {0, 0, 0, 4, 0, 0, 0, 0};
+constexpr int kIrqTime[8] = {0, 0, 0, 20, 0, 0, 0, 0};
 constexpr int kMaskedVector = 1;      // entry masked until the PBA check
 constexpr int kFunctionMaskVector = 7;
 
@@ -768,6 +769,8 @@ DmaHost::DmaHost(const std::vector<std::string>& options, uint32_t seed) : pcie(
       bad_desc_len = static_cast<uint32_t>(number());
     } else if (o == "msix") {
       msix = true;
+    } else if (o == "tick") {
+      pcie.settings.tick = number();
     } else if (o == "backpressure") {
       pcie.settings.rq_ready_percent = 70;
       pcie.settings.rc_valid_percent = 80;
@@ -775,7 +778,11 @@ DmaHost::DmaHost(const std::vector<std::string>& options, uint32_t seed) : pcie(
       errors.push_back("unknown dma option " + o);
     }
   }
-  pcie.settings.timeout_cycles = 20 * 250;
+  if (pcie.settings.tick < 1) {
+    errors.push_back("bad dma tick");
+    pcie.settings.tick = 250;
+  }
+  pcie.settings.timeout_cycles = kTimeoutCycles / pcie.settings.tick * pcie.settings.tick;
   pcie.fail = [this](const std::string& text) { errors.push_back("DMA host: " + text); };
   pcie.on_done = [this](int chan, const Descriptor& d, uint32_t bytes, bool eop, bool user) {
     done(chan, d, bytes, eop, user);
@@ -814,9 +821,11 @@ std::vector<RegWrite> DmaHost::start_chan(int chan, bool wb) {
   return w;
 }
 
-// Channels after power-up or a host reset; the completion timeout is 20 us.
+// Channels after power-up or a host reset; the completion timeout is 5,000 host cycles, 20 us at
+// the reset TICK.
 std::vector<RegWrite> DmaHost::start() {
-  std::vector<RegWrite> w = {{kRegTimeout, 20}};
+  std::vector<RegWrite> w = {{kRegTick, static_cast<uint64_t>(pcie.settings.tick)},
+                             {kRegTimeout, static_cast<uint64_t>(pcie.settings.timeout_cycles / pcie.settings.tick)}};
   auto add = [&w](const std::vector<RegWrite>& more) { w.insert(w.end(), more.begin(), more.end()); };
 
   // MSI-X table: every entry unmasked but one, errors and gaps by count
@@ -1333,7 +1342,7 @@ void DmaHost::msix_seen(int v) {
   }
   if (events < k || oldest < 0) {
     errors.push_back(where + " with no event written since the previous message");
-  } else if (t < oldest + int64_t(time_threshold_[v] - 1) * kTick - 50) {
+  } else if (t < oldest + int64_t(time_threshold_[v] - 1) * pcie.settings.tick - 50) {
     errors.push_back(where + " at host cycle " + std::to_string(t) + ", before its time threshold from the event at " +
                      std::to_string(oldest));
   } else {
@@ -1347,7 +1356,7 @@ void DmaHost::msix_tick() {
     if (time_threshold_[v] == 0 || pcie.msix_masked(v)) continue;
     while (time_checked_[v] < event_at_[v].size()) {
       int64_t e = event_at_[v][time_checked_[v]];
-      int64_t deadline = e + int64_t(time_threshold_[v]) * kTick + 600;
+      int64_t deadline = e + int64_t(time_threshold_[v]) * pcie.settings.tick + 600;
       if (e < mask_to_ && deadline > mask_from_) deadline += mask_to_ - mask_from_;
       if (c < deadline) break;
       bool sent = false;

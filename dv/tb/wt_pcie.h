@@ -29,6 +29,7 @@ struct PcieSettings {
   int posted_data = 512;        // 16-byte units
   int nonposted_hdr = 32;
   int timeout_cycles = 50 * 250;
+  int tick = 250;               // TICK, host cycles of the DMA unit's microsecond
 };
 
 struct Descriptor {
