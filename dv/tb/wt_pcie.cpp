@@ -801,6 +801,12 @@ DmaHost::DmaHost(const std::vector<std::string>& options, uint32_t seed) : pcie(
     }
     count_threshold_[8] = 1;
     irq_enabled_[8] = true;
+  } else {
+    // a faulted channel's only event is its halt
+    for (int chan : fault_chans()) {
+      count_threshold_[chan] = 1;
+      irq_enabled_[chan] = true;
+    }
   }
 }
 
@@ -829,13 +835,15 @@ std::vector<RegWrite> DmaHost::start() {
   auto add = [&w](const std::vector<RegWrite>& more) { w.insert(w.end(), more.begin(), more.end()); };
 
   // MSI-X table: every entry unmasked but one, errors and gaps by count
-  if (msix) {
+  if (msix || checks_faults()) {
     for (int v = 0; v < kVectorCount; v++) {
-      bool masked = v == kMaskedVector;
+      bool masked = msix && v == kMaskedVector;
       pcie.mask_entry(v, masked);
       w.push_back({static_cast<uint16_t>(kRegMsixTable + 16 * v), Pcie::msix_addr(v)});
       w.push_back({static_cast<uint16_t>(kRegMsixTable + 16 * v + 8), (uint64_t(masked) << 32) | Pcie::msix_data(v)});
     }
+  }
+  if (msix) {
     w.push_back({kRegErrIrq, (uint64_t(1) << 32) | 1});
     mask_from_ = pcie.cycle() + 3000;
     mask_to_ = mask_from_ + 4000;
@@ -1074,6 +1082,12 @@ std::vector<std::string> DmaHost::final_check() const {
       }
     }
     for (const std::string& e : pcie.read_check()) out.push_back(e);
+    for (int chan : fault_chans()) {
+      if (!msix && pcie.msix_messages[chan] != 1) {
+        out.push_back(chan_name(chan) + " sent " + std::to_string(pcie.msix_messages[chan]) +
+                      " MSI-X messages for its one halt");
+      }
+    }
   }
 
   // MSI-X: the scripted checks ran, and every vector that met its threshold was sent
@@ -1292,7 +1306,8 @@ bool DmaHost::settled() const {
 // MSI-X
 
 uint32_t DmaHost::link_bits() const {
-  if (!msix) return 0;
+  if (!checks_faults() && !msix) return 0;
+  if (!msix) return 2;
   int64_t c = pcie.cycle();
   return 2u | (c >= mask_from_ && c < mask_to_ ? 1u : 0u);
 }
@@ -1319,6 +1334,13 @@ void DmaHost::msix_seen(int v) {
   std::string where = "MSI-X message " + std::to_string(k) + " of vector " + std::to_string(v);
   if (!irq_enabled_[v]) {
     errors.push_back(where + " with its channel's IRQ_EN clear");
+    return;
+  }
+  if (!msix) {
+    // the halt is counted when STATUS shows halted, after the drain
+    int open = pcie.open_reads(v, t);
+    if (open > 0) errors.push_back(where + ", the halt of " + chan_name(v) + ", with " + std::to_string(open) + " of its reads not retired");
+    halt_messages++;
     return;
   }
   if (v == 8) return;

@@ -111,7 +111,6 @@ class Pcie {
   void release(int chan);
   bool held(int chan) const { return held_since_[chan] >= 0; }
   int64_t error_at(int chan) const { return error_at_[chan]; }
-  void stop_issue(int chan, int64_t at) { stop_at_[chan] = at; }
   bool waiting_reissue() const;
   // reads of the channel that may still be live in the DUT at cycle at
   int open_reads(int chan, int64_t at) const;
@@ -122,7 +121,7 @@ class Pcie {
   uint64_t expect_dropped = 0;  // completions the DUT must drop and count
   uint64_t expect_timeouts = 0;
   uint64_t expect_poisoned = 0;
-  uint64_t fault_parts[9] = {};  // completions sent with each fault kind
+  uint64_t fault_parts[9] = {}; // completions sent with each fault kind
   uint64_t stale_parts = 0;     // late parts sent after their index was issued again
   uint64_t quarantine_parts = 0;  // late parts sent inside the quarantine
   bool msix_masked(int v) const { return entry_masked_[v]; }
@@ -315,10 +314,10 @@ class DmaHost {
   uint32_t bad_desc_len = 0;
   bool msix = false;
   std::vector<std::string> log; // STATUS and counter reads for the run's log
-  std::vector<BarOp> take_ops();     // each pass of the host's event loop
-  std::vector<BarOp> final_ops();    // once the run is idle
+  std::vector<BarOp> take_ops();  // each pass of the host's event loop
+  std::vector<BarOp> final_ops(); // once the run is idle
   bool settled() const;
-  bool quiet() const;             // no completion to send, or the run gave up waiting
+  bool quiet() const;           // no completion to send, or the run gave up waiting
   uint32_t link_bits() const;   // msix_enable and msix_mask
   bool checks_faults() const { return !pcie.faults.empty() || bad_desc_chan >= 0; }
   std::vector<int> fault_chans() const;
@@ -330,6 +329,7 @@ class DmaHost {
   int msix_by_time = 0;
   int msix_after_unmask = 0;    // pending under the entry mask, sent on unmask
   int msix_after_function_unmask = 0;
+  int halt_messages = 0;        // MSI-X messages of a faulted channel's halt
 
   struct Capture {
     uint64_t words[4];
@@ -346,7 +346,6 @@ class DmaHost {
   void head_seen(int chan, int head);
   void msix_seen(int v);
   void msix_tick();
-  uint32_t post_irq(int chan, uint32_t n) const;
 
   // faults
   std::vector<int> abort_pending_;

@@ -1526,10 +1526,11 @@ void Harness::finish() {
     auto n = [](uint64_t v) { return static_cast<unsigned long long>(v); };
     printf("RESULT %s host faults ur=%llu ca=%llu byte_count=%llu lower_addr=%llu poisoned=%llu "
            "late_in_quarantine=%llu late_after_reissue=%llu timeouts=%llu cpl_dropped=%llu poisoned_counted=%llu "
-           "halted_after_drain=%d\n",
+           "halted_after_drain=%d halt_messages=%d\n",
            case_.name.c_str(), n(pcie.fault_parts[0]), n(pcie.fault_parts[1]), n(pcie.fault_parts[2]),
            n(pcie.fault_parts[3]), n(pcie.fault_parts[4]), n(pcie.quarantine_parts), n(pcie.stale_parts),
-           n(pcie.expect_timeouts), n(pcie.expect_dropped), n(pcie.expect_poisoned), dma_->halted_after_drain);
+           n(pcie.expect_timeouts), n(pcie.expect_dropped), n(pcie.expect_poisoned), dma_->halted_after_drain,
+           dma_->halt_messages);
   }
   if (dma_ && dma_->msix) {
     const Pcie& pcie = dma_->pcie;
