@@ -344,6 +344,7 @@ void print_cover(const CoverInput& in) {
     add("uc5.malformed_byte_count", static_cast<int64_t>(dma.pcie.fault_parts[static_cast<int>(Fault::kByteCount)]));
     add("uc5.malformed_lower_addr", static_cast<int64_t>(dma.pcie.fault_parts[static_cast<int>(Fault::kLowerAddr)]));
     add("uc5.dma_halt_after_drain", dma.halted_after_drain);
+    add("uc5.msix_halt", dma.halt_messages);
 
     // halted channels as their STATUS read back: state 3 and the cause in bits 11:8
     static const char* const kCause[8] = {nullptr,          "uc5.dma_abort", "uc5.dma_timeout", "uc5.dma_poisoned",
