@@ -331,6 +331,36 @@ completions and lets reads time out. A channel halted by a completion error
 must not disturb any other channel, and each direction must sustain 85 % of
 8 GB/s at 1 us read latency.
 
+The fault cases (uc5_fault_*) run the traffic of uc1_directed with every
+channel busy and spoil one data read of H2C1 and one of H2C2 each. The host
+model holds the channel's other reads back once the fault has acted, until
+STATUS reads as draining, so the drain is seen with tags in flight. Every
+test checks that:
+
+- the channel reads as halted with its cause only when none of its reads
+  can still be live (each was answered whole, ended by its fault, or is old
+  enough to have timed out), with no tags in flight, and issues no read
+  after the fault;
+- the port of the channel never presents a byte of the spoiled read or
+  descriptor or beyond it, and every other channel's port data and host
+  buffers are byte-exact;
+- every read was completed or timed out, no part was sent twice, and TAGS
+  shows no live tag at the end;
+- CPL_DROPPED, TIMEOUTS and POISONED equal the host model's counts;
+- the channel's MSI-X vector, with a count threshold of 1 and no other
+  event, is sent exactly once, when none of its reads can still be live;
+- the first orders equal the model's figures for the same traffic without
+  host faults (``fault_free`` of the case).
+
+uc5_msix programs the MSI-X table over BAR0 and checks every message's
+address and data against it. Each message must follow on RQ the head
+write-backs of at least its count threshold of events since the earlier
+messages of its vector. For a time threshold it must follow an event by at
+least the threshold less one tick (TICK is 100 host cycles in this case),
+and every such event must be followed by a message. A vector
+masked in its entry must show in the PBA and be sent on unmask, and no
+message may leave under the function mask of the link.
+
 .. list-table::
    :header-rows: 1
    :widths: 28 40 18 14
@@ -369,12 +399,22 @@ must not disturb any other channel, and each direction must sustain 85 % of
      - channel STATUS
    * - ``uc5.dma_poisoned``
      - a channel halts with cause poisoned
-     - uc5_dma
+     - uc5_dma, uc5_fault_poison
      - channel STATUS
    * - ``uc5.late_completion``
      - a completion part arrives after its read timed out
-     - none yet
+     - uc5_fault_late
      - host model
+   * - ``uc5.late_in_quarantine``
+     - a late part arrives inside the quarantine of its tag index and is
+       dropped
+     - uc5_fault_late
+     - host model, counter
+   * - ``uc5.late_after_reissue``
+     - a late part arrives after its tag index was issued again and is
+       dropped
+     - uc5_fault_late
+     - host model, counter
    * - ``uc5.host_reset_with_dma``
      - a host reset while the channels run
      - uc5_host_reset, uc5_host_reset2
@@ -386,31 +426,61 @@ must not disturb any other channel, and each direction must sustain 85 % of
      - host model
    * - ``uc5.dma_ur``
      - a channel halts with cause UR
-     - none yet
+     - uc5_fault_ur
      - channel STATUS
    * - ``uc5.dma_ca``
      - a channel halts with cause CA
-     - none yet
+     - uc5_fault_ur
      - channel STATUS
    * - ``uc5.dma_malformed``
      - a channel halts with cause malformed completion
-     - none yet
+     - uc5_fault_malformed
+     - channel STATUS
+   * - ``uc5.malformed_byte_count``
+     - a completion's byte count does not fit its read
+     - uc5_fault_malformed
+     - host model
+   * - ``uc5.malformed_lower_addr``
+     - a completion's lower address does not fit its read
+     - uc5_fault_malformed
+     - host model
+   * - ``uc5.dma_halt_after_drain``
+     - a channel in error or abort reads as draining with tags in flight,
+       then as halted
+     - uc5_fault_ur, uc5_fault_abort
      - channel STATUS
    * - ``uc5.dma_abort``
      - a channel halts with cause abort
-     - none yet
+     - uc5_fault_abort
      - channel STATUS
    * - ``uc5.dma_descriptor_error``
      - a channel halts with cause descriptor error
-     - none yet
+     - uc5_fault_abort
      - channel STATUS
    * - ``uc5.msix_message``
      - an MSI-X message is written
-     - none yet
+     - uc5_msix
      - host model
    * - ``uc5.msix_coalesced``
      - one MSI-X message covers more than one counted event
-     - none yet
+     - uc5_msix
+     - host model
+   * - ``uc5.msix_time_threshold``
+     - a vector is sent by its time threshold
+     - uc5_msix
+     - host model
+   * - ``uc5.msix_entry_unmask``
+     - a vector pending under its entry mask shows in the PBA and is sent
+       when the entry is unmasked
+     - uc5_msix
+     - host model, PBA
+   * - ``uc5.msix_function_unmask``
+     - a vector held by the function mask is sent when the mask clears
+     - uc5_msix
+     - host model
+   * - ``uc5.msix_halt``
+     - a channel's halt is signalled by its MSI-X vector
+     - uc5_fault_ur
      - host model
 
 Use case 6, timestamps
@@ -570,34 +640,6 @@ cover check reports them as excluded instead of failing.
    * - ``err.no_context``
      - The latency budget rules out dropped windows, so a record marks a
        design fault, as for ``err.late_hit``.
-   * - ``uc5.dma_ur``
-     - The host model of the harness answers no read with UR. The unit
-       testbench of the DMA unit drives UR completions.
-   * - ``uc5.dma_ca``
-     - The host model answers no read with CA. The unit testbench of the
-       DMA unit drives CA completions.
-   * - ``uc5.dma_malformed``
-     - The host model sends no malformed completion. The unit testbench
-       of the DMA unit drives them.
-   * - ``uc5.dma_abort``
-     - No top-level case writes ABORT. The unit testbench of the DMA unit
-       aborts channels.
-   * - ``uc5.dma_descriptor_error``
-     - No top-level case posts a bad descriptor. The unit testbenches of
-       the DMA unit and of its channels post descriptors of length 0 and
-       above 2^24.
-   * - ``uc5.msix_message``
-     - The top-level cases set IRQ_EN on no channel and leave ERR_IRQ
-       disabled, so no vector is sent. The unit testbench of the DMA unit
-       sends every vector.
-   * - ``uc5.msix_coalesced``
-     - As for ``uc5.msix_message``, and the harness has no count of the
-       events behind each message. The unit testbench of the DMA unit
-       checks messages against the count thresholds.
-   * - ``uc5.late_completion``
-     - The host model of the harness never sends the parts it holds back
-       from a read that is to time out. The unit testbench of the DMA
-       unit delivers late completions inside and after the quarantine.
    * - ``uc5.throughput_window``
      - Only uc5_throughput runs every channel at once, and it fails its
        throughput target (a known issue), so its log is not counted.
