@@ -119,7 +119,14 @@ counts the two apart.
 | use case 4, map reload and settings commits during traffic (filter entry off, caps of 2 per story and 40 per second, new order ID base) | passes: 44 stated targets met; the client order ID restarts at the first commit only; 24 first orders all exact, 6 CAP_STORY, 8 CAP_SECOND | every story under one map and one set of settings | `make test` (top-uc4_map) || use case 5, tables over H2C0, events over C2H0, captures over C2H1, H2C1 timing out, H2C2 poisoned, H2C3 whole, completions split, reordered and delayed | passes: 324 reads, 1,081 completions, 4 reads dropped to time out, channels halted with causes 2 and 3, the others uncorrupted | every tag retired once, no completion in another channel's buffer | `make test` (top-uc5_dma) |
 | use case 5, host reset in mid-traffic from two random initial states | passes | first access after the reset served | `make test` (top-uc5_host_reset, top-uc5_host_reset2) |
 | use cases 4 and 5, the loads and commits of uc4_image and uc4_template over H2C0 with completions reordered, split and delayed | both pass: 120 and 46 stated targets met, commit windows 1,037 to 2,010 and 1,479 to 1,779 line cycles | as over BAR0 | `make test` (top-uc5_image, top-uc5_template) |
-| use case 5, captures of truncated headlines and bad FCS verdicts over C2H1 | passes | capture records carry the truncated and FCS bad bits | `make test` (top-uc5_capture) || DMA throughput at the transaction interface, 1 us read latency, 512-byte reads, MPS 256, completions split at 256 bytes, both directions at once | H2C 8.00 GB/s, C2H 7.46 GB/s | 6.80 GB/s each | `make test` (unit_wt_dma_perf) |
+| use case 5, captures of truncated headlines and bad FCS verdicts over C2H1 | passes | capture records carry the truncated and FCS bad bits | `make test` (top-uc5_capture) |
+| use case 5, UR on a read of H2C1 and CA on one of H2C2, on the traffic of uc1_directed with every DMA path running | passes: halted with causes 4 and 5, each read as draining with tags in flight first and halted only once none of its reads could be live; POISONED 2, CPL_DROPPED 0, TIMEOUTS 0 as the host model counts; one halt message per channel; every other channel byte-exact; 31 exact and 2 flagged first orders, the model's figures for the same traffic without faults | halted only after the channel's own tags drained, every tag retired once, no completion in another channel's buffer | `make test` (top-uc5_fault_ur) |
+| use case 5, a completion with a wrong byte count on H2C1 and one with a wrong lower address on H2C2, the rest of each read still sent | passes: both halted with cause 6 after draining; the 5 parts sent after the faults dropped and counted in CPL_DROPPED; 31 exact and 2 flagged first orders | as above | `make test` (top-uc5_fault_malformed) |
+| use case 5, a poisoned part on H2C1 and a read of H2C2 timing out | passes: halted with causes 3 and 2; POISONED 1, TIMEOUTS 1; 31 exact and 2 flagged first orders | as above | `make test` (top-uc5_fault_poison) |
+| use case 5, late completions: H2C1's missing parts 10 us after the timeout, H2C2's once the tag index was issued again | passes: both halted with cause 2; 2 parts inside the quarantine and 3 after the reissue, all dropped and counted in CPL_DROPPED, TIMEOUTS 2; no late byte on any port; 31 exact and 2 flagged first orders | late completions dropped and counted | `make test` (top-uc5_fault_late) |
+| use case 5, CONTROL.ABORT on H2C1 while its reads are held, and a descriptor of length 0 on H2C2 | passes: H2C1 read as draining until the held reads completed, then halted with cause 1; H2C2 halted with cause 7; no byte of the held reads or of the bad descriptor on either port; 31 exact and 2 flagged first orders | as above | `make test` (top-uc5_fault_abort) |
+| use case 5, MSI-X with count thresholds of 1 to 4, a 20-tick time threshold at TICK 100, an entry mask and the function mask | passes: 71 messages (0, 1, 5, 4, 15, 31, 3, 9 and 3 on vectors 0 to 8), each on RQ after the head write-backs of its count threshold of events; 24 of thresholds above 1; 4 by the time threshold, none early or late; the masked vector pending in the PBA and sent on unmask; C2H3 held by the function mask and sent when it cleared; PBA clear at the end | every message after the writes it signals, none while masked | `make test` (top-uc5_msix) |
+| DMA throughput at the transaction interface, 1 us read latency, 512-byte reads, MPS 256, completions split at 256 bytes, both directions at once | H2C 8.00 GB/s, C2H 7.46 GB/s | 6.80 GB/s each | `make test` (unit_wt_dma_perf) |
 | DMA throughput at the top level, every channel of each direction at once | H2C 7.33 GB/s, C2H 4.90 GB/s (see known issues) | 6.80 GB/s each | `make test` (top-uc5_throughput) |
 | use case 6, random traffic across a forward ToD step of 1.5 s, per-second cap | passes: 299 first orders, 256 exact and 43 flagged by collisions | stamps exact to the line cycle | `make test` (top-uc6_stamps) |
 | use case 6, stamps across a second boundary and a ToD step | passes: 162 first orders all exact, 181 event records with every stamp exact | stamps exact to the line cycle | `make test` (top-uc6_exact) |
@@ -133,7 +140,7 @@ counts the two apart.
 | line and branch coverage of the RTL over the unit, scan-core and top-level tests (45 runs; the failing uc5_throughput gives no data) | 99.1 % of lines (5,207 of 5,253), 97.7 % of branches (1,728 of 1,768); every unit at least 96.8 % and 90.9 %; assertion code and 4 excluded constant functions left out | 90 % | `make coverage` |
 | formal proofs at small sizes | crossing FIFO order and gray pointers, one-shot rule exclusivity, the dispatcher's event queue keeping every no-context record (any context pick, headlines of a lane at least 9 idle cycles apart): unbounded; release timing: 9 cycles; sequence wins on the split arbiter: 8 cycles, good FCS only; all pass, 5 min 58 s one file after another | proved | `make formal` |
 | formal properties bound into the unit testbenches under the simulator | tb_wt_csr, tb_wt_rule, tb_wt_dispeq and tb_wt_arb pass | every bound property holds | `make formal-sim` |
-| test plan cover points | 85 points: 74 hit by passing top-level tests, 11 listed as not reached with reasons, none missed | every point hit or excluded with a reason | `make top-cover` |
+| test plan cover points | 94 points: 91 hit by passing top-level tests, 3 listed as not reached with reasons, none missed | every point hit or excluded with a reason | `make top-cover` |
 | Murphi model of the DMA tags | 7,458,992 states, no error, liveness holds | no error | `make model` |
 | Murphi model of the completion pipeline | 4,428,141 states, no error | no error | `make model` |
 
@@ -170,11 +177,16 @@ stands.
 - The release-timing and sequence-win proofs are bounded (9 and 8 cycles), and the sequence proof
   drives no bad FCS, revert or close. An unbounded engine on the sequence proof had not finished
   after 8 minutes.
-- Eleven cover points of the test plan are reached by no top-level test and are excluded from the
+- Three cover points of the test plan are reached by no top-level test and are excluded from the
   check with their reasons in `doc/test_plan.rst`: LATE_HIT and NO_CONTEXT (ruled out by the latency
-  budget), UR, CA and malformed completions, ABORT, descriptor errors, MSI-X messages and coalescing
-  and late completions (the harness's host model produces none of them, and the DMA unit
-  testbenches drive each), and the throughput window (only the failing uc5_throughput reaches it).
+  budget) and the throughput window (only the failing uc5_throughput reaches it).
+- The top-level MSI-X checks cannot see the DUT's event counts. A message must follow at least its
+  count threshold of events per message so far, but a message that covers more events than the
+  threshold is accepted. A message is accepted while the function mask has been high for fewer than
+  four host cycles, because the specification gives no bound for a message granted before the mask
+  rose. Vector 8 is only checked to be sent at least once and no more often than the error and gap
+  records plus EVENTS_DROPPED, because the specification does not say whether dropped records and
+  the power-up LINE_RESET record count.
 - Some branches stay uncovered in the order unit, the DMA channels, the capture, the release unit,
   the rule unit and the sequence window; `dv/coverage/README.rst` lists them by file and line.
 - Planted faults that survive their test (`MUTANT_KNOWN` and `MUTANT_EQUIVALENT` of the Makefile):
