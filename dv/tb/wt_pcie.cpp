@@ -479,7 +479,9 @@ void Pcie::apply_fault(int id, const FaultPlan& f) {
   r.fault = static_cast<int>(f.kind);
   int victim = roll(r.parts);
   uint64_t offset = stream_offset(r.chan, r.addr);
-  if (spoiled_[r.chan] < 0 || static_cast<int64_t>(offset) < spoiled_[r.chan]) spoiled_[r.chan] = static_cast<int64_t>(offset);
+  if (spoiled_[r.chan] < 0 || static_cast<int64_t>(offset) < spoiled_[r.chan]) {
+    spoiled_[r.chan] = static_cast<int64_t>(offset);
+  }
   bool timeout = f.kind == Fault::kTimeout || f.kind == Fault::kLate || f.kind == Fault::kStale;
   bool ends = f.kind == Fault::kUr || f.kind == Fault::kCa;
   for (auto it = parts_.begin(); it != parts_.end();) {
@@ -629,7 +631,9 @@ void Pcie::on_write() {
         fail("MSI-X write of vector " + std::to_string(v));
       }
       // the mask pin may meet a message already granted, so only a mask held for four cycles counts
-      if ((mask_history_ & 0xf) == 0xf) fail("MSI-X write of vector " + std::to_string(v) + " under the function mask");
+      if ((mask_history_ & 0xf) == 0xf) {
+        fail("MSI-X write of vector " + std::to_string(v) + " under the function mask");
+      }
       if (entry_masked_[v]) fail("MSI-X write of vector " + std::to_string(v) + " while its entry is masked");
       msix_messages[v]++;
       if (on_msix) on_msix(v);
@@ -830,8 +834,8 @@ std::vector<RegWrite> DmaHost::start_chan(int chan, bool wb) {
 // Channels after power-up or a host reset; the completion timeout is 5,000 host cycles, 20 us at
 // the reset TICK.
 std::vector<RegWrite> DmaHost::start() {
-  std::vector<RegWrite> w = {{kRegTick, static_cast<uint64_t>(pcie.settings.tick)},
-                             {kRegTimeout, static_cast<uint64_t>(pcie.settings.timeout_cycles / pcie.settings.tick)}};
+  uint64_t timeout = static_cast<uint64_t>(pcie.settings.timeout_cycles / pcie.settings.tick);
+  std::vector<RegWrite> w = {{kRegTick, static_cast<uint64_t>(pcie.settings.tick)}, {kRegTimeout, timeout}};
   auto add = [&w](const std::vector<RegWrite>& more) { w.insert(w.end(), more.begin(), more.end()); };
 
   // MSI-X table: every entry unmasked but one, errors and gaps by count
@@ -840,7 +844,8 @@ std::vector<RegWrite> DmaHost::start() {
       bool masked = msix && v == kMaskedVector;
       pcie.mask_entry(v, masked);
       w.push_back({static_cast<uint16_t>(kRegMsixTable + 16 * v), Pcie::msix_addr(v)});
-      w.push_back({static_cast<uint16_t>(kRegMsixTable + 16 * v + 8), (uint64_t(masked) << 32) | Pcie::msix_data(v)});
+      uint64_t data = (uint64_t(masked) << 32) | Pcie::msix_data(v);
+      w.push_back({static_cast<uint16_t>(kRegMsixTable + 16 * v + 8), data});
     }
   }
   if (msix) {
@@ -1112,7 +1117,9 @@ std::vector<int> DmaHost::fault_chans() const {
   for (const FaultPlan& f : pcie.faults) {
     if (std::find(out.begin(), out.end(), f.chan) == out.end()) out.push_back(f.chan);
   }
-  if (bad_desc_chan >= 0 && std::find(out.begin(), out.end(), bad_desc_chan) == out.end()) out.push_back(bad_desc_chan);
+  if (bad_desc_chan >= 0 && std::find(out.begin(), out.end(), bad_desc_chan) == out.end()) {
+    out.push_back(bad_desc_chan);
+  }
   return out;
 }
 
@@ -1159,7 +1166,8 @@ void DmaHost::status_seen(int chan, uint64_t value) {
   int open = pcie.open_reads(chan, t);
   if (open > 0) errors.push_back(where + ": halted with " + std::to_string(open) + " of its reads not retired");
   if (tags != 0 || cause != expected_cause(chan)) {
-    errors.push_back(where + ": expected halted with cause " + std::to_string(expected_cause(chan)) + " and no tags");
+    errors.push_back(where + ": expected halted with cause " + std::to_string(expected_cause(chan)) +
+                     " and no tags");
   }
 }
 
@@ -1204,7 +1212,8 @@ std::vector<BarOp> DmaHost::take_ops() {
     pba.addr = kRegPba;
     pba.done = [this](uint64_t bits) {
       if (!((bits >> v) & 1) || pcie.msix_messages[v] != 0) {
-        errors.push_back("MSI-X vector " + std::to_string(v) + " not pending under its entry mask: PBA " + hex(bits));
+        errors.push_back("MSI-X vector " + std::to_string(v) + " not pending under its entry mask: PBA " +
+                         hex(bits));
       }
     };
     ops.push_back(pba);
@@ -1236,7 +1245,9 @@ std::vector<BarOp> DmaHost::take_ops() {
     after.kind = BarOp::kRead;
     after.addr = kRegPba;
     after.done = [this](uint64_t bits) {
-      if ((bits >> v) & 1) errors.push_back("MSI-X vector " + std::to_string(v) + " still pending after its message");
+      if ((bits >> v) & 1) {
+        errors.push_back("MSI-X vector " + std::to_string(v) + " still pending after its message");
+      }
       pba_state_ = 2;
     };
     ops.push_back(after);
@@ -1321,7 +1332,8 @@ void DmaHost::head_seen(int chan, int head) {
     counted_[chan]++;
   }
   if (counted_[chan] % ring != static_cast<uint64_t>(head)) {
-    errors.push_back(chan_name(chan) + " head write-back of " + std::to_string(head) + " beyond the posted descriptors");
+    errors.push_back(chan_name(chan) + " head write-back of " + std::to_string(head) +
+                     " beyond the posted descriptors");
   }
 }
 
@@ -1339,7 +1351,10 @@ void DmaHost::msix_seen(int v) {
   if (!msix) {
     // the halt is counted when STATUS shows halted, after the drain
     int open = pcie.open_reads(v, t);
-    if (open > 0) errors.push_back(where + ", the halt of " + chan_name(v) + ", with " + std::to_string(open) + " of its reads not retired");
+    if (open > 0) {
+      errors.push_back(where + ", the halt of " + chan_name(v) + ", with " + std::to_string(open) +
+                       " of its reads not retired");
+    }
     halt_messages++;
     return;
   }
@@ -1383,7 +1398,10 @@ void DmaHost::msix_tick() {
       if (c < deadline) break;
       bool sent = false;
       for (int64_t m : message_at_[v]) sent = sent || m >= e - 50;
-      if (!sent) errors.push_back("MSI-X vector " + std::to_string(v) + " not sent by its time threshold after the event at " + std::to_string(e));
+      if (!sent) {
+        errors.push_back("MSI-X vector " + std::to_string(v) + " not sent by its time threshold after the event at " +
+                         std::to_string(e));
+      }
       time_checked_[v]++;
     }
   }
