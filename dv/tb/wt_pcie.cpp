@@ -1074,11 +1074,7 @@ std::vector<std::string> DmaHost::final_check() const {
   if (checks_faults()) {
     for (int chan : fault_chans()) {
       if (!halted_seen_[chan]) out.push_back(chan_name(chan) + " never read as halted");
-      int64_t limit = pcie.spoiled_offset(chan);
-      if (chan == bad_desc_chan && bad_desc_index <= static_cast<int>(pcie.posted(chan).size())) {
-        int64_t at = static_cast<int64_t>(pcie.posted(chan)[bad_desc_index - 1].offset);
-        limit = limit < 0 ? at : std::min(limit, at);
-      }
+      int64_t limit = spoiled_from(chan);
       if (limit < 0) {
         out.push_back(chan_name(chan) + ": the planned fault was never applied, the channel made too few reads");
       } else if (pcie.port_bytes[chan] > static_cast<uint64_t>(limit)) {
@@ -1111,6 +1107,16 @@ std::vector<std::string> DmaHost::final_check() const {
 }
 
 // FAULTS
+
+// First byte of the channel's stream that a fault spoils: its faulted read or its bad descriptor
+int64_t DmaHost::spoiled_from(int chan) const {
+  int64_t limit = pcie.spoiled_offset(chan);
+  if (chan == bad_desc_chan && bad_desc_index <= static_cast<int>(pcie.posted(chan).size())) {
+    int64_t at = static_cast<int64_t>(pcie.posted(chan)[bad_desc_index - 1].offset);
+    limit = limit < 0 ? at : std::min(limit, at);
+  }
+  return limit;
+}
 
 std::vector<int> DmaHost::fault_chans() const {
   std::vector<int> out;
@@ -1267,7 +1273,8 @@ std::vector<BarOp> DmaHost::final_ops() {
   if (checks_faults()) {
     for (int chan : fault_chans()) {
       read(chan_reg(chan, 0x28), [this, chan](uint64_t value) {
-        log.push_back(chan_name(chan) + " STATUS " + hex(value));
+        log.push_back(chan_name(chan) + " STATUS " + hex(value) + ", " + std::to_string(pcie.port_bytes[chan]) +
+                      " bytes on the port of a stream spoiled from byte " + std::to_string(spoiled_from(chan)));
         int cause = static_cast<int>((value >> 8) & 0xf);
         if ((value & 3) != 3 || cause != expected_cause(chan)) {
           errors.push_back(chan_name(chan) + " STATUS at the end " + hex(value) + ", expected halted with cause " +

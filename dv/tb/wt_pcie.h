@@ -322,6 +322,7 @@ class DmaHost {
   bool checks_faults() const { return !pcie.faults.empty() || bad_desc_chan >= 0; }
   std::vector<int> fault_chans() const;
   int expected_cause(int chan) const;
+  int64_t spoiled_from(int chan) const;
 
   // cover counts
   int halted_after_drain = 0;   // STATUS read as draining with tags, then halted
