@@ -173,7 +173,7 @@ void Pcie::sample(const uint32_t* rq, bool rq_ready, const uint32_t* rc, bool rc
   cycle_++;
   requester_id_ = static_cast<uint16_t>(get(link, 9, 16));
   msix_open_ = get(link, 1, 1) && !get(link, 0, 1);
-  mask_history_ = (mask_history_ << 1) | (msix_open_ ? 0u : 1u);
+  if (msix_open_) masked_messages_ = 0;
   now_ph_ = now_pd_ = now_nph_ = 0;
 
   // faults that take effect at a time: timeouts, and parts held too long
@@ -630,9 +630,9 @@ void Pcie::on_write() {
       if (dwords_ != 1 || payload_[0] != msix_data(v) || first_be_ != 0xf) {
         fail("MSI-X write of vector " + std::to_string(v));
       }
-      // the mask pin may meet a message already granted, so only a mask held for four cycles counts
-      if ((mask_history_ & 0xf) == 0xf) {
-        fail("MSI-X write of vector " + std::to_string(v) + " under the function mask");
+      // a message committed before the mask rose may still follow, but only one
+      if (!msix_open_ && ++masked_messages_ > 1) {
+        fail("MSI-X write of vector " + std::to_string(v) + " under the function mask, after another one");
       }
       if (entry_masked_[v]) fail("MSI-X write of vector " + std::to_string(v) + " while its entry is masked");
       msix_messages[v]++;

@@ -207,7 +207,7 @@ class Pcie {
   int64_t spoiled_[kChans] = {-1, -1, -1, -1, -1, -1, -1, -1};
   std::vector<std::pair<int64_t, int>> timeout_effects_;  // cycle, channel into error or -1 - channel held
   bool entry_masked_[kVectors] = {true, true, true, true, true, true, true, true, true};
-  uint32_t mask_history_ = 0;   // function mask of the last cycles, newest in bit 0
+  int masked_messages_ = 0;     // messages since msix_enable fell or msix_mask rose
 
   // requests
   bool in_tlp_ = false;

@@ -1539,7 +1539,7 @@ void Harness::finish() {
     printf("RESULT %s msix messages=%s coalesced=%d by_time=%d after_unmask=%d after_function_unmask=%d\n",
            case_.name.c_str(), counts.c_str(), dma_->msix_coalesced, dma_->msix_by_time, dma_->msix_after_unmask,
            dma_->msix_after_function_unmask);
-    // vector 8 counts records of these kinds, also those dropped before the host read them
+    // vector 8 counts the records of these kinds that enter the event FIFO, so those read here
     uint64_t records = 0;
     for (const ReadEvent& r : events_.read) {
       int kind = static_cast<int>(r.words[0] >> 59);
@@ -1547,7 +1547,9 @@ void Harness::finish() {
                  kind == wtm::kEvLateHit || kind == wtm::kEvNoContext || kind == wtm::kEvLineReset;
     }
     uint64_t sent = pcie.msix_messages[8];
-    if ((records > 0 && sent == 0) || sent > records + counters_[wtm::kCntEventsDropped]) {
+    printf("RESULT %s msix vector 8: %llu messages for %llu error and gap records\n", case_.name.c_str(),
+           static_cast<unsigned long long>(sent), static_cast<unsigned long long>(records));
+    if ((records > 0 && sent == 0) || sent > records) {
       report_.fail("MSI-X vector 8 sent " + std::to_string(sent) + " times for " + std::to_string(records) +
                    " error and gap records");
     }
