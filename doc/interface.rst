@@ -2785,7 +2785,10 @@ The controller's MSI-X capability must point the table at BAR0 offset
 A channel counts an event for each done descriptor with IRQ set and for
 entering halted. Vector 8 counts event records of kinds ``GAP``,
 ``REVERT``, ``TRUNC``, ``QUEUE_FULL``, ``LATE_HIT``, ``NO_CONTEXT`` and
-``LINE_RESET``. A vector with its channel's IRQ_EN set (ERR_IRQ bit 32 for
+``LINE_RESET``, one host cycle after the record is written into the
+host-domain event FIFO. A record dropped at a full event FIFO (counted in
+``EVENTS_DROPPED``) is not counted, and records written before ERR_IRQ is
+set, the power-up ``LINE_RESET`` record among them, are. A vector with its channel's IRQ_EN set (ERR_IRQ bit 32 for
 vector 8) becomes pending when its count reaches the count threshold, or
 when the oldest counted event is older than the time threshold. A pending
 vector is sent as a one-dword memory write of the message data to the
@@ -2806,6 +2809,13 @@ and the time threshold is met when the age reaches it, so a message can come
 up to one microsecond early. A pending vector stays pending until it is
 sent, and an event in the cycle of the send is counted for the next
 message. Vectors that are ready together are sent lowest first.
+
+A message is committed in the host cycle in which its vector is picked
+while ``msix_enable`` is set, ``msix_mask`` is clear and the entry is not
+masked, as sampled at that clock edge. A committed message is presented on
+RQ whatever the masks do afterwards, and the MSI-X unit holds one message
+at a time, so after a mask is set at most one message sop appears on RQ,
+under any RQ backpressure, and none after it until the mask is clear again.
 
 DMA tag protocol
 ----------------
