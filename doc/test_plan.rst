@@ -358,8 +358,10 @@ write-backs of at least its count threshold of events since the earlier
 messages of its vector. For a time threshold it must follow an event by at
 least the threshold less one tick (TICK is 100 host cycles in this case),
 and every such event must be followed by a message. A vector
-masked in its entry must show in the PBA and be sent on unmask, and no
-message may leave under the function mask of the link.
+masked in its entry must show in the PBA and be sent on unmask. After the
+function mask of the link rises, at most one message, committed before it,
+may still leave until the mask clears. Vector 8 is sent at least once and no
+more often than the error and gap records read.
 
 .. list-table::
    :header-rows: 1

@@ -125,7 +125,7 @@ counts the two apart.
 | use case 5, a poisoned part on H2C1 and a read of H2C2 timing out | passes: halted with causes 3 and 2; POISONED 1, TIMEOUTS 1; 31 exact and 2 flagged first orders | as above | `make test` (top-uc5_fault_poison) |
 | use case 5, late completions: H2C1's missing parts 10 us after the timeout, H2C2's once the tag index was issued again | passes: both halted with cause 2; 2 parts inside the quarantine and 3 after the reissue, all dropped and counted in CPL_DROPPED, TIMEOUTS 2; no late byte on any port; 31 exact and 2 flagged first orders | late completions dropped and counted | `make test` (top-uc5_fault_late) |
 | use case 5, CONTROL.ABORT on H2C1 while its reads are held, and a descriptor of length 0 on H2C2 | passes: H2C1 read as draining until the held reads completed, then halted with cause 1; H2C2 halted with cause 7; no byte of the held reads or of the bad descriptor on either port; 31 exact and 2 flagged first orders | as above | `make test` (top-uc5_fault_abort) |
-| use case 5, MSI-X with count thresholds of 1 to 4, a 20-tick time threshold at TICK 100, an entry mask and the function mask | passes: 71 messages (0, 1, 5, 4, 15, 31, 3, 9 and 3 on vectors 0 to 8), each on RQ after the head write-backs of its count threshold of events; 24 of thresholds above 1; 4 by the time threshold, none early or late; the masked vector pending in the PBA and sent on unmask; C2H3 held by the function mask and sent when it cleared; PBA clear at the end | every message after the writes it signals, none while masked | `make test` (top-uc5_msix) |
+| use case 5, MSI-X with count thresholds of 1 to 4, a 20-tick time threshold at TICK 100, an entry mask and the function mask | passes: 71 messages (0, 1, 5, 4, 15, 31, 3, 9 and 3 on vectors 0 to 8), each on RQ after the head write-backs of its count threshold of events; 24 of thresholds above 1; 4 by the time threshold, none early or late; the masked vector pending in the PBA and sent on unmask; C2H3 held by the function mask and sent when it cleared, at most one message after the mask rose; 3 messages on vector 8 for 5 error and gap records; PBA clear at the end | every message after the writes it signals, none while masked | `make test` (top-uc5_msix) |
 | DMA throughput at the transaction interface, 1 us read latency, 512-byte reads, MPS 256, completions split at 256 bytes, both directions at once | H2C 8.00 GB/s, C2H 7.46 GB/s | 6.80 GB/s each | `make test` (unit_wt_dma_perf) |
 | DMA throughput at the top level, every channel of each direction at once | H2C 7.33 GB/s, C2H 4.90 GB/s (see known issues) | 6.80 GB/s each | `make test` (top-uc5_throughput) |
 | use case 6, random traffic across a forward ToD step of 1.5 s, per-second cap | passes: 299 first orders, 256 exact and 43 flagged by collisions | stamps exact to the line cycle | `make test` (top-uc6_stamps) |
@@ -182,11 +182,9 @@ stands.
   budget) and the throughput window (only the failing uc5_throughput reaches it).
 - The top-level MSI-X checks cannot see the DUT's event counts. A message must follow at least its
   count threshold of events per message so far, but a message that covers more events than the
-  threshold is accepted. A message is accepted while the function mask has been high for fewer than
-  four host cycles, because the specification gives no bound for a message granted before the mask
-  rose. Vector 8 is only checked to be sent at least once and no more often than the error and gap
-  records plus EVENTS_DROPPED, because the specification does not say whether dropped records and
-  the power-up LINE_RESET record count.
+  threshold is accepted. Vector 8 is checked only to be sent at least once and no more often than
+  the error and gap records read, because the harness sees a record only when C2H0 writes it, after
+  the event FIFO has counted it.
 - Some branches stay uncovered in the order unit, the DMA channels, the capture, the release unit,
   the rule unit and the sequence window; `dv/coverage/README.rst` lists them by file and line.
 - Planted faults that survive their test (`MUTANT_KNOWN` and `MUTANT_EQUIVALENT` of the Makefile):
