@@ -340,7 +340,8 @@ test checks that:
 - the channel reads as halted with its cause only when none of its reads
   can still be live (each was answered whole, ended by its fault, or is old
   enough to have timed out), with no tags in flight, and issues no read
-  after the fault;
+  later than 20 host cycles after the completion, timeout or ABORT write
+  that stopped it;
 - the port of the channel never presents a byte of the spoiled read or
   descriptor or beyond it, and every other channel's port data and host
   buffers are byte-exact;
