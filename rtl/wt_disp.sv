@@ -164,87 +164,125 @@ module wt_disp
 
   // CONTEXT PICK
   // Lane A takes the lowest eligible context and lane B the highest, so they differ whenever
-  // two windows fit.
-  logic [CONTEXTS-1:0] context_busy;
-  logic [BUFFERS-1:0] buffer_busy;
-  logic [CFG.engines-1:0] engine_open;
-  logic [CONTEXTS-1:0] eligible;
-  logic low_found;
-  logic high_found;
-  logic [WT_CTX_W-1:0] low_ctx;
-  logic [WT_CTX_W-1:0] high_ctx;
-  logic [BUFFER_W-1:0] low_buffer;
-  logic [BUFFER_W-1:0] high_buffer;
-  logic single;
-  logic b_first;
+  // two windows fit. The pick is ranked one cycle ahead for each of the four grant outcomes
+  // from the busy flags as they will be, and the grant only chooses among the ranked picks at
+  // the clock edge. The grant then settles from registers, and the pick is the same as a pick
+  // from the busy flags of its own cycle (a_pick_ranked).
+  typedef struct packed {
+    logic found;
+    logic single;  // one window fits
+    logic [WT_CTX_W-1:0] low_ctx;
+    logic [WT_CTX_W-1:0] high_ctx;
+    logic [BUFFER_W-1:0] low_buffer;
+    logic [BUFFER_W-1:0] high_buffer;
+  } pick_t;
 
-  always_comb begin
-    for (int unsigned e = 0; e < CFG.engines; e++) begin
-      engine_open[e] = !(&buffer_busy[e*CFG.result_buffers+:CFG.result_buffers]);
-    end
-    for (int unsigned c = 0; c < CONTEXTS; c++) begin
-      eligible[c] = !context_busy[c] && engine_open[c/2];
-    end
-  end
-
-  always_comb begin
-    low_found = 1'b0;
-    high_found = 1'b0;
-    low_ctx = '0;
-    high_ctx = '0;
-    for (int unsigned c = 0; c < CONTEXTS; c++) begin
-      if (eligible[c] && !low_found) begin
-        low_found = 1'b1;
-        low_ctx   = WT_CTX_W'(c);
-      end
-      if (eligible[CONTEXTS-1-c] && !high_found) begin
-        high_found = 1'b1;
-        high_ctx   = WT_CTX_W'(CONTEXTS - 1 - c);
-      end
-    end
-  end
-
-  always_comb begin
+  function automatic pick_t pick_of(input logic [CONTEXTS-1:0] context_taken,
+                                    input logic [BUFFERS-1:0] buffer_taken);
+    logic [CFG.engines-1:0] engine_open;
+    logic [CONTEXTS-1:0] eligible;
     logic low_set;
     logic high_set;
-    low_set = 1'b0;
+    pick_t result;
+
+    for (int unsigned e = 0; e < CFG.engines; e++) begin
+      engine_open[e] = !(&buffer_taken[e*CFG.result_buffers+:CFG.result_buffers]);
+    end
+    for (int unsigned c = 0; c < CONTEXTS; c++) begin
+      eligible[c] = !context_taken[c] && engine_open[c/2];
+    end
+
+    result = '0;
     high_set = 1'b0;
-    low_buffer = '0;
-    high_buffer = '0;
-    for (int unsigned b = 0; b < CFG.result_buffers; b++) begin
-      if (!buffer_busy[{low_ctx[WT_CTX_W-1:1], BUFFER_W'(b)}] && !low_set) begin
-        low_set = 1'b1;
-        low_buffer = BUFFER_W'(b);
+    for (int unsigned c = 0; c < CONTEXTS; c++) begin
+      if (eligible[c] && !result.found) begin
+        result.found   = 1'b1;
+        result.low_ctx = WT_CTX_W'(c);
       end
-      if (!buffer_busy[{high_ctx[WT_CTX_W-1:1], BUFFER_W'(CFG.result_buffers-1-b)}] &&
+      if (eligible[CONTEXTS-1-c] && !high_set) begin
+        high_set = 1'b1;
+        result.high_ctx = WT_CTX_W'(CONTEXTS - 1 - c);
+      end
+    end
+
+    low_set  = 1'b0;
+    high_set = 1'b0;
+    for (int unsigned b = 0; b < CFG.result_buffers; b++) begin
+      if (!buffer_taken[{result.low_ctx[WT_CTX_W-1:1], BUFFER_W'(b)}] && !low_set) begin
+        low_set = 1'b1;
+        result.low_buffer = BUFFER_W'(b);
+      end
+      if (!buffer_taken[{result.high_ctx[WT_CTX_W-1:1], BUFFER_W'(CFG.result_buffers-1-b)}] &&
           !high_set) begin
         high_set = 1'b1;
-        high_buffer = BUFFER_W'(CFG.result_buffers - 1 - b);
+        result.high_buffer = BUFFER_W'(CFG.result_buffers - 1 - b);
       end
+    end
+
+    // the two picks share the context or the engine's last free buffer
+    result.single = (result.low_ctx[WT_CTX_W-1:1] == result.high_ctx[WT_CTX_W-1:1]) &&
+        ((result.low_ctx == result.high_ctx) || (result.low_buffer == result.high_buffer));
+    return result;
+  endfunction
+
+  localparam pick_t PICK_IDLE = pick_of('0, '0);
+
+  logic [CONTEXTS-1:0] context_busy;
+  logic [BUFFERS-1:0] buffer_busy;
+  logic [FREE_DELAY-1:0][BUFFERS-1:0] free_delay;
+  logic [CONTEXTS-1:0] context_kept;
+  logic [BUFFERS-1:0] buffer_kept;
+  pick_t pick;
+  pick_t [2**WT_LANES-1:0] pick_ahead;
+  logic b_first;
+
+  // busy flags after this cycle's frees
+  assign context_kept = context_busy & ~ctx_free[CONTEXTS-1:0];
+  assign buffer_kept = buffer_busy & ~rbuf_free[BUFFERS-1:0] & ~free_delay[FREE_DELAY-1];
+
+  always_comb begin
+    for (int unsigned outcome = 0; outcome < 2 ** WT_LANES; outcome++) begin
+      logic [CONTEXTS-1:0] context_taken;
+      logic [BUFFERS-1:0] buffer_taken;
+      context_taken = context_kept;
+      buffer_taken  = buffer_kept;
+      if (outcome[0]) begin
+        context_taken[pick.low_ctx] = 1'b1;
+        buffer_taken[{pick.low_ctx[WT_CTX_W-1:1], pick.low_buffer}] = 1'b1;
+      end
+      if (outcome[1]) begin
+        context_taken[pick.high_ctx] = 1'b1;
+        buffer_taken[{pick.high_ctx[WT_CTX_W-1:1], pick.high_buffer}] = 1'b1;
+      end
+      pick_ahead[outcome] = pick_of(context_taken, buffer_taken);
     end
   end
 
-  // one window fits when the two picks share the context or the engine's last free buffer
-  assign single = (low_ctx[WT_CTX_W-1:1] == high_ctx[WT_CTX_W-1:1]) &&
-      ((low_ctx == high_ctx) || (low_buffer == high_buffer));
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick <= PICK_IDLE;
+    end else begin
+      pick <= pick_ahead[grant];
+    end
+  end
 
   // a window k > 0 beats window 0 of the other lane for a single place
   assign b_first = request_warm[1] && !request_warm[0];
 
   always_comb begin
     grant = '0;
-    if (low_found) begin
-      if (request[0] && request[1] && single) begin
+    if (pick.found) begin
+      if (request[0] && request[1] && pick.single) begin
         grant[0] = !b_first;
         grant[1] = b_first;
       end else begin
         grant = request;
       end
     end
-    grant_ctx[0]  = low_ctx;
-    grant_rbuf[0] = {low_ctx[WT_CTX_W-1:1], low_buffer};
-    grant_ctx[1]  = high_ctx;
-    grant_rbuf[1] = {high_ctx[WT_CTX_W-1:1], high_buffer};
+    grant_ctx[0]  = pick.low_ctx;
+    grant_rbuf[0] = {pick.low_ctx[WT_CTX_W-1:1], pick.low_buffer};
+    grant_ctx[1]  = pick.high_ctx;
+    grant_rbuf[1] = {pick.high_ctx[WT_CTX_W-1:1], pick.high_buffer};
   end
 
   // CONTEXT AND BUFFER TRACKING
@@ -253,7 +291,6 @@ module wt_disp
   logic [CONTEXTS-1:0] context_warm_only;
   logic [CONTEXTS-1:0][BUFFER_W-1:0] context_buffer;
   logic [BUFFERS-1:0] early_free;
-  logic [FREE_DELAY-1:0][BUFFERS-1:0] free_delay;
 
   always_comb begin
     context_load = '0;
@@ -280,9 +317,8 @@ module wt_disp
       context_buffer <= '0;
       free_delay <= '0;
     end else begin
-      context_busy <= (context_busy & ~ctx_free[CONTEXTS-1:0]) | context_load;
-      buffer_busy <= (buffer_busy & ~rbuf_free[BUFFERS-1:0] & ~free_delay[FREE_DELAY-1]) |
-          buffer_load;
+      context_busy <= context_kept | context_load;
+      buffer_busy <= buffer_kept | buffer_load;
       free_delay <= {free_delay[FREE_DELAY-2:0], early_free};
       for (int unsigned lane = 0; lane < WT_LANES; lane++) begin
         if (warm_only[lane]) begin
@@ -417,6 +453,28 @@ module wt_disp
   assert property (@(posedge clk) disable iff (!rst_n)
       &grant |-> (grant_ctx[0] != grant_ctx[1]) && (grant_rbuf[0] != grant_rbuf[1]))
   else $error("wt_disp: both lanes picked one context or buffer");
+
+  a_pick_ranked :
+  assert property (@(posedge clk) disable iff (!rst_n) pick == pick_of(context_busy, buffer_busy))
+  else $error("wt_disp: pick ranked ahead differs from the pick of the busy flags");
+
+  a_pick_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick.found |-> !context_busy[pick.low_ctx] && !context_busy[pick.high_ctx] &&
+      !buffer_busy[{pick.low_ctx[WT_CTX_W-1:1], pick.low_buffer}] &&
+      !buffer_busy[{pick.high_ctx[WT_CTX_W-1:1], pick.high_buffer}])
+  else $error("wt_disp: pick holds a busy context or buffer");
+
+  a_pick_lanes_differ :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick.found && !pick.single |-> (pick.low_ctx != pick.high_ctx) &&
+      (grant_rbuf[0] != grant_rbuf[1]))
+  else $error("wt_disp: two windows fit on one context or buffer");
+
+  a_grant_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (grant != '0) |=> (context_busy & $past(context_load)) == $past(context_load))
+  else $error("wt_disp: granted context not held busy");
 
   a_warm_window_context :
   assert property (@(posedge clk) disable iff (!rst_n)~|fail)

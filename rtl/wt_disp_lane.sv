@@ -142,7 +142,10 @@ module wt_disp_lane
   assign end_now = last_now ? group_end : end_pos;
 
   // DEPTH-2 LOOKUP
-  assign lookup_image = start_now ? story_image : image;
+  // The image is chosen from registers alone, because the start flag arrives late and the
+  // image selects among every row of the map. A start never comes while a headline is active
+  // (a_start_after_end), and the lookups of a group outside a headline are not used.
+  assign lookup_image = headline_active ? image : story_image;
 
   always_comb begin
     for (int unsigned i = 0; i < GROUP_SYMS; i++) begin
@@ -185,7 +188,7 @@ module wt_disp_lane
 
   assign request = warm_ready || w0_want;
   assign request_warm = warm_ready;
-  assign request_image = lookup_image;
+  assign request_image = start_now ? story_image : image;
   assign start_warm = warm_ready && grant;
   assign start_w0 = !warm_ready && w0_want && grant;
 
@@ -566,6 +569,10 @@ module wt_disp_lane
   a_start_after_end :
   assert property (@(posedge clk) disable iff (!rst_n) start_now |-> !headline_active)
   else $error("wt_disp_lane: headline start before the previous headline ended");
+
+  a_lookup_image :
+  assert property (@(posedge clk) disable iff (!rst_n) accept |-> lookup_image == request_image)
+  else $error("wt_disp_lane: depth-2 lookup on another image than the headline's");
 
   a_w0_settled :
   assert property (@(posedge clk) disable iff (!rst_n)
