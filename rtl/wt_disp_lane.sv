@@ -208,32 +208,35 @@ module wt_disp_lane
 
   // WINDOW 0 WRITES
   // Window 0 reads from the head store so that it can catch up after a late start.
-  logic w0_active;
-  logic [WT_CTX_W-1:0] w0_ctx;
+  logic w0_was_active;
+  logic w0_can_start;
   logic [OFFSET_W-1:0] w0_from;
   logic w0_finished;
   logic [POS_W-1:0] w0_avail;
-  logic w0_fill;
-  logic w0_dummy;
+  logic w0_open;  // symbols of window 0 wait to be written
+  logic w0_end_mark;  // end mark of a headline shorter than the window is due
   logic [NUM_W-1:0] w0_count;
+  logic [OFFSET_W-1:0] w0_step;
+  logic w0_last_in_write;
   write_t w0_write;
 
-  assign w0_active = start_w0 || (!start_now && (win_state[tag][0] == WIN_ACTIVE));
-  assign w0_ctx = start_w0 ? grant_ctx : win_ctx[tag][0];
+  assign w0_was_active = !start_now && (win_state[tag][0] == WIN_ACTIVE);
+  assign w0_can_start = !warm_ready && w0_want;
   assign w0_from = start_now ? '0 : w0_next;
   assign w0_finished = !start_now && w0_done;
   assign w0_avail = (received > POS_W'(WT_WIN_SYMS)) ? POS_W'(WT_WIN_SYMS) : received;
-  assign w0_fill = w0_active && !w0_finished && (POS_W'(w0_from) < w0_avail);
-  assign w0_dummy = w0_active && !w0_finished && !w0_fill && ended_now && has_symbols &&
+  assign w0_open = !w0_finished && (POS_W'(w0_from) < w0_avail);
+  assign w0_end_mark = !w0_finished && !w0_open && ended_now && has_symbols &&
       (POS_W'(w0_from) == end_now + 1'b1) && (end_now < LAST_COLD_POS);
   assign w0_count = ((w0_avail - POS_W'(w0_from)) > POS_W'(GROUP_SYMS)) ? NUM_W'(GROUP_SYMS) :
       NUM_W'(w0_avail - POS_W'(w0_from));
+  assign w0_step = w0_from + OFFSET_W'(w0_open ? w0_count : NUM_W'(1));
 
+  // contents of a window 0 write, valid and context aside
   always_comb begin
     w0_write = '0;
-    w0_write.valid = w0_fill || w0_dummy;
-    w0_write.ctx = w0_ctx;
     w0_write.first = w0_from;
+    w0_last_in_write = !w0_open;
     for (int unsigned j = 0; j < GROUP_SYMS; j++) begin
       logic [POS_W-1:0] pos;
       held_sym_t entry;
@@ -242,14 +245,15 @@ module wt_disp_lane
       if ((pos >= base) && (pos < received)) begin
         entry = incoming[3'(pos-base)];
       end
-      if (w0_fill) begin
+      if (w0_open) begin
         w0_write.sym[j].valid = NUM_W'(j) < w0_count;
         w0_write.sym[j].symbol = entry.symbol;
         w0_write.sym[j].d2_valid = entry.d2_valid;
         w0_write.sym[j].d2_state = entry.d2_state;
         w0_write.sym[j].last = (pos == LAST_COLD_POS) || (ended_now && (pos == end_now));
+        w0_last_in_write = w0_last_in_write || (w0_write.sym[j].valid && w0_write.sym[j].last);
       end else if (j == 0) begin
-        w0_write.sym[j].valid  = w0_dummy;
+        w0_write.sym[j].valid  = 1'b1;
         w0_write.sym[j].symbol = WT_SYM_BLANK;
         w0_write.sym[j].last   = 1'b1;
       end
@@ -258,93 +262,120 @@ module wt_disp_lane
 
   // WARM WINDOW WRITES
   // A group touches at most three windows k > 0, and window k always uses port k mod 3.
-  write_t [WRITE_PORTS-1:0] warm_write;
-  logic   [WRITE_PORTS-1:0] port_used;
+  logic   [WRITE_PORTS-1:0][         1:0] warm_port;
+  logic   [WRITE_PORTS-1:0]               warm_due;  // window has symbols or an end mark here
+  logic   [WRITE_PORTS-1:0]               warm_was_active;
+  logic   [WRITE_PORTS-1:0]               warm_starts;
+  logic   [WRITE_PORTS-1:0][WT_CTX_W-1:0] warm_ctx;
+  write_t [WRITE_PORTS-1:0]               warm_write;
 
   always_comb begin
-    warm_write = '0;
-    port_used  = '0;
     for (int unsigned j = 0; j < WRITE_PORTS; j++) begin
       logic [4:0] index;
       logic [POS_W-1:0] window_first;
       logic [POS_W-1:0] window_last;
-      logic starting;
-      logic active;
       logic [POS_W-1:0] low;
       logic [POS_W-1:0] high;
       logic fill;
       logic dummy;
-      logic [1:0] port;
-      write_t write;
 
       index = 5'(base[POS_W-1:4]) + 5'(j);
       window_first = {index[POS_W-5:0], 4'd0} - POS_W'(WT_WARM_SYMS);
       window_last = {index[POS_W-5:0], 4'd0} + POS_W'(WT_WARM_SYMS);
-      starting = start_warm && (warm_index == index);
-      active = starting ||
-          (!start_now && (index < 5'(WINDOWS)) && (win_state[tag][index[3:0]] == WIN_ACTIVE));
       low = (base > window_first) ? base : window_first;
       high = (group_end < window_last) ? group_end : window_last;
-      fill = (index != '0) && (index < 5'(WINDOWS)) && active && (sym_count != '0) && (low <= high);
-      dummy = (index != '0) && (index < 5'(WINDOWS)) && active && (sym_count == '0) &&
-          last_now && has_symbols && (window_first <= end_now) && (end_now < window_last);
-      port = 2'(index % 5'(WRITE_PORTS));
+      fill = (index != '0) && (index < 5'(WINDOWS)) && (sym_count != '0) && (low <= high);
+      dummy = (index != '0) && (index < 5'(WINDOWS)) && (sym_count == '0) && last_now &&
+          has_symbols && (window_first <= end_now) && (end_now < window_last);
 
-      write = '0;
-      write.valid = fill || dummy;
-      write.ctx = starting ? grant_ctx : win_ctx[tag][index[3:0]];
-      write.first = fill ? OFFSET_W'(low - window_first) : OFFSET_W'(base - window_first);
+      warm_port[j] = 2'(index % 5'(WRITE_PORTS));
+      warm_due[j] = fill || dummy;
+      warm_was_active[j] = !start_now && (index < 5'(WINDOWS)) &&
+          (win_state[tag][index[3:0]] == WIN_ACTIVE);
+      warm_starts[j] = warm_ready && (warm_index == index);
+      warm_ctx[j] = win_ctx[tag][index[3:0]];
+
+      warm_write[j] = '0;
+      warm_write[j].first = fill ? OFFSET_W'(low - window_first) : OFFSET_W'(base - window_first);
       for (int unsigned s = 0; s < GROUP_SYMS; s++) begin
         logic [POS_W-1:0] pos;
         held_sym_t entry;
         pos   = low + POS_W'(s);
         entry = incoming[3'(pos-base)];
         if (fill) begin
-          write.sym[s].valid = pos <= high;
-          write.sym[s].symbol = entry.symbol;
-          write.sym[s].d2_valid = entry.d2_valid;
-          write.sym[s].d2_state = entry.d2_state;
-          write.sym[s].last = (pos == window_last) || (last_now && (pos == group_end));
+          warm_write[j].sym[s].valid = pos <= high;
+          warm_write[j].sym[s].symbol = entry.symbol;
+          warm_write[j].sym[s].d2_valid = entry.d2_valid;
+          warm_write[j].sym[s].d2_state = entry.d2_state;
+          warm_write[j].sym[s].last = (pos == window_last) || (last_now && (pos == group_end));
         end else if (s == 0) begin
-          write.sym[s].valid  = dummy;
-          write.sym[s].symbol = WT_SYM_BLANK;
-          write.sym[s].last   = 1'b1;
+          warm_write[j].sym[s].valid  = 1'b1;
+          warm_write[j].sym[s].symbol = WT_SYM_BLANK;
+          warm_write[j].sym[s].last   = 1'b1;
         end
-      end
-
-      if (write.valid) begin
-        warm_write[port] = write;
-        port_used[port]  = 1'b1;
       end
     end
   end
 
   // PORT CHOICE
-  logic w0_port_found;
-  logic [1:0] w0_port;
+  // Worked out for both grant outcomes, which the grant then selects, because the grant
+  // settles late and the choice gates every write port.
+  logic [1:0][WRITE_PORTS-1:0] outcome_warm_valid;
+  logic [1:0][WRITE_PORTS-1:0] outcome_w0_port;
+  logic [1:0] outcome_w0_written;
+  logic [WRITE_PORTS-1:0] warm_valid;
+  logic [WRITE_PORTS-1:0] w0_into;
   logic w0_written;
+  logic [WT_CTX_W-1:0] w0_ctx;
 
   always_comb begin
-    w0_port_found = 1'b0;
-    w0_port = '0;
-    for (int unsigned p = 0; p < WRITE_PORTS; p++) begin
-      if (!port_used[p] && !w0_port_found) begin
-        w0_port_found = 1'b1;
-        w0_port = 2'(p);
+    for (int unsigned outcome = 0; outcome < 2; outcome++) begin
+      logic [WRITE_PORTS-1:0] port_used;
+      logic port_found;
+      logic w0_valid;
+      port_used = '0;
+      for (int unsigned j = 0; j < WRITE_PORTS; j++) begin
+        outcome_warm_valid[outcome][j] = warm_due[j] &&
+            (warm_was_active[j] || ((outcome == 1) && warm_starts[j]));
+        if (outcome_warm_valid[outcome][j]) begin
+          port_used[warm_port[j]] = 1'b1;
+        end
       end
+      w0_valid = (w0_was_active || ((outcome == 1) && w0_can_start)) && (w0_open || w0_end_mark);
+      outcome_w0_port[outcome] = '0;
+      port_found = 1'b0;
+      for (int unsigned p = 0; p < WRITE_PORTS; p++) begin
+        if (!port_used[p] && !port_found) begin
+          port_found = 1'b1;
+          outcome_w0_port[outcome][p] = w0_valid;
+        end
+      end
+      outcome_w0_written[outcome] = w0_valid && port_found;
     end
   end
 
-  assign w0_written = w0_write.valid && w0_port_found;
+  assign warm_valid = outcome_warm_valid[grant];
+  assign w0_into = outcome_w0_port[grant];
+  assign w0_written = outcome_w0_written[grant];
+  assign w0_ctx = start_w0 ? grant_ctx : win_ctx[tag][0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       win_write <= '0;
     end else begin
       for (int unsigned p = 0; p < WRITE_PORTS; p++) begin
-        win_write[p] <= warm_write[p];
-        if (w0_written && (w0_port == 2'(p))) begin
+        win_write[p] <= '0;
+        for (int unsigned j = 0; j < WRITE_PORTS; j++) begin
+          if (warm_valid[j] && (warm_port[j] == 2'(p))) begin
+            win_write[p] <= warm_write[j];
+            win_write[p].valid <= 1'b1;
+            win_write[p].ctx <= (start_warm && warm_starts[j]) ? grant_ctx : warm_ctx[j];
+          end
+        end
+        if (w0_into[p]) begin
           win_write[p] <= w0_write;
+          win_write[p].valid <= 1'b1;
+          win_write[p].ctx <= w0_ctx;
         end
       end
     end
@@ -364,16 +395,6 @@ module wt_disp_lane
   end
 
   // HEADLINE REGISTERS
-  logic w0_last_written;
-
-  always_comb begin
-    w0_last_written = 1'b0;
-    for (int unsigned j = 0; j < GROUP_SYMS; j++) begin
-      w0_last_written = w0_last_written || (w0_write.sym[j].valid && w0_write.sym[j].last);
-    end
-    w0_last_written = w0_last_written && w0_written;
-  end
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       headline_active <= 1'b0;
@@ -422,12 +443,8 @@ module wt_disp_lane
         w0_stamp <= group.stamp[0];
       end
 
-      w0_next <= w0_from;
-      w0_done <= w0_finished;
-      if (w0_written) begin
-        w0_next <= w0_from + OFFSET_W'(w0_fill ? w0_count : NUM_W'(1));
-        w0_done <= w0_finished || w0_last_written;
-      end
+      w0_next <= w0_written ? w0_step : w0_from;
+      w0_done <= w0_finished || (w0_written && w0_last_in_write);
     end
   end
 
@@ -580,7 +597,8 @@ module wt_disp_lane
   else $error("wt_disp_lane: window 0 of the previous headline still open at a start");
 
   a_w0_port :
-  assert property (@(posedge clk) disable iff (!rst_n) w0_dummy |-> w0_port_found)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (w0_was_active || start_w0) && w0_end_mark |-> w0_written)
   else $error("wt_disp_lane: no write port for the end mark of window 0");
 
 endmodule
