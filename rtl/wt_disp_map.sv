@@ -111,90 +111,106 @@ module wt_disp_map
 
   // BEAT MAP ENTRIES
   // An entry closes when a later stamp arrives or the headline ends, because symbols of
-  // one stamp can be split over two groups.
+  // one stamp can be split over two groups. The entries closed by a group are found side by
+  // side rather than by a walk over its symbols: a symbol that opens an entry closes the one
+  // before it, and the rank of each closing entry gives its place in the stage queue.
+  localparam int unsigned CANDIDATES = GROUP_SYMS + 2;  // a close at each symbol, end, end mark
+  localparam int unsigned RANK_W = $clog2(CANDIDATES + 1);
+  localparam int unsigned END = GROUP_SYMS;
+  localparam int unsigned END_MARK = GROUP_SYMS + 1;
+
+  logic continued;  // the open entry runs on into this group
+  logic start_flag;
+  logic [GROUP_SYMS-1:0] opens;
+  stage_entry_t [GROUP_SYMS:0] running;  // entry open before each symbol, and after the group
+  logic [GROUP_SYMS:0] running_valid;
+  stage_entry_t [CANDIDATES-1:0] candidate;
+  logic [CANDIDATES-1:0] candidate_valid;
+  logic [CANDIDATES-1:0][RANK_W-1:0] candidate_rank;
+  logic [RANK_W-1:0] push_total;
   stage_entry_t [MAX_PUSH-1:0] push_entry;
   logic [PUSH_W-1:0] push_count;
   logic push_overflow;
   logic open_valid_next;
   stage_entry_t open_next;
 
+  assign continued  = open_valid && !start_now;
+  assign start_flag = start_now || first_pending;
+
   always_comb begin
-    stage_entry_t current;
-    stage_entry_t closing;
-    logic current_valid;
-    logic start_flag;
+    for (int unsigned i = 0; i < GROUP_SYMS; i++) begin
+      opens[i] = (NUM_W'(i) < sym_count) && (stamp_new[i] || ((i == 0) && !continued));
+    end
+  end
+
+  // open entry, else the entry of the latest symbol before i that opened one
+  always_comb begin
+    for (int unsigned i = 0; i <= GROUP_SYMS; i++) begin
+      logic found;
+      logic [NUM_W-1:0] taken;
+      taken = (i == END) ? sym_count : NUM_W'(i);
+      running[i] = open_entry;
+      running[i].count = open_entry.count + ENTRY_COUNT_W'(taken);
+      running_valid[i] = continued;
+      found = 1'b0;
+      for (int j = int'(i) - 1; j >= 0; j--) begin
+        if (opens[j] && !found) begin
+          found = 1'b1;
+          running[i] = '0;
+          running[i].stamp = group.stamp[j];
+          running[i].story = story_now;
+          running[i].tag = tag_now;
+          running[i].first = wt_pos_t'(base + POS_W'(j));
+          running[i].count = ENTRY_COUNT_W'(taken - NUM_W'(j));
+          running_valid[i] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < GROUP_SYMS; i++) begin
+      candidate_valid[i] = opens[i] && running_valid[i];
+      candidate[i] = running[i];
+    end
+
+    candidate_valid[END] = last_now && running_valid[END];
+    candidate[END] = running[END];
+    candidate[END].has_end = 1'b1;
+    if (end_same) begin
+      candidate[END].last  = 1'b1;
+      candidate[END].trunc = group.trunc;
+    end
+
+    candidate_valid[END_MARK] = last_now && (!running_valid[END] || !end_same);
+    candidate[END_MARK] = '0;
+    candidate[END_MARK].stamp = group.last_stamp;
+    candidate[END_MARK].story = story_now;
+    candidate[END_MARK].tag = tag_now;
+    candidate[END_MARK].last = 1'b1;
+    candidate[END_MARK].trunc = group.trunc;
+
+    // the first entry closed after a start carries the start
+    push_total = '0;
+    for (int unsigned c = 0; c < CANDIDATES; c++) begin
+      candidate_rank[c] = push_total;
+      candidate[c].start = start_flag && (push_total == '0);
+      push_total = push_total + RANK_W'(candidate_valid[c]);
+    end
 
     push_entry = '0;
-    closing = '0;
-    push_count = '0;
-    push_overflow = 1'b0;
-    start_flag = start_now || first_pending;
-    current = open_entry;
-    current_valid = open_valid && !start_now;
-
-    for (int unsigned i = 0; i < GROUP_SYMS; i++) begin
-      if (NUM_W'(i) < sym_count) begin
-        if (!current_valid || stamp_new[i]) begin
-          if (current_valid) begin
-            closing = current;
-            closing.start = start_flag;
-            start_flag = 1'b0;
-            if (push_count < PUSH_W'(MAX_PUSH)) begin
-              push_entry[push_count[1:0]] = closing;
-              push_count = push_count + 1'b1;
-            end else begin
-              push_overflow = 1'b1;
-            end
-          end
-          current = '0;
-          current.stamp = group.stamp[i];
-          current.story = story_now;
-          current.tag = tag_now;
-          current.first = wt_pos_t'(base + POS_W'(i));
-          current_valid = 1'b1;
+    for (int unsigned k = 0; k < MAX_PUSH; k++) begin
+      for (int unsigned c = 0; c < CANDIDATES; c++) begin
+        if (candidate_valid[c] && (candidate_rank[c] == RANK_W'(k))) begin
+          push_entry[k] = push_entry[k] | candidate[c];
         end
-        current.count = current.count + 1'b1;
       end
     end
+    push_overflow = push_total > RANK_W'(MAX_PUSH);
+    push_count = push_overflow ? PUSH_W'(MAX_PUSH) : PUSH_W'(push_total);
 
-    if (last_now) begin
-      closing = current;
-      if (current_valid) begin
-        closing.start = start_flag;
-        closing.has_end = 1'b1;
-        start_flag = 1'b0;
-        if (end_same) begin
-          closing.last  = 1'b1;
-          closing.trunc = group.trunc;
-        end
-        if (push_count < PUSH_W'(MAX_PUSH)) begin
-          push_entry[push_count[1:0]] = closing;
-          push_count = push_count + 1'b1;
-        end else begin
-          push_overflow = 1'b1;
-        end
-      end
-      if (!current_valid || !end_same) begin
-        closing = '0;
-        closing.stamp = group.last_stamp;
-        closing.story = story_now;
-        closing.tag = tag_now;
-        closing.start = start_flag;
-        closing.last = 1'b1;
-        closing.trunc = group.trunc;
-        start_flag = 1'b0;
-        if (push_count < PUSH_W'(MAX_PUSH)) begin
-          push_entry[push_count[1:0]] = closing;
-          push_count = push_count + 1'b1;
-        end else begin
-          push_overflow = 1'b1;
-        end
-      end
-      current_valid = 1'b0;
-    end
-
-    open_valid_next = current_valid;
-    open_next = current;
+    open_valid_next = running_valid[END] && !last_now;
+    open_next = running[END];
   end
 
   // stamps of one headline never decrease, compared modulo the stamp width
