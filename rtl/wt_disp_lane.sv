@@ -113,6 +113,7 @@ module wt_disp_lane
   logic                        ended_now;
   logic       [     POS_W-1:0] end_now;
   held_sym_t  [GROUP_SYMS-1:0] incoming;
+  logic       [  GROUP_SYMS:0] taken;  // symbols taken by the headline, top bit clear
 
   assign start_now = group.start;
   assign accept = start_now || headline_active;
@@ -135,11 +136,36 @@ module wt_disp_lane
     end
   end
 
+  assign taken = {1'b0, accept ? group.valid : '0};
   assign received = base + POS_W'(sym_count);
   assign group_end = received - 1'b1;
-  assign has_symbols = received != '0;
+  assign has_symbols = (base != '0) || taken[0];
   assign ended_now = last_now || (ended && !start_now);
   assign end_now = last_now ? group_end : end_pos;
+
+  // POSITIONS AGAINST THE GROUP END
+  // A position is compared with the end of the group through the valid bit at its offset from
+  // the base, because the offset comes from registers and the sum of base and count settles
+  // late. Both tests need the valid bits packed from symbol 0 (a_group_packed).
+  function automatic logic before_end(input logic [POS_W-1:0] pos, input logic [POS_W-1:0] first,
+                                      input logic [GROUP_SYMS-1:0] valid);
+    logic [POS_W-1:0] offset;
+    offset = pos - first;
+    return (pos < first) || ((offset < POS_W'(GROUP_SYMS)) && valid[offset[2:0]]);
+  endfunction
+
+  // position equals the base plus the count, one place past the group
+  function automatic logic at_end(input logic [POS_W-1:0] pos, input logic [POS_W-1:0] first,
+                                  input logic [GROUP_SYMS:0] valid);
+    logic [POS_W-1:0] offset;
+    logic [15:0] here;
+    logic [15:0] prior;
+    offset = pos - first;
+    here = 16'(valid);
+    prior = {here[14:0], 1'b1};
+    return (pos >= first) && (offset <= POS_W'(GROUP_SYMS)) && !here[offset[3:0]] &&
+        prior[offset[3:0]];
+  endfunction
 
   // DEPTH-2 LOOKUP
   // The image is chosen from registers alone, because the start flag arrives late and the
@@ -176,13 +202,13 @@ module wt_disp_lane
   assign warm_first = (base[3:0] <= 4'd1) ? {base[POS_W-1:4], 4'd1} :
       {base[POS_W-1:4] + 1'b1, 4'd1};
   assign warm_index = 5'(warm_first[POS_W-1:4]) + 5'd1;
-  assign warm_in_group = (sym_count != '0) && (warm_first < received);
+  assign warm_in_group = before_end(warm_first, base, taken[GROUP_SYMS-1:0]);
 
-  // a window whose reported positions never arrive is not started
-  assign warm_ready = warm_in_group && (warm_index < 5'(WINDOWS)) &&
-      !(last_now && (group_end < warm_first + POS_W'(WT_WARM_SYMS)));
+  // A window that begins in the last group never receives its reported positions, so it is
+  // not started.
+  assign warm_ready = warm_in_group && (warm_index < 5'(WINDOWS)) && !last_now;
 
-  assign w0_ready = (sym_count != '0) && (base == '0);
+  assign w0_ready = taken[0] && (base == '0);
   assign w0_abandon = w0_pending && !warm_ready && (32'(w0_wait) >= W0_WAIT_MAX);
   assign w0_want = (w0_pending || w0_ready) && !w0_abandon;
 
@@ -212,10 +238,9 @@ module wt_disp_lane
   logic w0_can_start;
   logic [OFFSET_W-1:0] w0_from;
   logic w0_finished;
-  logic [POS_W-1:0] w0_avail;
   logic w0_open;  // symbols of window 0 wait to be written
   logic w0_end_mark;  // end mark of a headline shorter than the window is due
-  logic [NUM_W-1:0] w0_count;
+  logic [GROUP_SYMS-1:0] w0_slot_valid;
   logic [OFFSET_W-1:0] w0_step;
   logic w0_last_in_write;
   write_t w0_write;
@@ -224,13 +249,31 @@ module wt_disp_lane
   assign w0_can_start = !warm_ready && w0_want;
   assign w0_from = start_now ? '0 : w0_next;
   assign w0_finished = !start_now && w0_done;
-  assign w0_avail = (received > POS_W'(WT_WIN_SYMS)) ? POS_W'(WT_WIN_SYMS) : received;
-  assign w0_open = !w0_finished && (POS_W'(w0_from) < w0_avail);
-  assign w0_end_mark = !w0_finished && !w0_open && ended_now && has_symbols &&
-      (POS_W'(w0_from) == end_now + 1'b1) && (end_now < LAST_COLD_POS);
-  assign w0_count = ((w0_avail - POS_W'(w0_from)) > POS_W'(GROUP_SYMS)) ? NUM_W'(GROUP_SYMS) :
-      NUM_W'(w0_avail - POS_W'(w0_from));
-  assign w0_step = w0_from + OFFSET_W'(w0_open ? w0_count : NUM_W'(1));
+  assign w0_open = !w0_finished && (w0_from < OFFSET_W'(WT_WIN_SYMS)) &&
+      before_end(POS_W'(w0_from), base, taken[GROUP_SYMS-1:0]);
+
+  // the end mark goes one place past the headline's last symbol
+  always_comb begin
+    logic past_end;
+    if (last_now) begin
+      past_end = at_end(POS_W'(w0_from), base, taken) && (w0_from <= OFFSET_W'(LAST_COLD_POS));
+    end else begin
+      past_end = (POS_W'(w0_from) == end_pos + 1'b1) && (end_pos < LAST_COLD_POS);
+    end
+    w0_end_mark = !w0_finished && !w0_open && ended_now && has_symbols && past_end;
+  end
+
+  always_comb begin
+    w0_step = w0_open ? w0_from + OFFSET_W'(GROUP_SYMS) : w0_from + 1'b1;
+    for (int j = GROUP_SYMS - 1; j >= 0; j--) begin
+      logic [POS_W-1:0] pos;
+      pos = POS_W'(w0_from) + POS_W'(j);
+      w0_slot_valid[j] = (pos < POS_W'(WT_WIN_SYMS)) && before_end(pos, base, taken[GROUP_SYMS-1:0]);
+      if (w0_open && !w0_slot_valid[j]) begin
+        w0_step = w0_from + OFFSET_W'(j);
+      end
+    end
+  end
 
   // contents of a window 0 write, valid and context aside
   always_comb begin
@@ -242,17 +285,18 @@ module wt_disp_lane
       held_sym_t entry;
       pos   = POS_W'(w0_from) + POS_W'(j);
       entry = head_store[pos[3:0]];
-      if ((pos >= base) && (pos < received)) begin
+      if ((pos >= base) && (pos - base < POS_W'(GROUP_SYMS))) begin
         entry = incoming[3'(pos-base)];
       end
-      if (w0_open) begin
-        w0_write.sym[j].valid = NUM_W'(j) < w0_count;
-        w0_write.sym[j].symbol = entry.symbol;
-        w0_write.sym[j].d2_valid = entry.d2_valid;
-        w0_write.sym[j].d2_state = entry.d2_state;
-        w0_write.sym[j].last = (pos == LAST_COLD_POS) || (ended_now && (pos == end_now));
-        w0_last_in_write = w0_last_in_write || (w0_write.sym[j].valid && w0_write.sym[j].last);
-      end else if (j == 0) begin
+      w0_write.sym[j].valid = w0_open && w0_slot_valid[j];
+      w0_write.sym[j].symbol = entry.symbol;
+      w0_write.sym[j].d2_valid = entry.d2_valid;
+      w0_write.sym[j].d2_state = entry.d2_state;
+      w0_write.sym[j].last = (pos == LAST_COLD_POS) || (last_now ?
+          at_end(pos + 1'b1, base, taken) : (ended && !start_now && (pos == end_pos)));
+      w0_last_in_write = w0_last_in_write || (w0_write.sym[j].valid && w0_write.sym[j].last);
+      if ((j == 0) && !w0_open) begin
+        w0_write.sym[j] = '0;
         w0_write.sym[j].valid  = 1'b1;
         w0_write.sym[j].symbol = WT_SYM_BLANK;
         w0_write.sym[j].last   = 1'b1;
@@ -275,7 +319,6 @@ module wt_disp_lane
       logic [POS_W-1:0] window_first;
       logic [POS_W-1:0] window_last;
       logic [POS_W-1:0] low;
-      logic [POS_W-1:0] high;
       logic fill;
       logic dummy;
 
@@ -283,10 +326,10 @@ module wt_disp_lane
       window_first = {index[POS_W-5:0], 4'd0} - POS_W'(WT_WARM_SYMS);
       window_last = {index[POS_W-5:0], 4'd0} + POS_W'(WT_WARM_SYMS);
       low = (base > window_first) ? base : window_first;
-      high = (group_end < window_last) ? group_end : window_last;
-      fill = (index != '0) && (index < 5'(WINDOWS)) && (sym_count != '0) && (low <= high);
-      dummy = (index != '0) && (index < 5'(WINDOWS)) && (sym_count == '0) && last_now &&
-          has_symbols && (window_first <= end_now) && (end_now < window_last);
+      fill = (index != '0) && (index < 5'(WINDOWS)) && before_end(low, base, taken[GROUP_SYMS-1:0]) &&
+          (low <= window_last);
+      dummy = (index != '0) && (index < 5'(WINDOWS)) && !taken[0] && last_now &&
+          (base != '0) && (window_first < base) && (base <= window_last);
 
       warm_port[j] = 2'(index % 5'(WRITE_PORTS));
       warm_due[j] = fill || dummy;
@@ -302,13 +345,14 @@ module wt_disp_lane
         held_sym_t entry;
         pos   = low + POS_W'(s);
         entry = incoming[3'(pos-base)];
-        if (fill) begin
-          warm_write[j].sym[s].valid = pos <= high;
-          warm_write[j].sym[s].symbol = entry.symbol;
-          warm_write[j].sym[s].d2_valid = entry.d2_valid;
-          warm_write[j].sym[s].d2_state = entry.d2_state;
-          warm_write[j].sym[s].last = (pos == window_last) || (last_now && (pos == group_end));
-        end else if (s == 0) begin
+        warm_write[j].sym[s].valid = fill && (pos <= window_last) && before_end(pos, base, taken[GROUP_SYMS-1:0]);
+        warm_write[j].sym[s].symbol = entry.symbol;
+        warm_write[j].sym[s].d2_valid = entry.d2_valid;
+        warm_write[j].sym[s].d2_state = entry.d2_state;
+        warm_write[j].sym[s].last = (pos == window_last) ||
+            (last_now && at_end(pos + 1'b1, base, taken));
+        if ((s == 0) && !fill) begin
+          warm_write[j].sym[s] = '0;
           warm_write[j].sym[s].valid  = 1'b1;
           warm_write[j].sym[s].symbol = WT_SYM_BLANK;
           warm_write[j].sym[s].last   = 1'b1;
@@ -458,7 +502,7 @@ module wt_disp_lane
       for (int unsigned i = 0; i < GROUP_SYMS; i++) begin
         logic [POS_W-1:0] pos;
         pos = base + POS_W'(i);
-        if ((NUM_W'(i) < sym_count) && (pos < POS_W'(WT_WIN_SYMS))) begin
+        if (taken[i] && (pos < POS_W'(WT_WIN_SYMS))) begin
           head_store[pos[3:0]] <= incoming[i];
         end
       end
