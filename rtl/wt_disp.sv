@@ -177,51 +177,122 @@ module wt_disp
     logic [BUFFER_W-1:0] high_buffer;
   } pick_t;
 
+  // The contexts are ranked in groups of eight, and every engine's lowest and highest free
+  // buffer is found beside them, so the pick is a tree of small steps.
+  localparam int unsigned GROUP_CONTEXTS = (CONTEXTS >= 8) ? 8 : CONTEXTS;
+  localparam int unsigned GROUPS = CONTEXTS / GROUP_CONTEXTS;
+  localparam int unsigned GROUP_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
+  localparam int unsigned MEMBER_W = $clog2(GROUP_CONTEXTS);
+
+  // more than one flag set, found by a tree of pairs
+  function automatic logic several(input logic [CFG.engines-1:0] flags);
+    logic [CFG.engines-1:0] any;
+    logic [CFG.engines-1:0] many;
+    any  = flags;
+    many = '0;
+    for (int unsigned step = 1; step < CFG.engines; step = step * 2) begin
+      for (int unsigned e = 0; e + step < CFG.engines; e = e + 2 * step) begin
+        many[e] = many[e] || many[e+step] || (any[e] && any[e+step]);
+        any[e]  = any[e] || any[e+step];
+      end
+    end
+    return many[0];
+  endfunction
+
   function automatic pick_t pick_of(input logic [CONTEXTS-1:0] context_taken,
                                     input logic [BUFFERS-1:0] buffer_taken);
     logic [CFG.engines-1:0] engine_open;
+    logic [CFG.engines-1:0][BUFFER_W-1:0] engine_low;
+    logic [CFG.engines-1:0][BUFFER_W-1:0] engine_high;
     logic [CONTEXTS-1:0] eligible;
+    logic [GROUPS-1:0] group_any;
+    logic [GROUPS-1:0][MEMBER_W-1:0] group_low;
+    logic [GROUPS-1:0][MEMBER_W-1:0] group_high;
+    logic [GROUPS-1:0][BUFFER_W-1:0] group_low_buffer;
+    logic [GROUPS-1:0][BUFFER_W-1:0] group_high_buffer;
+    logic [CFG.engines-1:0] engine_eligible;
+    logic [CFG.engines-1:0] engine_fits_one;
+    logic [GROUP_W-1:0] low_group;
+    logic [GROUP_W-1:0] high_group;
     logic low_set;
     logic high_set;
     pick_t result;
 
+    // free buffers of each engine
     for (int unsigned e = 0; e < CFG.engines; e++) begin
       engine_open[e] = !(&buffer_taken[e*CFG.result_buffers+:CFG.result_buffers]);
+      engine_low[e]  = '0;
+      engine_high[e] = '0;
+      low_set = 1'b0;
+      high_set = 1'b0;
+      for (int unsigned b = 0; b < CFG.result_buffers; b++) begin
+        if (!buffer_taken[e*CFG.result_buffers+b] && !low_set) begin
+          low_set = 1'b1;
+          engine_low[e] = BUFFER_W'(b);
+        end
+        if (!buffer_taken[e*CFG.result_buffers+CFG.result_buffers-1-b] && !high_set) begin
+          high_set = 1'b1;
+          engine_high[e] = BUFFER_W'(CFG.result_buffers - 1 - b);
+        end
+      end
     end
     for (int unsigned c = 0; c < CONTEXTS; c++) begin
       eligible[c] = !context_taken[c] && engine_open[c/2];
     end
 
-    result = '0;
-    high_set = 1'b0;
-    for (int unsigned c = 0; c < CONTEXTS; c++) begin
-      if (eligible[c] && !result.found) begin
-        result.found   = 1'b1;
-        result.low_ctx = WT_CTX_W'(c);
+    // lowest and highest eligible context of each group
+    for (int unsigned g = 0; g < GROUPS; g++) begin
+      group_any[g] = |eligible[g*GROUP_CONTEXTS+:GROUP_CONTEXTS];
+      group_low[g] = '0;
+      group_high[g] = '0;
+      low_set = 1'b0;
+      high_set = 1'b0;
+      for (int unsigned m = 0; m < GROUP_CONTEXTS; m++) begin
+        if (eligible[g*GROUP_CONTEXTS+m] && !low_set) begin
+          low_set = 1'b1;
+          group_low[g] = MEMBER_W'(m);
+        end
+        if (eligible[g*GROUP_CONTEXTS+GROUP_CONTEXTS-1-m] && !high_set) begin
+          high_set = 1'b1;
+          group_high[g] = MEMBER_W'(GROUP_CONTEXTS - 1 - m);
+        end
       end
-      if (eligible[CONTEXTS-1-c] && !high_set) begin
-        high_set = 1'b1;
-        result.high_ctx = WT_CTX_W'(CONTEXTS - 1 - c);
-      end
+      group_low_buffer[g] = engine_low[(g*GROUP_CONTEXTS+32'(group_low[g]))/2];
+      group_high_buffer[g] = engine_high[(g*GROUP_CONTEXTS+32'(group_high[g]))/2];
     end
 
-    low_set  = 1'b0;
+    // lowest and highest group with one
+    low_group = '0;
+    high_group = '0;
+    low_set = 1'b0;
     high_set = 1'b0;
-    for (int unsigned b = 0; b < CFG.result_buffers; b++) begin
-      if (!buffer_taken[{result.low_ctx[WT_CTX_W-1:1], BUFFER_W'(b)}] && !low_set) begin
+    for (int unsigned g = 0; g < GROUPS; g++) begin
+      if (group_any[g] && !low_set) begin
         low_set = 1'b1;
-        result.low_buffer = BUFFER_W'(b);
+        low_group = GROUP_W'(g);
       end
-      if (!buffer_taken[{result.high_ctx[WT_CTX_W-1:1], BUFFER_W'(CFG.result_buffers-1-b)}] &&
-          !high_set) begin
+      if (group_any[GROUPS-1-g] && !high_set) begin
         high_set = 1'b1;
-        result.high_buffer = BUFFER_W'(CFG.result_buffers - 1 - b);
+        high_group = GROUP_W'(GROUPS - 1 - g);
       end
     end
 
-    // the two picks share the context or the engine's last free buffer
-    result.single = (result.low_ctx[WT_CTX_W-1:1] == result.high_ctx[WT_CTX_W-1:1]) &&
-        ((result.low_ctx == result.high_ctx) || (result.low_buffer == result.high_buffer));
+    result = '0;
+    result.found = |group_any;
+    result.low_ctx = WT_CTX_W'(low_group * GROUP_CONTEXTS + group_low[low_group]);
+    result.high_ctx = WT_CTX_W'(high_group * GROUP_CONTEXTS + group_high[high_group]);
+    result.low_buffer = group_low_buffer[low_group];
+    result.high_buffer = group_high_buffer[high_group];
+
+    // One window fits when the two picks share the context or the engine's last free buffer,
+    // that is when one engine alone has an eligible context and it holds one such context or
+    // one free buffer. It is found beside the pick, not from it.
+    for (int unsigned e = 0; e < CFG.engines; e++) begin
+      engine_eligible[e] = eligible[2*e] || eligible[2*e+1];
+      engine_fits_one[e] = !(eligible[2*e] && eligible[2*e+1]) || (engine_low[e] == engine_high[e]);
+    end
+    result.single = !result.found ||
+        (!several(engine_eligible) && ((engine_eligible & engine_fits_one) != '0));
     return result;
   endfunction
 
