@@ -275,31 +275,33 @@ module wt_disp_lane
     end
   end
 
-  // contents of a window 0 write, valid and context aside
+  // A write's symbols come from the group (pick) or, for window 0, from the head store or the
+  // end mark (held). The flags and symbol fields of the write are put together at the port.
+  logic [GROUP_SYMS-1:0][GROUP_SYMS-1:0] w0_pick;
+  held_sym_t [GROUP_SYMS-1:0] w0_held;
+
   always_comb begin
     w0_write = '0;
     w0_write.first = w0_from;
     w0_last_in_write = !w0_open;
     for (int unsigned j = 0; j < GROUP_SYMS; j++) begin
       logic [POS_W-1:0] pos;
-      held_sym_t entry;
-      pos   = POS_W'(w0_from) + POS_W'(j);
-      entry = head_store[pos[3:0]];
+      pos = POS_W'(w0_from) + POS_W'(j);
+      w0_pick[j] = '0;
+      w0_held[j] = head_store[pos[3:0]];
       if ((pos >= base) && (pos - base < POS_W'(GROUP_SYMS))) begin
-        entry = incoming[3'(pos-base)];
+        w0_pick[j][3'(pos-base)] = 1'b1;
+        w0_held[j] = '0;
       end
       w0_write.sym[j].valid = w0_open && w0_slot_valid[j];
-      w0_write.sym[j].symbol = entry.symbol;
-      w0_write.sym[j].d2_valid = entry.d2_valid;
-      w0_write.sym[j].d2_state = entry.d2_state;
       w0_write.sym[j].last = (pos == LAST_COLD_POS) || (last_now ?
           at_end(pos + 1'b1, base, taken) : (ended && !start_now && (pos == end_pos)));
       w0_last_in_write = w0_last_in_write || (w0_write.sym[j].valid && w0_write.sym[j].last);
       if ((j == 0) && !w0_open) begin
-        w0_write.sym[j] = '0;
-        w0_write.sym[j].valid  = 1'b1;
-        w0_write.sym[j].symbol = WT_SYM_BLANK;
-        w0_write.sym[j].last   = 1'b1;
+        w0_write.sym[j].valid = 1'b1;
+        w0_write.sym[j].last = 1'b1;
+        w0_pick[j] = '0;
+        w0_held[j] = '{symbol: WT_SYM_BLANK, d2_valid: 1'b0, d2_state: '0};
       end
     end
   end
@@ -312,6 +314,8 @@ module wt_disp_lane
   logic   [WRITE_PORTS-1:0]               warm_starts;
   logic   [WRITE_PORTS-1:0][WT_CTX_W-1:0] warm_ctx;
   write_t [WRITE_PORTS-1:0]               warm_write;
+  logic   [WRITE_PORTS-1:0][GROUP_SYMS-1:0][GROUP_SYMS-1:0] warm_pick;
+  held_sym_t [WRITE_PORTS-1:0][GROUP_SYMS-1:0] warm_held;
 
   always_comb begin
     for (int unsigned j = 0; j < WRITE_PORTS; j++) begin
@@ -342,20 +346,19 @@ module wt_disp_lane
       warm_write[j].first = fill ? OFFSET_W'(low - window_first) : OFFSET_W'(base - window_first);
       for (int unsigned s = 0; s < GROUP_SYMS; s++) begin
         logic [POS_W-1:0] pos;
-        held_sym_t entry;
-        pos   = low + POS_W'(s);
-        entry = incoming[3'(pos-base)];
-        warm_write[j].sym[s].valid = fill && (pos <= window_last) && before_end(pos, base, taken[GROUP_SYMS-1:0]);
-        warm_write[j].sym[s].symbol = entry.symbol;
-        warm_write[j].sym[s].d2_valid = entry.d2_valid;
-        warm_write[j].sym[s].d2_state = entry.d2_state;
+        pos = low + POS_W'(s);
+        warm_pick[j][s] = '0;
+        warm_pick[j][s][3'(pos-base)] = 1'b1;
+        warm_held[j][s] = '0;
+        warm_write[j].sym[s].valid = fill && (pos <= window_last) &&
+            before_end(pos, base, taken[GROUP_SYMS-1:0]);
         warm_write[j].sym[s].last = (pos == window_last) ||
             (last_now && at_end(pos + 1'b1, base, taken));
         if ((s == 0) && !fill) begin
-          warm_write[j].sym[s] = '0;
-          warm_write[j].sym[s].valid  = 1'b1;
-          warm_write[j].sym[s].symbol = WT_SYM_BLANK;
-          warm_write[j].sym[s].last   = 1'b1;
+          warm_write[j].sym[s].valid = 1'b1;
+          warm_write[j].sym[s].last = 1'b1;
+          warm_pick[j][s] = '0;
+          warm_held[j][s] = '{symbol: WT_SYM_BLANK, d2_valid: 1'b0, d2_state: '0};
         end
       end
     end
@@ -403,25 +406,52 @@ module wt_disp_lane
   assign w0_written = outcome_w0_written[grant];
   assign w0_ctx = start_w0 ? grant_ctx : win_ctx[tag][0];
 
+  // WRITE PORTS
+  // Each symbol of a port is one selection among the group's eight and a held one, so the
+  // depth-2 results, which settle last, pass a single level of selection.
+  write_t [WRITE_PORTS-1:0] port_write;
+
+  always_comb begin
+    for (int unsigned p = 0; p < WRITE_PORTS; p++) begin
+      logic [GROUP_SYMS-1:0][GROUP_SYMS-1:0] pick;
+      held_sym_t [GROUP_SYMS-1:0] held;
+      port_write[p] = '0;
+      pick = '0;
+      held = '0;
+      for (int unsigned j = 0; j < WRITE_PORTS; j++) begin
+        if (warm_valid[j] && (warm_port[j] == 2'(p))) begin
+          port_write[p] = warm_write[j];
+          port_write[p].valid = 1'b1;
+          port_write[p].ctx = (start_warm && warm_starts[j]) ? grant_ctx : warm_ctx[j];
+          pick = warm_pick[j];
+          held = warm_held[j];
+        end
+      end
+      if (w0_into[p]) begin
+        port_write[p] = w0_write;
+        port_write[p].valid = 1'b1;
+        port_write[p].ctx = w0_ctx;
+        pick = w0_pick;
+        held = w0_held;
+      end
+      for (int unsigned s = 0; s < GROUP_SYMS; s++) begin
+        held_sym_t entry;
+        entry = held[s];
+        for (int unsigned k = 0; k < GROUP_SYMS; k++) begin
+          entry = entry | (pick[s][k] ? incoming[k] : '0);
+        end
+        port_write[p].sym[s].symbol = entry.symbol;
+        port_write[p].sym[s].d2_valid = entry.d2_valid;
+        port_write[p].sym[s].d2_state = entry.d2_state;
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       win_write <= '0;
     end else begin
-      for (int unsigned p = 0; p < WRITE_PORTS; p++) begin
-        win_write[p] <= '0;
-        for (int unsigned j = 0; j < WRITE_PORTS; j++) begin
-          if (warm_valid[j] && (warm_port[j] == 2'(p))) begin
-            win_write[p] <= warm_write[j];
-            win_write[p].valid <= 1'b1;
-            win_write[p].ctx <= (start_warm && warm_starts[j]) ? grant_ctx : warm_ctx[j];
-          end
-        end
-        if (w0_into[p]) begin
-          win_write[p] <= w0_write;
-          win_write[p].valid <= 1'b1;
-          win_write[p].ctx <= w0_ctx;
-        end
-      end
+      win_write <= port_write;
     end
   end
 
@@ -599,6 +629,7 @@ module wt_disp_lane
       .rst_n(rst_n),
       .group_in(group),
       .sym_count_in(sym_count),
+      .taken_in(taken[GROUP_SYMS-1:0]),
       .start_now_in(start_now),
       .last_now_in(last_now),
       .base_in(base),

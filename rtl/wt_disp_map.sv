@@ -19,6 +19,7 @@ module wt_disp_map
 
     input sym_group_t                  group_in,
     input logic       [     NUM_W-1:0] sym_count_in,  // symbols of the group taken by the headline
+    input logic       [GROUP_SYMS-1:0] taken_in,      // the same symbols as bits
     input logic                        start_now_in,
     input logic                        last_now_in,
     input logic       [     POS_W-1:0] base_in,       // position of the group's first symbol
@@ -48,6 +49,7 @@ module wt_disp_map
   // free.
   sym_group_t                  group;
   logic       [     NUM_W-1:0] sym_count;
+  logic       [GROUP_SYMS-1:0] taken;
   logic                        start_now;
   logic                        last_now;
   logic       [     POS_W-1:0] base;
@@ -61,6 +63,7 @@ module wt_disp_map
     if (!rst_n) begin
       group <= '0;
       sym_count <= '0;
+      taken <= '0;
       start_now <= 1'b0;
       last_now <= 1'b0;
       base <= '0;
@@ -72,6 +75,7 @@ module wt_disp_map
     end else begin
       group <= group_in;
       sym_count <= sym_count_in;
+      taken <= taken_in;
       start_now <= start_now_in;
       last_now <= last_now_in;
       base <= base_in;
@@ -139,7 +143,7 @@ module wt_disp_map
 
   always_comb begin
     for (int unsigned i = 0; i < GROUP_SYMS; i++) begin
-      opens[i] = (NUM_W'(i) < sym_count) && (stamp_new[i] || ((i == 0) && !continued));
+      opens[i] = taken[i] && (stamp_new[i] || ((i == 0) && !continued));
     end
   end
 
@@ -147,10 +151,10 @@ module wt_disp_map
   always_comb begin
     for (int unsigned i = 0; i <= GROUP_SYMS; i++) begin
       logic found;
-      logic [NUM_W-1:0] taken;
-      taken = (i == END) ? sym_count : NUM_W'(i);
+      logic [NUM_W-1:0] upto;
+      upto = (i == END) ? sym_count : NUM_W'(i);
       running[i] = open_entry;
-      running[i].count = open_entry.count + ENTRY_COUNT_W'(taken);
+      running[i].count = open_entry.count + ENTRY_COUNT_W'(upto);
       running_valid[i] = continued;
       found = 1'b0;
       for (int j = int'(i) - 1; j >= 0; j--) begin
@@ -161,7 +165,7 @@ module wt_disp_map
           running[i].story = story_now;
           running[i].tag = tag_now;
           running[i].first = wt_pos_t'(base + POS_W'(j));
-          running[i].count = ENTRY_COUNT_W'(taken - NUM_W'(j));
+          running[i].count = ENTRY_COUNT_W'(upto - NUM_W'(j));
           running_valid[i] = 1'b1;
         end
       end
