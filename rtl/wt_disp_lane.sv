@@ -98,6 +98,9 @@ module wt_disp_lane
   logic       [  OFFSET_W-1:0] w0_next;
   logic                        w0_done;
   held_sym_t                   head_store   [WT_WIN_SYMS];
+  held_sym_t  [GROUP_SYMS-1:0] staged;  // last group on its way into the head store
+  logic       [GROUP_SYMS-1:0] staged_valid;
+  logic       [GROUP_SYMS-1:0][3:0] staged_pos;
 
   // GROUP DECODE
   logic                        start_now;
@@ -275,8 +278,59 @@ module wt_disp_lane
     end
   end
 
+  // SYMBOL ROUTES
   // A write's symbols come from the group (pick) or, for window 0, from the head store or the
-  // end mark (held). The flags and symbol fields of the write are put together at the port.
+  // end mark (held). The routes depend on the base and window 0's next offset alone, so they
+  // are worked out from the registers and for a start, and the start flag, which arrives
+  // late and would reach every route, chooses between the two.
+  typedef struct packed {
+    logic [WRITE_PORTS-1:0][1:0] warm_port;
+    logic [WRITE_PORTS-1:0][GROUP_SYMS-1:0][GROUP_SYMS-1:0] warm_pick;
+    logic [GROUP_SYMS-1:0][GROUP_SYMS-1:0] w0_pick;
+    logic [GROUP_SYMS-1:0][GROUP_SYMS-1:0] w0_stage;  // slot takes the staged symbol i
+    logic [GROUP_SYMS-1:0][3:0] w0_store;  // else its head store place
+  } route_t;
+
+  function automatic route_t route_of(input logic [POS_W-1:0] first,
+                                      input logic [OFFSET_W-1:0] from,
+                                      input logic [GROUP_SYMS-1:0] stage_valid,
+                                      input logic [GROUP_SYMS-1:0][3:0] stage_pos);
+    route_t result;
+    result = '0;
+    for (int unsigned j = 0; j < WRITE_PORTS; j++) begin
+      logic [4:0] index;
+      logic [POS_W-1:0] window_first;
+      logic [POS_W-1:0] low;
+      index = 5'(first[POS_W-1:4]) + 5'(j);
+      window_first = {index[POS_W-5:0], 4'd0} - POS_W'(WT_WARM_SYMS);
+      low = (first > window_first) ? first : window_first;
+      result.warm_port[j] = 2'(index % 5'(WRITE_PORTS));
+      for (int unsigned k = 0; k < GROUP_SYMS; k++) begin
+        logic [POS_W-1:0] pos;
+        pos = low + POS_W'(k);
+        result.warm_pick[j][k][3'(pos-first)] = 1'b1;
+      end
+    end
+    for (int unsigned j = 0; j < GROUP_SYMS; j++) begin
+      logic [POS_W-1:0] pos;
+      pos = POS_W'(from) + POS_W'(j);
+      result.w0_store[j] = pos[3:0];
+      if ((pos >= first) && (pos - first < POS_W'(GROUP_SYMS))) begin
+        result.w0_pick[j][3'(pos-first)] = 1'b1;
+      end else begin
+        for (int unsigned i = 0; i < GROUP_SYMS; i++) begin
+          result.w0_stage[j][i] = stage_valid[i] && (stage_pos[i] == pos[3:0]);
+        end
+      end
+    end
+    return result;
+  endfunction
+
+  route_t route;
+
+  assign route = start_now ? route_of('0, '0, staged_valid, staged_pos) :
+      route_of(next_pos, w0_next, staged_valid, staged_pos);
+
   logic [GROUP_SYMS-1:0][GROUP_SYMS-1:0] w0_pick;
   held_sym_t [GROUP_SYMS-1:0] w0_held;
 
@@ -287,11 +341,15 @@ module wt_disp_lane
     for (int unsigned j = 0; j < GROUP_SYMS; j++) begin
       logic [POS_W-1:0] pos;
       pos = POS_W'(w0_from) + POS_W'(j);
-      w0_pick[j] = '0;
-      w0_held[j] = head_store[pos[3:0]];
-      if ((pos >= base) && (pos - base < POS_W'(GROUP_SYMS))) begin
-        w0_pick[j][3'(pos-base)] = 1'b1;
-        w0_held[j] = '0;
+      w0_pick[j] = route.w0_pick[j];
+      w0_held[j] = '0;
+      if (route.w0_pick[j] == '0) begin
+        w0_held[j] = head_store[route.w0_store[j]];
+      end
+      for (int unsigned i = 0; i < GROUP_SYMS; i++) begin
+        if (route.w0_stage[j][i]) begin
+          w0_held[j] = staged[i];
+        end
       end
       w0_write.sym[j].valid = w0_open && w0_slot_valid[j];
       w0_write.sym[j].last = (pos == LAST_COLD_POS) || (last_now ?
@@ -335,7 +393,7 @@ module wt_disp_lane
       dummy = (index != '0) && (index < 5'(WINDOWS)) && !taken[0] && last_now &&
           (base != '0) && (window_first < base) && (base <= window_last);
 
-      warm_port[j] = 2'(index % 5'(WRITE_PORTS));
+      warm_port[j] = route.warm_port[j];
       warm_due[j] = fill || dummy;
       warm_was_active[j] = !start_now && (index < 5'(WINDOWS)) &&
           (win_state[tag][index[3:0]] == WIN_ACTIVE);
@@ -347,8 +405,7 @@ module wt_disp_lane
       for (int unsigned s = 0; s < GROUP_SYMS; s++) begin
         logic [POS_W-1:0] pos;
         pos = low + POS_W'(s);
-        warm_pick[j][s] = '0;
-        warm_pick[j][s][3'(pos-base)] = 1'b1;
+        warm_pick[j][s] = route.warm_pick[j][s];
         warm_held[j][s] = '0;
         warm_write[j].sym[s].valid = fill && (pos <= window_last) &&
             before_end(pos, base, taken[GROUP_SYMS-1:0]);
@@ -523,6 +580,24 @@ module wt_disp_lane
   end
 
   // head store
+  // A group reaches the store one cycle late through a stage register, so the depth-2 results
+  // go straight into a register. A read in that cycle takes them from the stage.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      staged <= '0;
+      staged_valid <= '0;
+      staged_pos <= '0;
+    end else begin
+      for (int unsigned i = 0; i < GROUP_SYMS; i++) begin
+        logic [POS_W-1:0] pos;
+        pos = base + POS_W'(i);
+        staged[i] <= incoming[i];
+        staged_valid[i] <= taken[i] && (pos < POS_W'(WT_WIN_SYMS));
+        staged_pos[i] <= pos[3:0];
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int unsigned p = 0; p < WT_WIN_SYMS; p++) begin
@@ -530,10 +605,8 @@ module wt_disp_lane
       end
     end else begin
       for (int unsigned i = 0; i < GROUP_SYMS; i++) begin
-        logic [POS_W-1:0] pos;
-        pos = base + POS_W'(i);
-        if (taken[i] && (pos < POS_W'(WT_WIN_SYMS))) begin
-          head_store[pos[3:0]] <= incoming[i];
+        if (staged_valid[i]) begin
+          head_store[staged_pos[i]] <= staged[i];
         end
       end
     end
