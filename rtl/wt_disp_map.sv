@@ -150,25 +150,26 @@ module wt_disp_map
   // open entry, else the entry of the latest symbol before i that opened one
   always_comb begin
     for (int unsigned i = 0; i <= GROUP_SYMS; i++) begin
-      logic found;
+      logic later;
       logic [NUM_W-1:0] upto;
       upto = (i == END) ? sym_count : NUM_W'(i);
-      running[i] = open_entry;
-      running[i].count = open_entry.count + ENTRY_COUNT_W'(upto);
-      running_valid[i] = continued;
-      found = 1'b0;
+      running[i] = '0;
+      later = 1'b0;
       for (int j = int'(i) - 1; j >= 0; j--) begin
-        if (opens[j] && !found) begin
-          found = 1'b1;
-          running[i] = '0;
+        if (opens[j] && !later) begin
           running[i].stamp = group.stamp[j];
           running[i].story = story_now;
           running[i].tag = tag_now;
           running[i].first = wt_pos_t'(base + POS_W'(j));
           running[i].count = ENTRY_COUNT_W'(upto - NUM_W'(j));
-          running_valid[i] = 1'b1;
         end
+        later = later || opens[j];
       end
+      if (!later) begin
+        running[i] = open_entry;
+        running[i].count = open_entry.count + ENTRY_COUNT_W'(upto);
+      end
+      running_valid[i] = continued || later;
     end
   end
 
@@ -194,13 +195,13 @@ module wt_disp_map
     candidate[END_MARK].last = 1'b1;
     candidate[END_MARK].trunc = group.trunc;
 
-    // the first entry closed after a start carries the start
-    push_total = '0;
+    // Each rank is a count of its own, not a running sum, to keep the chain short. The first
+    // entry closed after a start carries the start.
     for (int unsigned c = 0; c < CANDIDATES; c++) begin
-      candidate_rank[c] = push_total;
-      candidate[c].start = start_flag && (push_total == '0);
-      push_total = push_total + RANK_W'(candidate_valid[c]);
+      candidate_rank[c] = RANK_W'($countones(candidate_valid & CANDIDATES'((1 << c) - 1)));
+      candidate[c].start = start_flag && (candidate_rank[c] == '0);
     end
+    push_total = RANK_W'($countones(candidate_valid));
 
     push_entry = '0;
     for (int unsigned k = 0; k < MAX_PUSH; k++) begin
