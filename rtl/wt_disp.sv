@@ -221,7 +221,7 @@ module wt_disp
     // free buffers of each engine
     for (int unsigned e = 0; e < CFG.engines; e++) begin
       engine_open[e] = !(&buffer_taken[e*CFG.result_buffers+:CFG.result_buffers]);
-      engine_low[e]  = '0;
+      engine_low[e] = '0;
       engine_high[e] = '0;
       low_set = 1'b0;
       high_set = 1'b0;
@@ -257,7 +257,7 @@ module wt_disp
           group_high[g] = MEMBER_W'(GROUP_CONTEXTS - 1 - m);
         end
       end
-      group_low_buffer[g] = engine_low[(g*GROUP_CONTEXTS+32'(group_low[g]))/2];
+      group_low_buffer[g]  = engine_low[(g*GROUP_CONTEXTS+32'(group_low[g]))/2];
       group_high_buffer[g] = engine_high[(g*GROUP_CONTEXTS+32'(group_high[g]))/2];
     end
 
@@ -268,11 +268,11 @@ module wt_disp
     high_set = 1'b0;
     for (int unsigned g = 0; g < GROUPS; g++) begin
       if (group_any[g] && !low_set) begin
-        low_set = 1'b1;
+        low_set   = 1'b1;
         low_group = GROUP_W'(g);
       end
       if (group_any[GROUPS-1-g] && !high_set) begin
-        high_set = 1'b1;
+        high_set   = 1'b1;
         high_group = GROUP_W'(GROUPS - 1 - g);
       end
     end
@@ -309,12 +309,12 @@ module wt_disp
 
   // busy flags after this cycle's frees
   assign context_kept = context_busy & ~ctx_free[CONTEXTS-1:0];
-  assign buffer_kept = buffer_busy & ~rbuf_free[BUFFERS-1:0] & ~free_delay[FREE_DELAY-1];
+  assign buffer_kept  = buffer_busy & ~rbuf_free[BUFFERS-1:0] & ~free_delay[FREE_DELAY-1];
 
   always_comb begin
     for (int unsigned outcome = 0; outcome < 2 ** WT_LANES; outcome++) begin
       logic [CONTEXTS-1:0] context_taken;
-      logic [BUFFERS-1:0] buffer_taken;
+      logic [ BUFFERS-1:0] buffer_taken;
       context_taken = context_kept;
       buffer_taken  = buffer_kept;
       if (outcome[0]) begin
@@ -389,8 +389,7 @@ module wt_disp
       free_delay <= '0;
     end else begin
       context_busy <= context_kept | context_load;
-      buffer_busy <= buffer_kept | buffer_load;
-      free_delay <= {free_delay[FREE_DELAY-2:0], early_free};
+      buffer_busy  <= buffer_kept | buffer_load;
       for (int unsigned lane = 0; lane < WT_LANES; lane++) begin
         if (warm_only[lane]) begin
           context_warm_only[warm_only_ctx[lane]] <= 1'b1;
@@ -400,6 +399,7 @@ module wt_disp
           context_buffer[grant_ctx[lane]] <= grant_rbuf[lane][BUFFER_W-1:0];
         end
       end
+      free_delay <= {free_delay[FREE_DELAY-2:0], early_free};
     end
   end
 
@@ -543,8 +543,7 @@ module wt_disp
   else $error("wt_disp: two windows fit on one context or buffer");
 
   a_grant_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (grant != '0) |=> (context_busy & $past(context_load)) == $past(context_load))
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 &(context_busy | ~$past(context_load)))
   else $error("wt_disp: granted context not held busy");
 
   a_warm_window_context :

@@ -78,45 +78,46 @@ module wt_disp_lane
   } write_t;
 
   // HEADLINE STATE
-  logic                        tag;
-  logic                        image;
-  wt_story_t                   story_number;
-  logic       [     POS_W-1:0] next_pos;
-  wt_sym_t                     prev_symbol;
-  logic                        ended;
-  logic       [     POS_W-1:0] end_pos;
+  logic tag;
+  logic image;
+  wt_story_t story_number;
+  logic [POS_W-1:0] next_pos;
+  wt_sym_t prev_symbol;
+  logic ended;
+  logic [POS_W-1:0] end_pos;
 
   // window table, two headlines deep
-  win_state_e                  win_state    [          2] [WINDOWS];
-  logic       [  WT_CTX_W-1:0] win_ctx      [          2] [WINDOWS];
-  logic       [ WT_RBUF_W-1:0] win_rbuf     [          2] [WINDOWS];
+  win_state_e win_state[2][WINDOWS];
+  logic [WT_CTX_W-1:0] win_ctx[2][WINDOWS];
+  logic [WT_RBUF_W-1:0] win_rbuf[2][WINDOWS];
 
   // window 0
-  logic                        w0_pending;
-  logic       [    WAIT_W-1:0] w0_wait;
-  wt_stamp_t                   w0_stamp;
-  logic       [  OFFSET_W-1:0] w0_next;
-  logic                        w0_done;
-  held_sym_t                   head_store   [WT_WIN_SYMS];
-  held_sym_t  [GROUP_SYMS-1:0] staged;  // last group on its way into the head store
-  logic       [GROUP_SYMS-1:0] staged_valid;
-  logic       [GROUP_SYMS-1:0][3:0] staged_pos;
+  logic w0_pending;
+  logic [WAIT_W-1:0] w0_wait;
+  wt_stamp_t w0_stamp;
+  logic [OFFSET_W-1:0] w0_next;
+  logic w0_done;
+  held_sym_t head_store[WT_WIN_SYMS];
+  held_sym_t [GROUP_SYMS-1:0] staged;  // last group on its way into the head store
+  logic [GROUP_SYMS-1:0] staged_valid;
+  logic [GROUP_SYMS-1:0][3:0] staged_pos;
 
   // GROUP DECODE
-  logic                        start_now;
-  logic                        accept;
-  logic       [     NUM_W-1:0] sym_count;
-  logic       [     POS_W-1:0] base;
-  logic       [     POS_W-1:0] received;
-  logic       [     POS_W-1:0] group_end;
-  logic                        tag_now;
-  wt_story_t                   story_now;
-  logic                        last_now;
-  logic                        has_symbols;
-  logic                        ended_now;
-  logic       [     POS_W-1:0] end_now;
-  held_sym_t  [GROUP_SYMS-1:0] incoming;
-  logic       [  GROUP_SYMS:0] taken;  // symbols taken by the headline, top bit clear
+  logic start_now;
+  logic accept;
+  logic [NUM_W-1:0] sym_count;
+  logic [POS_W-1:0] base;
+  logic [POS_W-1:0] received;
+  logic [POS_W-1:0] group_end;
+  logic tag_now;
+  wt_story_t story_now;
+  logic last_now;
+  logic has_symbols;
+  logic ended_now;
+  logic [POS_W-1:0] end_now;
+  held_sym_t [GROUP_SYMS-1:0] incoming;
+  logic [GROUP_SYMS:0] taken;  // symbols taken by the headline, top bit clear
+  logic [GROUP_SYMS-1:0] group_taken;
 
   assign start_now = group.start;
   assign accept = start_now || headline_active;
@@ -140,35 +141,11 @@ module wt_disp_lane
   end
 
   assign taken = {1'b0, accept ? group.valid : '0};
+  assign group_taken = taken[GROUP_SYMS-1:0];
   assign received = base + POS_W'(sym_count);
   assign group_end = received - 1'b1;
-  assign has_symbols = (base != '0) || taken[0];
   assign ended_now = last_now || (ended && !start_now);
   assign end_now = last_now ? group_end : end_pos;
-
-  // POSITIONS AGAINST THE GROUP END
-  // A position is compared with the end of the group through the valid bit at its offset from
-  // the base, because the offset comes from registers and the sum of base and count settles
-  // late. Both tests need the valid bits packed from symbol 0 (a_group_packed).
-  function automatic logic before_end(input logic [POS_W-1:0] pos, input logic [POS_W-1:0] first,
-                                      input logic [GROUP_SYMS-1:0] valid);
-    logic [POS_W-1:0] offset;
-    offset = pos - first;
-    return (pos < first) || ((offset < POS_W'(GROUP_SYMS)) && valid[offset[2:0]]);
-  endfunction
-
-  // position equals the base plus the count, one place past the group
-  function automatic logic at_end(input logic [POS_W-1:0] pos, input logic [POS_W-1:0] first,
-                                  input logic [GROUP_SYMS:0] valid);
-    logic [POS_W-1:0] offset;
-    logic [15:0] here;
-    logic [15:0] prior;
-    offset = pos - first;
-    here = 16'(valid);
-    prior = {here[14:0], 1'b1};
-    return (pos >= first) && (offset <= POS_W'(GROUP_SYMS)) && !here[offset[3:0]] &&
-        prior[offset[3:0]];
-  endfunction
 
   // DEPTH-2 LOOKUP
   // The image is chosen from registers alone, because the start flag arrives late and the
@@ -190,10 +167,152 @@ module wt_disp_lane
     end
   end
 
+  // GROUP PLAN
+  // Offsets, windows and symbol routes of a group depend on the base and window 0's next
+  // offset alone. They are worked out from the registers and for a start, and the start flag,
+  // which arrives late and would reach every one of them, chooses between the two. A write's
+  // symbols come from the group (pick) or, for window 0, from the head store or the end mark
+  // (held). An offset from the base counts only below 8 (in), where a valid bit tells whether
+  // the group reaches it.
+  typedef struct packed {
+    logic base_zero;
+    logic [3:0] warm_offset;  // first position of the window k > 0 that begins here
+    logic [4:0] warm_index;
+    logic warm_index_ok;
+    logic [WRITE_PORTS-1:0][1:0] warm_port;
+    logic [WRITE_PORTS-1:0] warm_in_range;
+    logic [WRITE_PORTS-1:0] warm_low_ok;  // the window still takes symbols at the base
+    logic [WRITE_PORTS-1:0] warm_low_in;
+    logic [WRITE_PORTS-1:0][2:0] warm_low;
+    logic [WRITE_PORTS-1:0] warm_mark_ok;  // the base lies inside the window
+    logic [WRITE_PORTS-1:0][OFFSET_W-1:0] warm_first_fill;
+    logic [WRITE_PORTS-1:0][OFFSET_W-1:0] warm_first_mark;
+    logic [WRITE_PORTS-1:0] warm_index_match;
+    logic [WRITE_PORTS-1:0][GROUP_SYMS-1:0] warm_slot_ok;
+    logic [WRITE_PORTS-1:0][GROUP_SYMS-1:0] warm_slot_last;
+    logic [WRITE_PORTS-1:0][GROUP_SYMS-1:0] warm_slot_in;
+    logic [WRITE_PORTS-1:0][GROUP_SYMS-1:0][2:0] warm_slot;
+    logic [WRITE_PORTS-1:0][GROUP_SYMS-1:0][GROUP_SYMS-1:0] warm_pick;
+    logic [OFFSET_W-1:0] w0_from;
+    logic w0_from_low;  // below 16
+    logic w0_from_before;  // below the base
+    logic w0_from_in;
+    logic [2:0] w0_from_offset;
+    logic w0_from_end_in;
+    logic [3:0] w0_from_end;
+    logic w0_past_end;  // one place past the registered end
+    logic [GROUP_SYMS-1:0] w0_slot_low;
+    logic [GROUP_SYMS-1:0] w0_slot_before;
+    logic [GROUP_SYMS-1:0] w0_slot_in;
+    logic [GROUP_SYMS-1:0][2:0] w0_slot;
+    logic [GROUP_SYMS-1:0] w0_slot_cold_last;
+    logic [GROUP_SYMS-1:0] w0_slot_end_pos;
+    logic [GROUP_SYMS-1:0] w0_slot_end_in;
+    logic [GROUP_SYMS-1:0][3:0] w0_slot_end;
+    logic [GROUP_SYMS-1:0][GROUP_SYMS-1:0] w0_pick;
+    logic [GROUP_SYMS-1:0][GROUP_SYMS-1:0] w0_stage;  // slot takes the staged symbol i
+    logic [GROUP_SYMS-1:0][3:0] w0_store;  // else its head store place
+  } plan_t;
+
+  function automatic plan_t plan_of(input logic [POS_W-1:0] first, input logic [OFFSET_W-1:0] from,
+                                    input logic [POS_W-1:0] last_pos,
+                                    input logic [GROUP_SYMS-1:0] stage_valid,
+                                    input logic [GROUP_SYMS-1:0][3:0] stage_pos);
+    plan_t result;
+    logic [POS_W-1:0] warm_first;
+    logic [POS_W-1:0] offset;
+    result = '0;
+    result.base_zero = first == '0;
+
+    warm_first = (first[3:0] <= 4'd1) ? {first[POS_W-1:4], 4'd1} : {first[POS_W-1:4] + 1'b1, 4'd1};
+    result.warm_offset = 4'(warm_first - first);
+    result.warm_index = 5'(warm_first[POS_W-1:4]) + 5'd1;
+    result.warm_index_ok = result.warm_index < 5'(WINDOWS);
+
+    for (int unsigned j = 0; j < WRITE_PORTS; j++) begin
+      logic [4:0] index;
+      logic [POS_W-1:0] window_first;
+      logic [POS_W-1:0] window_last;
+      logic [POS_W-1:0] low;
+      index = 5'(first[POS_W-1:4]) + 5'(j);
+      window_first = {index[POS_W-5:0], 4'd0} - POS_W'(WT_WARM_SYMS);
+      window_last = {index[POS_W-5:0], 4'd0} + POS_W'(WT_WARM_SYMS);
+      low = (first > window_first) ? first : window_first;
+      result.warm_port[j] = 2'(index % 5'(WRITE_PORTS));
+      result.warm_in_range[j] = (index != '0) && (index < 5'(WINDOWS));
+      result.warm_low_ok[j] = low <= window_last;
+      offset = low - first;
+      result.warm_low_in[j] = offset < POS_W'(GROUP_SYMS);
+      result.warm_low[j] = offset[2:0];
+      result.warm_mark_ok[j] = (first != '0) && (window_first < first) && (first <= window_last);
+      result.warm_first_fill[j] = OFFSET_W'(low - window_first);
+      result.warm_first_mark[j] = OFFSET_W'(first - window_first);
+      result.warm_index_match[j] = result.warm_index == index;
+      for (int unsigned s = 0; s < GROUP_SYMS; s++) begin
+        logic [POS_W-1:0] pos;
+        pos = low + POS_W'(s);
+        offset = pos - first;
+        result.warm_slot_ok[j][s] = pos <= window_last;
+        result.warm_slot_last[j][s] = pos == window_last;
+        result.warm_slot_in[j][s] = offset < POS_W'(GROUP_SYMS);
+        result.warm_slot[j][s] = offset[2:0];
+        result.warm_pick[j][s][offset[2:0]] = 1'b1;
+      end
+    end
+
+    result.w0_from = from;
+    result.w0_from_low = from < OFFSET_W'(WT_WIN_SYMS);
+    result.w0_from_before = POS_W'(from) < first;
+    offset = POS_W'(from) - first;
+    result.w0_from_in = !result.w0_from_before && (offset < POS_W'(GROUP_SYMS));
+    result.w0_from_offset = offset[2:0];
+    result.w0_from_end_in = !result.w0_from_before && (offset <= POS_W'(GROUP_SYMS));
+    result.w0_from_end = offset[3:0];
+    result.w0_past_end = (POS_W'(from) == last_pos + 1'b1) && (last_pos < LAST_COLD_POS);
+    for (int unsigned j = 0; j < GROUP_SYMS; j++) begin
+      logic [POS_W-1:0] pos;
+      pos = POS_W'(from) + POS_W'(j);
+      offset = pos - first;
+      result.w0_slot_low[j] = pos < POS_W'(WT_WIN_SYMS);
+      result.w0_slot_before[j] = pos < first;
+      result.w0_slot_in[j] = (pos >= first) && (offset < POS_W'(GROUP_SYMS));
+      result.w0_slot[j] = offset[2:0];
+      result.w0_slot_cold_last[j] = pos == LAST_COLD_POS;
+      result.w0_slot_end_pos[j] = pos == last_pos;
+      offset = pos + 1'b1 - first;
+      result.w0_slot_end_in[j] = (pos + 1'b1 >= first) && (offset <= POS_W'(GROUP_SYMS));
+      result.w0_slot_end[j] = offset[3:0];
+      result.w0_store[j] = pos[3:0];
+      if (result.w0_slot_in[j]) begin
+        result.w0_pick[j][result.w0_slot[j]] = 1'b1;
+      end else begin
+        for (int unsigned i = 0; i < GROUP_SYMS; i++) begin
+          result.w0_stage[j][i] = stage_valid[i] && (stage_pos[i] == pos[3:0]);
+        end
+      end
+    end
+    return result;
+  endfunction
+
+  plan_t plan_start;
+  plan_t plan_resume;
+  plan_t plan;
+
+  assign plan_start = plan_of('0, '0, end_pos, staged_valid, staged_pos);
+  assign plan_resume = plan_of(next_pos, w0_next, end_pos, staged_valid, staged_pos);
+  assign plan = start_now ? plan_start : plan_resume;
+
+  // a place that the group's valid bits say is one past its last symbol
+  function automatic logic at_end_of(input logic [3:0] offset, input logic [GROUP_SYMS:0] valid);
+    logic [15:0] here;
+    logic [15:0] prior;
+    here  = 16'(valid);
+    prior = {here[14:0], 1'b1};
+    return !here[offset] && prior[offset];
+  endfunction
+
   // WINDOW STARTS
   // Window k > 0 starts at position 16k-15, so at most one of them begins in a group.
-  logic [POS_W-1:0] warm_first;
-  logic [4:0] warm_index;
   logic warm_in_group;
   logic warm_ready;
   logic w0_ready;
@@ -202,16 +321,14 @@ module wt_disp_lane
   logic start_warm;
   logic start_w0;
 
-  assign warm_first = (base[3:0] <= 4'd1) ? {base[POS_W-1:4], 4'd1} :
-      {base[POS_W-1:4] + 1'b1, 4'd1};
-  assign warm_index = 5'(warm_first[POS_W-1:4]) + 5'd1;
-  assign warm_in_group = before_end(warm_first, base, taken[GROUP_SYMS-1:0]);
+  assign warm_in_group = (plan.warm_offset < 4'(GROUP_SYMS)) && group_taken[plan.warm_offset[2:0]];
 
   // A window that begins in the last group never receives its reported positions, so it is
   // not started.
-  assign warm_ready = warm_in_group && (warm_index < 5'(WINDOWS)) && !last_now;
+  assign warm_ready = warm_in_group && plan.warm_index_ok && !last_now;
 
-  assign w0_ready = taken[0] && (base == '0);
+  assign w0_ready = taken[0] && plan.base_zero;
+  assign has_symbols = !plan.base_zero || taken[0];
   assign w0_abandon = w0_pending && !warm_ready && (32'(w0_wait) >= W0_WAIT_MAX);
   assign w0_want = (w0_pending || w0_ready) && !w0_abandon;
 
@@ -227,7 +344,7 @@ module wt_disp_lane
     fail_stamp = w0_stamp;
     fail_delay = 16'(w0_wait);
     for (int unsigned i = 0; i < GROUP_SYMS; i++) begin
-      if (warm_ready && (base + POS_W'(i) == warm_first)) begin
+      if (warm_ready && (plan.warm_offset == 4'(i))) begin
         fail_stamp = group.stamp[i];
         fail_delay = '0;
       end
@@ -250,18 +367,18 @@ module wt_disp_lane
 
   assign w0_was_active = !start_now && (win_state[tag][0] == WIN_ACTIVE);
   assign w0_can_start = !warm_ready && w0_want;
-  assign w0_from = start_now ? '0 : w0_next;
+  assign w0_from = plan.w0_from;
   assign w0_finished = !start_now && w0_done;
-  assign w0_open = !w0_finished && (w0_from < OFFSET_W'(WT_WIN_SYMS)) &&
-      before_end(POS_W'(w0_from), base, taken[GROUP_SYMS-1:0]);
+  assign w0_open = !w0_finished && plan.w0_from_low &&
+      (plan.w0_from_before || (plan.w0_from_in && group_taken[plan.w0_from_offset]));
 
   // the end mark goes one place past the headline's last symbol
   always_comb begin
     logic past_end;
     if (last_now) begin
-      past_end = at_end(POS_W'(w0_from), base, taken) && (w0_from <= OFFSET_W'(LAST_COLD_POS));
+      past_end = plan.w0_from_end_in && at_end_of(plan.w0_from_end, taken) && plan.w0_from_low;
     end else begin
-      past_end = (POS_W'(w0_from) == end_pos + 1'b1) && (end_pos < LAST_COLD_POS);
+      past_end = plan.w0_past_end;
     end
     w0_end_mark = !w0_finished && !w0_open && ended_now && has_symbols && past_end;
   end
@@ -269,67 +386,13 @@ module wt_disp_lane
   always_comb begin
     w0_step = w0_open ? w0_from + OFFSET_W'(GROUP_SYMS) : w0_from + 1'b1;
     for (int j = GROUP_SYMS - 1; j >= 0; j--) begin
-      logic [POS_W-1:0] pos;
-      pos = POS_W'(w0_from) + POS_W'(j);
-      w0_slot_valid[j] = (pos < POS_W'(WT_WIN_SYMS)) && before_end(pos, base, taken[GROUP_SYMS-1:0]);
+      w0_slot_valid[j] = plan.w0_slot_low[j] &&
+          (plan.w0_slot_before[j] || (plan.w0_slot_in[j] && group_taken[plan.w0_slot[j]]));
       if (w0_open && !w0_slot_valid[j]) begin
         w0_step = w0_from + OFFSET_W'(j);
       end
     end
   end
-
-  // SYMBOL ROUTES
-  // A write's symbols come from the group (pick) or, for window 0, from the head store or the
-  // end mark (held). The routes depend on the base and window 0's next offset alone, so they
-  // are worked out from the registers and for a start, and the start flag, which arrives
-  // late and would reach every route, chooses between the two.
-  typedef struct packed {
-    logic [WRITE_PORTS-1:0][1:0] warm_port;
-    logic [WRITE_PORTS-1:0][GROUP_SYMS-1:0][GROUP_SYMS-1:0] warm_pick;
-    logic [GROUP_SYMS-1:0][GROUP_SYMS-1:0] w0_pick;
-    logic [GROUP_SYMS-1:0][GROUP_SYMS-1:0] w0_stage;  // slot takes the staged symbol i
-    logic [GROUP_SYMS-1:0][3:0] w0_store;  // else its head store place
-  } route_t;
-
-  function automatic route_t route_of(input logic [POS_W-1:0] first,
-                                      input logic [OFFSET_W-1:0] from,
-                                      input logic [GROUP_SYMS-1:0] stage_valid,
-                                      input logic [GROUP_SYMS-1:0][3:0] stage_pos);
-    route_t result;
-    result = '0;
-    for (int unsigned j = 0; j < WRITE_PORTS; j++) begin
-      logic [4:0] index;
-      logic [POS_W-1:0] window_first;
-      logic [POS_W-1:0] low;
-      index = 5'(first[POS_W-1:4]) + 5'(j);
-      window_first = {index[POS_W-5:0], 4'd0} - POS_W'(WT_WARM_SYMS);
-      low = (first > window_first) ? first : window_first;
-      result.warm_port[j] = 2'(index % 5'(WRITE_PORTS));
-      for (int unsigned k = 0; k < GROUP_SYMS; k++) begin
-        logic [POS_W-1:0] pos;
-        pos = low + POS_W'(k);
-        result.warm_pick[j][k][3'(pos-first)] = 1'b1;
-      end
-    end
-    for (int unsigned j = 0; j < GROUP_SYMS; j++) begin
-      logic [POS_W-1:0] pos;
-      pos = POS_W'(from) + POS_W'(j);
-      result.w0_store[j] = pos[3:0];
-      if ((pos >= first) && (pos - first < POS_W'(GROUP_SYMS))) begin
-        result.w0_pick[j][3'(pos-first)] = 1'b1;
-      end else begin
-        for (int unsigned i = 0; i < GROUP_SYMS; i++) begin
-          result.w0_stage[j][i] = stage_valid[i] && (stage_pos[i] == pos[3:0]);
-        end
-      end
-    end
-    return result;
-  endfunction
-
-  route_t route;
-
-  assign route = start_now ? route_of('0, '0, staged_valid, staged_pos) :
-      route_of(next_pos, w0_next, staged_valid, staged_pos);
 
   logic [GROUP_SYMS-1:0][GROUP_SYMS-1:0] w0_pick;
   held_sym_t [GROUP_SYMS-1:0] w0_held;
@@ -339,21 +402,20 @@ module wt_disp_lane
     w0_write.first = w0_from;
     w0_last_in_write = !w0_open;
     for (int unsigned j = 0; j < GROUP_SYMS; j++) begin
-      logic [POS_W-1:0] pos;
-      pos = POS_W'(w0_from) + POS_W'(j);
-      w0_pick[j] = route.w0_pick[j];
+      w0_pick[j] = plan.w0_pick[j];
       w0_held[j] = '0;
-      if (route.w0_pick[j] == '0) begin
-        w0_held[j] = head_store[route.w0_store[j]];
+      if (plan.w0_pick[j] == '0) begin
+        w0_held[j] = head_store[plan.w0_store[j]];
       end
       for (int unsigned i = 0; i < GROUP_SYMS; i++) begin
-        if (route.w0_stage[j][i]) begin
+        if (plan.w0_stage[j][i]) begin
           w0_held[j] = staged[i];
         end
       end
       w0_write.sym[j].valid = w0_open && w0_slot_valid[j];
-      w0_write.sym[j].last = (pos == LAST_COLD_POS) || (last_now ?
-          at_end(pos + 1'b1, base, taken) : (ended && !start_now && (pos == end_pos)));
+      w0_write.sym[j].last = plan.w0_slot_cold_last[j] || (last_now ?
+          (plan.w0_slot_end_in[j] && at_end_of(plan.w0_slot_end[j], taken)) :
+          (ended && !start_now && plan.w0_slot_end_pos[j]));
       w0_last_in_write = w0_last_in_write || (w0_write.sym[j].valid && w0_write.sym[j].last);
       if ((j == 0) && !w0_open) begin
         w0_write.sym[j].valid = 1'b1;
@@ -366,51 +428,46 @@ module wt_disp_lane
 
   // WARM WINDOW WRITES
   // A group touches at most three windows k > 0, and window k always uses port k mod 3.
-  logic   [WRITE_PORTS-1:0][         1:0] warm_port;
-  logic   [WRITE_PORTS-1:0]               warm_due;  // window has symbols or an end mark here
-  logic   [WRITE_PORTS-1:0]               warm_was_active;
-  logic   [WRITE_PORTS-1:0]               warm_starts;
-  logic   [WRITE_PORTS-1:0][WT_CTX_W-1:0] warm_ctx;
-  write_t [WRITE_PORTS-1:0]               warm_write;
-  logic   [WRITE_PORTS-1:0][GROUP_SYMS-1:0][GROUP_SYMS-1:0] warm_pick;
+  logic [WRITE_PORTS-1:0][1:0] warm_port;
+  logic [WRITE_PORTS-1:0] warm_due;  // window has symbols or an end mark here
+  logic [WRITE_PORTS-1:0] warm_was_active;
+  logic [WRITE_PORTS-1:0] warm_starts;
+  logic [WRITE_PORTS-1:0][WT_CTX_W-1:0] warm_ctx;
+  write_t [WRITE_PORTS-1:0] warm_write;
+  logic [WRITE_PORTS-1:0][GROUP_SYMS-1:0][GROUP_SYMS-1:0] warm_pick;
   held_sym_t [WRITE_PORTS-1:0][GROUP_SYMS-1:0] warm_held;
 
   always_comb begin
     for (int unsigned j = 0; j < WRITE_PORTS; j++) begin
-      logic [4:0] index;
-      logic [POS_W-1:0] window_first;
-      logic [POS_W-1:0] window_last;
-      logic [POS_W-1:0] low;
+      logic [4:0] resumed;
       logic fill;
       logic dummy;
 
-      index = 5'(base[POS_W-1:4]) + 5'(j);
-      window_first = {index[POS_W-5:0], 4'd0} - POS_W'(WT_WARM_SYMS);
-      window_last = {index[POS_W-5:0], 4'd0} + POS_W'(WT_WARM_SYMS);
-      low = (base > window_first) ? base : window_first;
-      fill = (index != '0) && (index < 5'(WINDOWS)) && before_end(low, base, taken[GROUP_SYMS-1:0]) &&
-          (low <= window_last);
-      dummy = (index != '0) && (index < 5'(WINDOWS)) && !taken[0] && last_now &&
-          (base != '0) && (window_first < base) && (base <= window_last);
+      fill = plan.warm_in_range[j] && plan.warm_low_ok[j] && plan.warm_low_in[j] &&
+          group_taken[plan.warm_low[j]];
+      dummy = plan.warm_in_range[j] && !taken[0] && last_now && plan.warm_mark_ok[j];
 
-      warm_port[j] = route.warm_port[j];
+      warm_port[j] = plan.warm_port[j];
       warm_due[j] = fill || dummy;
-      warm_was_active[j] = !start_now && (index < 5'(WINDOWS)) &&
-          (win_state[tag][index[3:0]] == WIN_ACTIVE);
-      warm_starts[j] = warm_ready && (warm_index == index);
-      warm_ctx[j] = win_ctx[tag][index[3:0]];
+      warm_starts[j] = warm_ready && plan.warm_index_match[j];
+
+      // a window of the headline before a start is never active, so the table is read at the
+      // registered position and the start flag comes last
+      resumed = 5'(next_pos[POS_W-1:4]) + 5'(j);
+      warm_was_active[j] = !start_now && (resumed < 5'(WINDOWS)) &&
+          (win_state[tag][resumed[3:0]] == WIN_ACTIVE);
+      warm_ctx[j] = win_ctx[tag][resumed[3:0]];
 
       warm_write[j] = '0;
-      warm_write[j].first = fill ? OFFSET_W'(low - window_first) : OFFSET_W'(base - window_first);
+      warm_write[j].first = fill ? plan.warm_first_fill[j] : plan.warm_first_mark[j];
       for (int unsigned s = 0; s < GROUP_SYMS; s++) begin
-        logic [POS_W-1:0] pos;
-        pos = low + POS_W'(s);
-        warm_pick[j][s] = route.warm_pick[j][s];
+        logic reached;
+        reached = plan.warm_slot_in[j][s] && group_taken[plan.warm_slot[j][s]];
+        warm_pick[j][s] = plan.warm_pick[j][s];
         warm_held[j][s] = '0;
-        warm_write[j].sym[s].valid = fill && (pos <= window_last) &&
-            before_end(pos, base, taken[GROUP_SYMS-1:0]);
-        warm_write[j].sym[s].last = (pos == window_last) ||
-            (last_now && at_end(pos + 1'b1, base, taken));
+        warm_write[j].sym[s].valid = fill && plan.warm_slot_ok[j][s] && reached;
+        warm_write[j].sym[s].last = plan.warm_slot_last[j][s] ||
+            (last_now && reached && at_end_of(4'(plan.warm_slot[j][s]) + 4'd1, taken));
         if ((s == 0) && !fill) begin
           warm_write[j].sym[s].valid = 1'b1;
           warm_write[j].sym[s].last = 1'b1;
@@ -497,7 +554,7 @@ module wt_disp_lane
         for (int unsigned k = 0; k < GROUP_SYMS; k++) begin
           entry = entry | (pick[s][k] ? incoming[k] : '0);
         end
-        port_write[p].sym[s].symbol = entry.symbol;
+        port_write[p].sym[s].symbol   = entry.symbol;
         port_write[p].sym[s].d2_valid = entry.d2_valid;
         port_write[p].sym[s].d2_state = entry.d2_state;
       end
@@ -640,9 +697,9 @@ module wt_disp_lane
         win_rbuf[tag_now][0]  <= grant_rbuf;
       end
       if (warm_ready) begin
-        win_state[tag_now][warm_index[3:0]] <= grant ? WIN_ACTIVE : WIN_LOST;
-        win_ctx[tag_now][warm_index[3:0]]   <= grant_ctx;
-        win_rbuf[tag_now][warm_index[3:0]]  <= grant_rbuf;
+        win_state[tag_now][plan.warm_index[3:0]] <= grant ? WIN_ACTIVE : WIN_LOST;
+        win_ctx[tag_now][plan.warm_index[3:0]]   <= grant_ctx;
+        win_rbuf[tag_now][plan.warm_index[3:0]]  <= grant_rbuf;
       end
     end
   end

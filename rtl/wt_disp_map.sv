@@ -159,7 +159,7 @@ module wt_disp_map
         if (opens[j] && !later) begin
           running[i].stamp = group.stamp[j];
           running[i].story = story_now;
-          running[i].tag = tag_now;
+          running[i].tag   = tag_now;
           running[i].first = wt_pos_t'(base + POS_W'(j));
           running[i].count = ENTRY_COUNT_W'(upto - NUM_W'(j));
         end
@@ -198,7 +198,7 @@ module wt_disp_map
     // Each rank is a count of its own, not a running sum, to keep the chain short. The first
     // entry closed after a start carries the start.
     for (int unsigned c = 0; c < CANDIDATES; c++) begin
-      candidate_rank[c] = RANK_W'($countones(candidate_valid & CANDIDATES'((1 << c) - 1)));
+      candidate_rank[c]  = RANK_W'($countones(candidate_valid & CANDIDATES'((1 << c) - 1)));
       candidate[c].start = start_flag && (candidate_rank[c] == '0);
     end
     push_total = RANK_W'($countones(candidate_valid));
