@@ -183,6 +183,7 @@ module wt_disp
   localparam int unsigned GROUPS = CONTEXTS / GROUP_CONTEXTS;
   localparam int unsigned GROUP_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
   localparam int unsigned MEMBER_W = $clog2(GROUP_CONTEXTS);
+  localparam int unsigned ENGINE_W = WT_CTX_W - 1;
 
   // more than one flag set, found by a tree of pairs
   function automatic logic several(input logic [CFG.engines-1:0] flags);
@@ -212,6 +213,8 @@ module wt_disp
     logic [GROUPS-1:0][BUFFER_W-1:0] group_high_buffer;
     logic [CFG.engines-1:0] engine_eligible;
     logic [CFG.engines-1:0] engine_fits_one;
+    logic [ENGINE_W-1:0] low_engine;
+    logic [ENGINE_W-1:0] high_engine;
     logic [GROUP_W-1:0] low_group;
     logic [GROUP_W-1:0] high_group;
     logic low_set;
@@ -257,8 +260,10 @@ module wt_disp
           group_high[g] = MEMBER_W'(GROUP_CONTEXTS - 1 - m);
         end
       end
-      group_low_buffer[g]  = engine_low[(g*GROUP_CONTEXTS+32'(group_low[g]))/2];
-      group_high_buffer[g] = engine_high[(g*GROUP_CONTEXTS+32'(group_high[g]))/2];
+      low_engine = ENGINE_W'((g * GROUP_CONTEXTS + 32'(group_low[g])) >> 1);
+      high_engine = ENGINE_W'((g * GROUP_CONTEXTS + 32'(group_high[g])) >> 1);
+      group_low_buffer[g] = engine_low[low_engine];
+      group_high_buffer[g] = engine_high[high_engine];
     end
 
     // lowest and highest group with one
