@@ -103,7 +103,7 @@ The last column names the test or run that shows the case.
      - A timed-out index is quarantined for four timeout periods by
        default, and the remaining limit is stated (interface
        specification, DMA channels).
-     - Murphi message model (make model); DMA unit test, late completions inside the quarantine and after reissue, directed case M5 (unit_wt_dma, unit_wt_dma_engine)
+     - DMA unit test, late completions inside the quarantine and after reissue, directed case M5 (unit_wt_dma, unit_wt_dma_engine); top level, late completions in quarantine and after the index is reissued (top-uc5_fault_late); the Murphi message model (make model) runs outside CI
    * - DR-9
      - A line reset in mid-order leaves the order packet open, and the
        order-entry engine joins it to the next order. After the reset the
