@@ -381,8 +381,11 @@ module wt_rx
       checksum_ok <= 1'b0;
     end else begin
       match_known <= udp_known && ip2_known && !frame_first;
-      match_found <= found_next;
-      match_feed <= feed_next;
+      // The match is taken once, so a settings commit later in the frame cannot change it.
+      if (udp_known && ip2_known && !frame_first && !match_known) begin
+        match_found <= found_next;
+        match_feed  <= feed_next;
+      end
       hl_known <= msg2_known && !frame_first;
       hl_ok <= (hl_offset >= HL_OFFSET_MIN) && (hl_length != '0) && (hl_length <= HL_LENGTH_MAX)
           && (hl_message_end <= 17'(udp_length));
