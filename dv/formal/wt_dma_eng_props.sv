@@ -685,12 +685,9 @@ module wt_dma_eng_formal
         assert ((peek.count[c] == '0) ||
             (peek.tail[c] == u_props.order[c][WT_DMA_TAG_W'(peek.count[c]-1'b1)]));
         for (int k = 0; k < WT_DMA_TAGS; k++) begin
-          if (k < 32'(peek.count[c])) begin
-            assert (u_props.chan_slots[c][u_props.order[c][k]]);
-          end
-          if (k + 1 < 32'(peek.count[c])) begin
-            assert (peek.link[u_props.order[c][k]] == u_props.order[c][(k+1)%WT_DMA_TAGS]);
-          end
+          assert (k >= 32'(peek.count[c]) || u_props.chan_slots[c][u_props.order[c][k]]);
+          assert (k + 1 >= 32'(peek.count[c]) ||
+                  (peek.link[u_props.order[c][k]] == u_props.order[c][(k+1)%WT_DMA_TAGS]));
         end
         for (int i = 0; i < WT_DMA_TAGS; i++) begin
           assert (!u_props.chan_slots[c][i] || in_order(u_props.order[c], peek.count[c], i));
