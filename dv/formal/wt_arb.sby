@@ -4,13 +4,13 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 8
+bmc: depth 9
 cover: mode cover
 cover: depth 8
 timeout 300
 
 [engines]
-bmc: smtbmc yices
+bmc: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]

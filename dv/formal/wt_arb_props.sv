@@ -56,8 +56,12 @@ endmodule
 
 // A copy of a (feed, sequence) that won holds it while its frame is in progress and, after
 // a good FCS, for good. One won pair is followed at a time: it is taken from a story record
-// while tag_pick is high and let go at a bad FCS verdict, after which a revert may hand the
-// sequence out again. The same and adjacent cycle checks cover every pair.
+// while tag_pick is high. After a bad FCS the order unit's answer decides: a revert lets the
+// sequence win again in story records from the third cycle after the answer, and a close keeps it until a
+// later story of its feed wins on its line. That story may replace a closed provisional entry,
+// after which the sequence is no longer protected (a known limit of the specification), so
+// the pair is let go then for every closed story. The same and adjacent cycle checks cover
+// every pair.
 module wt_arb_props
   import wt_pkg::*;
 (
@@ -65,30 +69,44 @@ module wt_arb_props
     input logic                         rst_n,
     input wt_story_rec_t [WT_LANES-1:0] story,
     input wt_verdict_t   [WT_LANES-1:0] verdict,
+    input wt_decide_t    [WT_LANES-1:0] decide,
     input logic                         tag_pick
 );
+
+  localparam int unsigned REVERT_SEEN = 3;  // answer to the first story record that sees it
 
   // FOLLOWED PAIR
   logic tag_held;
   logic tag_received;
+  logic tag_failed;  // bad FCS, answer not yet in
+  logic tag_closed;
+  logic [1:0] tag_revert;  // cycles until a revert is seen
   wt_feed_t tag_feed;
   logic [WT_SEQ_W-1:0] tag_seq;
   wt_story_t tag_story;
   logic tag_lane;
   logic [WT_LANES-1:0] tag_won;
   logic [WT_LANES-1:0] tag_verdict;
+  logic tag_answer;
+  logic tag_replaced;
 
   for (genvar lane = 0; lane < WT_LANES; lane++) begin : g_match
     assign tag_won[lane] = tag_held && story[lane].valid && story[lane].feed == tag_feed &&
         story[lane].seq == tag_seq;
-    assign tag_verdict[lane] = tag_held && !tag_received && verdict[lane].valid &&
-        verdict[lane].lane == tag_lane && verdict[lane].story == tag_story;
+    assign tag_verdict[lane] = tag_held && !tag_received && !tag_failed && !tag_closed &&
+        verdict[lane].valid && verdict[lane].lane == tag_lane && verdict[lane].story == tag_story;
   end
+
+  assign tag_answer   = tag_failed && decide[tag_lane].valid && decide[tag_lane].story == tag_story;
+  assign tag_replaced = tag_closed && story[tag_lane].valid && story[tag_lane].feed == tag_feed;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tag_held <= 1'b0;
       tag_received <= 1'b0;
+      tag_failed <= 1'b0;
+      tag_closed <= 1'b0;
+      tag_revert <= '0;
       tag_feed <= '0;
       tag_seq <= '0;
       tag_story <= '0;
@@ -97,14 +115,29 @@ module wt_arb_props
       for (int lane = 0; lane < WT_LANES; lane++) begin
         if (tag_verdict[lane]) begin
           tag_received <= !verdict[lane].fcs_bad;
-          tag_held <= !verdict[lane].fcs_bad;
+          tag_failed   <= verdict[lane].fcs_bad;
         end
+      end
+      if (tag_answer) begin
+        tag_failed <= 1'b0;
+        tag_closed <= decide[tag_lane].close;
+        tag_revert <= decide[tag_lane].close ? 2'd0 : 2'(REVERT_SEEN - 1);
+      end
+      if (tag_revert == 2'd1 || tag_replaced) begin
+        tag_held   <= 1'b0;
+        tag_closed <= 1'b0;
+      end
+      if (tag_revert != '0) begin
+        tag_revert <= tag_revert - 1'b1;
       end
     end else if (tag_pick) begin
       for (int lane = WT_LANES - 1; lane >= 0; lane--) begin
         if (story[lane].valid) begin
           tag_held <= 1'b1;
           tag_received <= 1'b0;
+          tag_failed <= 1'b0;
+          tag_closed <= 1'b0;
+          tag_revert <= '0;
           tag_feed <= story[lane].feed;
           tag_seq <= story[lane].seq;
           tag_story <= story[lane].story;
@@ -170,6 +203,8 @@ module wt_arb_formal
     input wt_feed_t [WT_LANES-1:0]               feed,
     input logic     [WT_LANES-1:0][WT_SEQ_W-1:0] seq,
     input logic     [WT_LANES-1:0]               eof,
+    input logic     [WT_LANES-1:0]               fcs_bad,
+    input logic     [WT_LANES-1:0]               close,
     input logic                                  tag_pick
 );
 
@@ -178,6 +213,25 @@ module wt_arb_formal
 
   wt_story_rec_t [WT_LANES-1:0] story;
   wt_verdict_t   [WT_LANES-1:0] verdict;
+  wt_verdict_t   [WT_LANES-1:0] verdict_last;
+  wt_decide_t    [WT_LANES-1:0] decide;
+
+  // The order unit answers every verdict in the next cycle, with revert or close free
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      verdict_last <= '0;
+    end else begin
+      verdict_last <= verdict;
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < WT_LANES; lane++) begin
+      decide[lane].valid = verdict_last[lane].valid;
+      decide[lane].story = verdict_last[lane].story;
+      decide[lane].close = close[lane];
+    end
+  end
 
   wt_arb_taps u_taps (
       .clk(clk),
@@ -186,8 +240,8 @@ module wt_arb_formal
       .feed(feed),
       .seq(seq),
       .eof(eof),
-      .fcs_bad('0),
-      .decide('0),
+      .fcs_bad(fcs_bad),
+      .decide(decide),
       .cycle('0),
       .story(story),
       .verdict(verdict)
@@ -198,13 +252,14 @@ module wt_arb_formal
       .rst_n(rst_n),
       .story(story),
       .verdict(verdict),
+      .decide(decide),
       .tag_pick(tag_pick)
   );
 
   // ENVIRONMENT
   // Every run starts in reset and stays out of it after. Each line carries one frame at a
   // time, a header then its end, and the next header comes VERDICT_GAP cycles after the end
-  // at the earliest. Every FCS is good, so no answer from the order unit is needed.
+  // at the earliest. The FCS verdict of every frame is free.
   logic started = 1'b0;
   logic [WT_LANES-1:0] frame_open;
   logic [WT_LANES-1:0][1:0] since_end;
@@ -252,6 +307,8 @@ module wt_arb_formal
   always_comb begin
     cover (rst_n && story[0].valid && story[1].valid && story[0].feed == story[1].feed);
     cover (rst_n && u_props.tag_received);
+    cover (rst_n && u_props.tag_revert == 2'd1);
+    cover (rst_n && u_props.tag_replaced);
   end
 
 endmodule
@@ -264,6 +321,7 @@ bind wt_arb wt_arb_props u_props (
     .rst_n(rst_n),
     .story(story),
     .verdict(verdict),
+    .decide(decide),
     .tag_pick(1'b1)
 );
 
