@@ -77,7 +77,7 @@ FORMAL_SIM_PROPS_unit_wt_arb := dv/formal/wt_arb_props.sv
 FORMAL_SIM_PROPS_unit_wt_dma_engine := dv/formal/wt_dma_eng_props.sv
 
 formal-sim: $(addprefix formal-sim-,$(FORMAL_SIM_TESTS))
-	@echo "testbenches with bound properties passed: $(words $(FORMAL_SIM_TESTS))"
+	@echo "testbenches with bound properties passed: $(words $(filter-out $(FORMAL_SIM_KNOWN_FAIL),$(FORMAL_SIM_TESTS))), known issues: $(FORMAL_SIM_KNOWN_FAIL)"
 
 $(addprefix formal-sim-,$(FORMAL_SIM_TESTS)): formal-sim-%:
 	@mkdir -p $(FORMAL_BUILD)/sim/$*
