@@ -65,10 +65,6 @@ formal-m16:
 # PROPERTIES IN SIMULATION
 # The unit testbenches that exercise the proved units, run by the simulator with the property
 # files bound. A run passes when the simulator exits 0 and the testbench prints PASS.
-# tb_wt_dma_engine fails its own delivery check at seed 1 under the simulator, with or without
-# the properties (two channels time out in its random case), so it is a known issue here. Its
-# run then passes only if the testbench reached its end and no bound property reported.
-FORMAL_SIM_KNOWN_FAIL := unit_wt_dma_engine
 FORMAL_SIM_TESTS := unit_wt_csr unit_wt_rule unit_wt_dispeq unit_wt_arb unit_wt_dma_engine
 FORMAL_SIM_PROPS_unit_wt_csr := dv/formal/wt_cdc_fifo_props.sv
 FORMAL_SIM_PROPS_unit_wt_rule := dv/formal/wt_rule_props.sv
@@ -77,7 +73,7 @@ FORMAL_SIM_PROPS_unit_wt_arb := dv/formal/wt_arb_props.sv
 FORMAL_SIM_PROPS_unit_wt_dma_engine := dv/formal/wt_dma_eng_props.sv
 
 formal-sim: $(addprefix formal-sim-,$(FORMAL_SIM_TESTS))
-	@echo "testbenches with bound properties passed: $(words $(filter-out $(FORMAL_SIM_KNOWN_FAIL),$(FORMAL_SIM_TESTS))), known issues: $(FORMAL_SIM_KNOWN_FAIL)"
+	@echo "testbenches with bound properties passed: $(words $(FORMAL_SIM_TESTS))"
 
 $(addprefix formal-sim-,$(FORMAL_SIM_TESTS)): formal-sim-%:
 	@mkdir -p $(FORMAL_BUILD)/sim/$*
@@ -86,9 +82,6 @@ $(addprefix formal-sim-,$(FORMAL_SIM_TESTS)): formal-sim-%:
 	if $(call TOOL_SIM,$(FORMAL_BUILD)/sim/$*.f,$(TOP_$*),$(SEED)) $(ARGS_$*) > $(FORMAL_BUILD)/sim/$*.log 2>&1 \
 	  && grep -q '^PASS' $(FORMAL_BUILD)/sim/$*.log; then
 	  grep "^PASS" $(FORMAL_BUILD)/sim/$*.log
-	elif [ -n "$(filter $*,$(FORMAL_SIM_KNOWN_FAIL))" ] && grep -q '^FAIL tb_' $(FORMAL_BUILD)/sim/$*.log \
-	  && ! grep -q '_props:' $(FORMAL_BUILD)/sim/$*.log; then
-	  echo "known issue: $* fails its own checks, no bound property failed"
 	else
 	  tail -20 $(FORMAL_BUILD)/sim/$*.log
 	  echo "FAIL formal-sim $*: see $(FORMAL_BUILD)/sim/$*.log"

@@ -1083,6 +1083,10 @@ module tb_wt_dma_engine;
   task automatic case_random(input int reads);
     /*verilator no_inline_task*/
     $display("case: random reads on all channels");
+    // Every channel's completer shares the RC port here, so a read's later parts can wait
+    // several hundred cycles. The timeout is raised well past that, because this case checks
+    // delivery and timeouts have cases of their own.
+    set_timing(4, 1000, 2);
     rc_gaps = 1'b1;
     fork
       for (int c = 0; c < CHANS; c++) begin
@@ -1113,6 +1117,7 @@ module tb_wt_dma_engine;
     join
     idle(reads * 200);
     rc_gaps = 1'b0;
+    set_timing(4, 100, 2);
     for (int c = 0; c < CHANS; c++) begin
       check(expect_q[c].size() == 0, $sformatf(
             "random: channel %0d has %0d reads undelivered", c, expect_q[c].size()));

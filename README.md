@@ -139,7 +139,7 @@ counts the two apart.
 | elaboration with the chip rules | no latch, loop, undriven or multiply driven net, no out-of-range read | none | `make elab` |
 | line and branch coverage of the RTL over the unit, scan-core and top-level tests (45 runs; the failing uc5_throughput gives no data) | 99.1 % of lines (5,207 of 5,253), 97.7 % of branches (1,728 of 1,768); every unit at least 96.8 % and 90.9 %; assertion code and 4 excluded constant functions left out | 90 % | `make coverage` |
 | formal proofs at small sizes | crossing FIFO order and gray pointers, one-shot rule exclusivity, the dispatcher's event queue keeping every no-context record (any context pick, headlines of a lane at least 9 idle cycles apart), the DMA tag protocol at 4 tags (no tag retired twice, every tag retired once its timeout has run out, no index reissued while held or quarantined, completion data only in a slot its channel holds, each channel drained in issue order; 132 s on one core): unbounded; release timing: 9 cycles; sequence wins on the split arbiter with bad FCS, revert and close: 9 cycles (147 s on one core); all pass, 7 min 9 s one file after another | proved | `make formal` |
-| formal properties bound into the unit testbenches under the simulator | tb_wt_csr, tb_wt_rule, tb_wt_dispeq and tb_wt_arb pass; tb_wt_dma_engine fails its own delivery check at seed 1 (see known issues) with no bound property reporting | every bound property holds | `make formal-sim` |
+| formal properties bound into the unit testbenches under the simulator | tb_wt_csr, tb_wt_rule, tb_wt_dispeq, tb_wt_arb and tb_wt_dma_engine pass | every bound property holds | `make formal-sim` |
 | test plan cover points | 94 points: 91 hit by passing top-level tests, 3 listed as not reached with reasons, none missed | every point hit or excluded with a reason | `make top-cover` |
 | Murphi model of the DMA tags | 7,458,992 states, no error, liveness holds | no error | `make model` |
 | Murphi model of the completion pipeline | 4,428,141 states, no error | no error | `make model` |
@@ -181,12 +181,6 @@ stands.
   unbounded proof of each stayed undecided (`abc pdr`, and k-induction: with per-entry lemmas over
   the equalizer's two 64-entry queues, and without lemmas for the arbiter). `dv/formal/README.rst`
   gives the depths and run times.
-- tb_wt_dma_engine fails at seed 1 under the simulator (`make formal-sim`), with and without the
-  bound properties, and passes under Verilator. In its random case the testbench sends the second
-  part of two reads' completions about 360 cycles after the first, past the programmed timeout,
-  so the engine discards both channels' reads as specified. It is listed in
-  `FORMAL_SIM_KNOWN_FAIL` and passes there only if the testbench reaches its end and no bound
-  property reports.
 - The DMA tag proof traces a slot write to the completion head that matched a live tag, so a late
   completion of an index whose generation has come round again counts as the new read's data.
   That is the residual limit of the tag scheme, and the proof does not cover it.
