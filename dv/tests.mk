@@ -4,7 +4,7 @@ PKG := rtl/wt_pkg.sv dv/unit/wt_lint.vlt
 
 TESTS += unit_wt_dispeq
 TOP_unit_wt_dispeq := tb_wt_dispeq
-SRC_unit_wt_dispeq := $(PKG) rtl/wt_disp_d2.sv rtl/wt_disp_map.sv rtl/wt_disp_lane.sv rtl/wt_disp.sv rtl/wt_eq.sv dv/unit/tb_wt_dispeq.sv
+SRC_unit_wt_dispeq := $(PKG) rtl/wt_disp_d2.sv rtl/wt_disp_map.sv rtl/wt_disp_plan.sv rtl/wt_disp_lane.sv rtl/wt_disp.sv rtl/wt_eq.sv dv/unit/tb_wt_dispeq.sv
 ARGS_unit_wt_dispeq := +seed=1
 
 

@@ -20,6 +20,7 @@ rtl/wt_arb.sv
 rtl/wt_norm.sv
 rtl/wt_disp_d2.sv
 rtl/wt_disp_map.sv
+rtl/wt_disp_plan.sv
 rtl/wt_disp_lane.sv
 rtl/wt_disp.sv
 rtl/wt_scan_engine.sv

@@ -13,7 +13,7 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang --ignore-assertions -D WT_FORMAL_TAPS wt_pkg.sv wt_disp_d2.sv wt_disp_map.sv wt_disp_lane.sv wt_disp.sv wt_disp_props.sv --top wt_disp_taps
+read_slang --ignore-assertions -D WT_FORMAL_TAPS wt_pkg.sv wt_disp_d2.sv wt_disp_map.sv wt_disp_plan.sv wt_disp_lane.sv wt_disp.sv wt_disp_props.sv --top wt_disp_taps
 read_slang -D WT_FORMAL wt_pkg.sv wt_disp_props.sv --top wt_disp_formal
 hierarchy -top wt_disp_formal
 cutpoint wt_disp_taps/w:u_disp.g_lane*u_lane.grant
@@ -23,6 +23,7 @@ prep -top wt_disp_formal
 ../../rtl/wt_pkg.sv
 ../../rtl/wt_disp_d2.sv
 ../../rtl/wt_disp_map.sv
+../../rtl/wt_disp_plan.sv
 ../../rtl/wt_disp_lane.sv
 ../../rtl/wt_disp.sv
 wt_disp_props.sv
