@@ -73,7 +73,7 @@ module wt_disp_lane
 
   // window table, two headlines deep
   win_state_e win_state[2][WINDOWS];
-  logic [1:0][WINDOWS-1:0][WT_CTX_W-1:0] win_ctx;
+  logic [WT_CTX_W-1:0] win_ctx[2][WINDOWS];
   logic [WT_RBUF_W-1:0] win_rbuf[2][WINDOWS];
 
   // window 0

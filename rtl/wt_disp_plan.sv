@@ -31,9 +31,9 @@ module wt_disp_plan
     input logic [POS_W-1:0] end_pos,
 
     // window table of both tags
-    input logic                                  tag,
-    input logic [1:0][WINDOWS-1:0]               win_active,
-    input logic [1:0][WINDOWS-1:0][WT_CTX_W-1:0] win_ctx,
+    input logic                             tag,
+    input logic [         1:0][WINDOWS-1:0] win_active,
+    input logic [WT_CTX_W-1:0]              win_ctx   [2][WINDOWS],
 
     // plan of the window k > 0 that begins in the group
     output logic       base_zero,
