@@ -35,7 +35,7 @@ module wt_disp_plan
     input logic [         1:0][WINDOWS-1:0] win_active,
     input logic [WT_CTX_W-1:0]              win_ctx   [2][WINDOWS],
 
-    // plan of the window k > 0 that begins in the group
+    // plan for the window starts
     output logic       base_zero,
     output logic [3:0] warm_offset,
     output logic [3:0] warm_index,
