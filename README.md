@@ -133,7 +133,7 @@ counts the two apart.
 | resets in mid-traffic | line reset 6 beats into an order and host reset: all targets met, 92 first orders all exact | every first order exact | `make test` (top-rst_line_order, top-rst_host_traffic) |
 | planted faults, 35 rows (29 of the first draw, whose M09 left with its line, and 6 drawn from the DMA engine), all marked as deliberate test bugs | 32 killed, M16 proved equivalent (`make formal-m16`), M14 and M20 waived (listed below) | all killed or shown equivalent, at most two waived | `make mutants` |
 | full-size synthesis, ASAP7 RVT SS, whole design with the DMA engine | 2,787,802 cells, 366,692 registers, 943,708 um2; clk_line met with 8 ps to spare in the synthesis layout estimate, worst slack -1,278 ps on ideal clocks, every reported failing endpoint on the order unit's template RAM read address (one unbuffered net to 64 macro pins); clk_host +41 ps on ideal clocks | 2.56 ns and 4 ns met on every register path | `make synth` |
-| synthesis by unit, worst setup slack on ideal clocks / in the synthesis layout estimate | wt_arb +69 / +11 ps; wt_norm +543 / +251 ps; wt_disp +47 / 0 ps, and -49 / +5 ps with the unit clock at 2.3 ns; wt_time +1,550 / +126 ps (2.56 ns); wt_dma 124,319 cells, +162 / +65 ps (4 ns); wt_dma_engine alone +14 ps in the estimate | met | `make synth TOP=unit` |
+| synthesis by unit, worst setup slack on ideal clocks / in the synthesis layout estimate | wt_arb +69 / +11 ps; wt_norm +543 / +251 ps; wt_disp +26 / +4 ps (after the lane split; +47 / 0 ps before it), and -49 / +5 ps with the unit clock at 2.3 ns before the split; wt_time +1,550 / +126 ps (2.56 ns); wt_dma 124,319 cells, +162 / +65 ps (4 ns); wt_dma_engine alone +14 ps in the estimate | met | `make synth TOP=unit` |
 | RAM macros after least-area tiling | whole design 1,690 macros, 534,011 um2 (1,024 fakeram7_256x32, 646 fakeregfile_128x64, 16 fakeregfile_64x64, 4 fakeregfile_32x46); the units that existed before the DMA engine and the capture: 1,624 macros, 516,582 um2, against 1,622 macros and 551,936 um2 with the earlier tiling | least area | `make synth` |
 | RAM wrappers' macro branch on the macro models | unit_wt_ram_macro, scan-test-macro and uc1_directed pass; uc1_directed gives the same 31 exact and 2 flagged first orders as on the behavioural RAMs | runs | `make test` (unit_wt_ram_macro), `make scan-test-macro`, `make top-macro-uc1_directed` |
 | elaboration with the chip rules | no latch, loop, undriven or multiply driven net, no out-of-range read | none | `make elab` |
@@ -171,7 +171,7 @@ stands.
   rework missed by 549 ps on the same net. The RAM wrapper can now register and replicate a large
   RAM's inputs (`READ_LATENCY` 2), but the order unit does not use it yet, because that moves its
   order pick one cycle earlier. The dispatcher meets the line clock in `make synth TOP=wt_disp`
-  (+47 ps on ideal clocks, met with no time to spare in the layout estimate), but its margin is
+  (+26 ps on ideal clocks, +4 ps in the layout estimate), but its margin is
   small. With a copy of the unit constraints at 2.3 ns it still meets in the estimate (+5 ps) and
   misses by 49 ps on ideal clocks. The latest path of the estimate runs from the symbol inputs
   through the depth-2 lookup to the window write registers. Synthesis warns that two
