@@ -28,6 +28,8 @@ TOP_MODEL_SRC := dv/model/wt_model.cpp dv/model/wt_automaton.cpp
 TOP_TB_SRC := dv/tb/wt_tb.cpp dv/tb/wt_case.cpp dv/tb/wt_check.cpp dv/tb/wt_expect.cpp dv/tb/wt_pcie.cpp \
   dv/tb/wt_cover.cpp
 TOP_HDR := $(wildcard dv/model/*.h dv/tb/*.h)
+# bound into the loader to report the apply cycle of every commit and ARM write
+TOP_PROBE_SRC := dv/tb/wt_tb_probe.sv
 TOP_INCLUDES := -std=c++17 -I$(abspath dv/model) -I$(abspath dv/tb)
 TOP_CXXFLAGS := -O2 $(TOP_INCLUDES)
 # The generated model compiles at -O1: -O2 and the default -Os take far longer to build and run
@@ -53,11 +55,13 @@ TOP_SEED_uc1_wrap := 9
 TOP_SEED_uc1_trunc := 10
 
 # use cases 2, 3 and 6 and resets, with the targets each case states in its expect lines
-TOP_TESTS += uc2_lines uc3_rules uc3_kill_reg uc4_reload uc4_image uc4_template uc4_map uc6_stamps uc6_exact rst_line_order rst_host_traffic
+TOP_TESTS += uc2_lines uc3_rules uc3_kill_reg uc4_reload uc4_image uc4_template uc4_map uc4_apply uc6_stamps uc6_exact \
+  rst_line_order rst_host_traffic
 TOP_SEED_uc4_reload := 41
 TOP_SEED_uc4_image := 42
 TOP_SEED_uc4_template := 43
 TOP_SEED_uc4_map := 44
+TOP_SEED_uc4_apply := 45
 TOP_SEED_uc6_exact := 81
 TOP_SEED_uc3_kill_reg := 33
 TOP_SEED_uc2_lines := 21
@@ -88,9 +92,9 @@ TOP_SOURCE_LIST := $(TOP_DIR)/sources.list
 TOP_SOURCES := $(TOP_MODEL_SRC) $(TOP_TB_SRC) $(TOP_COV_FLAGS) $(TOP_COV_SRC)
 $(shell mkdir -p $(TOP_DIR) && (echo '$(TOP_SOURCES)' | cmp -s - $(TOP_SOURCE_LIST) || echo '$(TOP_SOURCES)' > $(TOP_SOURCE_LIST)))
 
-$(TOP_DIR)/obj/Vwt_top.mk: $(TOP_RTL) $(RTL_F) $(TOP_SOURCE_LIST) $(TOP_COV_SRC)
+$(TOP_DIR)/obj/Vwt_top.mk: $(TOP_RTL) $(RTL_F) $(TOP_SOURCE_LIST) $(TOP_COV_SRC) $(TOP_PROBE_SRC)
 	mkdir -p $(TOP_DIR)
-	$(TOP_VERILATE) $(TOP_VFLAGS) $(TOP_COV_FLAGS) -Mdir $(TOP_DIR)/obj -f $(RTL_F) $(TOP_COV_SRC) \
+	$(TOP_VERILATE) $(TOP_VFLAGS) $(TOP_COV_FLAGS) -Mdir $(TOP_DIR)/obj -f $(RTL_F) $(TOP_COV_SRC) $(TOP_PROBE_SRC) \
 	  $(abspath $(TOP_MODEL_SRC) $(TOP_TB_SRC)) \
 	  > $(TOP_DIR)/verilate.log 2>&1 || { tail -40 $(TOP_DIR)/verilate.log; exit 1; }
 
@@ -123,9 +127,9 @@ TOP_MACRO_SRC := $(wildcard dv/macros/*.sv)
 
 top-macro-build: $(TOP_MACRO_BIN)
 
-$(TOP_MACRO_DIR)/obj/Vwt_top.mk: $(TOP_RTL) $(RTL_F) $(TOP_MACRO_SRC)
+$(TOP_MACRO_DIR)/obj/Vwt_top.mk: $(TOP_RTL) $(RTL_F) $(TOP_MACRO_SRC) $(TOP_PROBE_SRC)
 	mkdir -p $(TOP_MACRO_DIR)
-	$(VERILATOR) $(TOP_VFLAGS) -DWT_ASAP7_MACROS -Mdir $(TOP_MACRO_DIR)/obj $(TOP_MACRO_SRC) -f $(RTL_F) \
+	$(VERILATOR) $(TOP_VFLAGS) -DWT_ASAP7_MACROS -Mdir $(TOP_MACRO_DIR)/obj $(TOP_MACRO_SRC) -f $(RTL_F) $(TOP_PROBE_SRC) \
 	  $(abspath $(TOP_MODEL_SRC) $(TOP_TB_SRC)) > $(TOP_MACRO_DIR)/verilate.log 2>&1 \
 	  || { tail -40 $(TOP_MACRO_DIR)/verilate.log; exit 1; }
 

@@ -319,8 +319,8 @@ class Model {
   std::vector<bool> arm_applied_;
   uint64_t active_order_id_base_ = 0;
   const Config& story_cfg(int serial) const { return *configs_[stories_[serial].info.version]; }
-  int version_at(int64_t decided, int serial);
-  const Settings* settings_at(int64_t cycle, bool filter, const std::string& what);
+  int version_at(int64_t decided) const;
+  const Settings* settings_at(int64_t cycle) const;
 
   std::vector<Frame> frames_;
   std::vector<Story> stories_;
@@ -488,14 +488,7 @@ void Model::parse_frame(int index) {
     if (sum != 0xFFFF || more_fragments || fragment_offset) fail(false, l3 + ip_bytes - 1);
     size_t l4 = l3 + ip_bytes;
     if (n < l4 + 4) break;
-    int64_t filter_cycle = frame.cycle[l4 + 3];
-    if (filter_cycle >= in_.config_from && filter_cycle <= in_.config_to) {
-      error("frame on line " + std::to_string(line) + " at cycle " + std::to_string(frame.first_cycle) +
-            " is filtered while the commit may land");
-    }
-    const Settings* settings =
-        settings_at(filter_cycle, true, "frame on line " + std::to_string(line) + " at cycle " +
-                                            std::to_string(frame.first_cycle) + " filtered");
+    const Settings* settings = settings_at(frame.cycle[l4 + 3]);
     uint32_t group = be32(b, l3 + 16);
     uint16_t port = be16(b, l4 + 2);
     int match = -1;
@@ -626,7 +619,7 @@ int Model::create_story(int lane, const Header& header, int64_t decided, bool pr
   story.info.seq = header.seq;
   story.info.story_id = header.story_id;
   story.info.header_stamp = decided - 2;
-  story.info.version = version_at(decided, story.info.serial);
+  story.info.version = version_at(decided);
   story.info.last_stamp = frame.complete ? frame.last_cycle : -1;
   story.info.fcs_bad = frame.fcs_bad;
   story.provisional = provisional;
@@ -865,47 +858,20 @@ void Model::bad_answer(int serial, bool close, int64_t c) {
 
 // VERSIONS
 
-// Commits are applied in issue order and one at a time, so their windows do not overlap
-int Model::version_at(int64_t decided, int serial) {
+// Commits are applied in issue order, one at a time
+int Model::version_at(int64_t decided) const {
   int version = 0;
   for (size_t k = 0; k < in_.changes.size(); k++) {
     const ConfigChange& change = in_.changes[k];
-    if (decided < change.from) break;
-    if (decided <= change.to) {
-      error("story " + std::to_string(serial) + " header decided in cycle " + std::to_string(decided) +
-            " inside the window of commit " + std::to_string(k + 1) + " (" + std::to_string(change.from) + " to " +
-            std::to_string(change.to) + ")");
-    }
-    version = static_cast<int>(k) + 1;
+    if (change.applied >= 0 && decided >= change.applied) version = static_cast<int>(k) + 1;
   }
   return version;
 }
 
-// Settings active in a cycle. Inside a settings commit's window they are known only where the
-// commit leaves unchanged what the caller reads: the filter, or the caps and ORDER_ID.
-const Settings* Model::settings_at(int64_t cycle, bool filter, const std::string& what) {
-  const Settings* settings = cycle < in_.config_from ? &zero_settings_ : &cfg_.settings;
-  for (size_t k = 0; k < in_.changes.size(); k++) {
-    const ConfigChange& change = in_.changes[k];
-    if (!change.settings || cycle < change.from) continue;
-    const Settings& next = change.config.settings;
-    bool same = true;
-    if (filter) {
-      for (int i = 0; i < kFilters; i++) {
-        const Filter& a = settings->filter[i];
-        const Filter& b = next.filter[i];
-        same &= a.valid == b.valid && (!a.valid || (a.lines == b.lines && a.feed == b.feed &&
-                                                     a.udp_port == b.udp_port && a.group == b.group));
-      }
-    } else {
-      same = settings->story_cap == next.story_cap && settings->second_cap == next.second_cap &&
-             settings->order_id_base == next.order_id_base;
-    }
-    if (cycle <= change.to && !same) {
-      error(what + " in cycle " + std::to_string(cycle) + " inside the window of settings commit " +
-            std::to_string(k + 1));
-    }
-    settings = &next;
+const Settings* Model::settings_at(int64_t cycle) const {
+  const Settings* settings = cycle >= in_.config_applied ? &cfg_.settings : &zero_settings_;
+  for (const ConfigChange& change : in_.changes) {
+    if (change.settings && change.applied >= 0 && cycle >= change.applied) settings = &change.config.settings;
   }
   return settings;
 }
@@ -948,13 +914,6 @@ void Model::evaluate(int serial, int release_index, int64_t cycle) {
     story.fired.insert(j);
     if (config.rules[j].rearm) continue;
     armed_[j] = false;
-    for (const ArmWrite& write : in_.arm_writes) {
-      if (fire_cycle >= write.from && fire_cycle <= write.to && ((write.words[j / 64] >> (j % 64)) & 1)) {
-        error("one-shot rule " + std::to_string(j) + " fires in cycle " + std::to_string(fire_cycle) +
-              " while an ARM write that sets it may land (" + std::to_string(write.from) + " to " +
-              std::to_string(write.to) + ")");
-      }
-    }
   }
   if (!fired.empty()) {
     count(kCntFires);
@@ -1228,7 +1187,7 @@ void Model::pick(int64_t c) {
     if (from_further) further_queue_.erase(std::find(further_queue_.begin(), further_queue_.end(), chosen));
     if (replay) replay_ = -1;
     uint64_t second = in_.tod(slot - 3) >> 32;
-    const Settings& settings = *settings_at(c, false, "order of story " + std::to_string(o.info.story) + " started");
+    const Settings& settings = *settings_at(c);
     bool is_stale = stale(o.info.story);
     int dropped = -1;
     if (!is_stale && story.verdict == 2) {
@@ -1451,11 +1410,12 @@ ModelOutput Model::run() {
   for (size_t i = 0; i < frames_.size(); i++) parse_frame(static_cast<int>(i));
 
   for (int64_t c = 0; c < in_.end_cycle; c++) {
-    rules_enabled_ = c > in_.config_to;
+    // the enable is seen by fires after its apply cycle, as a set of an armed flag is
+    rules_enabled_ = c + (kFireAt - kReleaseAt) > in_.config_applied;
 
     // a settings commit restarts the client order ID when ORDER_ID changes
     for (const ConfigChange& change : in_.changes) {
-      if (!change.settings || change.from != c) continue;
+      if (!change.settings || change.applied != c) continue;
       if (change.config.settings.order_id_base != active_order_id_base_) {
         active_order_id_base_ = change.config.settings.order_id_base;
         next_order_id_ = active_order_id_base_;
@@ -1492,7 +1452,7 @@ ModelOutput Model::run() {
     }
     for (size_t k = 0; k < in_.arm_writes.size(); k++) {
       const ArmWrite& write = in_.arm_writes[k];
-      if (arm_applied_[k] || c + (kFireAt - kReleaseAt) < write.from) continue;
+      if (arm_applied_[k] || write.applied < 0 || c + (kFireAt - kReleaseAt) <= write.applied) continue;
       arm_applied_[k] = true;
       for (int j = 0; j < kRules; j++) armed_[j] = armed_[j] || ((write.words[j / 64] >> (j % 64)) & 1);
     }

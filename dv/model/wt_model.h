@@ -111,20 +111,23 @@ struct RxBeat {
   bool user;
 };
 
-// A commit of other tables within the epoch, applied in one cycle of [from, to]
+// A commit of other tables within the epoch. Headers decided in cycle applied or later use it.
 struct ConfigChange {
-  int64_t from = 0;
-  int64_t to = 0;
+  int64_t from = 0;         // issued, as the harness measures it
+  int64_t to = 0;           // counted by COMMIT_COUNT
+  int64_t applied = -1;     // apply cycle, -1 when never applied
   Config config;            // tables of the active copies after it
   Image image;              // image built from config.keywords
   bool settings = false;    // config.settings become active
 };
 
-// An ARM register write reaching the line domain in one cycle of [from, to]
+// An ARM register write. The armed flags hold its set from cycle applied, so fires from the
+// next cycle on see it, as they see a clear.
 struct ArmWrite {
-  int64_t from = 0;
-  int64_t to = 0;
+  int64_t from = 0;         // issued
+  int64_t to = 0;           // seen applied by the harness
   std::array<uint64_t, 4> words{};
+  int64_t applied = -1;     // -1 when never applied
 };
 
 struct ModelInput {
@@ -135,10 +138,12 @@ struct ModelInput {
   std::function<uint64_t(int64_t)> tod;         // ToD of a line cycle
   int64_t kill_cycle = -1;                      // k of the kill pin, -1 when never
   int64_t end_cycle = 0;                        // cycles 0 to end_cycle - 1 are produced
-  // The commit and ARM writes land somewhere in [config_from, config_to]. Frames filtered
-  // before it see zero settings, frames filtered inside it cannot be predicted.
+  // The configuration's commit is issued in config_from and applied in config_applied, which
+  // lies past end_cycle when it never is, and its ARM writes are read back by config_to. Frames
+  // filtered before it see zero settings.
   int64_t config_from = 0;
   int64_t config_to = 0;
+  int64_t config_applied = 0;
   std::vector<ConfigChange> changes;            // later commits, in issue order
   std::vector<ArmWrite> arm_writes;
 };

@@ -140,6 +140,7 @@ struct Setup {
     input.end_cycle = 3000;
     input.config_from = -10;
     input.config_to = -5;
+    input.config_applied = -8;
     flush(input.rx[0], 0);
     flush(input.rx[1], 0);
   }
@@ -810,6 +811,7 @@ static void test_commits() {
   ConfigChange change;
   change.from = 300;
   change.to = 310;
+  change.applied = 305;
   change.config = s.input.config;
   Config& next = change.config;
   next.keywords[1].clear();
@@ -830,7 +832,7 @@ static void test_commits() {
   next.settings.order_id_base = 0x900;
   CHECK(build_image(next.keywords, &change.image).empty(), "image of the change");
   s.input.changes.push_back(change);
-  s.input.arm_writes.push_back({500, 520, {uint64_t(1) << 3, 0, 0, 0}});
+  s.input.arm_writes.push_back({500, 520, {uint64_t(1) << 3, 0, 0, 0}, 510});
 
   // story 0 decided before the window sees only the old keyword, with the old template
   MessageSpec m;
@@ -861,15 +863,21 @@ static void test_commits() {
   std::vector<std::pair<int, int>> want = {{0, 1}, {1, 2}, {2, 2}, {2, 3}, {3, 2}};
   CHECK(fired == want, "fires by story and rule, %zu orders", fired.size());
 
-  // a header inside the window cannot be predicted and fails
-  Setup u;
-  u.keyword(1, "gold", 16);
-  u.input.changes.push_back(s.input.changes[0]);
-  play(u.input.rx[0], build_frame(m), 295);
-  CHECK(build_image(u.input.config.keywords, &u.input.image).empty(), "image");
-  ModelOutput bad = run_model(u.input);
-  CHECK(bad.errors.size() == 1 && bad.errors[0].find("inside the window of commit 1") != std::string::npos,
-        "header inside a commit window");
+  // a header decided in the apply cycle takes the new tables, one decided a cycle earlier the old
+  for (int64_t shift : {0, 1}) {
+    Setup u;
+    u.keyword(1, "gold", 16);
+    u.input.changes.push_back(s.input.changes[0]);
+    play(u.input.rx[0], build_frame(m), 280);
+    CHECK(build_image(u.input.config.keywords, &u.input.image).empty(), "image");
+    ModelOutput probe = run_model(u.input);
+    CHECK(probe.stories.size() == 1, "one story");
+    if (probe.stories.size() != 1) return;
+    u.input.changes[0].applied = probe.stories[0].header_stamp + 2 + shift;
+    ModelOutput edge = run_model(u.input);
+    CHECK(edge.errors.empty() && edge.stories.size() == 1 && edge.stories[0].version == (shift == 0 ? 1 : 0),
+          "header decided %lld cycles before the apply cycle", static_cast<long long>(shift));
+  }
 }
 
 int main() {

@@ -6,6 +6,8 @@
 #include <map>
 #include <set>
 
+#include "wt_expect.h"
+
 namespace wtb {
 
 namespace {
@@ -213,16 +215,16 @@ void print_cover(const CoverInput& in) {
       add("uc2.gap_fill_mid_story", mid);
     }
 
-    // commits during traffic, each in its measured window of absolute line periods: reloads of the
-    // same tables, and the model's changes of tables within the epoch
+    // commits during traffic at their apply cycles in absolute line periods: reloads of the same
+    // tables, and the model's changes of tables within the epoch
     std::vector<std::pair<int64_t, int64_t>> windows;
     for (const ReloadSpan& r : *in.reloads) {
       if (r.commit_issued < base || (e + 1 < epochs.size() && r.commit_issued >= base + ep.end_cycle)) continue;
-      if (r.commit_seen >= 0) windows.push_back({r.commit_issued, r.commit_seen});
+      if (r.commit_seen >= 0 && r.commit_applied >= 0) windows.push_back({r.commit_applied, r.commit_applied});
     }
     for (const wtm::ConfigChange& change : ep.input.changes) {
-      if (change.to >= ep.end_cycle) continue;
-      windows.push_back({base + change.from, base + change.to});
+      if (change.to >= ep.end_cycle || change.applied < 0) continue;
+      windows.push_back({base + change.applied, base + change.applied});
       add("uc4.load_committed", 1);
     }
     for (const auto& w : windows) {
@@ -299,8 +301,13 @@ void print_cover(const CoverInput& in) {
     add("rst.treset", static_cast<int64_t>(counters[wtm::kCntTreset]));
   }
 
-  // USE CASE 4: RELOADS
+  // USE CASE 4: RELOADS AND THE APPLY BOUNDARY
   for (const ReloadSpan& r : *in.reloads) add("uc4.reload_committed", r.commit_seen >= 0);
+  const ApplyCounts apply = count_apply(epochs);
+  add("uc4.header_before_apply", apply.headers[0][0] + apply.headers[0][1]);
+  add("uc4.header_at_apply", apply.headers[1][0] + apply.headers[1][1]);
+  add("uc4.header_after_apply", apply.headers[2][0] + apply.headers[2][1]);
+  add("uc4.arm_release_at_apply", apply.fires[1]);
 
   // USE CASE 6: STAMPS
   add("uc6.records_matched", report.events_matched);

@@ -17,6 +17,7 @@ struct ReloadSpan {
   int64_t start = -1;           // first table write queued
   int64_t commit_issued = -1;   // COMMIT write queued, after every table write completed
   int64_t commit_seen = -1;     // COMMIT_COUNT read back with the commit counted, -1 when never
+  int64_t commit_applied = -1;  // apply cycle, -1 when never
 };
 
 // What the harness saw in one run, read after the model has run on every epoch

@@ -55,6 +55,7 @@ int main(int argc, char** argv) {
   epoch.input.end_cycle = period;
   epoch.input.config_from = 100;
   epoch.input.config_to = 150;
+  epoch.input.config_applied = 120;
   if (c.kill_segment >= 0) epoch.input.kill_cycle = base[c.kill_segment] + c.kill_at;
   // loads with every group flipped, applied a little after the commit cycle and armed later
   for (const CaseLoad& l : c.loads) {
@@ -62,6 +63,7 @@ int main(int argc, char** argv) {
     wtm::ConfigChange change;
     change.from = base[l.commit_segment] + l.commit_at + 10;
     change.to = change.from + 60;
+    change.applied = change.from + 20;
     change.config = l.config;
     change.settings = (l.commit_bits >> 4) & 1;
     if ((l.commit_bits & 0xF) != 0xF) printf("NOTE dryrun flips every group of a commit with bits %x\n", l.commit_bits);
@@ -71,7 +73,7 @@ int main(int argc, char** argv) {
       return 1;
     }
     epoch.input.changes.push_back(change);
-    if (l.arm) epoch.input.arm_writes.push_back({change.to + 5, change.to + 60, l.arm_words});
+    if (l.arm) epoch.input.arm_writes.push_back({change.to + 5, change.to + 60, l.arm_words, change.to + 20});
   }
   epoch.expected = wtm::run_model(epoch.input);
   epoch.end_cycle = period;

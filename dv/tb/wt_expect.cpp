@@ -3,6 +3,7 @@
 #include <algorithm>
 #include <cstdio>
 #include <map>
+#include <set>
 #include <sstream>
 
 namespace wtb {
@@ -69,6 +70,46 @@ int64_t fit_register_kill(Epoch* epoch, int64_t from, int64_t span) {
   return -1;
 }
 
+ApplyCounts count_apply(const std::vector<Epoch>& epochs) {
+  ApplyCounts counts;
+  for (const Epoch& e : epochs) {
+    auto config_of = [&e](int version) -> const wtm::Config& {
+      return version == 0 ? e.input.config : e.input.changes[version - 1].config;
+    };
+    for (const wtm::ConfigChange& change : e.input.changes) {
+      if (change.applied < 0) continue;
+      counts.commits++;
+      for (const wtm::StoryInfo& st : e.expected.stories) {
+        int64_t offset = st.header_stamp + 2 - change.applied;
+        if (offset >= -1 && offset <= 1) counts.headers[offset + 1][st.lane]++;
+      }
+    }
+    for (const wtm::ArmWrite& write : e.input.arm_writes) {
+      if (write.applied < 0) continue;
+      counts.arm_writes++;
+      int64_t first = write.applied + 1;
+      for (const wtm::StoryInfo& st : e.expected.stories) {
+        const wtm::Config& config = config_of(st.version);
+        std::set<int64_t> cycles;
+        for (const auto& hit : st.hit_list) {
+          int64_t offset = hit[2] + wtm::kFireAt - first;
+          if (offset < -1 || offset > 1) continue;
+          for (int j = 0; j < wtm::kRules; j++) {
+            const wtm::Rule& rule = config.rules[j];
+            if (!((write.words[j / 64] >> (j % 64)) & 1) || !rule.enable || rule.at_end || rule.rearm) continue;
+            if (!((rule.category_mask >> st.category) & 1)) continue;
+            bool required = false;
+            for (const wtm::KeywordRef& ref : rule.required) required |= ref.valid && ref.id == hit[1];
+            if (required) cycles.insert(offset);
+          }
+        }
+        for (int64_t offset : cycles) counts.fires[offset + 1]++;
+      }
+    }
+  }
+  return counts;
+}
+
 void check_expectations(const Case& c, const std::vector<Epoch>& epochs, int64_t kill_period,
                         const std::array<uint64_t, 32>& counters, const TimeSource& time, int reloads,
                         Report* report) {
@@ -120,6 +161,17 @@ void check_expectations(const Case& c, const std::vector<Epoch>& epochs, int64_t
   int met = 0;
   int checked = 0;
   int64_t kill_stop = -1;
+  const ApplyCounts apply = count_apply(epochs);
+  if (apply.commits > 0) {
+    printf("RESULT %s headers at the apply cycle of %d commits: before %d+%d, at %d+%d, after %d+%d (line 0+1)\n",
+           c.name.c_str(), apply.commits, apply.headers[0][0], apply.headers[0][1], apply.headers[1][0],
+           apply.headers[1][1], apply.headers[2][0], apply.headers[2][1]);
+  }
+  if (apply.arm_writes > 0) {
+    printf("RESULT %s releases of armed rules around the first fire cycle of %d ARM writes: before %d, at %d, "
+           "after %d\n",
+           c.name.c_str(), apply.arm_writes, apply.fires[0], apply.fires[1], apply.fires[2]);
+  }
   std::vector<uint64_t> ordered;
   for (const std::string& text : c.expects) {
     std::istringstream in(text);
@@ -274,6 +326,23 @@ void check_expectations(const Case& c, const std::vector<Epoch>& epochs, int64_t
       ok = kill_period >= 0 && kill_stop <= limit && kill_hit;
       seen = "last beat " + std::to_string(kill_stop) + " cycles after the kill cycle" +
              (kill_hit ? "" : ", no order was stopped");
+    } else if (what == "apply_headers") {
+      int lines[2] = {0, 0};
+      ok = true;
+      for (int k = 0; k < 3; k++) {
+        ok &= apply.headers[k][0] + apply.headers[k][1] > 0;
+        lines[0] += apply.headers[k][0];
+        lines[1] += apply.headers[k][1];
+      }
+      ok &= lines[0] > 0 && lines[1] > 0;
+      seen = "before " + std::to_string(apply.headers[0][0] + apply.headers[0][1]) + ", at " +
+             std::to_string(apply.headers[1][0] + apply.headers[1][1]) + ", after " +
+             std::to_string(apply.headers[2][0] + apply.headers[2][1]) + ", line 0 " + std::to_string(lines[0]) +
+             ", line 1 " + std::to_string(lines[1]);
+    } else if (what == "apply_fires") {
+      ok = apply.fires[0] > 0 && apply.fires[1] > 0 && apply.fires[2] > 0;
+      seen = "before " + std::to_string(apply.fires[0]) + ", at " + std::to_string(apply.fires[1]) + ", after " +
+             std::to_string(apply.fires[2]);
     } else {
       ok = false;
       seen = "unknown expectation";

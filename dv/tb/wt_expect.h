@@ -1,5 +1,6 @@
 #pragma once
 
+#include <array>
 #include <cstdint>
 #include <vector>
 
@@ -31,10 +32,26 @@ namespace wtb {
 //   reloads N           N reloads of the same tables were committed during traffic
 //   kill_stop CYCLES    no beat is presented later than CYCLES after the kill cycle, and the
 //                       kill stopped an order that was due or on the stream
+//   apply_headers       the model's stories of all commits together have headers decided in the
+//                       cycle before, of and after a commit's apply cycle, and both lines have one
+//   apply_fires         releases that may fire a rule an ARM write sets fall in the fire cycle
+//                       before, of and after the first fire cycle that sees the write
 // Prints the case's RESULT line of these figures.
 // Runs the model of an epoch with a KILL register set reaching the line domain in each cycle from
 // `from` on and keeps the first whose stream matches the DUT's. Returns that cycle, or -1.
 int64_t fit_register_kill(Epoch* epoch, int64_t from, int64_t span);
+
+// Headers and ARM-armed fires at the apply boundary, counted on the model's stories. Offsets
+// run -1, 0 and +1 from a commit's apply cycle, and from the first fire cycle that sees an ARM
+// write (the cycle after the armed flags take it).
+struct ApplyCounts {
+  std::array<std::array<int, 2>, 3> headers{};  // by offset and line
+  std::array<int, 3> fires{};
+  int commits = 0;
+  int arm_writes = 0;
+};
+
+ApplyCounts count_apply(const std::vector<Epoch>& epochs);
 
 void check_expectations(const Case& c, const std::vector<Epoch>& epochs, int64_t kill_period,
                         const std::array<uint64_t, 32>& counters, const TimeSource& time, int reloads,

@@ -9,6 +9,7 @@
 #include <string>
 
 #include "Vwt_top.h"
+#include "Vwt_top__Dpi.h"
 #include "verilated.h"
 #include "wt_case.h"
 #include "wt_check.h"
@@ -177,6 +178,8 @@ class Harness {
     if (!case_.dma.empty()) dma_ = std::make_unique<DmaHost>(case_.dma, 5);
   }
   int run();
+  void commit_applied();
+  void arm_applied(const std::array<uint64_t, 4>& words);
 
  private:
   const Case& case_;
@@ -258,6 +261,16 @@ class Harness {
   std::vector<int> load_state_;
   std::vector<std::vector<std::array<uint64_t, 3>>> load_records_;  // kept for H2C0 with the commit
   int commits_counted_ = 0;               // commits of loads seen by COMMIT_COUNT
+
+  // apply probe: commits and ARM writes in issue order, each waiting for the line period that
+  // applies it
+  struct ArmSink {
+    std::array<uint64_t, 4> words;
+    std::function<void(int64_t)> applied;
+  };
+  std::deque<std::function<void(int64_t)>> commit_sinks_;
+  std::deque<ArmSink> arm_sinks_;
+  int unexpected_commits_ = 0;
   void advance_loads();
   std::map<uint32_t, uint64_t> group_words(int source, int group) const;
   std::vector<Step> load_script(int k);
@@ -288,6 +301,31 @@ class Harness {
   void finish();
 };
 
+// APPLY PROBE
+// The probe reports the cycle in which wt_csr_line pops a commit record (commit_go) or pulses
+// arm, from the clock edge that ends it, before line_period_ advances. Versions, settings and the
+// rule enable are registered on that edge, and the armed flags one edge later, so each is applied
+// in the next line period.
+
+void Harness::commit_applied() {
+  if (commit_sinks_.empty()) {
+    unexpected_commits_++;
+    return;
+  }
+  commit_sinks_.front()(line_period_ + 1);
+  commit_sinks_.pop_front();
+}
+
+// ARM writes of the configuration script are in place before traffic and wait for no cycle
+void Harness::arm_applied(const std::array<uint64_t, 4>& words) {
+  for (auto it = arm_sinks_.begin(); it != arm_sinks_.end(); ++it) {
+    if (it->words != words) continue;
+    it->applied(line_period_ + 1);
+    arm_sinks_.erase(it);
+    return;
+  }
+}
+
 // LINE DOMAIN
 
 void Harness::start_epoch(int64_t base) {
@@ -297,6 +335,7 @@ void Harness::start_epoch(int64_t base) {
   e.input.config.keywords = case_.config.keywords;  // image copies hold zeros until the reload
   e.input.config_from = std::numeric_limits<int64_t>::max() / 4;
   e.input.config_to = e.input.config_from;
+  e.input.config_applied = e.input.config_from;
   epochs_.push_back(e);
 
   // the configuration script loads the case's tables into copy 1 and commits every flip
@@ -381,6 +420,8 @@ void Harness::line_drive() {
     line_pin_low_until_ = p + line_reset_length_;
     line_reset_at_ = -1;
     events_paused_ = true;
+    commit_sinks_.clear();
+    arm_sinks_.clear();
   }
   if (p == host_reset_at_) {
     top_->rst_host_n = 0;
@@ -390,6 +431,8 @@ void Harness::line_drive() {
     host_reset_at_ = -1;
     host_.clear();
     host_epoch_++;
+    commit_sinks_.clear();
+    arm_sinks_.clear();
     if (dma_) dma_->host_reset();
   }
   if (p == kill_period_) top_->kill = 1;
@@ -769,7 +812,10 @@ std::vector<Step> Harness::reload_script() {
   auto before = std::make_shared<uint64_t>(0);
   s.push_back(read_step(kRegCommitCount, [before](const Completion& c) { *before = c.data & 0xFFFFFFFF; }));
   s.push_back(barrier_step());
-  s.push_back(call_step([this, span] { reload_spans_[span].commit_issued = line_period_; }));
+  s.push_back(call_step([this, span] {
+    reload_spans_[span].commit_issued = line_period_;
+    commit_sinks_.push_back([this, span](int64_t period) { reload_spans_[span].commit_applied = period; });
+  }));
   s.push_back(write_step(kRegCommit, 0x1F));
   s.push_back(call_step([this, before, span] {
     auto done = [this, span] {
@@ -817,8 +863,8 @@ std::map<uint32_t, uint64_t> Harness::group_words(int source, int group) const {
 }
 
 // Starts a load once its cycle has come and the load before it is counted with its ARM writes,
-// and issues a commit once its cycle has come and its load is written. The reads that measure a
-// window are never queued behind another load's writes, which would widen it.
+// and issues a commit once its cycle has come and its load is written. A commit is never queued
+// behind another load's writes, which would move its apply cycle.
 void Harness::advance_loads() {
   if (case_.loads.empty() || !line_ready() || !host_ready() || config_epoch_ < 0) return;
   if (load_state_.empty()) {
@@ -905,9 +951,9 @@ std::vector<Step> Harness::load_script(int k) {
   return s;
 }
 
-// The commit's window runs from just before its write (or the H2C0 doorbell of the records and the
-// commit record) is queued to the completion of the first of back-to-back COMMIT_COUNT reads that
-// shows it
+// The commit is issued just before its write (or the H2C0 doorbell of the records and the commit
+// record) is queued, the probe gives its apply cycle, and back-to-back COMMIT_COUNT reads wait
+// until it is counted
 std::vector<Step> Harness::commit_script(int k) {
   const CaseLoad& l = case_.loads[k];
   int epoch_index = static_cast<int>(epochs_.size()) - 1;
@@ -941,6 +987,10 @@ std::vector<Step> Harness::commit_script(int k) {
     *change_index = epochs_[epoch_index].input.changes.size();
     epochs_[epoch_index].input.changes.push_back(change);
     load_state_[k] = kCommitIssued;
+    size_t index = *change_index;
+    commit_sinks_.push_back([this, epoch_index, index](int64_t period) {
+      epochs_[epoch_index].input.changes[index].applied = period - epochs_[epoch_index].base_period;
+    });
   }));
   if (dma_ && dma_->tables) {
     s.push_back(call_step([this, k] {
@@ -973,10 +1023,11 @@ std::vector<Step> Harness::commit_script(int k) {
       wtm::ConfigChange& change = e.input.changes[*change_index];
       change.to = line_period_ - e.base_period;
       commits_counted_++;
-      access_log_.push_back("commit " + std::to_string(k + 1) + " applied in line cycles " +
-                            std::to_string(change.from) + " to " + std::to_string(change.to));
-      printf("RESULT %s commit %d window=%lld\n", case_.name.c_str(), k + 1,
-             static_cast<long long>(change.to - change.from + 1));
+      access_log_.push_back("commit " + std::to_string(k + 1) + " issued in line cycle " + std::to_string(change.from) +
+                            ", applied in " + std::to_string(change.applied) + ", counted by " +
+                            std::to_string(change.to));
+      printf("RESULT %s commit %d issue_to_apply=%lld issue_to_count=%lld\n", case_.name.c_str(), k + 1,
+             static_cast<long long>(change.applied - change.from), static_cast<long long>(change.to - change.from + 1));
       if (case_.loads[k].arm) {
         host_.front(arm_script(k, epoch_index));
       } else {
@@ -989,52 +1040,56 @@ std::vector<Step> Harness::commit_script(int k) {
   return s;
 }
 
-// ARM writes land in a window from their issue to the ARM reads that show every bit written
+// Each written ARM word is one write with its own apply cycle
 std::vector<Step> Harness::arm_script(int k, int epoch_index) {
   const std::array<uint64_t, 4> words = case_.loads[k].arm_words;
-  auto index = std::make_shared<size_t>(0);
+  auto first = std::make_shared<size_t>(0);
   std::vector<Step> s;
-  s.push_back(call_step([this, epoch_index, words, index] {
-    wtm::ArmWrite write;
-    write.from = line_period_ - epochs_[epoch_index].base_period;
-    write.to = std::numeric_limits<int64_t>::max() / 4;
-    write.words = words;
-    *index = epochs_[epoch_index].input.arm_writes.size();
-    epochs_[epoch_index].input.arm_writes.push_back(write);
-  }));
+  s.push_back(call_step([this, epoch_index, first] { *first = epochs_[epoch_index].input.arm_writes.size(); }));
   for (int w = 0; w < 4; w++) {
-    if (words[w]) s.push_back(write_step(kRegArm + 8 * w, words[w]));
+    if (!words[w]) continue;
+    s.push_back(call_step([this, epoch_index, words, w] {
+      Epoch& e = epochs_[epoch_index];
+      wtm::ArmWrite write;
+      write.from = line_period_ - e.base_period;
+      write.to = std::numeric_limits<int64_t>::max() / 4;
+      write.words[w] = words[w];
+      size_t index = e.input.arm_writes.size();
+      e.input.arm_writes.push_back(write);
+      arm_sinks_.push_back({write.words, [this, epoch_index, index](int64_t period) {
+                              epochs_[epoch_index].input.arm_writes[index].applied =
+                                  period - epochs_[epoch_index].base_period;
+                            }});
+    }));
+    s.push_back(write_step(kRegArm + 8 * w, words[w]));
   }
+  // a fire of a one-shot rule may clear the flag again before any read, so the load ends once
+  // the probe has seen every write applied
   auto tries = std::make_shared<int>(0);
-  auto poll = std::make_shared<std::function<void()>>();
-  *poll = [this, k, epoch_index, words, index, tries, poll]() {
-    auto seen = std::make_shared<std::array<uint64_t, 4>>();
-    std::vector<Step> t;
-    for (int w = 0; w < 4; w++) {
-      if (words[w]) t.push_back(read_step(kRegArm + 8 * w, [seen, w](const Completion& c) { (*seen)[w] = c.data; }));
-    }
-    t.push_back(barrier_step());
-    t.push_back(call_step([this, k, epoch_index, words, index, tries, poll, seen] {
-      bool all = true;
-      for (int w = 0; w < 4; w++) all &= ((*seen)[w] & words[w]) == words[w];
-      if (!all) {
-        if (++*tries > 20000) {
-          report_.fail("ARM write of a load not seen in ARM after 20,000 reads");
-          return;
-        }
-        host_.front({call_step(*poll)});
+  auto wait = std::make_shared<std::function<void()>>();
+  *wait = [this, k, epoch_index, first, tries, wait]() {
+    Epoch& e = epochs_[epoch_index];
+    bool all = true;
+    for (size_t i = *first; i < e.input.arm_writes.size(); i++) all &= e.input.arm_writes[i].applied >= 0;
+    if (!all) {
+      if (++*tries > 1000) {
+        report_.fail("ARM write of a load not applied after 20,000 host cycles");
         return;
       }
-      Epoch& e = epochs_[epoch_index];
-      wtm::ArmWrite& write = e.input.arm_writes[*index];
+      int64_t until = host_period_ + 20;
+      host_.front({wait_step([this, until] { return host_period_ >= until; }), call_step(*wait)});
+      return;
+    }
+    for (size_t i = *first; i < e.input.arm_writes.size(); i++) {
+      wtm::ArmWrite& write = e.input.arm_writes[i];
       write.to = line_period_ - e.base_period;
-      load_state_[k] = kLoadDone;
-      access_log_.push_back("ARM write landed in line cycles " + std::to_string(write.from) + " to " +
-                            std::to_string(write.to));
-    }));
-    host_.front(t);
+      access_log_.push_back("ARM write issued in line cycle " + std::to_string(write.from) + ", applied in " +
+                            std::to_string(write.applied));
+    }
+    load_state_[k] = kLoadDone;
   };
-  s.push_back(call_step(*poll));
+  s.push_back(barrier_step());
+  s.push_back(call_step(*wait));
   return s;
 }
 
@@ -1074,9 +1129,13 @@ std::vector<Step> Harness::config_script(int segment) {
   }));
   s.push_back(barrier_step());
 
-  // commit; the model cannot place it exactly, so no frame may be filtered meanwhile
+  // commit
   s.push_back(call_step([this, epoch_ref] {
-    epochs_[*epoch_ref].input.config_from = line_period_ - epochs_[*epoch_ref].base_period;
+    int epoch_index = *epoch_ref;
+    epochs_[epoch_index].input.config_from = line_period_ - epochs_[epoch_index].base_period;
+    commit_sinks_.push_back([this, epoch_index](int64_t period) {
+      epochs_[epoch_index].input.config_applied = period - epochs_[epoch_index].base_period;
+    });
   }));
   if (by_dma) {
     // USE CASE 5 HOOK: the records and a commit record go over H2C0
@@ -1126,7 +1185,9 @@ std::vector<Step> Harness::config_script(int segment) {
         segment_base_[segment] = line_period_ + 200;
         config_epoch_ = epoch_index;
         access_log_.push_back("configuration of epoch " + std::to_string(epoch_index) + " done at line period " +
-                              std::to_string(line_period_));
+                              std::to_string(line_period_) + ", applied in line cycle " +
+                              std::to_string(e.input.config_applied) + ", segment " + std::to_string(segment) +
+                              " starts in line cycle " + std::to_string(segment_base_[segment] - e.base_period));
       }));
       host_.front(u);
     };
@@ -1457,6 +1518,10 @@ void Harness::finish() {
     }
   }
   check_expectations(case_, epochs_, kill_period_, counters_, time_, reloads_done_, &report_);
+  if (unexpected_commits_ > 0) {
+    report_.notes.push_back(std::to_string(unexpected_commits_) +
+                            " commits applied with none pending in the harness, after a reset");
+  }
   if (commits_counted_ != static_cast<int>(case_.loads.size())) {
     report_.fail("commits of loads counted " + std::to_string(commits_counted_) + " of " +
                  std::to_string(case_.loads.size()));
@@ -1623,7 +1688,20 @@ int Harness::run() {
   return 0;
 }
 
+Harness* probe_harness = nullptr;
+
 }  // namespace
+
+// APPLY PROBE
+
+void wt_tb_commit_applied() {
+  if (probe_harness) probe_harness->commit_applied();
+}
+
+void wt_tb_arm_applied(unsigned long long word0, unsigned long long word1, unsigned long long word2,
+                       unsigned long long word3) {
+  if (probe_harness) probe_harness->arm_applied({word0, word1, word2, word3});
+}
 
 int main(int argc, char** argv) {
   auto context = std::make_unique<VerilatedContext>();
@@ -1645,5 +1723,6 @@ int main(int argc, char** argv) {
     return 1;
   }
   Harness harness(c, context.get());
+  probe_harness = &harness;
   return harness.run();
 }

@@ -1,0 +1,38 @@
+// Harness probe that reports the line cycles in which commits and ARM writes are applied.
+module wt_tb_probe
+  import wt_pkg::*;
+(
+    input logic                clk,
+    input logic                rst_n,
+    input logic                commit_go,
+    input logic [WT_RULES-1:0] arm
+);
+
+  import "DPI-C" function void wt_tb_commit_applied();
+  import "DPI-C" function void wt_tb_arm_applied(
+    input longint unsigned word0,
+    input longint unsigned word1,
+    input longint unsigned word2,
+    input longint unsigned word3
+  );
+
+  // The loader pops a commit record in the cycle commit_go is high, and the versions, settings
+  // and rule enable are registered at its end. The arm pulse of the same register stage reaches
+  // the armed flags one cycle later. The harness adds these offsets.
+  always @(posedge clk) begin
+    if (rst_n && commit_go) begin
+      wt_tb_commit_applied();
+    end
+    if (rst_n && (|arm)) begin
+      wt_tb_arm_applied(arm[63:0], arm[127:64], arm[191:128], arm[255:192]);
+    end
+  end
+
+endmodule
+
+bind wt_csr_line wt_tb_probe u_tb_probe (
+    .clk(clk),
+    .rst_n(rst_n),
+    .commit_go(commit_go),
+    .arm(arm)
+);
