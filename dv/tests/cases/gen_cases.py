@@ -1473,6 +1473,93 @@ def case_uc4_map():
     return case
 
 
+# Line cycles from the cycle a commit is due in its segment to the cycle it is applied, over
+# BAR0 in simulation, measured per commit of uc4_apply (its access log gives both), and the line
+# cycles from a frame's start to the decision of its header
+APPLY_DELAY = 21
+HEADER_DECIDED = 11
+ARM_FIRST_FIRE = 44         # from the cycle a commit with ARM words is due to the first fire that sees them
+
+
+def case_uc4_apply():
+    """Headers decided in the cycle before, of and after the apply cycle of an image, a map, a rule
+    bank and a template commit, on both lines, and an ARM write, after a commit that flips nothing,
+    landing among releases of the rule it arms."""
+    case = Case("uc4_apply", 88, "Headers at the apply cycle of image, map, rule-bank and template commits, and an "
+                                 "ARM write among releases of the rule it arms.")
+    standard_filters(case)
+    words = {1: "gold", 2: "silver", 3: "kfa", 4: "plum", 6: "iron", 7: "zq"}
+    for kid, word in words.items():
+        add_keyword(case, kid, word)
+    del case.keywords[2]                        # image B only
+    for rid in (1, 2, 3, 4, 6):
+        add_rule(case, rid, [rid], length=32)
+    add_rule(case, 7, [7], rearm=False, length=32)
+    case.arm = [0, 0, 0, 0]                     # rule 7 waits for the ARM write
+    flush_frames(case)
+
+    def story(line, feed, text, start):
+        seq, sid = case.next_story(feed)
+        data = text.encode().ljust(32, b" ")
+        case.add(line, frame(message(feed, 5, seq, sid, data), GROUPS[feed]), start=start)
+        return sid
+
+    # image B drops gold for silver, feed 1's new map folds '#' like 'k', the new rule bank moves
+    # plum from rule 4 to rule 5, and template 6 gets new data
+    new_map = default_map()
+    new_map[ord("#")] = new_map[ord("k")]
+    def new_data(rid):
+        data = bytearray(case.rng.getrandbits(8) for _ in range(128))
+        data[16] = rid
+        return bytes(data)
+
+    rule5 = dict(case.rules[4], template=5)
+    case.templates[5] = dict(case.templates[4], data=new_data(5))
+    template6 = dict(case.templates[6], data=new_data(6))
+    loads = [
+        (8, ["load_keyword 1 1 none",
+             "load_keyword 1 2 %s" % ",".join(str(x) for x in fold(b"silver", default_map()))],
+         (0, "gold silver"), (0, "silver gold")),
+        (4, ["load_map 2 1 %s" % "".join("%02x" % ((a << 6) | sym) for a, sym in new_map)],
+         (1, "#fa plum"), (1, "plum #fa")),
+        (2, ["load_rule 3 4 0 0 1 4 -1 -1 -1 -1 -1 0 4", rule_line("load_rule 3", 5, rule5)],
+         (0, "plum"), (2, "plum")),
+        (1, [template_line("load_template 4", 6, template6)],
+         (0, "iron"), (3, "iron")),
+    ]
+    # headers of line 0 and line 1 at these offsets from each apply cycle
+    offsets = [(-1, 0), (-1, 1), (0, -1), (-1, 1)]
+    at = 400
+    for line in (0, 1):
+        story(line, 0, "gold silver plum iron zq", at + 13 * line)
+    for k, (bits, lines, first, second) in enumerate(loads):
+        case.extra.append("load %d 0 %d" % (k + 1, at))
+        case.extra.extend(lines)
+        commit = at + 1500
+        case.extra.append("commit %d 0 %d %x" % (k + 1, commit, bits))
+        apply = commit + APPLY_DELAY
+        for line, (feed, text) in enumerate((first, second)):
+            story(line, feed, text, apply + offsets[k][line] - HEADER_DECIDED)
+        at = commit + 300
+    # a commit that flips nothing, then its ARM words set rule 7 while both lines carry the rule's
+    # keyword in every headline beat, line 1 half a frame behind line 0
+    case.extra.append("load 5 0 %d" % at)
+    case.extra.append("load_arm 5 80 0 0 0")
+    commit = at + 1500
+    case.extra.append("commit 5 0 %d 0" % commit)
+    first_trigger = commit + ARM_FIRST_FIRE - 77
+    for line in (0, 1):
+        start = first_trigger - 120 + 22 * line
+        for _ in range(5):
+            seq, sid = case.next_story(0)
+            start = case.add(line, frame(message(0, 5, seq, sid, b"zq " * 85), GROUPS[0]), start=start)
+            start = None
+    expect(case, "apply_headers")
+    expect(case, "apply_fires")
+    case.extra.append("drain 3000")
+    return case
+
+
 def main():
     parser = argparse.ArgumentParser(description="Writes the pcap and case files of the top-level tests.")
     parser.add_argument("cases", nargs="*", help="case names, all when empty")
@@ -1500,6 +1587,7 @@ def main():
         "uc4_image": case_uc4_image,
         "uc4_template": case_uc4_template,
         "uc4_map": case_uc4_map,
+        "uc4_apply": case_uc4_apply,
         "uc5_image": lambda: case_uc4_image("uc5_image", 95, "tables events reorder split jitter 200"),
         "uc5_template": lambda: case_uc4_template("uc5_template", 87, "tables events reorder split jitter 200"),
     }
