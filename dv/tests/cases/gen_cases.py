@@ -1473,11 +1473,12 @@ def case_uc4_map():
     return case
 
 
-# Line cycles from the cycle a commit is due in its segment to the cycle it is applied, over
-# BAR0 in simulation, measured per commit of uc4_apply (its access log gives both), and the line
-# cycles from a frame's start to the decision of its header
+# Line cycles from the cycle a commit is due in its segment to its apply cycle, over BAR0 in
+# simulation as the access log of uc4_apply shows, and from a frame's start to its header decision
 APPLY_DELAY = 21
+SETTINGS_DELAY = 30         # more for a settings commit, whose 18 settings records go first
 HEADER_DECIDED = 11
+FILTER_DECIDED = 4          # from a frame's start to the beat that completes its UDP port
 ARM_FIRST_FIRE = 44         # from the cycle a commit with ARM words is due to the first fire that sees them
 
 
@@ -1560,6 +1561,33 @@ def case_uc4_apply():
     return case
 
 
+def case_uc4_apply_filter():
+    """Filter entry 3 turned off and on again by settings commits, with frames of feed 3 whose UDP
+    port completes in the cycle before, of and after each apply cycle."""
+    case = Case("uc4_apply_filter", 89, "Frames whose UDP port completes in the cycle before, of and after the apply "
+                                        "cycle of settings commits that turn a filter entry off and on.")
+    standard_filters(case)
+    add_keyword(case, 4, "plum")
+    add_rule(case, 4, [4], length=32)
+    flush_frames(case)
+    at = 400
+    for k, (change, offsets) in enumerate((("load_filter_off 1 3", (-1, 0)),
+                                           ("load_filter 2 3 3 3 %d %x" % (PORT, GROUPS[3]), (1, -1)))):
+        case.extra.append("load %d 0 %d" % (k + 1, at))
+        case.extra.append(change)
+        commit = at + 1500
+        case.extra.append("commit %d 0 %d 10" % (k + 1, commit))
+        apply = commit + APPLY_DELAY + SETTINGS_DELAY
+        for line in (0, 1):
+            seq, sid = case.next_story(3)
+            data = b"plum".ljust(32, b" ")
+            start = apply + offsets[line] - FILTER_DECIDED
+            case.add(line, frame(message(3, 5, seq, sid, data), GROUPS[3]), start=start)
+        at = commit + 300
+    case.extra.append("drain 3000")
+    return case
+
+
 def main():
     parser = argparse.ArgumentParser(description="Writes the pcap and case files of the top-level tests.")
     parser.add_argument("cases", nargs="*", help="case names, all when empty")
@@ -1588,6 +1616,7 @@ def main():
         "uc4_template": case_uc4_template,
         "uc4_map": case_uc4_map,
         "uc4_apply": case_uc4_apply,
+        "uc4_apply_filter": case_uc4_apply_filter,
         "uc5_image": lambda: case_uc4_image("uc5_image", 95, "tables events reorder split jitter 200"),
         "uc5_template": lambda: case_uc4_template("uc5_template", 87, "tables events reorder split jitter 200"),
     }
