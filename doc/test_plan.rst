@@ -285,12 +285,15 @@ by the image latched at its header, and every order of a story, replays
 included, uses the story's template version. We count commits that land
 while stories and orders of the old versions are still in flight.
 
-The harness knows a commit's apply cycle only within a window, from the
-cycle it queues the COMMIT write to the cycle it reads COMMIT_COUNT with the
-commit counted. A story counts as in flight only when its header was decided
-before the window opened and its last release comes after the window
-closed, and an order counts as queued only when it was created before the
-window and started after it.
+A probe bound into the line-side loader tells the harness the cycle in
+which each commit and each ARM write is applied, and the model applies them
+in exactly that cycle. A story counts as in flight when its header was
+decided before the apply cycle and its last release comes after it, and an
+order counts as queued when it was created before the apply cycle and
+started after it. The header points count the model's stories whose header
+was decided in the cycle before, of or after an apply cycle. The ARM point
+counts releases of a one-shot rule's keyword, after the rule was cleared, in
+the first fire cycle that sees the ARM write that sets it again.
 
 .. list-table::
    :header-rows: 1
@@ -321,6 +324,23 @@ window and started after it.
      - a line reset comes in the middle of a table load
      - uc4_reload
      - harness
+   * - ``uc4.header_before_apply``
+     - a header is decided in the cycle before a commit's apply cycle
+     - uc4_apply
+     - model, probe
+   * - ``uc4.header_at_apply``
+     - a header is decided in a commit's apply cycle
+     - uc4_apply
+     - model, probe
+   * - ``uc4.header_after_apply``
+     - a header is decided in the cycle after a commit's apply cycle
+     - uc4_apply
+     - model, probe
+   * - ``uc4.arm_release_at_apply``
+     - a release of an ARM-armed rule's keyword comes in the first fire
+       cycle that sees the ARM write
+     - uc4_apply
+     - model, probe
 
 Use case 5, host path
 ---------------------
