@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Applies each listed mutant of mutants.tsv to a copy of the tree and runs the test named in its row.
 # Usage: run.sh ID...   A mutant is killed when its test fails; a build error is not a kill.
+# The test is a unit test, scan (the scan-core tests) or top-NAME (one top-level test).
 set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$root/dv/mutants/mutants.tsv
@@ -26,6 +27,10 @@ for id in "$@"; do
   if [ "$test" = scan ]; then
     build_target=(-f dv/scan/Makefile "BUILD=$copy/build/scan" small-build)
     run_target=(-f dv/scan/Makefile "BUILD=$copy/build/scan" small)
+  elif [ "${test#top-}" != "$test" ]; then
+    # a top-level test builds the whole harness in the copy
+    build_target=(BUILD=build TOP_JOBS="${MUTANT_TOP_JOBS:-2}" top-build)
+    run_target=(BUILD=build TOP_KNOWN_FAIL= "$test")
   else
     build_target=(BUILD=build "build/test/$test/V$(awk -v k="TOP_$test" '$1 == k { print $3 }' "$root/dv/tests.mk")")
     run_target=(BUILD=build KNOWN_FAIL= "build/test/$test.pass")
