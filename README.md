@@ -102,7 +102,7 @@ counts the two apart.
 
 | figure | result | target | measured by |
 |---|---|---|---|
-| CI run, `.ci/run` on a clean clone, eight cores | passes in 818 s: lint, elab, coverage of every test, cover points, formal proofs, bound properties under the simulator, 35 planted faults | half an hour | `make ci` |
+| CI run, `.ci/run` on a clean clone, eight cores | passes in 818 s: lint, elab, coverage of every test, cover points, formal proofs, bound properties under the simulator, 35 planted faults; measured before the 4 top-level planted faults and uc4_apply were added, and not measured again | half an hour | `make ci` |
 | unit tests | 14 unit testbenches pass on seed 1 with random initial state and assertions on | all pass | `make test` |
 | scan array, full and reduced size | every position of 8,521 windows checked against brute-force search (139,276 hits) | all hits | `make test` (scan-test) |
 | result of position 15 of a dense full window | 62 to 63 cycles after the window write of its last symbol | 64 (2 + 1 + 59 + 2) | `make test` (scan-test) |
@@ -114,17 +114,20 @@ counts the two apart.
 | use case 3, rules, caps and kill pin | passes: 23 stated targets met; last order beat 4 cycles after the kill cycle | within a fixed number of cycles (k + 4) | `make test` (top-uc3_rules) |
 | use case 3, kill by the KILL register | passes: 5 stated targets met, every order cut or dropped | as specified | `make test` (top-uc3_kill_reg) |
 | use case 4, the same tables reloaded and committed twice during traffic, a line reset in a third load | passes: 225 first orders all exact, 2 commits | every story under one image | `make test` (top-uc4_reload) |
-| use case 4, image, map, rule bank and templates committed while 256-byte headlines straddle the commit on both lines at line rate, back again, a settings-only commit, a commit behind writes that wait for copies in use, replays across a commit | passes: 120 stated targets met (template version of all 112 stories read from their orders, rules of 8 straddling stories), 5 commits in windows of 18 to 48 line cycles and 162 behind waiting writes, stream identical to the model | every story scanned wholly by one image, no order mixing two template versions | `make test` (top-uc4_image) |
-| use case 4, template 200 reloaded with new data and length while older stories' orders are queued, sent and replayed, then rewritten into the copy those orders still read, with ARM writes and a re-arm by retraction | passes: 50 stated targets met; commit windows 18 and 148 cycles; after the first commit 25 old orders started (6 replays), after the second was issued 6 (1 replay), after it was counted none; every order byte-exact to its story's template version; 39 first orders, 12 exact, 27 flagged (9 by collisions, 18 by a low `ord_tready`), latency 80 to 88 | no order mixes two template versions or uses one newer than its story | `make test` (top-uc4_template) |
-| use case 4, map reload and settings commits during traffic (filter entry off, caps of 2 per story and 40 per second, new order ID base) | passes: 44 stated targets met; the client order ID restarts at the first commit only; 24 first orders all exact, 6 CAP_STORY, 8 CAP_SECOND | every story under one map and one set of settings | `make test` (top-uc4_map) || use case 5, tables over H2C0, events over C2H0, captures over C2H1, H2C1 timing out, H2C2 poisoned, H2C3 whole, completions split, reordered and delayed | passes: 324 reads, 1,081 completions, 4 reads dropped to time out, channels halted with causes 2 and 3, the others uncorrupted | every tag retired once, no completion in another channel's buffer | `make test` (top-uc5_dma) |
+| use case 4, image, map, rule bank and templates committed while 256-byte headlines straddle the commit on both lines at line rate, back again, a settings-only commit, a commit behind writes that wait for copies in use, replays across a commit | passes: 120 stated targets met (template version of all 112 stories read from their orders, rules of 8 straddling stories), 5 commits applied 7 to 37 line cycles after their issue and 144 behind waiting writes, stream identical to the model | every story scanned wholly by one image, no order mixing two template versions | `make test` (top-uc4_image) |
+| use case 4, template 200 reloaded with new data and length while older stories' orders are queued, sent and replayed, then rewritten into the copy those orders still read, with ARM writes and a re-arm by retraction | passes: 50 stated targets met; commits applied 7 and 133 line cycles after their issue; after the first commit 25 old orders started (6 replays), after the second was issued 6 (1 replay), after it was counted none; every order byte-exact to its story's template version; 39 first orders, 12 exact, 27 flagged (9 by collisions, 18 by a low `ord_tready`), latency 80 to 88 | no order mixes two template versions or uses one newer than its story | `make test` (top-uc4_template) |
+| use case 4, map reload and settings commits during traffic (filter entry off, caps of 2 per story and 40 per second, new order ID base) | passes: 44 stated targets met; the client order ID restarts at the first commit only; 24 first orders all exact, 6 CAP_STORY, 8 CAP_SECOND | every story under one map and one set of settings | `make test` (top-uc4_map) |
+| use case 4, headers decided in the cycle before, of and after the apply cycle of an image, a map, a rule-bank and a template commit on both lines, and an ARM write among releases of the one-shot rule it arms | passes: headers before, at and after an apply cycle 4, 2 and 2 (4 on each line); releases of the armed rule in the fire cycle before, of and after the first one that sees the ARM write 1, 1 and 2; commits applied 7 line cycles after their issue; stream identical to the model | every story under the tables active in its header's decision cycle | `make test` (top-uc4_apply) |
+| use case 4, frames whose UDP port completes in the cycle before, of and after the apply cycle of settings commits that turn a filter entry off and on | fails (known issue): DROP_FILTER 1 and 1 on lines 0 and 1, the model 0 and 2 | every frame filtered with the settings active when its UDP port completes | `make test` (top-uc4_apply_filter) |
+| use case 5, tables over H2C0, events over C2H0, captures over C2H1, H2C1 timing out, H2C2 poisoned, H2C3 whole, completions split, reordered and delayed | passes: 324 reads, 1,081 completions, 4 reads dropped to time out, channels halted with causes 2 and 3, the others uncorrupted | every tag retired once, no completion in another channel's buffer | `make test` (top-uc5_dma) |
 | use case 5, host reset in mid-traffic from two random initial states | passes | first access after the reset served | `make test` (top-uc5_host_reset, top-uc5_host_reset2) |
-| use cases 4 and 5, the loads and commits of uc4_image and uc4_template over H2C0 with completions reordered, split and delayed | both pass: 120 and 46 stated targets met, commit windows 1,037 to 2,010 and 1,479 to 1,779 line cycles | as over BAR0 | `make test` (top-uc5_image, top-uc5_template) |
+| use cases 4 and 5, the loads and commits of uc4_image and uc4_template over H2C0 with completions reordered, split and delayed | both pass: 120 and 46 stated targets met, commits applied 1,025 to 1,999 and 1,463 to 1,765 line cycles after their issue | as over BAR0 | `make test` (top-uc5_image, top-uc5_template) |
 | use case 5, captures of truncated headlines and bad FCS verdicts over C2H1 | passes | capture records carry the truncated and FCS bad bits | `make test` (top-uc5_capture) || DMA throughput at the transaction interface, 1 us read latency, 512-byte reads, MPS 256, completions split at 256 bytes, both directions at once | H2C 8.00 GB/s, C2H 7.46 GB/s | 6.80 GB/s each | `make test` (unit_wt_dma_perf) |
 | DMA throughput at the top level, every channel of each direction at once | H2C 7.33 GB/s, C2H 4.90 GB/s (see known issues) | 6.80 GB/s each | `make test` (top-uc5_throughput) |
 | use case 6, random traffic across a forward ToD step of 1.5 s, per-second cap | passes: 299 first orders, 256 exact and 43 flagged by collisions | stamps exact to the line cycle | `make test` (top-uc6_stamps) |
 | use case 6, stamps across a second boundary and a ToD step | passes: 162 first orders all exact, 181 event records with every stamp exact | stamps exact to the line cycle | `make test` (top-uc6_exact) |
 | resets in mid-traffic | line reset 6 beats into an order and host reset: all targets met, 92 first orders all exact | every first order exact | `make test` (top-rst_line_order, top-rst_host_traffic) |
-| planted faults, 35 rows (29 of the first draw, whose M09 left with its line, and 6 drawn from the DMA engine), all marked as deliberate test bugs | 32 killed, M16 proved equivalent (`make formal-m16`), M14 and M20 waived (listed below) | all killed or shown equivalent, at most two waived | `make mutants` |
+| planted faults, 39 rows (29 of the first draw, whose M09 left with its line, 6 drawn from the DMA engine and 4 written by hand at the commit boundary), all marked as deliberate test bugs | 36 killed, M16 proved equivalent (`make formal-m16`), M14 and M20 waived (listed below); M38 to M41 are killed by top-uc4_apply, each row taking 203 s with two build jobs (`dv/mutants/run.sh M38`), and the 35 earlier rows were not run again with them | all killed or shown equivalent, at most two waived | `make mutants` |
 | full-size synthesis, ASAP7 RVT SS, whole design with the DMA engine | 2,787,802 cells, 366,692 registers, 943,708 um2; clk_line met with 8 ps to spare in the synthesis layout estimate, worst slack -1,278 ps on ideal clocks, every reported failing endpoint on the order unit's template RAM read address (one unbuffered net to 64 macro pins); clk_host +41 ps on ideal clocks | 2.56 ns and 4 ns met on every register path | `make synth` |
 | synthesis by unit, worst setup slack on ideal clocks / in the synthesis layout estimate | wt_arb +69 / +11 ps; wt_norm +543 / +251 ps; wt_disp -72 / +36 ps; wt_time +1,550 / +126 ps (2.56 ns); wt_dma 124,319 cells, +162 / +65 ps (4 ns); wt_dma_engine alone +14 ps in the estimate | met | `make synth TOP=unit` |
 | RAM macros after least-area tiling | whole design 1,690 macros, 534,011 um2 (1,024 fakeram7_256x32, 646 fakeregfile_128x64, 16 fakeregfile_64x64, 4 fakeregfile_32x46); the units that existed before the DMA engine and the capture: 1,624 macros, 516,582 um2, against 1,622 macros and 551,936 um2 with the earlier tiling | least area | `make synth` |
@@ -133,7 +136,7 @@ counts the two apart.
 | line and branch coverage of the RTL over the unit, scan-core and top-level tests (45 runs; the failing uc5_throughput gives no data) | 99.1 % of lines (5,207 of 5,253), 97.7 % of branches (1,728 of 1,768); every unit at least 96.8 % and 90.9 %; assertion code and 4 excluded constant functions left out | 90 % | `make coverage` |
 | formal proofs at small sizes | crossing FIFO order and gray pointers, one-shot rule exclusivity, the dispatcher's event queue keeping every no-context record (any context pick, headlines of a lane at least 9 idle cycles apart): unbounded; release timing: 9 cycles; sequence wins on the split arbiter: 8 cycles, good FCS only; all pass, 5 min 58 s one file after another | proved | `make formal` |
 | formal properties bound into the unit testbenches under the simulator | tb_wt_csr, tb_wt_rule, tb_wt_dispeq and tb_wt_arb pass | every bound property holds | `make formal-sim` |
-| test plan cover points | 85 points: 74 hit by passing top-level tests, 11 listed as not reached with reasons, none missed | every point hit or excluded with a reason | `make top-cover` |
+| test plan cover points | 89 points: 78 hit by passing top-level tests, 11 listed as not reached with reasons, none missed | every point hit or excluded with a reason | `make top-cover` |
 | Murphi model of the DMA tags | 7,458,992 states, no error, liveness holds | no error | `make model` |
 | Murphi model of the completion pipeline | 4,428,141 states, no error | no error | `make model` |
 
@@ -148,11 +151,11 @@ stands.
   produces, and H2C0 is paced by the table loader. The 85 % target is met at the DMA engine's
   transaction interface (unit_wt_dma_perf, H2C 8.00 GB/s and C2H 7.46 GB/s at once), which is where
   the design review places the measurement, but not through the top-level ports.
-- The harness knows the cycle in which a commit or an ARM write is applied only to within a window
-  it measures (about 20 line cycles over BAR0, up to about 2,000 over H2C0). The use-case-4 cases
-  therefore decide no header, filter check or ARM-armed fire inside a window, and the model fails
-  the test if one lands there. A fault that acts only inside such a window is not seen at the top
-  level.
+- uc4_apply_filter fails and is kept in the suite (`TOP_KNOWN_FAIL`). The specification has a
+  frame's filter step use the settings active in the cycle its UDP destination port completes,
+  but the receiver compares the filter in every cycle and decides at the header beat, five cycles
+  later in a plain frame. A frame whose port completes in the cycle before a settings commit's
+  apply cycle is therefore filtered with the new settings.
 - Across a host reset the top-level harness accepts the loss of event records from the last 1,000
   line periods before it when events go over C2H0 (300 otherwise), because records that C2H0 has
   taken but not written are lost uncounted, as the specification states.
