@@ -56,13 +56,14 @@ TOP_SEED_uc1_trunc := 10
 
 # use cases 2, 3 and 6 and resets, with the targets each case states in its expect lines
 TOP_TESTS += uc2_lines uc3_rules uc3_kill_reg uc4_reload uc4_image uc4_template uc4_map uc4_apply uc4_apply_filter \
-  uc6_stamps uc6_exact rst_line_order rst_host_traffic
+  uc4_apply_settings uc6_stamps uc6_exact rst_line_order rst_host_traffic
 TOP_SEED_uc4_reload := 41
 TOP_SEED_uc4_image := 42
 TOP_SEED_uc4_template := 43
 TOP_SEED_uc4_map := 44
 TOP_SEED_uc4_apply := 45
 TOP_SEED_uc4_apply_filter := 46
+TOP_SEED_uc4_apply_settings := 47
 TOP_SEED_uc6_exact := 81
 TOP_SEED_uc3_kill_reg := 33
 TOP_SEED_uc2_lines := 21

@@ -1588,6 +1588,37 @@ def case_uc4_apply_filter():
     return case
 
 
+def case_uc4_apply_settings():
+    """Three settings commits of a new ORDER_ID, with one first order picked in the cycle before, of
+    and after the apply cycle of each in turn, so that no two orders meet."""
+    case = Case("uc4_apply_settings", 90, "First orders picked in the cycle before, of and after the apply cycle of "
+                                          "settings commits that change ORDER_ID.")
+    standard_filters(case)
+    add_keyword(case, 4, "plum")
+    add_rule(case, 4, [4], length=32)
+    flush_frames(case)
+    at = 400
+    base = case.order_id
+    for k, offset in enumerate((-1, 0, 1)):
+        case.extra.append("load %d 0 %d" % (k + 1, at))
+        new_base = 0x7000_0000_0000_0000 + (k << 32)
+        case.extra.append("load_order_id %d %x" % (k + 1, new_base))
+        commit = at + 1500
+        case.extra.append("commit %d 0 %d 10" % (k + 1, commit))
+        apply = commit + APPLY_DELAY + SETTINGS_DELAY
+        line = k % 2
+        seq, sid = case.next_story(line)
+        # the order is picked 2 cycles before its slot, its trigger is the header beat
+        start = apply + offset + 2 - 80 - (HEADER_DECIDED - 2)
+        case.add(line, frame(message(line, 5, seq, sid, b"plum".ljust(32, b" ")), GROUPS[line]), start=start)
+        # each base gives one order, so the order's ID is the base active at its pick
+        expect(case, "order_ids", sid, "%x" % (new_base if offset >= 0 else base))
+        base = new_base
+        at = commit + 300
+    case.extra.append("drain 3000")
+    return case
+
+
 def main():
     parser = argparse.ArgumentParser(description="Writes the pcap and case files of the top-level tests.")
     parser.add_argument("cases", nargs="*", help="case names, all when empty")
@@ -1617,6 +1648,7 @@ def main():
         "uc4_map": case_uc4_map,
         "uc4_apply": case_uc4_apply,
         "uc4_apply_filter": case_uc4_apply_filter,
+        "uc4_apply_settings": case_uc4_apply_settings,
         "uc5_image": lambda: case_uc4_image("uc5_image", 95, "tables events reorder split jitter 200"),
         "uc5_template": lambda: case_uc4_template("uc5_template", 87, "tables events reorder split jitter 200"),
     }
