@@ -118,6 +118,7 @@ counts the two apart.
 | use case 4, template 200 reloaded with new data and length while older stories' orders are queued, sent and replayed, then rewritten into the copy those orders still read, with ARM writes and a re-arm by retraction | passes: 50 stated targets met; commits applied 7 and 133 line cycles after their issue; after the first commit 25 old orders started (6 replays), after the second was issued 6 (1 replay), after it was counted none; every order byte-exact to its story's template version; 39 first orders, 12 exact, 27 flagged (9 by collisions, 18 by a low `ord_tready`), latency 80 to 88 | no order mixes two template versions or uses one newer than its story | `make test` (top-uc4_template) |
 | use case 4, map reload and settings commits during traffic (filter entry off, caps of 2 per story and 40 per second, new order ID base) | passes: 44 stated targets met; the client order ID restarts at the first commit only; 24 first orders all exact, 6 CAP_STORY, 8 CAP_SECOND | every story under one map and one set of settings | `make test` (top-uc4_map) |
 | use case 4, headers decided in the cycle before, of and after the apply cycle of an image, a map, a rule-bank and a template commit on both lines, and an ARM write among releases of the one-shot rule it arms | passes: headers before, at and after an apply cycle 4, 2 and 2 (4 on each line); releases of the armed rule in the fire cycle before, of and after the first one that sees the ARM write 1, 1 and 2; commits applied 7 line cycles after their issue; stream identical to the model | every story under the tables active in its header's decision cycle | `make test` (top-uc4_apply) |
+| use case 4, settings commits of a new ORDER_ID with a first order picked in the cycle before, of and after the apply cycle | passes: 3 stated targets met, the order picked before the apply cycle carries the old base and the others the new one; 3 first orders all exact | the client order ID restarts at the commit's apply cycle | `make test` (top-uc4_apply_settings) |
 | use case 4, frames whose UDP port completes in the cycle before, of and after the apply cycle of settings commits that turn a filter entry off and on | fails (known issue): DROP_FILTER 1 and 1 on lines 0 and 1, the model 0 and 2 | every frame filtered with the settings active when its UDP port completes | `make test` (top-uc4_apply_filter) |
 | use case 5, tables over H2C0, events over C2H0, captures over C2H1, H2C1 timing out, H2C2 poisoned, H2C3 whole, completions split, reordered and delayed | passes: 324 reads, 1,081 completions, 4 reads dropped to time out, channels halted with causes 2 and 3, the others uncorrupted | every tag retired once, no completion in another channel's buffer | `make test` (top-uc5_dma) |
 | use case 5, host reset in mid-traffic from two random initial states | passes | first access after the reset served | `make test` (top-uc5_host_reset, top-uc5_host_reset2) |
