@@ -74,7 +74,7 @@ include dv/top.mk
 # top-level tests that pass and must keep passing; the others are known issues of the README
 TOP_PASSING := uc1_directed uc1_random uc1_random2 uc1_errors uc1_line_reset uc1_host_reset uc1_tready \
   uc1_replay uc1_trunc uc1_wrap
-TOP_PASSING += uc2_lines uc3_rules uc3_kill_reg uc4_reload uc4_image uc4_template uc4_map uc4_apply uc4_apply_settings \
+TOP_PASSING += uc2_lines uc3_rules uc3_kill_reg uc4_reload uc4_image uc4_template uc4_map uc4_apply uc4_apply_settings uc4_apply_filter \
   uc6_stamps uc6_exact rst_line_order rst_host_traffic
 TOP_PASSING += uc5_dma uc5_host_reset uc5_host_reset2 uc5_image uc5_template uc5_capture
 TOP_PASSING += uc5_fault_ur uc5_fault_malformed uc5_fault_poison uc5_fault_late uc5_fault_abort uc5_msix

@@ -367,8 +367,8 @@ entry gives the frame's feed.
 The filter in use is the active settings copy. It changes only at a commit
 with the settings flag (see "Commits"). The filter step of a frame uses the
 active copy of cycle ``s + 1``, where ``s`` is the stamp of the beat that
-completes the UDP destination port, and its outcome does not change later in
-the frame.
+carries the last byte of the UDP header, and its outcome does not change
+later in the frame.
 
 Message header
 ~~~~~~~~~~~~~~

@@ -381,7 +381,8 @@ module wt_rx
       checksum_ok <= 1'b0;
     end else begin
       match_known <= udp_known && ip2_known && !frame_first;
-      // The match is taken once, so a settings commit later in the frame cannot change it.
+      // The match is taken once, in the cycle after the UDP header word, so a settings commit
+      // later in the frame cannot change it.
       if (udp_known && ip2_known && !frame_first && !match_known) begin
         match_found <= found_next;
         match_feed  <= feed_next;

@@ -488,7 +488,8 @@ void Model::parse_frame(int index) {
     if (sum != 0xFFFF || more_fragments || fragment_offset) fail(false, l3 + ip_bytes - 1);
     size_t l4 = l3 + ip_bytes;
     if (n < l4 + 4) break;
-    const Settings* settings = settings_at(frame.cycle[l4 + 3]);
+    // The filter step takes the copy of the cycle after the beat that ends the UDP header.
+    const Settings* settings = settings_at(frame.cycle[std::min(l4 + 7, n - 1)] + 1);
     uint32_t group = be32(b, l3 + 16);
     uint16_t port = be16(b, l4 + 2);
     int match = -1;

@@ -1478,7 +1478,7 @@ def case_uc4_map():
 APPLY_DELAY = 21
 SETTINGS_DELAY = 30         # more for a settings commit, whose 18 settings records go first
 HEADER_DECIDED = 11
-FILTER_DECIDED = 4          # from a frame's start to the beat that completes its UDP port
+FILTER_DECIDED = 6          # from a frame's start to its filter step, after the beat that ends the UDP header
 ARM_FIRST_FIRE = 44         # from the cycle a commit with ARM words is due to the first fire that sees them
 
 
@@ -1562,9 +1562,9 @@ def case_uc4_apply():
 
 
 def case_uc4_apply_filter():
-    """Filter entry 3 turned off and on again by settings commits, with frames of feed 3 whose UDP
-    port completes in the cycle before, of and after each apply cycle."""
-    case = Case("uc4_apply_filter", 89, "Frames whose UDP port completes in the cycle before, of and after the apply "
+    """Filter entry 3 turned off and on again by settings commits, with frames of feed 3 whose filter
+    step falls in the cycle before, of and after each apply cycle."""
+    case = Case("uc4_apply_filter", 89, "Frames whose filter step falls in the cycle before, of and after the apply "
                                         "cycle of settings commits that turn a filter entry off and on.")
     standard_filters(case)
     add_keyword(case, 4, "plum")

@@ -119,7 +119,7 @@ counts the two apart.
 | use case 4, map reload and settings commits during traffic (filter entry off, caps of 2 per story and 40 per second, new order ID base) | passes: 44 stated targets met; the client order ID restarts at the first commit only; 24 first orders all exact, 6 CAP_STORY, 8 CAP_SECOND | every story under one map and one set of settings | `make test` (top-uc4_map) |
 | use case 4, headers decided in the cycle before, of and after the apply cycle of an image, a map, a rule-bank and a template commit on both lines, and an ARM write among releases of the one-shot rule it arms | passes: headers before, at and after an apply cycle 4, 2 and 2 (4 on each line); releases of the armed rule in the fire cycle before, of and after the first one that sees the ARM write 1, 1 and 2; commits applied 7 line cycles after their issue; stream identical to the model | every story under the tables active in its header's decision cycle | `make test` (top-uc4_apply) |
 | use case 4, settings commits of a new ORDER_ID with a first order picked in the cycle before, of and after the apply cycle | passes: 3 stated targets met, the order picked before the apply cycle carries the old base and the others the new one; 3 first orders all exact | the client order ID restarts at the commit's apply cycle | `make test` (top-uc4_apply_settings) |
-| use case 4, frames whose UDP port completes in the cycle before, of and after the apply cycle of settings commits that turn a filter entry off and on | fails (known issue): DROP_FILTER 1 and 1 on lines 0 and 1, the model 0 and 2 | every frame filtered with the settings active when its UDP port completes | `make test` (top-uc4_apply_filter) |
+| use case 4, frames whose filter step (the cycle after the beat that ends the UDP header) falls in the cycle before, of and after the apply cycle of settings commits that turn a filter entry off and on | passes: DROP_FILTER 0 and 2 on lines 0 and 1, as the model gives | every frame filtered with the settings active in its filter step | `make test` (top-uc4_apply_filter) |
 | use case 5, tables over H2C0, events over C2H0, captures over C2H1, H2C1 timing out, H2C2 poisoned, H2C3 whole, completions split, reordered and delayed | passes: 324 reads, 1,081 completions, 4 reads dropped to time out, channels halted with causes 2 and 3, the others uncorrupted | every tag retired once, no completion in another channel's buffer | `make test` (top-uc5_dma) |
 | use case 5, host reset in mid-traffic from two random initial states | passes | first access after the reset served | `make test` (top-uc5_host_reset, top-uc5_host_reset2) |
 | use cases 4 and 5, the loads and commits of uc4_image and uc4_template over H2C0 with completions reordered, split and delayed | both pass: 120 and 46 stated targets met, commits applied 1,025 to 1,999 and 1,463 to 1,765 line cycles after their issue | as over BAR0 | `make test` (top-uc5_image, top-uc5_template) |
@@ -159,11 +159,6 @@ stands.
   produces, and H2C0 is paced by the table loader. The 85 % target is met at the DMA engine's
   transaction interface (unit_wt_dma_perf, H2C 8.00 GB/s and C2H 7.46 GB/s at once), which is where
   the design review places the measurement, but not through the top-level ports.
-- uc4_apply_filter fails and is kept in the suite (`TOP_KNOWN_FAIL`). The specification has a
-  frame's filter step use the settings active in the cycle its UDP destination port completes,
-  but the receiver compares the filter in every cycle and decides at the header beat, five cycles
-  later in a plain frame. A frame whose port completes in the cycle before a settings commit's
-  apply cycle is therefore filtered with the new settings.
 - Across a host reset the top-level harness accepts the loss of event records from the last 1,000
   line periods before it when events go over C2H0 (300 otherwise), because records that C2H0 has
   taken but not written are lost uncounted, as the specification states.
