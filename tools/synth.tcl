@@ -11,6 +11,12 @@
 #   -unit NAME             synthesize this unit in place of TOP; the run goes to OUT_DIR/NAME
 #   -unit_sdc FILE         constraints of the unit in place of SDC
 #   -unit_files "FILES"    sources of the unit in place of FILE_LIST
+#   -parameter NAME=VALUE  a parameter of the top, again for more
+#   -run_name NAME         folder of a -unit run in place of NAME, for a run with parameters
+#
+# Besides the netlist and reports, the run leaves what eqcheck needs: the stages of the run, the
+# reference and its findings in OUT_DIR/eq, with a copy of the netlist, and the job eq.yaml in
+# OUT_DIR. The job lists the source port of every clock of the constraints.
 #
 # Liberty files follow the standard cells first, because the first library sets the time unit.
 
@@ -22,6 +28,8 @@ set unit_sdc {}
 set unit_files {}
 set extra_defines {}
 set macro_libs {}
+set parameters {}
+set run_name {}
 
 set words $argv
 while {[llength $words] > 0 && [string match "-*" [lindex $words 0]]} {
@@ -35,6 +43,8 @@ while {[llength $words] > 0 && [string match "-*" [lindex $words 0]]} {
     -unit_files {set unit_files $value}
     -define {lappend extra_defines $value}
     -macro_libs {set macro_libs $value}
+    -parameter {lappend parameters $value}
+    -run_name {set run_name $value}
     default {error "synth.tcl: unknown option $option"}
   }
 }
@@ -78,7 +88,7 @@ if {$unit ne ""} {
   set sdc $unit_sdc
   set files $unit_files
   set defines {}
-  set out_dir [file join $out_dir $unit]
+  set out_dir [file join $out_dir [expr {$run_name eq "" ? $unit : $run_name}]]
 } else {
   lassign [read_file_list $file_list] files defines
 }
@@ -88,6 +98,9 @@ foreach path [concat $files [list $sdc] $libs] {
   }
 }
 file mkdir $out_dir
+set eq_dir [file join $out_dir eq]
+file delete -force $eq_dir
+file mkdir $eq_dir
 
 # LIBRARIES AND DESIGN
 set_thread_count $threads
@@ -103,6 +116,9 @@ set read_args [list -top $top]
 foreach define [concat $defines $extra_defines] {
   lappend read_args -define $define
 }
+foreach parameter $parameters {
+  lappend read_args -parameter $parameter
+}
 read_rtl {*}$read_args {*}$files
 link_design $top
 read_sdc $sdc
@@ -110,9 +126,62 @@ read_sdc $sdc
 # SYNTHESIS
 # The balanced goal builds for the clocks of the constraints; the speed goal would free the
 # period, and a report against a clock that synthesis did not aim at would hide a miss.
-synthesize -effort $effort -goal balanced
+synthesize -effort $effort -goal balanced -stages [file join $eq_dir stages]
 
 write_verilog -noattr [file join $out_dir $top.v]
+file copy [file join $out_dir $top.v] [file join $eq_dir $top.v]
+
+# EQUIVALENCE JOB
+# The reference holds the design as read, with the macros as boxes compared at their pins.
+# eqcheck refuses inputs in its working folder, so it runs in OUT_DIR on the files of eq/.
+write_reference -findings [file join $eq_dir ref.findings] [file join $eq_dir ref.v]
+
+set clock_ports {}
+foreach clock [all_clocks] {
+  foreach source [get_property $clock sources] {
+    lappend clock_ports [get_name $source]
+  }
+}
+set clock_ports [lsort -unique $clock_ports]
+
+# Where the reference holds x or unchecked case choices, an x of the reference may take any
+# value in the netlist.
+set channel [open [file join $eq_dir ref.findings] r]
+set findings [read $channel]
+close $channel
+set golden_x free
+foreach line [split $findings "\n"] {
+  if {[lindex $line 0] in {x undriven full_case parallel_case}} {
+    set golden_x dont_care
+  }
+}
+
+proc yaml_list {words} {
+  set quoted {}
+  foreach word $words {
+    lappend quoted '$word'
+  }
+  return "\[[join $quoted {, }]\]"
+}
+
+set channel [open [file join $out_dir eq.yaml] w]
+puts $channel "input_paths:"
+puts $channel "  - \['eq/ref.v', 'eq/ref.v.boxes'\]"
+puts $channel "  - \['eq/$top.v', 'eq/ref.v.boxes'\]"
+puts $channel "verilog_design1_top: '$top'"
+puts $channel "verilog_design2_top: '$top'"
+puts $channel "liberty_files: [yaml_list [lmap path $libs {file normalize $path}]]"
+puts $channel "mode: replace"
+puts $channel "golden_x: $golden_x"
+puts $channel "coarse_cells: true"
+puts $channel "clock: [yaml_list $clock_ports]"
+# With two clocks the control rule is off: glitches and crossings between them go unchecked.
+if {[llength $clock_ports] > 1} {
+  puts $channel "control_rule: off"
+}
+puts $channel "hints: \['eq/stages'\]"
+puts $channel "report_json: 'eq/report.json'"
+close $channel
 
 # REPORTS
 report_results > [file join $out_dir results.rpt]

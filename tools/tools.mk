@@ -38,9 +38,12 @@ SYNTH_PACKAGES = rtl/wt_pkg.sv $(filter-out rtl/wt_pkg.sv,$(wildcard rtl/*_pkg.s
 SYNTH_UNIT_FILES = $(SYNTH_PACKAGES) \
   $(sort $(filter-out $(SYNTH_PACKAGES),$(wildcard rtl/$(TOP)*.sv) $(SYNTH_SHARED)))
 SYNTH_UNIT_SDC = $(firstword $(wildcard syn/$(TOP).sdc) syn/wt_unit.sdc)
+# SYNTH_PARAMETERS (NAME=VALUE ..) sets parameters of the unit, and SYNTH_RUN then names its folder.
+SYNTH_PARAMETERS ?=
+SYNTH_RUN ?= $(TOP)
 SYNTH_UNIT = $(if $(filter-out wt_top,$(TOP)),-unit $(TOP) -unit_sdc $(SYNTH_UNIT_SDC) \
-  -unit_files "$(SYNTH_UNIT_FILES)")
-SYNTH_RECORD = $(BUILD)/synth/$(TOP).run.json
+  -unit_files "$(SYNTH_UNIT_FILES)" -run_name $(SYNTH_RUN) $(addprefix -parameter ,$(SYNTH_PARAMETERS)))
+SYNTH_RECORD = $(BUILD)/synth/$(SYNTH_RUN).run.json
 TOOL_SYNTH = $(GATESYN) --run-record $(SYNTH_RECORD) tools/synth.tcl -threads $(SYNTH_THREADS) \
   -effort $(SYNTH_EFFORT) -dont_use "$(ASAP7_DONT_USE)" $(addprefix -define ,$(SYNTH_DEFINES)) \
   -macro_libs "$(ASAP7_MACRO_LIBS)" $(SYNTH_UNIT)
@@ -50,3 +53,5 @@ TOOL_SIM = $(POPPY) sim -f $(1) --top $(2) --seed $(3)
 
 # top-level harness built by the simulator's Verilator interface (TOP_SIM=simulator)
 TOOL_VERILATE = $(POPPY) verilate
+
+include tools/eqcheck.mk

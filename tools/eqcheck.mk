@@ -1,0 +1,25 @@
+# Equivalence of a unit's netlist with its RTL, and the simulator's flags for netlists.
+
+EQCHECK ?= eqcheck
+EQ_THREADS ?= 3
+
+# $(1) run folder of the unit ($(BUILD)/synth/UNIT), $(2) wall budget in seconds, $(3) result file.
+# eqcheck runs in the real folder of the run on the inputs of eq/. The result file gets one line:
+# the unit, its verdict and the exit code; only exit 0 is a pass. A run cut by the timeout, a
+# little past the budget, counts as no answer.
+TOOL_EQCHECK = dir=$$(realpath $(1)); unit=$$(basename $$dir); \
+  { cat $$dir/eq.yaml; echo "budget_wall_s: $(2)"; echo "threads: $(EQ_THREADS)"; \
+    echo "log_file: 'eq/eqcheck.log'"; } > $$dir/eq_run.yaml; \
+  start=$$(date +%s); \
+  ( cd $$dir && timeout $$(( $(2) + 300 )) $(EQCHECK) --config eq_run.yaml > eq/run.log 2>&1 ); code=$$?; \
+  case $$code in \
+    0) verdict=pass ;; 1) verdict="not equivalent" ;; 2) verdict="no answer" ;; \
+    3) verdict="netlist refused" ;; 4) verdict="job, library or reference refused" ;; \
+    124) verdict="no answer, stopped at the budget" ;; *) verdict="eqcheck could not run" ;; \
+  esac; \
+  echo "$$unit: $$verdict (exit $$code, $$(( $$(date +%s) - start )) s)" | tee $(3); \
+  grep -h 'Verdict' $$dir/eq/run.log | tail -1 | sed 's/^.*Verdict/  Verdict/'; \
+  [ $$code -eq 0 ]
+
+# gate-level runs: the netlist from X with the cell models and no timing
+TOOL_GATE_SIM = $(POPPY) sim -nospecify -f $(1) --top $(2) --seed $(3)
