@@ -145,6 +145,175 @@ mutants:
 	echo "killed: $$(grep -c ' killed' $(BUILD)/mutants/summary.txt) of $(words $(MUTANT_IDS))"
 	exit $$fail
 
+# EQUIVALENCE
+# Each unit's netlist against its RTL, outside CI. make eqcheck checks every unit and fails
+# unless all pass; make eqcheck TOP=unit checks one. A unit whose run is missing or older than
+# its sources is synthesized first. EQ_BUDGET is the wall budget of one unit in seconds.
+EQ_UNITS := wt_rx wt_arb wt_norm wt_disp wt_eq wt_rule wt_ord wt_time wt_csr wt_dma wt_scan
+EQ_BUDGET ?= 1800
+EQ_BUDGET_wt_scan ?= 5400
+EQ_RUN_UNITS = $(if $(filter wt_top,$(TOP)),$(EQ_UNITS),$(TOP))
+
+.PHONY: eqcheck
+eqcheck: $(addprefix eqcheck-,$(EQ_RUN_UNITS))
+	fail=0
+	for unit in $(EQ_RUN_UNITS); do
+	  cat $(BUILD)/eqcheck/$$unit.txt
+	  grep -q ': pass ' $(BUILD)/eqcheck/$$unit.txt || fail=1
+	done
+	exit $$fail
+
+# $(1) unit
+define EQ_UNIT
+$(BUILD)/synth/$(1)/eq.yaml: $(SYNTH_PACKAGES) $(SYNTH_SHARED) $(wildcard rtl/$(1)*.sv) \
+  $(firstword $(wildcard syn/$(1).sdc) syn/wt_unit.sdc) tools/synth.tcl
+	$(MAKE) --no-print-directory synth TOP=$(1) SYNTH_RUN=$(1) SYNTH_PARAMETERS= > $(BUILD)/synth/$(1).log 2>&1 \
+	  || { tail -20 $(BUILD)/synth/$(1).log; exit 1; }
+
+.PHONY: eqcheck-$(1)
+eqcheck-$(1): $(BUILD)/synth/$(1)/eq.yaml
+	mkdir -p $(BUILD)/eqcheck
+	rm -f $(BUILD)/eqcheck/$(1).txt
+	$$(call TOOL_EQCHECK,$(BUILD)/synth/$(1),$(or $(EQ_BUDGET_$(1)),$(EQ_BUDGET)),$(BUILD)/eqcheck/$(1).txt) || true
+endef
+$(foreach u,$(sort $(EQ_UNITS) $(EQ_RUN_UNITS)),$(eval $(call EQ_UNIT,$(u))))
+
+# GATE-LEVEL SIMULATION
+# Each unit testbench drives its unit's netlist from X, on the platform's cell models and the
+# RAM macro models. A testbench that sets parameters other than the full-size synthesis drives a
+# netlist synthesized with its own (the run named in GATE_RUNS_unit). The netlist copy declares
+# the parameters that the testbench sets, and stops the run where they differ from those of
+# the synthesis.
+GATE_CELLS := $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GATE_MACROS := $(wildcard dv/macros/fake*.sv)
+GATE_UNITS := wt_rx wt_arb wt_norm wt_dispeq wt_rule wt_ord wt_time wt_csr wt_dma
+GATE_RUN_UNITS = $(if $(filter wt_top,$(TOP)),$(GATE_UNITS),$(TOP))
+GATE_CFG := parameter wt_pkg::wt_cfg_t CFG = wt_pkg::WT_CFG_FULL;
+GATE_CFG_CHECK := initial if (CFG != wt_pkg::WT_CFG_FULL) $$$$fatal(1, "netlist synthesized for WT_CFG_FULL");
+
+# netlist runs of each testbench, as RUN:UNIT:MODULE:PARAMETERS (SYNTH_PARAMETERS of the run)
+GATE_RUNS_wt_rx := wt_rx:wt_rx:wt_rx__line0: wt_rx_line1:wt_rx:wt_rx__line1:LINE=1
+GATE_RUNS_wt_arb := wt_arb:wt_arb:wt_arb:
+GATE_RUNS_wt_norm := wt_norm:wt_norm:wt_norm:
+GATE_RUNS_wt_dispeq := wt_disp:wt_disp:wt_disp: wt_eq:wt_eq:wt_eq:
+GATE_RUNS_wt_rule := wt_rule:wt_rule:wt_rule:
+GATE_RUNS_wt_ord := wt_ord:wt_ord:wt_ord:
+GATE_RUNS_wt_time := wt_time:wt_time:wt_time:
+GATE_RUNS_wt_csr := wt_csr_tb:wt_csr:wt_csr:COUNT_SOURCES=3,EVENT_SOURCES=3
+GATE_RUNS_wt_dma := wt_dma:wt_dma:wt_dma:
+# declarations added to each netlist copy, by run
+GATE_DECL_wt_disp := $(GATE_CFG) $(GATE_CFG_CHECK)
+GATE_DECL_wt_eq := $(GATE_CFG) $(GATE_CFG_CHECK)
+GATE_DECL_wt_rule := $(GATE_CFG) $(GATE_CFG_CHECK)
+GATE_DECL_wt_ord := $(GATE_CFG) $(GATE_CFG_CHECK)
+GATE_DECL_wt_csr_tb := parameter int unsigned COUNT_SOURCES = 3; parameter int unsigned EVENT_SOURCES = 3; \
+  parameter int unsigned BAR0_ADDR_W = 14; \
+  initial if (COUNT_SOURCES != 3 || EVENT_SOURCES != 3 || BAR0_ADDR_W != 14) $$$$fatal(1, "netlist synthesized for 3, 3 and 14");
+# wrappers that pick a netlist by parameter
+GATE_WRAP_wt_rx := dv/gate/wt_rx.sv
+
+.PHONY: gate-sim
+gate-sim: $(addprefix gate-sim-,$(GATE_RUN_UNITS))
+	fail=0
+	for unit in $(GATE_RUN_UNITS); do
+	  cat $(BUILD)/gate/$$unit.txt
+	  grep -q ': PASS' $(BUILD)/gate/$$unit.txt || fail=1
+	done
+	exit $$fail
+
+# $(1) run, $(2) unit, $(3) module name in the copy, $(4) parameters of the run
+define GATE_NETLIST
+$(BUILD)/synth/$(1)/$(2).v: $(SYNTH_PACKAGES) $(SYNTH_SHARED) $(wildcard rtl/$(2)*.sv) tools/synth.tcl
+	$(MAKE) --no-print-directory synth TOP=$(2) SYNTH_RUN=$(1) SYNTH_PARAMETERS="$(subst $(comma), ,$(4))" \
+	  > $(BUILD)/synth/$(1).log 2>&1 || { tail -20 $(BUILD)/synth/$(1).log; exit 1; }
+
+$(BUILD)/gate/$(1).v: $(BUILD)/synth/$(1)/$(2).v
+	mkdir -p $(BUILD)/gate
+	awk -v name=$(3) -v decl='$(GATE_DECL_$(1))' '
+	  !done && /^module / { sub(/^module [A-Za-z0-9_]+/, "module " name); header = 1 }
+	  { print }
+	  header && /\);$$$$/ { header = 0; done = 1; if (decl != "") print "  " decl }' $$< > $$@
+endef
+comma := ,
+GATE_RUN_LIST := $(sort $(foreach u,$(GATE_UNITS),$(GATE_RUNS_$(u))))
+$(foreach r,$(GATE_RUN_LIST),$(eval $(call GATE_NETLIST,$(word 1,$(subst :, ,$(r))),$(word 2,$(subst :, ,$(r))),$(word 3,$(subst :, ,$(r))),$(word 4,$(subst :, ,$(r))))))
+
+# $(1) unit, $(2) test of dv/tests.mk
+define GATE_TEST
+.PHONY: gate-sim-$(1)
+gate-sim-$(1): $(foreach r,$(GATE_RUNS_$(1)),$(BUILD)/gate/$(firstword $(subst :, ,$(r))).v) $(GATE_WRAP_$(1))
+	mkdir -p $(BUILD)/gate
+	printf '%s\n' $(filter rtl/%_pkg.sv,$(SRC_$(2))) $(GATE_CELLS) $(GATE_MACROS) $(GATE_WRAP_$(1)) \
+	  $(foreach r,$(GATE_RUNS_$(1)),$(BUILD)/gate/$(firstword $(subst :, ,$(r))).v) \
+	  $(filter dv/unit/%.sv,$(SRC_$(2))) > $(BUILD)/gate/$(1).f
+	start=$$$$(date +%s)
+	if $(call TOOL_GATE_SIM,$(BUILD)/gate/$(1).f,$(TOP_$(2)),$(SEED)) $(ARGS_$(2)) > $(BUILD)/gate/$(1).log 2>&1 \
+	  && grep -q '^PASS' $(BUILD)/gate/$(1).log; then
+	  echo "$(1): PASS on the netlist, $$$$(( $$$$(date +%s) - start )) s" | tee $(BUILD)/gate/$(1).txt
+	else
+	  tail -20 $(BUILD)/gate/$(1).log
+	  echo "$(1): FAIL on the netlist, $$$$(( $$$$(date +%s) - start )) s" | tee $(BUILD)/gate/$(1).txt
+	  exit 1
+	fi
+endef
+$(foreach u,$(GATE_UNITS),$(eval $(call GATE_TEST,$(u),unit_$(u))))
+
+# X START
+# uc1_directed and uc5_dma run from X on the RTL. The two-state run of the harness, built with
+# a recorder bound into wt_top, writes the ports at every rising clock edge and must pass. The
+# replay bench drives those inputs into wt_top under the four-state simulator from X, with only
+# the resets applied, and checks every output against the record and against X.
+XSTART_TESTS := uc1_directed uc5_dma
+XSTART_DIR := $(BUILD)/xstart
+XSTART_BIN := $(XSTART_DIR)/obj/Vwt_top
+XSTART_RECORDER := dv/gate/wt_replay_pkg.sv dv/gate/wt_port_record.sv
+XSTART_BENCH := dv/gate/wt_replay_pkg.sv dv/gate/tb_wt_replay.sv
+
+.PHONY: xstart $(addprefix xstart-,$(XSTART_TESTS))
+xstart: $(addprefix xstart-,$(XSTART_TESTS))
+	fail=0
+	for test in $(XSTART_TESTS); do
+	  cat $(XSTART_DIR)/$$test.txt
+	  grep -q ': PASS' $(XSTART_DIR)/$$test.txt || fail=1
+	done
+	exit $$fail
+
+$(XSTART_DIR)/obj/Vwt_top.mk: $(TOP_RTL) $(RTL_F) $(XSTART_RECORDER)
+	mkdir -p $(XSTART_DIR)
+	$(VERILATOR) $(TOP_VFLAGS) -Mdir $(XSTART_DIR)/obj -f $(RTL_F) $(XSTART_RECORDER) \
+	  $(abspath $(TOP_MODEL_SRC) $(TOP_TB_SRC)) > $(XSTART_DIR)/verilate.log 2>&1 \
+	  || { tail -40 $(XSTART_DIR)/verilate.log; exit 1; }
+
+$(XSTART_BIN): $(XSTART_DIR)/obj/Vwt_top.mk $(TOP_MODEL_SRC) $(TOP_TB_SRC) $(TOP_HDR)
+	$(MAKE) -C $(XSTART_DIR)/obj -f Vwt_top.mk -j 3 $(TOP_OPT) Vwt_top > $(XSTART_DIR)/build.log 2>&1 \
+	  || { tail -40 $(XSTART_DIR)/build.log; exit 1; }
+
+# $(1) test
+define XSTART_TEST
+$(XSTART_DIR)/$(1).rec: $(XSTART_BIN)
+	if $(XSTART_BIN) +case=$(TOP_CASES)/$(1).case +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED_$(1)) \
+	  +record=$$@.tmp > $(XSTART_DIR)/$(1).record.log 2>&1 && tail -1 $(XSTART_DIR)/$(1).record.log | grep -q '^PASS'; then
+	  mv $$@.tmp $$@
+	else
+	  tail -20 $(XSTART_DIR)/$(1).record.log; rm -f $$@.tmp; exit 1
+	fi
+
+xstart-$(1): $(XSTART_DIR)/$(1).rec $(XSTART_BENCH)
+	printf '%s\n' $(TOP_RTL) $(XSTART_BENCH) > $(XSTART_DIR)/$(1).f
+	start=$$$$(date +%s)
+	if $(call TOOL_SIM,$(XSTART_DIR)/$(1).f,tb_wt_replay,$(SEED)) +record=$(XSTART_DIR)/$(1).rec \
+	  > $(XSTART_DIR)/$(1).log 2>&1 && grep -q '^PASS' $(XSTART_DIR)/$(1).log; then
+	  grep '^RESULT' $(XSTART_DIR)/$(1).log
+	  echo "$(1): PASS from X, $$$$(( $$$$(date +%s) - start )) s" | tee $(XSTART_DIR)/$(1).txt
+	else
+	  tail -30 $(XSTART_DIR)/$(1).log
+	  echo "$(1): FAIL from X, $$$$(( $$$$(date +%s) - start )) s" | tee $(XSTART_DIR)/$(1).txt
+	  exit 1
+	fi
+endef
+$(foreach t,$(XSTART_TESTS),$(eval $(call XSTART_TEST,$(t))))
+
 # CI
 # Coverage runs every test with coverage on. The cover-point check reads the logs of the
 # top-level tests, so it runs after them.
