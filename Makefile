@@ -200,18 +200,16 @@ GATE_RUNS_wt_dispeq := wt_disp:wt_disp:wt_disp: wt_eq:wt_eq:wt_eq:
 GATE_RUNS_wt_rule := wt_rule:wt_rule:wt_rule:
 GATE_RUNS_wt_ord := wt_ord:wt_ord:wt_ord:
 GATE_RUNS_wt_time := wt_time:wt_time:wt_time:
-GATE_RUNS_wt_csr := wt_csr_tb:wt_csr:wt_csr:COUNT_SOURCES=3,EVENT_SOURCES=3
+GATE_RUNS_wt_csr := wt_csr_tb:wt_csr:wt_csr__netlist:COUNT_SOURCES=3,EVENT_SOURCES=3
 GATE_RUNS_wt_dma := wt_dma:wt_dma:wt_dma:
 # declarations added to each netlist copy, by run
 GATE_DECL_wt_disp := $(GATE_CFG) $(GATE_CFG_CHECK)
 GATE_DECL_wt_eq := $(GATE_CFG) $(GATE_CFG_CHECK)
 GATE_DECL_wt_rule := $(GATE_CFG) $(GATE_CFG_CHECK)
 GATE_DECL_wt_ord := $(GATE_CFG) $(GATE_CFG_CHECK)
-GATE_DECL_wt_csr_tb := parameter int unsigned COUNT_SOURCES = 3; parameter int unsigned EVENT_SOURCES = 3; \
-  parameter int unsigned BAR0_ADDR_W = 14; \
-  initial if (COUNT_SOURCES != 3 || EVENT_SOURCES != 3 || BAR0_ADDR_W != 14) $$$$fatal(1, "netlist synthesized for 3, 3 and 14");
-# wrappers that pick a netlist by parameter
+# wrappers that pick a netlist by parameter, or give the testbench a register it probes
 GATE_WRAP_wt_rx := dv/gate/wt_rx.sv
+GATE_WRAP_wt_csr := dv/gate/wt_csr.sv
 
 .PHONY: gate-sim
 gate-sim: $(addprefix gate-sim-,$(GATE_RUN_UNITS))
@@ -239,18 +237,27 @@ comma := ,
 GATE_RUN_LIST := $(sort $(foreach u,$(GATE_UNITS),$(GATE_RUNS_$(u))))
 $(foreach r,$(GATE_RUN_LIST),$(eval $(call GATE_NETLIST,$(word 1,$(subst :, ,$(r))),$(word 2,$(subst :, ,$(r))),$(word 3,$(subst :, ,$(r))),$(word 4,$(subst :, ,$(r))))))
 
+# The probe dumps the run once, eight clocks after the first reset release, and the flip-flops
+# that then hold x are listed in $(BUILD)/gate/UNIT.xflops. The reset of wt_csr's testbench is
+# released when both of its resets are.
+GATE_PROBE_RESET_wt_csr := rst_n && rst_host_n
+
 # $(1) unit, $(2) test of dv/tests.mk
 define GATE_TEST
 .PHONY: gate-sim-$(1)
 gate-sim-$(1): $(foreach r,$(GATE_RUNS_$(1)),$(BUILD)/gate/$(firstword $(subst :, ,$(r))).v) $(GATE_WRAP_$(1))
 	mkdir -p $(BUILD)/gate
+	echo 'bind $(TOP_$(2)) wt_flop_probe u_flop_probe (.clk(clk), .rst_n($(or $(GATE_PROBE_RESET_$(1)),rst_n)));' \
+	  > $(BUILD)/gate/$(1)_probe.sv
 	printf '%s\n' $(filter rtl/%_pkg.sv,$(SRC_$(2))) $(GATE_CELLS) $(GATE_MACROS) $(GATE_WRAP_$(1)) \
 	  $(foreach r,$(GATE_RUNS_$(1)),$(BUILD)/gate/$(firstword $(subst :, ,$(r))).v) \
-	  $(filter dv/unit/%.sv,$(SRC_$(2))) > $(BUILD)/gate/$(1).f
+	  $(filter dv/unit/%.sv,$(SRC_$(2))) dv/gate/wt_flop_probe.sv $(BUILD)/gate/$(1)_probe.sv > $(BUILD)/gate/$(1).f
 	start=$$$$(date +%s)
-	if $(call TOOL_GATE_SIM,$(BUILD)/gate/$(1).f,$(TOP_$(2)),$(SEED)) $(ARGS_$(2)) > $(BUILD)/gate/$(1).log 2>&1 \
-	  && grep -q '^PASS' $(BUILD)/gate/$(1).log; then
+	if $(call TOOL_GATE_SIM,$(BUILD)/gate/$(1).f,$(TOP_$(2)),$(SEED)) $(ARGS_$(2)) +probe=$(BUILD)/gate/$(1).vcd \
+	  > $(BUILD)/gate/$(1).log 2>&1 && grep -q '^PASS' $(BUILD)/gate/$(1).log; then
 	  echo "$(1): PASS on the netlist, $$$$(( $$$$(date +%s) - start )) s" | tee $(BUILD)/gate/$(1).txt
+	  awk -f dv/gate/wt_x_flops.awk $(BUILD)/gate/$(1).vcd | sort -k2 > $(BUILD)/gate/$(1).xflops
+	  tail -1 $(BUILD)/gate/$(1).xflops; gzip -f $(BUILD)/gate/$(1).vcd
 	else
 	  tail -20 $(BUILD)/gate/$(1).log
 	  echo "$(1): FAIL on the netlist, $$$$(( $$$$(date +%s) - start )) s" | tee $(BUILD)/gate/$(1).txt

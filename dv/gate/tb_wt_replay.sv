@@ -62,6 +62,7 @@ module tb_wt_replay;
   longint unsigned checked = 0;
   longint unsigned errors = 0;
   longint unsigned data_x = 0;  // events with x on data fields while their valid was low
+  longint unsigned data_x_by_port[string];
   bit released = 0;
   longint unsigned release_time = 0;
 
@@ -137,6 +138,8 @@ module tb_wt_replay;
     if ($isunknown(value)) begin
       if (valid) begin
         report(port, "is unknown while valid");
+      end else begin
+        data_x_by_port[port]++;
       end
       return !valid;
     end
@@ -251,8 +254,12 @@ module tb_wt_replay;
     $display("RESULT events %0d, checked %0d after reset release at %0d ps, errors %0d", events, checked,
              release_time, errors);
     $display("RESULT events with x on data fields while their valid was low: %0d", data_x);
+    foreach (data_x_by_port[port]) begin
+      $display("RESULT   %s unknown while its valid was low in %0d events", port, data_x_by_port[port]);
+    end
     if (events == 0 || checked == 0 || errors != 0) begin
       $display("FAIL replay from X");
+      $fatal(1);
     end else begin
       $display("PASS replay from X");
     end

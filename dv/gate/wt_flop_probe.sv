@@ -1,0 +1,24 @@
+// Dumps the netlist under test once, eight clocks after its reset is first released.
+module wt_flop_probe (
+    input logic clk,
+    input logic rst_n
+);
+  timeunit 1ns; timeprecision 1ps;
+
+  localparam int unsigned SETTLE_CYCLES = 8;
+
+  initial begin
+    string path;
+    if ($value$plusargs("probe=%s", path)) begin
+      wait (rst_n === 1'b0);
+      wait (rst_n === 1'b1);
+      repeat (SETTLE_CYCLES) @(posedge clk);
+      #0.1;
+      $dumpfile(path);
+      $dumpvars;
+      #0.001;
+      $dumpoff;
+    end
+  end
+
+endmodule
