@@ -237,9 +237,9 @@ comma := ,
 GATE_RUN_LIST := $(sort $(foreach u,$(GATE_UNITS),$(GATE_RUNS_$(u))))
 $(foreach r,$(GATE_RUN_LIST),$(eval $(call GATE_NETLIST,$(word 1,$(subst :, ,$(r))),$(word 2,$(subst :, ,$(r))),$(word 3,$(subst :, ,$(r))),$(word 4,$(subst :, ,$(r))))))
 
-# The probe dumps the run once, eight clocks after the first reset release, and the flip-flops
-# that then hold x are listed in $(BUILD)/gate/UNIT.xflops. The reset of wt_csr's testbench is
-# released when both of its resets are.
+# A second, short run with the probe bound dumps the netlist eight clocks after the first reset
+# release and ends. The flip-flops that then hold x are listed in $(BUILD)/gate/UNIT.xflops. The
+# reset of wt_csr's testbench counts as released when both of its resets are.
 GATE_PROBE_RESET_wt_csr := rst_n && rst_host_n
 
 # $(1) unit, $(2) test of dv/tests.mk
@@ -253,16 +253,22 @@ gate-sim-$(1): $(foreach r,$(GATE_RUNS_$(1)),$(BUILD)/gate/$(firstword $(subst :
 	  $(foreach r,$(GATE_RUNS_$(1)),$(BUILD)/gate/$(firstword $(subst :, ,$(r))).v) \
 	  $(filter dv/unit/%.sv,$(SRC_$(2))) dv/gate/wt_flop_probe.sv $(BUILD)/gate/$(1)_probe.sv > $(BUILD)/gate/$(1).f
 	start=$$$$(date +%s)
-	if $(call TOOL_GATE_SIM,$(BUILD)/gate/$(1).f,$(TOP_$(2)),$(SEED)) $(ARGS_$(2)) +probe=$(BUILD)/gate/$(1).vcd \
+	failed=0
+	if $(call TOOL_GATE_SIM,$(BUILD)/gate/$(1).f,$(TOP_$(2)),$(SEED)) $(ARGS_$(2)) \
 	  > $(BUILD)/gate/$(1).log 2>&1 && grep -q '^PASS' $(BUILD)/gate/$(1).log; then
 	  echo "$(1): PASS on the netlist, $$$$(( $$$$(date +%s) - start )) s" | tee $(BUILD)/gate/$(1).txt
-	  awk -f dv/gate/wt_x_flops.awk $(BUILD)/gate/$(1).vcd | sort -k2 > $(BUILD)/gate/$(1).xflops
-	  tail -1 $(BUILD)/gate/$(1).xflops; gzip -f $(BUILD)/gate/$(1).vcd
 	else
 	  tail -20 $(BUILD)/gate/$(1).log
 	  echo "$(1): FAIL on the netlist, $$$$(( $$$$(date +%s) - start )) s" | tee $(BUILD)/gate/$(1).txt
-	  exit 1
+	  failed=1
 	fi
+	$(call TOOL_GATE_SIM,$(BUILD)/gate/$(1).f,$(TOP_$(2)),$(SEED)) $(ARGS_$(2)) +probe=$(BUILD)/gate/$(1).vcd \
+	  > $(BUILD)/gate/$(1).probe.log 2>&1
+	grep -q '^PROBE dumped' $(BUILD)/gate/$(1).probe.log || { tail -20 $(BUILD)/gate/$(1).probe.log; exit 1; }
+	awk -f dv/gate/wt_x_flops.awk $(BUILD)/gate/$(1).vcd | sort -k2 > $(BUILD)/gate/$(1).xflops
+	tail -1 $(BUILD)/gate/$(1).xflops
+	gzip -f $(BUILD)/gate/$(1).vcd
+	exit $$$$failed
 endef
 $(foreach u,$(GATE_UNITS),$(eval $(call GATE_TEST,$(u),unit_$(u))))
 

@@ -1,4 +1,4 @@
-// Dumps the netlist under test once, eight clocks after its reset is first released.
+// Dumps the netlist under test eight clocks after its reset is first released, then ends the run.
 module wt_flop_probe (
     input logic clk,
     input logic rst_n
@@ -17,7 +17,9 @@ module wt_flop_probe (
       $dumpfile(path);
       $dumpvars;
       #0.001;
-      $dumpoff;
+      $dumpflush;
+      $display("PROBE dumped at %0t", $realtime);
+      $finish;
     end
   end
 
