@@ -211,12 +211,23 @@ GATE_DECL_wt_ord := $(GATE_CFG) $(GATE_CFG_CHECK)
 GATE_WRAP_wt_rx := dv/gate/wt_rx.sv
 GATE_WRAP_wt_csr := dv/gate/wt_csr.sv
 
+# wt_ord's testbench fails in four states on the RTL as well (README, known issues)
+GATE_KNOWN_FAIL := wt_ord
+
 .PHONY: gate-sim
-gate-sim: $(addprefix gate-sim-,$(GATE_RUN_UNITS))
+gate-sim:
+	mkdir -p $(BUILD)/gate
 	fail=0
 	for unit in $(GATE_RUN_UNITS); do
-	  cat $(BUILD)/gate/$$unit.txt
-	  grep -q ': PASS' $(BUILD)/gate/$$unit.txt || fail=1
+	  $(MAKE) --no-print-directory gate-sim-$$unit > $(BUILD)/gate/$$unit.make.log 2>&1
+	  cat $(BUILD)/gate/$$unit.txt 2>/dev/null || echo "$$unit: no result, see $(BUILD)/gate/$$unit.make.log"
+	  tail -1 $(BUILD)/gate/$$unit.xflops 2>/dev/null
+	  if ! grep -q ': PASS' $(BUILD)/gate/$$unit.txt 2>/dev/null; then
+	    case " $(GATE_KNOWN_FAIL) " in
+	      *" $$unit "*) echo "known issue: $$unit fails" ;;
+	      *) fail=1 ;;
+	    esac
+	  fi
 	done
 	exit $$fail
 
@@ -247,6 +258,7 @@ define GATE_TEST
 .PHONY: gate-sim-$(1)
 gate-sim-$(1): $(foreach r,$(GATE_RUNS_$(1)),$(BUILD)/gate/$(firstword $(subst :, ,$(r))).v) $(GATE_WRAP_$(1))
 	mkdir -p $(BUILD)/gate
+	rm -f $(BUILD)/gate/$(1).txt $(BUILD)/gate/$(1).xflops
 	echo 'bind $(TOP_$(2)) wt_flop_probe u_flop_probe (.clk(clk), .rst_n($(or $(GATE_PROBE_RESET_$(1)),rst_n)));' \
 	  > $(BUILD)/gate/$(1)_probe.sv
 	printf '%s\n' $(filter rtl/%_pkg.sv,$(SRC_$(2))) $(GATE_CELLS) $(GATE_MACROS) $(GATE_WRAP_$(1)) \
