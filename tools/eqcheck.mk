@@ -2,13 +2,15 @@
 
 EQCHECK ?= eqcheck
 EQ_THREADS ?= 3
+# memory budget of one check in GB, on a machine that others share
+EQ_RSS_GB ?= 6
 
 # $(1) run folder of the unit ($(BUILD)/synth/UNIT), $(2) wall budget in seconds, $(3) result file.
 # eqcheck runs in the real folder of the run on the inputs of eq/. The result file gets one line:
 # the unit, its verdict and the exit code; only exit 0 is a pass. A run cut by the timeout, a
 # little past the budget, counts as no answer.
 TOOL_EQCHECK = dir=$$(realpath $(1)); unit=$$(basename $$dir); \
-  { cat $$dir/eq.yaml; echo "budget_wall_s: $(2)"; echo "threads: $(EQ_THREADS)"; \
+  { cat $$dir/eq.yaml; echo "budget_wall_s: $(2)"; echo "threads: $(EQ_THREADS)"; echo "budget_rss_gb: $(EQ_RSS_GB)"; \
     echo "log_file: 'eq/eqcheck.log'"; } > $$dir/eq_run.yaml; \
   start=$$(date +%s); \
   ( cd $$dir && timeout $$(( $(2) + 300 )) $(EQCHECK) --config eq_run.yaml > eq/run.log 2>&1 ); code=$$?; \
