@@ -155,11 +155,15 @@ EQ_BUDGET_wt_scan ?= 5400
 EQ_RUN_UNITS = $(if $(filter wt_top,$(TOP)),$(EQ_UNITS),$(TOP))
 
 .PHONY: eqcheck
-eqcheck: $(addprefix eqcheck-,$(EQ_RUN_UNITS))
+eqcheck:
+	mkdir -p $(BUILD)/eqcheck
 	fail=0
 	for unit in $(EQ_RUN_UNITS); do
-	  cat $(BUILD)/eqcheck/$$unit.txt
-	  grep -q ': pass ' $(BUILD)/eqcheck/$$unit.txt || fail=1
+	  rm -f $(BUILD)/eqcheck/$$unit.txt
+	  $(MAKE) --no-print-directory eqcheck-$$unit > $(BUILD)/eqcheck/$$unit.make.log 2>&1
+	  cat $(BUILD)/eqcheck/$$unit.txt 2>/dev/null \
+	    || echo "$$unit: no result, the synthesis failed (see $(BUILD)/synth/$$unit.log)"
+	  grep -q ': pass ' $(BUILD)/eqcheck/$$unit.txt 2>/dev/null || fail=1
 	done
 	exit $$fail
 
