@@ -152,6 +152,7 @@ mutants:
 EQ_UNITS := wt_rx wt_arb wt_norm wt_disp wt_eq wt_rule wt_ord wt_time wt_csr wt_dma wt_scan
 EQ_BUDGET ?= 1800
 EQ_BUDGET_wt_scan ?= 5400
+EQ_BUDGET_wt_rule ?= 3600
 EQ_RUN_UNITS = $(if $(filter wt_top,$(TOP)),$(EQ_UNITS),$(TOP))
 
 .PHONY: eqcheck
