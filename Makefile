@@ -153,7 +153,11 @@ EQ_UNITS := wt_rx wt_arb wt_norm wt_disp wt_eq wt_rule wt_ord wt_time wt_csr wt_
 EQ_BUDGET ?= 1800
 EQ_BUDGET_wt_scan ?= 5400
 EQ_BUDGET_wt_rule ?= 3600
-EQ_RUN_UNITS = $(if $(filter wt_top,$(TOP)),$(EQ_UNITS),$(TOP))
+# the runs that the gate-level testbenches drive in place of the full-size unit
+EQ_TB_RUNS := wt_rx_line1 wt_csr_tb
+EQ_INPUT_wt_rx_line1 := $(BUILD)/synth/wt_rx_line1/wt_rx.v
+EQ_INPUT_wt_csr_tb := $(BUILD)/synth/wt_csr_tb/wt_csr.v
+EQ_RUN_UNITS = $(if $(filter wt_top,$(TOP)),$(EQ_UNITS) $(EQ_TB_RUNS),$(TOP))
 
 .PHONY: eqcheck
 eqcheck:
@@ -168,20 +172,22 @@ eqcheck:
 	done
 	exit $$fail
 
-# $(1) unit
+# $(1) unit, or a run of EQ_TB_RUNS, which the gate-level rules synthesize
 define EQ_UNIT
+ifeq ($(EQ_INPUT_$(1)),)
 $(BUILD)/synth/$(1)/eq.yaml: $(SYNTH_PACKAGES) $(SYNTH_SHARED) $(wildcard rtl/$(1)*.sv) \
   $(firstword $(wildcard syn/$(1).sdc) syn/wt_unit.sdc) tools/synth.tcl
 	$(MAKE) --no-print-directory synth TOP=$(1) SYNTH_RUN=$(1) SYNTH_PARAMETERS= > $(BUILD)/synth/$(1).log 2>&1 \
 	  || { tail -20 $(BUILD)/synth/$(1).log; exit 1; }
+endif
 
 .PHONY: eqcheck-$(1)
-eqcheck-$(1): $(BUILD)/synth/$(1)/eq.yaml
+eqcheck-$(1): $(or $(EQ_INPUT_$(1)),$(BUILD)/synth/$(1)/eq.yaml)
 	mkdir -p $(BUILD)/eqcheck
 	rm -f $(BUILD)/eqcheck/$(1).txt
 	$$(call TOOL_EQCHECK,$(BUILD)/synth/$(1),$(or $(EQ_BUDGET_$(1)),$(EQ_BUDGET)),$(BUILD)/eqcheck/$(1).txt) || true
 endef
-$(foreach u,$(sort $(EQ_UNITS) $(EQ_RUN_UNITS)),$(eval $(call EQ_UNIT,$(u))))
+$(foreach u,$(sort $(EQ_UNITS) $(EQ_TB_RUNS) $(EQ_RUN_UNITS)),$(eval $(call EQ_UNIT,$(u))))
 
 # GATE-LEVEL SIMULATION
 # Each unit testbench drives its unit's netlist from X, on the platform's cell models and the
