@@ -199,7 +199,8 @@ GATE_CELLS := $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RV
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 GATE_MACROS := $(wildcard dv/macros/fake*.sv)
 GATE_UNITS := wt_rx wt_arb wt_norm wt_dispeq wt_rule wt_ord wt_time wt_csr wt_dma
-GATE_RUN_UNITS = $(if $(filter wt_top,$(TOP)),$(GATE_UNITS),$(TOP))
+# wt_disp and wt_eq share one testbench
+GATE_RUN_UNITS = $(if $(filter wt_top,$(TOP)),$(GATE_UNITS),$(if $(filter wt_disp wt_eq,$(TOP)),wt_dispeq,$(TOP)))
 GATE_CFG := parameter wt_pkg::wt_cfg_t CFG = wt_pkg::WT_CFG_FULL;
 GATE_CFG_CHECK := initial if (CFG != wt_pkg::WT_CFG_FULL) $$$$fatal(1, "netlist synthesized for WT_CFG_FULL");
 
