@@ -233,7 +233,7 @@ gate-sim:
 	for unit in $(GATE_RUN_UNITS); do
 	  $(MAKE) --no-print-directory gate-sim-$$unit > $(BUILD)/gate/$$unit.make.log 2>&1
 	  cat $(BUILD)/gate/$$unit.txt 2>/dev/null || echo "$$unit: no result, see $(BUILD)/gate/$$unit.make.log"
-	  tail -1 $(BUILD)/gate/$$unit.xflops 2>/dev/null
+	  head -1 $(BUILD)/gate/$$unit.xflops 2>/dev/null
 	  if ! grep -q ': PASS' $(BUILD)/gate/$$unit.txt 2>/dev/null; then
 	    case " $(GATE_KNOWN_FAIL) " in
 	      *" $$unit "*) echo "known issue: $$unit fails" ;;
@@ -289,8 +289,8 @@ gate-sim-$(1): $(foreach r,$(GATE_RUNS_$(1)),$(BUILD)/gate/$(firstword $(subst :
 	$(call TOOL_GATE_SIM,$(BUILD)/gate/$(1).f,$(TOP_$(2)),$(SEED)) $(ARGS_$(2)) +probe=$(BUILD)/gate/$(1).vcd \
 	  > $(BUILD)/gate/$(1).probe.log 2>&1
 	grep -q '^PROBE dumped' $(BUILD)/gate/$(1).probe.log || { tail -20 $(BUILD)/gate/$(1).probe.log; exit 1; }
-	awk -f dv/gate/wt_x_flops.awk $(BUILD)/gate/$(1).vcd | sort -k2 > $(BUILD)/gate/$(1).xflops
-	tail -1 $(BUILD)/gate/$(1).xflops
+	awk -f dv/gate/wt_x_flops.awk $(BUILD)/gate/$(1).vcd | sort -rn > $(BUILD)/gate/$(1).xflops
+	head -1 $(BUILD)/gate/$(1).xflops
 	gzip -f $(BUILD)/gate/$(1).vcd
 	exit $$$$failed
 endef
