@@ -90,6 +90,9 @@ FCS, committed with their generator.
 | `make scan-test-macro`, `make top-macro-uc1_directed` | the scan-core tests and one top-level test on the RAM wrappers' macro branch (outside CI) |
 | `make top-test TOP_SIM=simulator` | the top-level tests built with the simulator of `tools/` instead of Verilator (outside CI) |
 | `make synth`, `make synth TOP=unit` | full-size or per-unit synthesis at the ASAP7 slow corner with a timing report |
+| `make eqcheck`, `make eqcheck TOP=unit` | each unit's netlist proved equal to its RTL by the equivalence checker (outside CI) |
+| `make gate-sim`, `make gate-sim TOP=unit` | each unit testbench on its unit's netlist, from X, with the flip-flops that hold x after reset listed (outside CI) |
+| `make xstart` | uc1_directed and uc5_dma replayed into the RTL from X, every output checked against the two-state run and against X (outside CI) |
 | `make model` | Murphi models of the DMA tag protocol (outside CI) |
 
 ## Measured results
@@ -134,6 +137,10 @@ counts the two apart.
 | formal proofs at small sizes | crossing FIFO order and gray pointers, one-shot rule exclusivity, the dispatcher's event queue keeping every no-context record (any context pick, headlines of a lane at least 9 idle cycles apart): unbounded; release timing: 9 cycles; sequence wins on the split arbiter: 8 cycles, good FCS only; all pass, 5 min 58 s one file after another | proved | `make formal` |
 | formal properties bound into the unit testbenches under the simulator | tb_wt_csr, tb_wt_rule, tb_wt_dispeq and tb_wt_arb pass | every bound property holds | `make formal-sim` |
 | test plan cover points | 85 points: 74 hit by passing top-level tests, 11 listed as not reached with reasons, none missed | every point hit or excluded with a reason | `make top-cover` |
+| equivalence of each unit's netlist with its RTL (unit synthesis at the slow corner, RAM macros compared at their pins, 3 threads) | equivalent: wt_rx 8 s, wt_arb 126 s, wt_norm 48 s, wt_disp 835 s, wt_eq 665 s, wt_time 3 s, wt_dma 372 s, wt_csr 121 s (control rule off, see known issues), wt_scan whole (706,452 cells, 1,536 RAM macros) 2,807 s, and the runs that the gate-level testbenches drive, wt_rx for line 1 12 s and wt_csr for 3 count and 3 event sources 154 s; no answer: wt_ord (1,800 s wall budget spent) and wt_rule (1,076,355 cells, 9 GB memory budget spent after 2,237 s) | every unit equivalent | `make eqcheck` |
+| unit testbenches on their units' netlists, four states from X, ASAP7 RVT cell models and the RAM macro models | pass: tb_wt_rx (two netlists, lines 0 and 1), tb_wt_arb, tb_wt_norm, tb_wt_dispeq, tb_wt_time, tb_wt_csr (netlist for 3 count and 3 event sources), tb_wt_dma, tb_wt_rule; tb_wt_ord fails, as it does on the RTL in four states (see known issues) | every unit testbench passes | `make gate-sim` |
+| flip-flops holding x eight clock cycles after the first reset release, in the same gate-level runs | none in wt_rx, wt_arb, wt_norm, wt_disp, wt_eq, wt_rule, wt_ord and wt_time; wt_csr 10,217 bits in 13 registers and wt_dma 17,868 bits in 23, all FIFO, queue, ring or RAM model entries, RAM read registers, or data fields of output and stage registers whose valid is low | no control register | `make gate-sim` |
+| uc1_directed and uc5_dma replayed into wt_top from X, only the resets applied, outputs checked before every rising edge after reset release | both pass: 35,041 and 81,945 edges checked, no output different from the two-state run, no control output unknown; the data fields of `cc` are unknown while `cc.valid` is low at 13,364 and 57 edges | no x at an output after reset | `make xstart` |
 | Murphi model of the DMA tags | 7,458,992 states, no error, liveness holds | no error | `make model` |
 | Murphi model of the completion pipeline | 4,428,141 states, no error | no error | `make model` |
 
@@ -166,7 +173,36 @@ stands.
   order pick one cycle earlier. The dispatcher's context pick misses by 72 ps on ideal clocks in `make
   synth TOP=wt_disp` after two attempts (+36 ps in the layout estimate). Synthesis warns that two
   reads in the macro branch of the 1R1W and two-clock wrappers can pass the end of a one-row array.
-  `make pnr` is not written and no layout, equivalence check or gate-level run has been made.
+  `make pnr` is not written and no layout has been made.
+- tb_wt_ord fails in four states under the simulator, on the RTL as well as on its netlist
+  (`make gate-sim` lists it in `GATE_KNOWN_FAIL`). In its "further on time" step a further order
+  is not sent in the cycle the testbench expects and no ORDER_LATE event is logged. The test passes
+  under Verilator from a random two-state start, so the difference comes from a value that is x
+  in four states and has not been traced yet.
+- The equivalence checks of wt_ord and wt_rule give no answer (exit 2) and are not counted as
+  passes. wt_ord spent its wall budget of 1,800 s, after the checker had left the stages of the
+  synthesis run out of its search when they passed their share of time and memory (6 GB budget).
+  The netlist of wt_rule has 1,076,355 cells, most of them from the keyword lookups of the rules
+  (reads of one of 256 seen or released bits by a keyword number), and its check spent a memory
+  budget of 9 GB after 2,237 s. Both are to be run again with larger budgets on a machine with the
+  memory free.
+- The equivalence check of wt_csr runs with the control rule off, because the unit has two clocks,
+  so glitches on clocks and clears and the crossings between them are not checked by it. Units
+  whose RTL holds x (reads that can pass an array's end, constant x, and the read data of the RAM
+  wrappers' macro branch) are proved with an x of the RTL free to take any value.
+- tb_wt_dma_chan cannot drive a netlist, because it replaces the DMA engine inside wt_dma with a
+  behavioural model. The wt_dma netlist runs tb_wt_dma only. The scan array's testbench is a C++
+  harness around a two-state model and has no gate-level run.
+- The full-size wt_top netlist has not run uc1_directed. Its synthesis peaks near 10 GB and was not
+  run on the shared machine, so no short run could be measured either. Extrapolated from the rate
+  of the wt_dma gate-level run (124,319 cells over 141,901 clock cycles in 80 s), the 2.8 million
+  cells over the 35,108 clock edges of uc1_directed would simulate in about 7 minutes, after a
+  synthesis of about 18 minutes on 8 threads. This is an estimate from another netlist, not a
+  measurement.
+- The replay of `make xstart` compares ports at rising edges only. Flip-flops are checked for x at
+  the gate level only, per unit, at one moment eight clock cycles after the first reset release, and
+  not on wt_scan or on the whole design. The data fields of `cc` are not reset and stay unknown
+  until the first completion.
 - The release-timing and sequence-win proofs are bounded (9 and 8 cycles), and the sequence proof
   drives no bad FCS, revert or close. An unbounded engine on the sequence proof had not finished
   after 8 minutes.
