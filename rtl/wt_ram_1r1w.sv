@@ -144,18 +144,26 @@ module wt_ram_1r1w #(
     localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
     localparam int unsigned FULL_ADDR_W = MACRO_ADDR_W + ROW_W;
 
-    logic [ROW_W-1:0] read_row;
     logic [ROWS-1:0][COLS*MACRO_WIDTH-1:0] row_rdata;
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        read_row <= '0;
-      end else if (in_re[0]) begin
-        read_row <= (ROWS > 1) ? ROW_W'(FULL_ADDR_W'(in_raddr[0]) >> MACRO_ADDR_W) : '0;
-      end
-    end
+    // OUTPUT SELECT
+    // A single row is wired straight through, because a row index of one bit could name a
+    // row that does not exist.
+    if (ROWS > 1) begin : g_read_row
+      logic [ROW_W-1:0] read_row;
 
-    assign rdata = row_rdata[read_row][WIDTH-1:0];
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          read_row <= '0;
+        end else if (in_re[0]) begin
+          read_row <= ROW_W'(FULL_ADDR_W'(in_raddr[0]) >> MACRO_ADDR_W);
+        end
+      end
+
+      assign rdata = row_rdata[read_row][WIDTH-1:0];
+    end else begin : g_one_row
+      assign rdata = row_rdata[0][WIDTH-1:0];
+    end
 
     for (genvar r = 0; r < ROWS; r++) begin : g_row
       localparam int unsigned G = (GROUPS > 1) ? r / GROUP_ROWS : 0;

@@ -100,7 +100,6 @@ module wt_ram_2clk #(
     logic [FULL_ADDR_W-1:0] full_raddr;
     logic [ROW_W-1:0] write_row;
     logic [ROW_W-1:0] read_row;
-    logic [ROW_W-1:0] read_row_q;
     logic [COLS*MACRO_WIDTH-1:0] wide_wdata;
     logic [ROWS-1:0][COLS*MACRO_WIDTH-1:0] row_rdata;
 
@@ -110,15 +109,24 @@ module wt_ram_2clk #(
     assign read_row   = (ROWS > 1) ? full_raddr[FULL_ADDR_W-1:MACRO_ADDR_W] : '0;
     assign wide_wdata = (COLS * MACRO_WIDTH)'(wdata);
 
-    always_ff @(posedge rclk or negedge rrst_n) begin
-      if (!rrst_n) begin
-        read_row_q <= '0;
-      end else if (re) begin
-        read_row_q <= read_row;
-      end
-    end
+    // OUTPUT SELECT
+    // A single row is wired straight through, because a row index of one bit could name a
+    // row that does not exist.
+    if (ROWS > 1) begin : g_read_row
+      logic [ROW_W-1:0] read_row_q;
 
-    assign rdata = row_rdata[read_row_q][WIDTH-1:0];
+      always_ff @(posedge rclk or negedge rrst_n) begin
+        if (!rrst_n) begin
+          read_row_q <= '0;
+        end else if (re) begin
+          read_row_q <= read_row;
+        end
+      end
+
+      assign rdata = row_rdata[read_row_q][WIDTH-1:0];
+    end else begin : g_one_row
+      assign rdata = row_rdata[0][WIDTH-1:0];
+    end
 
     for (genvar r = 0; r < ROWS; r++) begin : g_row
       logic write_select;

@@ -20,6 +20,8 @@ module tb_wt_ram;
   localparam int RF_SMALL_WIDTH = 64;
   localparam int TC_DEPTH = 64;
   localparam int TC_WIDTH = 90;
+  localparam int TR_DEPTH = 128;  // a single macro row
+  localparam int TR_WIDTH = 64;
 
   logic                              sp_big_en;
   logic                              sp_big_we;
@@ -49,6 +51,12 @@ module tb_wt_ram;
   logic                              tc_re;
   logic [      $clog2(TC_DEPTH)-1:0] tc_raddr;
   logic [              TC_WIDTH-1:0] tc_rdata;
+  logic                              tr_we;
+  logic [      $clog2(TR_DEPTH)-1:0] tr_waddr;
+  logic [              TR_WIDTH-1:0] tr_wdata;
+  logic                              tr_re;
+  logic [      $clog2(TR_DEPTH)-1:0] tr_raddr;
+  logic [              TR_WIDTH-1:0] tr_rdata;
 
   wt_ram_sp #(
       .DEPTH(SP_BIG_DEPTH),
@@ -121,6 +129,21 @@ module tb_wt_ram;
       .rdata(tc_rdata)
   );
 
+  wt_ram_2clk #(
+      .DEPTH(TR_DEPTH),
+      .WIDTH(TR_WIDTH)
+  ) u_tr (
+      .wclk(clk),
+      .we(tr_we),
+      .waddr(tr_waddr),
+      .wdata(tr_wdata),
+      .rclk(clk),
+      .rrst_n(rst_n),
+      .re(tr_re),
+      .raddr(tr_raddr),
+      .rdata(tr_rdata)
+  );
+
   // REFERENCE
   // Words never written are not checked, so the arrays start unknown like the RAMs.
   typedef logic [127:0] word_t;
@@ -130,6 +153,7 @@ module tb_wt_ram;
   word_t rf_big_mem[int];
   word_t rf_small_mem[int];
   word_t tc_mem[int];
+  word_t tr_mem[int];
 
   // expected read data by the cycle it must appear in
   word_t expect_data[string][longint];
@@ -180,6 +204,7 @@ module tb_wt_ram;
       check("rf_big", word_t'(rf_big_rdata), RF_BIG_WIDTH);
       check("rf_small", word_t'(rf_small_rdata), RF_SMALL_WIDTH);
       check("tc", word_t'(tc_rdata), TC_WIDTH);
+      check("tr", word_t'(tr_rdata), TR_WIDTH);
     end
 
     // single port: a read is held in the output until the next read
@@ -244,6 +269,21 @@ module tb_wt_ram;
       tc_mem[int'(tc_waddr)] = word_t'(tc_wdata);
     end
 
+    tr_we = $urandom_range(0, 1) == 1;
+    tr_waddr = pick(TR_DEPTH);
+    tr_wdata = random_word();
+    tr_re = $urandom_range(0, 2) != 0;
+    tr_raddr = pick(TR_DEPTH);
+    if (tr_we && tr_re && tr_waddr == tr_raddr) begin
+      tr_re = 1'b0;
+    end
+    if (tr_re) begin
+      expect_read("tr", tr_mem, int'(tr_raddr), 1);
+    end
+    if (tr_we) begin
+      tr_mem[int'(tr_waddr)] = word_t'(tr_wdata);
+    end
+
     if (!rst_n) begin
       sp_big_en = 1'b0;
       sp_small_en = 1'b0;
@@ -253,11 +293,14 @@ module tb_wt_ram;
       rf_small_re = 1'b0;
       tc_we = 1'b0;
       tc_re = 1'b0;
+      tr_we = 1'b0;
+      tr_re = 1'b0;
       sp_big_mem.delete();
       sp_small_mem.delete();
       rf_big_mem.delete();
       rf_small_mem.delete();
       tc_mem.delete();
+      tr_mem.delete();
     end
     cycle++;
   end
