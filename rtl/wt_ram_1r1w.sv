@@ -83,7 +83,8 @@ module wt_ram_1r1w #(
   // INPUT STAGE
   // With a read latency of 2 both ports are registered once per group of rows, so that no
   // register drives more than about 16 macro pins. Writes are delayed with the reads, which
-  // keeps their order.
+  // keeps their order. The copies carry keep, because synthesis joins equal registers and
+  // would leave one register driving every macro again.
   logic [GROUPS-1:0]             in_we;
   logic [GROUPS-1:0][ADDR_W-1:0] in_waddr;
   logic [GROUPS-1:0][ WIDTH-1:0] in_wdata;
@@ -91,25 +92,37 @@ module wt_ram_1r1w #(
   logic [GROUPS-1:0][ADDR_W-1:0] in_raddr;
 
   if (READ_LATENCY > 1) begin : g_input_reg
+    (* keep *) logic [GROUPS-1:0]             we_q;
+    (* keep *) logic [GROUPS-1:0][ADDR_W-1:0] waddr_q;
+    (* keep *) logic [GROUPS-1:0][ WIDTH-1:0] wdata_q;
+    (* keep *) logic [GROUPS-1:0]             re_q;
+    (* keep *) logic [GROUPS-1:0][ADDR_W-1:0] raddr_q;
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        in_we <= '0;
-        in_re <= '0;
+        we_q <= '0;
+        re_q <= '0;
       end else begin
         for (int unsigned g = 0; g < GROUPS; g++) begin
-          in_we[g] <= we;
-          in_re[g] <= re;
+          we_q[g] <= we;
+          re_q[g] <= re;
         end
       end
     end
 
     always_ff @(posedge clk) begin
       for (int unsigned g = 0; g < GROUPS; g++) begin
-        in_waddr[g] <= waddr;
-        in_wdata[g] <= wdata;
-        in_raddr[g] <= raddr;
+        waddr_q[g] <= waddr;
+        wdata_q[g] <= wdata;
+        raddr_q[g] <= raddr;
       end
     end
+
+    assign in_we    = we_q;
+    assign in_waddr = waddr_q;
+    assign in_wdata = wdata_q;
+    assign in_re    = re_q;
+    assign in_raddr = raddr_q;
   end else begin : g_input_direct
     assign in_we    = we;
     assign in_waddr = waddr;

@@ -82,31 +82,42 @@ module wt_ram_sp #(
 
   // INPUT STAGE
   // With a read latency of 2 the inputs are registered once per group of rows, so that no
-  // register drives more than about 16 macro pins.
+  // register drives more than about 16 macro pins. The copies carry keep, because synthesis
+  // joins equal registers and would leave one register driving every macro again.
   logic [GROUPS-1:0]             in_en;
   logic [GROUPS-1:0]             in_we;
   logic [GROUPS-1:0][ADDR_W-1:0] in_addr;
   logic [GROUPS-1:0][ WIDTH-1:0] in_wdata;
 
   if (READ_LATENCY > 1) begin : g_input_reg
+    (* keep *) logic [GROUPS-1:0]             en_q;
+    (* keep *) logic [GROUPS-1:0]             we_q;
+    (* keep *) logic [GROUPS-1:0][ADDR_W-1:0] addr_q;
+    (* keep *) logic [GROUPS-1:0][ WIDTH-1:0] wdata_q;
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        in_en <= '0;
-        in_we <= '0;
+        en_q <= '0;
+        we_q <= '0;
       end else begin
         for (int unsigned g = 0; g < GROUPS; g++) begin
-          in_en[g] <= en;
-          in_we[g] <= we;
+          en_q[g] <= en;
+          we_q[g] <= we;
         end
       end
     end
 
     always_ff @(posedge clk) begin
       for (int unsigned g = 0; g < GROUPS; g++) begin
-        in_addr[g]  <= addr;
-        in_wdata[g] <= wdata;
+        addr_q[g]  <= addr;
+        wdata_q[g] <= wdata;
       end
     end
+
+    assign in_en    = en_q;
+    assign in_we    = we_q;
+    assign in_addr  = addr_q;
+    assign in_wdata = wdata_q;
   end else begin : g_input_direct
     assign in_en    = en;
     assign in_we    = we;
