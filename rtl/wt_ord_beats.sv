@@ -12,11 +12,13 @@ module wt_ord_beats
     input twr_t    twr,
     input wt_ver_t ver,
 
-    // template reads, issued a cycle before their beat is patched
-    input logic                                             main_read,
-    input logic [$clog2(2*CFG.templates*WT_TMPL_WORDS)-1:0] main_read_address,
+    // word 0 read a cycle before its beat is patched, later words two cycles before
+    input logic                                             next_read,
+    input logic [$clog2(2*CFG.templates*WT_TMPL_WORDS)-1:0] next_read_address,
     input logic                                             first_read,
     input logic [              $clog2(2*CFG.templates)-1:0] first_read_address,
+    input logic                                             word0_read,
+    input logic [              $clog2(2*CFG.templates)-1:0] word0_read_address,
 
     input logic                                issue,
     input logic          [WT_ORD_RECORD_W-1:0] issue_record,
@@ -69,13 +71,15 @@ module wt_ord_beats
   endfunction
 
   // TEMPLATE RAMS
-  // Word 0 of every template has a copy of its own, so that a first order and the order
-  // it cuts can both be read in one cycle.
+  // Word 0 of every template has two copies of its own, so that a first order and the
+  // order it cuts can both be read in one cycle. The main copy registers its inputs, which
+  // delays its writes by a cycle as well.
   twr_t twr_q;
   logic twr_bank_q;
   logic first_write;
   logic [63:0] main_data;
   logic [63:0] first_data;
+  logic [63:0] word0_data;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -94,15 +98,16 @@ module wt_ord_beats
 
   wt_ram_1r1w #(
       .DEPTH(RamDepth),
-      .WIDTH(64)
+      .WIDTH(64),
+      .READ_LATENCY(2)
   ) u_templates (
       .clk(clk),
       .rst_n(rst_n),
       .we(template_write),
       .waddr({twr_bank_q, twr_q.addr[TmplW+WordW-1:0]}),
       .wdata(twr_q.data),
-      .re(main_read),
-      .raddr(main_read_address),
+      .re(next_read),
+      .raddr(next_read_address),
       .rdata(main_data)
   );
 
@@ -120,6 +125,20 @@ module wt_ord_beats
       .rdata(first_data)
   );
 
+  wt_ram_1r1w #(
+      .DEPTH(FirstDepth),
+      .WIDTH(64)
+  ) u_word0_copy (
+      .clk(clk),
+      .rst_n(rst_n),
+      .we(first_write),
+      .waddr({twr_bank_q, twr_q.addr[TmplW+WordW-1:WordW]}),
+      .wdata(twr_q.data),
+      .re(word0_read),
+      .raddr(word0_read_address),
+      .rdata(word0_data)
+  );
+
   // PATCH
   read_meta_t meta;
   wt_ord_patch_t patch_fields;
@@ -128,7 +147,11 @@ module wt_ord_beats
   always_comb begin
     logic [63:0] read_data;
     logic [63:0] data;
-    read_data = meta.first_word ? first_data : main_data;
+    if (meta.word != '0) begin
+      read_data = main_data;
+    end else begin
+      read_data = meta.first_word ? first_data : word0_data;
+    end
     patch_fields = patch[meta.record];
     for (int unsigned k = 0; k < 8; k++) begin
       logic [6:0] position;

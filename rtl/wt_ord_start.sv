@@ -141,6 +141,9 @@ module wt_ord_start
   logic [Sources-1:0][7:0] source_story_count;
   wt_event_e [Sources-1:0] source_kind;
   logic [(1 << WT_STORY_W)-1:0][7:0] story_count;  // orders started, by story number
+  logic count_pending;  // a start of the last cycle, not yet in story_count
+  wt_story_t count_story;
+  logic [7:0] count_value;
   logic [15:0] second_count;
   logic [15:0] second_effective;
   logic second_full;
@@ -168,6 +171,18 @@ module wt_ord_start
     end
   end
 
+  // A count is written a cycle after its start, and until then it is taken from the
+  // pending register, so that the late go reaches only that register and not every count.
+  function automatic logic [7:0] started(input wt_story_t number,
+                                         input logic [(1 << WT_STORY_W)-1:0][7:0] counts,
+                                         input logic pending, input wt_story_t pending_story,
+                                         input logic [7:0] pending_value);
+    if (pending && (pending_story == number)) begin
+      return pending_value;
+    end
+    return counts[number];
+  endfunction
+
   // Verdicts do not act on stale orders, whose story number may already be reused.
   function automatic wt_event_e candidate_kind(input wt_ord_entry_t entry, input logic replay,
                                                input logic [7:0] started,
@@ -193,7 +208,9 @@ module wt_ord_start
     source_shape = {first_bypass_shape[1], first_bypass_shape[0], first_head_shape};
     for (int unsigned i = 0; i < Sources; i++) begin
       source_due[i] = due_reached(source_entry[i].stamp + wt_stamp_t'(WT_N - 2), cycle);
-      source_story_count[i] = story_count[source_entry[i].story.story];
+      source_story_count[i] = started(
+        source_entry[i].story.story, story_count, count_pending, count_story, count_value
+      );
       source_kind[i] = candidate_kind(
         source_entry[i],
         1'b0,
@@ -229,7 +246,9 @@ module wt_ord_start
     further_due = due_reached(further_candidate.stamp + wt_stamp_t'(WT_N - 2), cycle);
     further_shape = wt_ord_shape(
         descriptors[further_candidate.story.tver][further_candidate.tmpl[TmplW-1:0]]);
-    further_story_count = story_count[further_candidate.story.story];
+    further_story_count = started(
+      further_candidate.story.story, story_count, count_pending, count_story, count_value
+    );
     further_kind = candidate_kind(
       further_candidate,
       1'b0,
@@ -330,6 +349,21 @@ module wt_ord_start
   assign further_story_next = further_story_count + 8'(further_story_count != '1);
   assign second_next = second_effective + 16'(second_effective != '1);
 
+  // A story that starts again in the cycle of a start clears its count, pending or not.
+  wt_story_t count_story_next;
+  logic count_restart;
+
+  always_comb begin
+    count_story_next = (winner == WT_WIN_FIRST) ? first_candidate.story.story :
+        further_candidate.story.story;
+    count_restart = 1'b0;
+    for (int unsigned l = 0; l < WT_LANES; l++) begin
+      if (story[l].valid && (story[l].story == count_story_next)) begin
+        count_restart = 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       order_id_q <= '0;
@@ -338,6 +372,9 @@ module wt_ord_start
       order_id_base_q <= '0;
       order_id_loaded <= 1'b0;
       story_count <= '0;
+      count_pending <= 1'b0;
+      count_story <= '0;
+      count_value <= '0;
       second_count <= '0;
     end else begin
       order_id_loaded <= 1'b1;
@@ -350,12 +387,11 @@ module wt_ord_start
         order_id_q[63:32] <= order_id_q[63:32] + 32'(order_id_carry);
       end
       order_id_step <= counted;
-      for (int unsigned n = 0; n < (1 << WT_STORY_W); n++) begin
-        if (count_first && (first_candidate.story.story == WT_STORY_W'(n))) begin
-          story_count[n] <= first_story_next;
-        end else if (count_further && (further_candidate.story.story == WT_STORY_W'(n))) begin
-          story_count[n] <= further_story_next;
-        end
+      count_pending <= (count_first || count_further) && !count_restart;
+      count_story <= count_story_next;
+      count_value <= (winner == WT_WIN_FIRST) ? first_story_next : further_story_next;
+      if (count_pending) begin
+        story_count[count_story] <= count_value;
       end
       for (int unsigned l = 0; l < WT_LANES; l++) begin
         if (story[l].valid) begin
@@ -385,6 +421,11 @@ module wt_ord_start
   assert property (@(posedge clk) disable iff (!rst_n)
       (first_take != WT_TAKE_NONE) |-> first_valid && (winner == WT_WIN_FIRST))
   else $error("wt_ord_start: first order taken without a first order picked");
+
+  a_count_forward :
+  assert property (@(posedge clk) disable iff (!rst_n) count_first |=>
+      count_pending || (story_count[$past(first_candidate.story.story)] == '0))
+  else $error("wt_ord_start: story count of a first order neither pending nor cleared");
 
   a_go_checked :
   assert property (@(posedge clk) disable iff (!rst_n) go |-> can_start && !start_event_valid)

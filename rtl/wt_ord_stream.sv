@@ -264,30 +264,42 @@ module wt_ord_stream
   assign rearm = record_rearm;
 
   // TEMPLATE READS
-  // Word 0 of every template has a copy of its own, read for the first-order candidate each
-  // cycle. The main copy is read for the order on the stream or, while none is, for the
-  // replay or the further head. Both addresses come from registers, and the start decision
-  // only picks the data a cycle later, because the decision is too late for the address.
-  logic [RamAddrW-1:0] main_read_address;
-  logic main_read;
+  // Word 0 of every template has two copies of its own, one read for the first-order
+  // candidate and one for the replay or the further head in every cycle. Their addresses
+  // come from registers, and the start decision only picks the data a cycle later, because
+  // the decision is too late for an address.
+  // The main copy spans 64 macros and registers its inputs, so it is addressed a cycle
+  // ahead with the word that the stream may issue next. That is word 1 of an order that
+  // starts now, or else the next word of the order on the stream, counting a word issued
+  // now. A read that the stream then does not use is harmless.
   logic [FirstAddrW-1:0] first_read_address;
+  logic word0_read;
+  logic [FirstAddrW-1:0] word0_read_address;
+  logic next_read;
+  logic [RamAddrW-1:0] next_read_address;
 
   always_comb begin
-    if (issuing_now) begin
-      main_read_address = {
+    first_read_address = {first_candidate.story.tver, first_candidate.tmpl[TmplW-1:0]};
+
+    if (replay.valid) begin
+      word0_read_address = {replay.entry.story.tver, replay.entry.tmpl[TmplW-1:0]};
+    end else if (further_head_valid) begin
+      word0_read_address = {further_head.story.tver, further_head.tmpl[TmplW-1:0]};
+    end else begin
+      word0_read_address = {further_new.story.tver, further_new.tmpl[TmplW-1:0]};
+    end
+    word0_read = replay.valid || further_head_valid || further_new_valid;
+
+    next_read = go || issuing;
+    if (go) begin
+      next_read_address = {start.entry.story.tver, start.entry.tmpl[TmplW-1:0], WordW'(1)};
+    end else begin
+      next_read_address = {
         records[current].entry.story.tver,
         records[current].entry.tmpl[TmplW-1:0],
-        records[current].next_word
+        records[current].next_word + WordW'(credit)
       };
-    end else if (replay.valid) begin
-      main_read_address = {replay.entry.story.tver, replay.entry.tmpl[TmplW-1:0], WordW'(0)};
-    end else if (further_head_valid) begin
-      main_read_address = {further_head.story.tver, further_head.tmpl[TmplW-1:0], WordW'(0)};
-    end else begin
-      main_read_address = {further_new.story.tver, further_new.tmpl[TmplW-1:0], WordW'(0)};
     end
-    main_read = issuing_now || replay.valid || further_head_valid || further_new_valid;
-    first_read_address = {first_candidate.story.tver, first_candidate.tmpl[TmplW-1:0]};
   end
 
   // ISSUE
@@ -390,9 +402,11 @@ module wt_ord_stream
       if (replay.valid && story_hit(replay.entry.story.story, verdict)) begin
         replay.entry.retracted <= 1'b1;
       end
-      if (replay_create) begin
+      // A free replay register takes the order on the stream in every cycle, and the cut
+      // sets only its valid bit, so that the late create does not reach every bit.
+      if (!replay.valid) begin
         replay <= '{
-            valid: 1'b1,
+            valid: replay_create,
             entry: wt_ord_resolve(records[current].entry, hist_tod),
             order_id: records[current].order_id,
             shape: records[current].shape
@@ -452,10 +466,12 @@ module wt_ord_stream
       .rst_n(rst_n),
       .twr(twr),
       .ver(ver),
-      .main_read(main_read),
-      .main_read_address(main_read_address),
+      .next_read(next_read),
+      .next_read_address(next_read_address),
       .first_read(first_valid),
       .first_read_address(first_read_address),
+      .word0_read(word0_read),
+      .word0_read_address(word0_read_address),
       .issue(issue),
       .issue_record(issue_record),
       .issue_word(issue_word),
@@ -547,10 +563,26 @@ module wt_ord_stream
       first_read_address == {start.entry.story.tver, start.entry.tmpl[TmplW-1:0]})
   else $error("wt_ord_stream: first word read for another template");
 
-  a_main_word_read :
+  a_word0_read :
   assert property (@(posedge clk) disable iff (!rst_n) go && (winner != WT_WIN_FIRST) |->
-      main_read_address == {start.entry.story.tver, start.entry.tmpl[TmplW-1:0], WordW'(0)})
+      word0_read && (word0_read_address == {start.entry.story.tver, start.entry.tmpl[TmplW-1:0]}))
   else $error("wt_ord_stream: first word of a replay or further order read elsewhere");
+
+  a_next_word_read :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_continue |->
+      $past(next_read) && ($past(next_read_address) == {
+        records[current].entry.story.tver,
+        records[current].entry.tmpl[TmplW-1:0],
+        records[current].next_word
+      }))
+  else $error("wt_ord_stream: later word of an order not read a cycle ahead");
+
+  // Reads and writes of the main copy pass its input stage together, so a version that is
+  // read must not be written in the same cycle.
+  a_next_read_version :
+  assert property (@(posedge clk) disable iff (!rst_n) next_read && template_write |->
+      next_read_address[RamAddrW-1] != template_bank)
+  else $error("wt_ord_stream: template version written while its later words are read");
 
   a_template_write_idle :
   assert property (@(posedge clk) disable iff (!rst_n) template_write |-> !busy.tmpl[template_bank])
