@@ -121,7 +121,8 @@ module wt_ord
   wt_ord_entry_t further_head;
   logic further_pop;
   logic further_new_valid;
-  wt_ord_entry_t further_new;
+  logic further_new_lane;
+  wt_ord_entry_t [WT_LANES-1:0] further_lane_new;
   logic further_take_new;
   logic [WT_LANES-1:0] log_valid;
   wt_event_t [WT_LANES-1:0] log_event;
@@ -183,7 +184,8 @@ module wt_ord
       .further_head(further_head),
       .further_pop(further_pop),
       .further_new_valid(further_new_valid),
-      .further_new(further_new),
+      .further_new_lane(further_new_lane),
+      .further_lane_new(further_lane_new),
       .further_take_new(further_take_new),
       .log_valid(log_valid),
       .log_event(log_event),
@@ -233,7 +235,8 @@ module wt_ord
       .further_head(further_head),
       .further_pop(further_pop),
       .further_new_valid(further_new_valid),
-      .further_new(further_new),
+      .further_new_lane(further_new_lane),
+      .further_lane_new(further_lane_new),
       .further_take_new(further_take_new),
       .ord_tdata(ord_tdata),
       .ord_tkeep(ord_tkeep),

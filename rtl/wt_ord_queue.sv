@@ -38,7 +38,8 @@ module wt_ord_queue
     output wt_ord_entry_t further_head,
     input  logic          further_pop,
     output logic          further_new_valid,
-    output wt_ord_entry_t further_new,
+    output logic          further_new_lane,  // lane B made the new order
+    output wt_ord_entry_t [WT_LANES-1:0] further_lane_new,  // orders each expander makes now
     input  logic          further_take_new,
 
     output logic      [WT_LANES-1:0] log_valid,
@@ -301,7 +302,8 @@ module wt_ord_queue
 
   // The oldest order created now, offered to the start decision while the queue is empty
   assign further_new_valid = !further_head_valid && (enqueue != '0);
-  assign further_new = enqueue[0] ? enqueue_entry[0] : enqueue_entry[1];
+  assign further_new_lane = !enqueue[0];
+  assign further_lane_new = enqueue_entry;
   assign further_write[0] = enqueue[0] && !further_take_new;
   assign further_write[1] = enqueue[1] && !(further_take_new && !enqueue[0]);
 

@@ -35,7 +35,8 @@ module wt_ord_start
     input  wt_ord_entry_t                further_head,
     output logic                         further_pop,
     input  logic                         further_new_valid,
-    input  wt_ord_entry_t                further_new,
+    input  logic                         further_new_lane,  // the new order is lane B's
+    input  wt_ord_entry_t [WT_LANES-1:0] further_lane_new,
     output logic                         further_take_new,
 
     // stream side
@@ -153,6 +154,12 @@ module wt_ord_start
   logic first_due;
   logic [7:0] first_story_count;
   wt_event_e first_kind;
+  wt_ord_entry_t [Sources-1:0] further_entry;
+  logic [Sources-1:0] further_source_due;
+  wt_ord_shape_t [Sources-1:0] further_source_shape;
+  logic [Sources-1:0][7:0] further_source_count;
+  wt_event_e [Sources-1:0] further_source_kind;
+  logic [1:0] further_index;
   logic further_valid;
   wt_ord_entry_t further_candidate;
   logic further_due;
@@ -173,7 +180,7 @@ module wt_ord_start
 
   // A count is written a cycle after its start, and until then it is taken from the
   // pending register, so that the late go reaches only that register and not every count.
-  function automatic logic [7:0] started(input wt_story_t number,
+  function automatic logic [7:0] started_count(input wt_story_t number,
                                          input logic [(1 << WT_STORY_W)-1:0][7:0] counts,
                                          input logic pending, input wt_story_t pending_story,
                                          input logic [7:0] pending_value);
@@ -208,7 +215,7 @@ module wt_ord_start
     source_shape = {first_bypass_shape[1], first_bypass_shape[0], first_head_shape};
     for (int unsigned i = 0; i < Sources; i++) begin
       source_due[i] = due_reached(source_entry[i].stamp + wt_stamp_t'(WT_N - 2), cycle);
-      source_story_count[i] = started(
+      source_story_count[i] = started_count(
         source_entry[i].story.story, story_count, count_pending, count_story, count_value
       );
       source_kind[i] = candidate_kind(
@@ -240,25 +247,40 @@ module wt_ord_start
     first_story_count = source_story_count[first_index];
     first_kind = source_kind[first_index];
 
-    // the queue head, or while the queue is empty an order the expander creates now
+    // The queue head, or while the queue is empty an order that an expander creates now.
+    // The lane of a new order depends on the verdicts of this cycle, so the head and both
+    // lanes are checked apart, as the first-order sources are.
+    further_entry = {further_lane_new[1], further_lane_new[0], further_head};
+    for (int unsigned i = 0; i < Sources; i++) begin
+      further_source_due[i] = due_reached(further_entry[i].stamp + wt_stamp_t'(WT_N - 2), cycle);
+      further_source_shape[i] = wt_ord_shape(
+          descriptors[further_entry[i].story.tver][further_entry[i].tmpl[TmplW-1:0]]);
+      further_source_count[i] = started_count(
+        further_entry[i].story.story, story_count, count_pending, count_story, count_value
+      );
+      further_source_kind[i] = candidate_kind(
+        further_entry[i],
+        1'b0,
+        further_source_count[i],
+        verdict,
+        newest,
+        kill,
+        settings.story_cap,
+        second_full
+      );
+    end
+
     further_valid = further_head_valid || further_new_valid;
-    further_candidate = further_head_valid ? further_head : further_new;
-    further_due = due_reached(further_candidate.stamp + wt_stamp_t'(WT_N - 2), cycle);
-    further_shape = wt_ord_shape(
-        descriptors[further_candidate.story.tver][further_candidate.tmpl[TmplW-1:0]]);
-    further_story_count = started(
-      further_candidate.story.story, story_count, count_pending, count_story, count_value
-    );
-    further_kind = candidate_kind(
-      further_candidate,
-      1'b0,
-      further_story_count,
-      verdict,
-      newest,
-      kill,
-      settings.story_cap,
-      second_full
-    );
+    if (further_head_valid) begin
+      further_index = 2'd0;
+    end else begin
+      further_index = further_new_lane ? 2'd2 : 2'd1;
+    end
+    further_candidate = further_entry[further_index];
+    further_due = further_source_due[further_index];
+    further_shape = further_source_shape[further_index];
+    further_story_count = further_source_count[further_index];
+    further_kind = further_source_kind[further_index];
     replay_kind = candidate_kind(replay_entry, 1'b1, '0, verdict, newest, kill, '0, 1'b0);
   end
 

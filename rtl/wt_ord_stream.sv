@@ -38,7 +38,8 @@ module wt_ord_stream
     input  wt_ord_entry_t                further_head,
     output logic                         further_pop,
     input  logic                         further_new_valid,
-    input  wt_ord_entry_t                further_new,
+    input  logic                         further_new_lane,
+    input  wt_ord_entry_t [WT_LANES-1:0] further_lane_new,
     output logic                         further_take_new,
 
     // order stream
@@ -172,7 +173,8 @@ module wt_ord_stream
       .further_head(further_head),
       .further_pop(further_pop),
       .further_new_valid(further_new_valid),
-      .further_new(further_new),
+      .further_new_lane(further_new_lane),
+      .further_lane_new(further_lane_new),
       .further_take_new(further_take_new),
       .replay_valid(replay.valid),
       .replay_entry(replay.entry),
@@ -286,7 +288,10 @@ module wt_ord_stream
     end else if (further_head_valid) begin
       word0_read_address = {further_head.story.tver, further_head.tmpl[TmplW-1:0]};
     end else begin
-      word0_read_address = {further_new.story.tver, further_new.tmpl[TmplW-1:0]};
+      word0_read_address = {
+        further_lane_new[further_new_lane].story.tver,
+        further_lane_new[further_new_lane].tmpl[TmplW-1:0]
+      };
     end
     word0_read = replay.valid || further_head_valid || further_new_valid;
 
