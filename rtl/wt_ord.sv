@@ -305,6 +305,8 @@ module wt_ord
   logic [EventW-1:0] event_write;
   logic [EventW:0] event_count;
   logic [Sources-1:0] source_write;
+  logic [Sources-1:0][EventW:0] source_rank;  // valid records ahead of this one
+  logic [EventW:0] staged_count;
   logic [4:0] events_lost;
   logic [EventW:0] events_written;
 
@@ -366,19 +368,19 @@ module wt_ord
     end
   end
 
+  // A record goes to the place of its rank among the valid records of the cycle. The
+  // ranks come from the staged registers alone, so every buffer entry picks its record by
+  // comparing ranks with its own distance from the write index, with no running count.
   always_comb begin
     logic [EventW:0] space;
     space = (EventW + 1)'(Events) - event_count;
-    events_written = '0;
-    events_lost = 5'(staged_lost[0]) + 5'(staged_lost[1]);
+    staged_count = (EventW + 1)'($countones(staged_valid));
     for (int unsigned s = 0; s < Sources; s++) begin
-      source_write[s] = staged_valid[s] && (events_written < space);
-      if (source_write[s]) begin
-        events_written = events_written + 1'b1;
-      end else if (staged_valid[s]) begin
-        events_lost = events_lost + 1'b1;
-      end
+      source_rank[s] = (EventW + 1)'($countones(staged_valid & (((Sources)'(1) << s) - 1'b1)));
+      source_write[s] = staged_valid[s] && (source_rank[s] < space);
     end
+    events_written = (staged_count < space) ? staged_count : space;
+    events_lost = 5'(staged_lost[0]) + 5'(staged_lost[1]) + 5'(staged_count - events_written);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -389,19 +391,20 @@ module wt_ord
       event_count <= '0;
       event_out <= '0;
     end else begin
-      logic [EventW-1:0] index;
       logic popped;
-      index = event_write;
-      for (int unsigned s = 0; s < Sources; s++) begin
-        if (source_write[s]) begin
-          event_buffer[index] <= staged_event[s];
-          if (staged_pending[s]) begin
-            event_buffer[index].tod_trigger <= hist_tod[staged_event[s].lane];
+      for (int unsigned e = 0; e < Events; e++) begin
+        logic [EventW-1:0] distance;
+        distance = EventW'(e) - event_write;
+        for (int unsigned s = 0; s < Sources; s++) begin
+          if (source_write[s] && (source_rank[s] == {1'b0, distance})) begin
+            event_buffer[e] <= staged_event[s];
+            if (staged_pending[s]) begin
+              event_buffer[e].tod_trigger <= hist_tod[staged_event[s].lane];
+            end
           end
-          index = index + 1'b1;
         end
       end
-      event_write <= index;
+      event_write <= event_write + EventW'(events_written);
       popped = (event_count != '0);
       event_out.valid <= popped;
       event_out.event_rec <= event_buffer[event_read];

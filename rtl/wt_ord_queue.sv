@@ -104,6 +104,38 @@ module wt_ord_queue
     return (32'(index) == FurtherShare - 1) ? '0 : index + 1'b1;
   endfunction
 
+  // Heads are read through one-hot copies of the read indexes, as an AND-OR and not a
+  // decoded index, because the head feeds the checks of the order pick.
+  function automatic wt_ord_entry_t first_pick(input wt_ord_entry_t [FirstShare-1:0] entries,
+                                               input logic [FirstShare-1:0] onehot);
+    wt_ord_entry_t value;
+    value = '0;
+    for (int unsigned i = 0; i < FirstShare; i++) begin
+      value = value | (entries[i] & {$bits(wt_ord_entry_t){onehot[i]}});
+    end
+    return value;
+  endfunction
+
+  function automatic wt_ord_shape_t shape_pick(input wt_ord_shape_t [FirstShare-1:0] shapes,
+                                               input logic [FirstShare-1:0] onehot);
+    wt_ord_shape_t value;
+    value = '0;
+    for (int unsigned i = 0; i < FirstShare; i++) begin
+      value = value | (shapes[i] & {$bits(wt_ord_shape_t){onehot[i]}});
+    end
+    return value;
+  endfunction
+
+  function automatic wt_ord_entry_t further_pick(
+      input wt_ord_entry_t [FurtherSlots-1:0] entries, input logic [FurtherShare-1:0] onehot);
+    wt_ord_entry_t value;
+    value = '0;
+    for (int unsigned i = 0; i < FurtherShare; i++) begin
+      value = value | (entries[i] & {$bits(wt_ord_entry_t){onehot[i]}});
+    end
+    return value;
+  endfunction
+
   // BLOCKS
   logic [1:0][WT_RULES-1:0][WT_TMPL_W-1:0] map_tmpl;
   logic [1:0][WT_RULES-1:0] map_oneshot;
@@ -196,6 +228,7 @@ module wt_ord_queue
   wt_ord_shape_t [FirstShare-1:0] first_shapes;  // descriptor at the held stage
   logic [FirstShare-1:0] first_used;
   logic [FirstW-1:0] first_read;
+  logic [FirstShare-1:0] first_head_select;  // one-hot copy of first_read
   logic [FirstW-1:0] first_write_index;
   logic [FirstW-1:0] first_write_second;  // entry after the write index, for lane B
   logic [WT_LANES-1:0] first_write;
@@ -213,8 +246,8 @@ module wt_ord_queue
   assign first_bypass_valid = held_first_valid;
   assign first_bypass = fresh_first;
   assign first_head_valid = (first_count != '0);
-  assign first_head = wt_ord_resolve(first_entries[first_read], hist_tod);
-  assign first_head_shape = first_shapes[first_read];
+  assign first_head = wt_ord_resolve(first_pick(first_entries, first_head_select), hist_tod);
+  assign first_head_shape = shape_pick(first_shapes, first_head_select);
 
   // A stale head leaves in a cycle in which the pick does not take it.
   assign first_stale_pop = first_head_valid && (first_take != WT_TAKE_HEAD) &&
@@ -245,6 +278,7 @@ module wt_ord_queue
       first_shapes <= '0;
       first_used <= '0;
       first_read <= '0;
+      first_head_select <= (FirstShare)'(1);
       first_write_index <= '0;
       first_count <= '0;
     end else begin
@@ -262,6 +296,7 @@ module wt_ord_queue
       if (first_leave) begin
         first_used[first_read] <= 1'b0;
         first_read <= first_read + 1'b1;
+        first_head_select <= {first_head_select[FirstShare-2:0], first_head_select[FirstShare-1]};
       end
       for (int unsigned i = 0; i < FirstShare; i++) begin
         if (!first_used[i] && (32'(first_write_index) == i)) begin
@@ -291,6 +326,7 @@ module wt_ord_queue
   wt_ord_entry_t [FurtherSlots-1:0] further_entries;
   logic [FurtherSlots-1:0] further_used;
   logic [FurtherW-1:0] further_read;
+  logic [FurtherShare-1:0] further_head_select;  // one-hot copy of further_read
   logic [FurtherW-1:0] further_write_index;
   logic [WT_LANES-1:0] further_write;
   logic further_stale_pop;
@@ -298,7 +334,7 @@ module wt_ord_queue
   wt_rule_set_t further_rearm;
 
   assign further_head_valid = (further_count != '0);
-  assign further_head = wt_ord_resolve(further_entries[further_read], hist_tod);
+  assign further_head = wt_ord_resolve(further_pick(further_entries, further_head_select), hist_tod);
 
   // The oldest order created now, offered to the start decision while the queue is empty
   assign further_new_valid = !further_head_valid && (enqueue != '0);
@@ -333,6 +369,7 @@ module wt_ord_queue
       end
       further_used <= '0;
       further_read <= '0;
+      further_head_select <= (FurtherShare)'(1);
       further_write_index <= '0;
       further_count <= '0;
     end else begin
@@ -350,6 +387,9 @@ module wt_ord_queue
       if (further_leave) begin
         further_used[further_read] <= 1'b0;
         further_read <= further_next(further_read);
+        further_head_select <= {
+          further_head_select[FurtherShare-2:0], further_head_select[FurtherShare-1]
+        };
       end
       for (int unsigned i = 0; i < FurtherShare; i++) begin
         if (!further_used[i] && (32'(further_write_index) == i)) begin
@@ -432,6 +472,12 @@ module wt_ord_queue
   assert property (@(posedge clk) disable iff (!rst_n)
       further_write[0] |-> !further_used[further_write_index])
   else $error("wt_ord_queue: further order written over a waiting one");
+
+  a_head_select :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |->
+      (first_head_select == (FirstShare)'(1) << first_read) &&
+      (further_head_select == (FurtherShare)'(1) << further_read))
+  else $error("wt_ord_queue: one-hot head select and read index disagree");
 
   a_take_head :
   assert property (@(posedge clk) disable iff (!rst_n) (first_take == WT_TAKE_HEAD) |-> first_head_valid)

@@ -181,28 +181,50 @@ module wt_ord_start
   // A count is written a cycle after its start, and until then it is taken from the
   // pending register, so that the late go reaches only that register and not every count.
   function automatic logic [7:0] started_count(input wt_story_t number,
-                                         input logic [(1 << WT_STORY_W)-1:0][7:0] counts,
-                                         input logic pending, input wt_story_t pending_story,
-                                         input logic [7:0] pending_value);
+                                               input logic [(1 << WT_STORY_W)-1:0][7:0] counts,
+                                               input logic pending,
+                                               input wt_story_t pending_story,
+                                               input logic [7:0] pending_value);
     if (pending && (pending_story == number)) begin
       return pending_value;
     end
     return counts[number];
   endfunction
 
+  // The cap is compared for every story at once, so that a candidate looks up one bit.
+  logic [(1 << WT_STORY_W)-1:0] story_capped;
+  logic pending_capped;
+
+  always_comb begin
+    for (int unsigned n = 0; n < (1 << WT_STORY_W); n++) begin
+      story_capped[n] = story_count[n] >= settings.story_cap;
+    end
+    pending_capped = count_value >= settings.story_cap;
+  end
+
+  function automatic logic capped_story(input wt_story_t number,
+                                        input logic [(1 << WT_STORY_W)-1:0] capped,
+                                        input logic pending, input wt_story_t pending_story,
+                                        input logic pending_value);
+    if (pending && (pending_story == number)) begin
+      return pending_value;
+    end
+    return capped[number];
+  endfunction
+
   // Verdicts do not act on stale orders, whose story number may already be reused.
   function automatic wt_event_e candidate_kind(input wt_ord_entry_t entry, input logic replay,
-                                               input logic [7:0] started,
+                                               input logic story_capped_now,
                                                input verdict_t [WT_LANES-1:0] v,
                                                input wt_story_t newest_now, input logic killed,
-                                               input logic [7:0] cap, input logic second_capped);
+                                               input logic second_capped);
     logic stale;
     stale = wt_ord_stale(entry.story.story, newest_now);
     return check_kind(
       !stale && (entry.retracted || story_hit(entry.story.story, v)),
       stale,
       killed,
-      !replay && (started >= cap),
+      !replay && story_capped_now,
       !replay && second_capped
     );
   endfunction
@@ -221,11 +243,12 @@ module wt_ord_start
       source_kind[i] = candidate_kind(
         source_entry[i],
         1'b0,
-        source_story_count[i],
+        capped_story(
+          source_entry[i].story.story, story_capped, count_pending, count_story, pending_capped
+        ),
         verdict,
         newest,
         kill,
-        settings.story_cap,
         second_full
       );
     end
@@ -261,11 +284,12 @@ module wt_ord_start
       further_source_kind[i] = candidate_kind(
         further_entry[i],
         1'b0,
-        further_source_count[i],
+        capped_story(
+          further_entry[i].story.story, story_capped, count_pending, count_story, pending_capped
+        ),
         verdict,
         newest,
         kill,
-        settings.story_cap,
         second_full
       );
     end
@@ -281,7 +305,7 @@ module wt_ord_start
     further_shape = further_source_shape[further_index];
     further_story_count = further_source_count[further_index];
     further_kind = further_source_kind[further_index];
-    replay_kind = candidate_kind(replay_entry, 1'b1, '0, verdict, newest, kill, '0, 1'b0);
+    replay_kind = candidate_kind(replay_entry, 1'b1, 1'b0, verdict, newest, kill, 1'b0);
   end
 
   // PICK

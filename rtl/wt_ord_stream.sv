@@ -315,7 +315,8 @@ module wt_ord_stream
   logic issue_last;
 
   always_comb begin
-    issue_continue = !go && issuing && !current_ended && credit;
+    // Without a start, the order on the stream ends only by an external cut.
+    issue_continue = !go && issuing_now && credit;
     issue = go || issue_continue;
     if (go) begin
       issue_record = free_record;
