@@ -57,6 +57,18 @@ module wt_ord_expand
     return found;
   endfunction
 
+  // The waiting vector is read through a one-hot copy of the read index, as an AND-OR,
+  // because it starts the longest path to the order pick.
+  function automatic wt_ord_vec_t vector_pick(input wt_ord_vec_t [Vectors-1:0] entries,
+                                              input logic [Vectors-1:0] onehot);
+    wt_ord_vec_t value;
+    value = '0;
+    for (int unsigned v = 0; v < Vectors; v++) begin
+      value = value | (entries[v] & {$bits(wt_ord_vec_t){onehot[v]}});
+    end
+    return value;
+  endfunction
+
   // EXPANDERS
   // Each lane turns one rule a cycle into a further-order entry or a log record, so the
   // line path never waits for the order stream.
@@ -65,6 +77,7 @@ module wt_ord_expand
   wt_ord_vec_t [WT_LANES-1:0][Vectors-1:0] vectors;
   logic [WT_LANES-1:0][Vectors-1:0] vector_used;
   logic [WT_LANES-1:0][VectorW-1:0] vector_read;
+  logic [WT_LANES-1:0][Vectors-1:0] vector_select;  // one-hot copy of vector_read
   logic [WT_LANES-1:0][VectorW-1:0] vector_write;
   logic [WT_LANES-1:0][VectorW:0] vector_count;
 
@@ -90,7 +103,7 @@ module wt_ord_expand
         work[l]   = wt_ord_resolve_vec(current[l], hist_tod);
       end else if (vector_count[l] != '0) begin
         source[l] = SRC_VECTOR;
-        work[l]   = wt_ord_resolve_vec(vectors[l][vector_read[l]], hist_tod);
+        work[l]   = wt_ord_resolve_vec(vector_pick(vectors[l], vector_select[l]), hist_tod);
       end else if (held_vec_valid[l]) begin
         source[l] = SRC_INTAKE;
         work[l]   = fresh_vec[l];
@@ -192,6 +205,9 @@ module wt_ord_expand
       vectors <= '0;
       vector_used <= '0;
       vector_read <= '0;
+      for (int unsigned l = 0; l < WT_LANES; l++) begin
+        vector_select[l] <= (Vectors)'(1);
+      end
       vector_write <= '0;
       vector_count <= '0;
     end else begin
@@ -220,6 +236,7 @@ module wt_ord_expand
         if (vector_pop[l]) begin
           vector_used[l][vector_read[l]] <= 1'b0;
           vector_read[l] <= vector_read[l] + 1'b1;
+          vector_select[l] <= {vector_select[l][Vectors-2:0], vector_select[l][Vectors-1]};
         end
         if (vector_push[l]) begin
           vectors[l][vector_write[l]] <= fresh_vec[l];
@@ -250,6 +267,12 @@ module wt_ord_expand
   end
 
   // ASSERTIONS
+  a_vector_select :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |->
+      (vector_select[0] == (Vectors)'(1) << vector_read[0]) &&
+      (vector_select[1] == (Vectors)'(1) << vector_read[1]))
+  else $error("wt_ord_expand: one-hot vector select and read index disagree");
+
   a_vector_count :
   assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |->
       (32'(vector_count[0]) <= Vectors) && (32'(vector_count[1]) <= Vectors))
