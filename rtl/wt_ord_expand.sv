@@ -168,10 +168,15 @@ module wt_ord_expand
       wt_rule_set_t arriving_first;
       log_valid[l] = (source[l] != SRC_NONE) && !enqueue[l];
       log_pending[l] = work[l].tod_pending;
-      if (!work_stale[l] && (work_mode[l] == WT_VEC_RETRACT)) begin
-        log_event[l] = wt_ord_event(WT_EV_RETRACTED, work_entry[l], work_at[l], '0);
+      // A record retracted before keeps its cycle, and one that a verdict retracts now
+      // differs from a dropped one only in its kind, so the verdict selects no cycle.
+      if (!work_stale[l] && (work[l].mode == WT_VEC_RETRACT)) begin
+        log_event[l] = wt_ord_event(WT_EV_RETRACTED, work_entry[l], work[l].at, '0);
       end else begin
         log_event[l] = wt_ord_event(WT_EV_QUEUE_FULL, work_entry[l], cycle, '0);
+        if (!work_stale[l] && (work_mode[l] == WT_VEC_RETRACT)) begin
+          log_event[l].kind = WT_EV_RETRACTED;
+        end
       end
 
       // a record that finds 4 records waiting is dropped whole

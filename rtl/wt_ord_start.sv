@@ -144,6 +144,7 @@ module wt_ord_start
   logic [(1 << WT_STORY_W)-1:0][7:0] story_count;  // orders started, by story number
   logic count_pending;  // a start of the last cycle, not yet in story_count
   wt_story_t count_story;
+  logic [7:0] count_base;  // count before the pending start
   logic [7:0] count_value;
   logic [15:0] second_count;
   logic [15:0] second_effective;
@@ -385,14 +386,12 @@ module wt_ord_start
   // The counts after a start are ready for each candidate, and the start only picks one.
   logic count_first;
   logic count_further;
-  logic [7:0] first_story_next;
-  logic [7:0] further_story_next;
   logic [15:0] second_next;
 
   assign count_first = go && (winner == WT_WIN_FIRST);
   assign count_further = go && (winner == WT_WIN_FURTHER);
-  assign first_story_next = first_story_count + 8'(first_story_count != '1);
-  assign further_story_next = further_story_count + 8'(further_story_count != '1);
+  // The pending count is incremented after its register, away from the late pick.
+  assign count_value = count_base + 8'(count_base != '1);
   assign second_next = second_effective + 16'(second_effective != '1);
 
   // A story that starts again in the cycle of a start clears its count, pending or not.
@@ -420,7 +419,7 @@ module wt_ord_start
       story_count <= '0;
       count_pending <= 1'b0;
       count_story <= '0;
-      count_value <= '0;
+      count_base <= '0;
       second_count <= '0;
     end else begin
       order_id_loaded <= 1'b1;
@@ -435,7 +434,7 @@ module wt_ord_start
       order_id_step <= counted;
       count_pending <= (count_first || count_further) && !count_restart;
       count_story <= count_story_next;
-      count_value <= (winner == WT_WIN_FIRST) ? first_story_next : further_story_next;
+      count_base <= (winner == WT_WIN_FIRST) ? first_story_count : further_story_count;
       if (count_pending) begin
         story_count[count_story] <= count_value;
       end
