@@ -126,9 +126,9 @@ counts the two apart.
 | resets in mid-traffic | line reset 6 beats into an order and host reset: all targets met, 92 first orders all exact | every first order exact | `make test` (top-rst_line_order, top-rst_host_traffic) |
 | planted faults, 35 rows (29 of the first draw, whose M09 left with its line, and 6 drawn from the DMA engine), all marked as deliberate test bugs | 32 killed, M16 proved equivalent (`make formal-m16`), M14 and M20 waived (listed below) | all killed or shown equivalent, at most two waived | `make mutants` |
 | full-size synthesis, ASAP7 RVT SS, whole design with the DMA engine | 2,787,802 cells, 366,692 registers, 943,708 um2; clk_line met with 8 ps to spare in the synthesis layout estimate, worst slack -1,278 ps on ideal clocks, every reported failing endpoint on the order unit's template RAM read address (one unbuffered net to 64 macro pins), in a run made before the order unit read that RAM through its registered input stage; clk_host +41 ps on ideal clocks | 2.56 ns and 4 ns met on every register path | `make synth` |
-| synthesis by unit, worst setup slack of clk_line on ideal clocks / in the synthesis layout estimate, 2.56 ns | wt_rx +201 / +151 ps; wt_arb +69 / +11 ps; wt_norm +543 / +251 ps; wt_eq +62 / +64 ps; wt_rule +791 / +6 ps; wt_ord -222 / +21 ps (see known issues); wt_time +1,550 / +126 ps; wt_disp -72 / +36 ps; wt_dma 124,319 cells, +162 / +65 ps (4 ns); wt_dma_engine alone +14 ps in the estimate | met | `make synth TOP=unit` |
-| line-clock units at 2.3 ns, the same figures, to show their margin | wt_rx +43 / +35 ps; wt_arb -42 / +5 ps; wt_norm +410 / +118 ps; wt_eq -30 / +47 ps; wt_rule +538 / +23 ps; wt_ord -232 / +60 ps; wt_time +1,368 / +49 ps | none, margin only | `make synth TOP=unit` with a copy of `syn/wt_unit.sdc` at 2,300 ps |
-| order unit's template RAM inputs | 64 fakeregfile_128x64 for the later template words, fed by four registered copies of the inputs (16 macros each), and two word-0 copies of 4 macros; every macro input has at least 671 ps of slack on ideal clocks | 2.56 ns met | `make synth TOP=wt_ord` |
+| synthesis by unit, worst setup slack of clk_line on ideal clocks / in the synthesis layout estimate, 2.56 ns | wt_rx +201 / +151 ps; wt_arb +69 / +11 ps; wt_norm +543 / +251 ps; wt_eq +62 / +64 ps; wt_rule +791 / +6 ps; wt_ord -222 / +39 ps (see known issues); wt_time +1,550 / +126 ps; wt_disp -72 / +36 ps; wt_dma 124,319 cells, +162 / +65 ps (4 ns); wt_dma_engine alone +14 ps in the estimate | met | `make synth TOP=unit` |
+| line-clock units at 2.3 ns, the same figures, to show their margin | wt_rx +43 / +35 ps; wt_arb -42 / +5 ps; wt_norm +410 / +118 ps; wt_eq -30 / +47 ps; wt_rule +538 / +23 ps; wt_ord -36 / +26 ps; wt_time +1,368 / +49 ps | none, margin only | `make synth TOP=unit` with a copy of `syn/wt_unit.sdc` at 2,300 ps |
+| order unit's template RAM inputs | 64 fakeregfile_128x64 for the later template words, fed by four registered copies of the inputs (16 macros each), and two word-0 copies of 4 macros; every macro input has at least 514 ps of slack on ideal clocks | 2.56 ns met | `make synth TOP=wt_ord` |
 | RAM macros after least-area tiling | whole design 1,690 macros, 534,011 um2 (1,024 fakeram7_256x32, 646 fakeregfile_128x64, 16 fakeregfile_64x64, 4 fakeregfile_32x46); the units that existed before the DMA engine and the capture: 1,624 macros, 516,582 um2, against 1,622 macros and 551,936 um2 with the earlier tiling; measured before the order unit's second word-0 copy, which adds 4 fakeregfile_128x64 | least area | `make synth` |
 | RAM wrappers' macro branch on the macro models | unit_wt_ram_macro (with a one-row two-clock RAM) and uc1_directed pass with the order unit's registered template read; uc1_directed gives the same 31 exact and 2 flagged first orders as on the behavioural RAMs; scan-test-macro passed before the one-row change of the wrappers and has not been run since | runs | `make test` (unit_wt_ram_macro), `make scan-test-macro`, `make top-macro-uc1_directed` |
 | elaboration with the chip rules | no latch, loop, undriven or multiply driven net, no out-of-range read | none | `make elab` |
@@ -163,13 +163,13 @@ stands.
 - Timing at the slow corner is not closed on ideal clocks. The full-size figures (`make synth`) were
   taken before the order unit read its template RAM through the wrapper's registered input stage,
   and full-size synthesis has not been run since. In `make synth TOP=wt_ord` every macro input now
-  meets with at least 671 ps, but the unit misses clk_line by 222 ps on ideal clocks while meeting
-  the layout estimate by 21 ps. Its worst paths run from the verdict inputs, the expanders' fire
+  meets with at least 514 ps, but the unit misses clk_line by 222 ps on ideal clocks while meeting
+  the layout estimate by 39 ps. Its worst paths run from the verdict inputs, the expanders' fire
   vectors and the queue heads through the order pick to the order records, the output beats and the
   staged event records, over nets of high fan-out that the ideal-clock report takes before any
   repair. Other forms of the same change missed by 152 to 376 ps on such paths, so the figure moves
-  with the structure that synthesis picks. At 2.3 ns the unit misses by 232 ps on ideal clocks and
-  meets the estimate by 60 ps, so at 2.56 ns synthesis spends that margin on area. The dispatcher's
+  with the structure that synthesis picks. At 2.3 ns the unit misses by only 36 ps on ideal clocks
+  and meets the estimate by 26 ps, so at 2.56 ns synthesis spends most of that margin on area. The dispatcher's
   context pick misses by 72 ps on ideal clocks in `make synth TOP=wt_disp` after two attempts (+36
   ps in the layout estimate). At 2.3 ns wt_arb and wt_eq miss on ideal clocks by 42 and 30 ps while
   meeting the estimate. `make pnr` is not written and no layout, equivalence check or gate-level run
