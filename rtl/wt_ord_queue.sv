@@ -38,7 +38,8 @@ module wt_ord_queue
     output wt_ord_entry_t further_head,
     input  logic          further_pop,
     output logic          further_new_valid,
-    output wt_ord_entry_t further_new,
+    output logic          further_new_lane,  // lane B made the new order
+    output wt_ord_entry_t [WT_LANES-1:0] further_lane_new,  // orders each expander makes now
     input  logic          further_take_new,
 
     output logic      [WT_LANES-1:0] log_valid,
@@ -101,6 +102,38 @@ module wt_ord_queue
 
   function automatic logic [FurtherW-1:0] further_next(input logic [FurtherW-1:0] index);
     return (32'(index) == FurtherShare - 1) ? '0 : index + 1'b1;
+  endfunction
+
+  // Heads are read through one-hot copies of the read indexes, as an AND-OR and not a
+  // decoded index, because the head feeds the checks of the order pick.
+  function automatic wt_ord_entry_t first_pick(input wt_ord_entry_t [FirstShare-1:0] entries,
+                                               input logic [FirstShare-1:0] onehot);
+    wt_ord_entry_t value;
+    value = '0;
+    for (int unsigned i = 0; i < FirstShare; i++) begin
+      value = value | (entries[i] & {$bits(wt_ord_entry_t){onehot[i]}});
+    end
+    return value;
+  endfunction
+
+  function automatic wt_ord_shape_t shape_pick(input wt_ord_shape_t [FirstShare-1:0] shapes,
+                                               input logic [FirstShare-1:0] onehot);
+    wt_ord_shape_t value;
+    value = '0;
+    for (int unsigned i = 0; i < FirstShare; i++) begin
+      value = value | (shapes[i] & {$bits(wt_ord_shape_t){onehot[i]}});
+    end
+    return value;
+  endfunction
+
+  function automatic wt_ord_entry_t further_pick(
+      input wt_ord_entry_t [FurtherSlots-1:0] entries, input logic [FurtherShare-1:0] onehot);
+    wt_ord_entry_t value;
+    value = '0;
+    for (int unsigned i = 0; i < FurtherShare; i++) begin
+      value = value | (entries[i] & {$bits(wt_ord_entry_t){onehot[i]}});
+    end
+    return value;
   endfunction
 
   // BLOCKS
@@ -195,6 +228,7 @@ module wt_ord_queue
   wt_ord_shape_t [FirstShare-1:0] first_shapes;  // descriptor at the held stage
   logic [FirstShare-1:0] first_used;
   logic [FirstW-1:0] first_read;
+  logic [FirstShare-1:0] first_head_select;  // one-hot copy of first_read
   logic [FirstW-1:0] first_write_index;
   logic [FirstW-1:0] first_write_second;  // entry after the write index, for lane B
   logic [WT_LANES-1:0] first_write;
@@ -212,8 +246,8 @@ module wt_ord_queue
   assign first_bypass_valid = held_first_valid;
   assign first_bypass = fresh_first;
   assign first_head_valid = (first_count != '0);
-  assign first_head = wt_ord_resolve(first_entries[first_read], hist_tod);
-  assign first_head_shape = first_shapes[first_read];
+  assign first_head = wt_ord_resolve(first_pick(first_entries, first_head_select), hist_tod);
+  assign first_head_shape = shape_pick(first_shapes, first_head_select);
 
   // A stale head leaves in a cycle in which the pick does not take it.
   assign first_stale_pop = first_head_valid && (first_take != WT_TAKE_HEAD) &&
@@ -244,6 +278,7 @@ module wt_ord_queue
       first_shapes <= '0;
       first_used <= '0;
       first_read <= '0;
+      first_head_select <= (FirstShare)'(1);
       first_write_index <= '0;
       first_count <= '0;
     end else begin
@@ -261,6 +296,7 @@ module wt_ord_queue
       if (first_leave) begin
         first_used[first_read] <= 1'b0;
         first_read <= first_read + 1'b1;
+        first_head_select <= {first_head_select[FirstShare-2:0], first_head_select[FirstShare-1]};
       end
       for (int unsigned i = 0; i < FirstShare; i++) begin
         if (!first_used[i] && (32'(first_write_index) == i)) begin
@@ -290,6 +326,7 @@ module wt_ord_queue
   wt_ord_entry_t [FurtherSlots-1:0] further_entries;
   logic [FurtherSlots-1:0] further_used;
   logic [FurtherW-1:0] further_read;
+  logic [FurtherShare-1:0] further_head_select;  // one-hot copy of further_read
   logic [FurtherW-1:0] further_write_index;
   logic [WT_LANES-1:0] further_write;
   logic further_stale_pop;
@@ -297,11 +334,12 @@ module wt_ord_queue
   wt_rule_set_t further_rearm;
 
   assign further_head_valid = (further_count != '0);
-  assign further_head = wt_ord_resolve(further_entries[further_read], hist_tod);
+  assign further_head = wt_ord_resolve(further_pick(further_entries, further_head_select), hist_tod);
 
   // The oldest order created now, offered to the start decision while the queue is empty
   assign further_new_valid = !further_head_valid && (enqueue != '0);
-  assign further_new = enqueue[0] ? enqueue_entry[0] : enqueue_entry[1];
+  assign further_new_lane = !enqueue[0];
+  assign further_lane_new = enqueue_entry;
   assign further_write[0] = enqueue[0] && !further_take_new;
   assign further_write[1] = enqueue[1] && !(further_take_new && !enqueue[0]);
 
@@ -331,6 +369,7 @@ module wt_ord_queue
       end
       further_used <= '0;
       further_read <= '0;
+      further_head_select <= (FurtherShare)'(1);
       further_write_index <= '0;
       further_count <= '0;
     end else begin
@@ -348,6 +387,9 @@ module wt_ord_queue
       if (further_leave) begin
         further_used[further_read] <= 1'b0;
         further_read <= further_next(further_read);
+        further_head_select <= {
+          further_head_select[FurtherShare-2:0], further_head_select[FurtherShare-1]
+        };
       end
       for (int unsigned i = 0; i < FurtherShare; i++) begin
         if (!further_used[i] && (32'(further_write_index) == i)) begin
@@ -430,6 +472,12 @@ module wt_ord_queue
   assert property (@(posedge clk) disable iff (!rst_n)
       further_write[0] |-> !further_used[further_write_index])
   else $error("wt_ord_queue: further order written over a waiting one");
+
+  a_head_select :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |->
+      (first_head_select == (FirstShare)'(1) << first_read) &&
+      (further_head_select == (FurtherShare)'(1) << further_read))
+  else $error("wt_ord_queue: one-hot head select and read index disagree");
 
   a_take_head :
   assert property (@(posedge clk) disable iff (!rst_n) (first_take == WT_TAKE_HEAD) |-> first_head_valid)

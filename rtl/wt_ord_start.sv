@@ -35,7 +35,8 @@ module wt_ord_start
     input  wt_ord_entry_t                further_head,
     output logic                         further_pop,
     input  logic                         further_new_valid,
-    input  wt_ord_entry_t                further_new,
+    input  logic                         further_new_lane,  // the new order is lane B's
+    input  wt_ord_entry_t [WT_LANES-1:0] further_lane_new,
     output logic                         further_take_new,
 
     // stream side
@@ -141,6 +142,10 @@ module wt_ord_start
   logic [Sources-1:0][7:0] source_story_count;
   wt_event_e [Sources-1:0] source_kind;
   logic [(1 << WT_STORY_W)-1:0][7:0] story_count;  // orders started, by story number
+  logic count_pending;  // a start of the last cycle, not yet in story_count
+  wt_story_t count_story;
+  logic [7:0] count_base;  // count before the pending start
+  logic [7:0] count_value;
   logic [15:0] second_count;
   logic [15:0] second_effective;
   logic second_full;
@@ -150,6 +155,12 @@ module wt_ord_start
   logic first_due;
   logic [7:0] first_story_count;
   wt_event_e first_kind;
+  wt_ord_entry_t [Sources-1:0] further_entry;
+  logic [Sources-1:0] further_source_due;
+  wt_ord_shape_t [Sources-1:0] further_source_shape;
+  logic [Sources-1:0][7:0] further_source_count;
+  wt_event_e [Sources-1:0] further_source_kind;
+  logic [1:0] further_index;
   logic further_valid;
   wt_ord_entry_t further_candidate;
   logic further_due;
@@ -168,19 +179,53 @@ module wt_ord_start
     end
   end
 
+  // A count is written a cycle after its start, and until then it is taken from the
+  // pending register, so that the late go reaches only that register and not every count.
+  function automatic logic [7:0] started_count(input wt_story_t number,
+                                               input logic [(1 << WT_STORY_W)-1:0][7:0] counts,
+                                               input logic pending,
+                                               input wt_story_t pending_story,
+                                               input logic [7:0] pending_value);
+    if (pending && (pending_story == number)) begin
+      return pending_value;
+    end
+    return counts[number];
+  endfunction
+
+  // The cap is compared for every story at once, so that a candidate looks up one bit.
+  logic [(1 << WT_STORY_W)-1:0] story_capped;
+  logic pending_capped;
+
+  always_comb begin
+    for (int unsigned n = 0; n < (1 << WT_STORY_W); n++) begin
+      story_capped[n] = story_count[n] >= settings.story_cap;
+    end
+    pending_capped = count_value >= settings.story_cap;
+  end
+
+  function automatic logic capped_story(input wt_story_t number,
+                                        input logic [(1 << WT_STORY_W)-1:0] capped,
+                                        input logic pending, input wt_story_t pending_story,
+                                        input logic pending_value);
+    if (pending && (pending_story == number)) begin
+      return pending_value;
+    end
+    return capped[number];
+  endfunction
+
   // Verdicts do not act on stale orders, whose story number may already be reused.
   function automatic wt_event_e candidate_kind(input wt_ord_entry_t entry, input logic replay,
-                                               input logic [7:0] started,
+                                               input logic story_capped_now,
                                                input verdict_t [WT_LANES-1:0] v,
                                                input wt_story_t newest_now, input logic killed,
-                                               input logic [7:0] cap, input logic second_capped);
+                                               input logic second_capped);
     logic stale;
     stale = wt_ord_stale(entry.story.story, newest_now);
     return check_kind(
       !stale && (entry.retracted || story_hit(entry.story.story, v)),
       stale,
       killed,
-      !replay && (started >= cap),
+      !replay && story_capped_now,
       !replay && second_capped
     );
   endfunction
@@ -193,15 +238,18 @@ module wt_ord_start
     source_shape = {first_bypass_shape[1], first_bypass_shape[0], first_head_shape};
     for (int unsigned i = 0; i < Sources; i++) begin
       source_due[i] = due_reached(source_entry[i].stamp + wt_stamp_t'(WT_N - 2), cycle);
-      source_story_count[i] = story_count[source_entry[i].story.story];
+      source_story_count[i] = started_count(
+        source_entry[i].story.story, story_count, count_pending, count_story, count_value
+      );
       source_kind[i] = candidate_kind(
         source_entry[i],
         1'b0,
-        source_story_count[i],
+        capped_story(
+          source_entry[i].story.story, story_capped, count_pending, count_story, pending_capped
+        ),
         verdict,
         newest,
         kill,
-        settings.story_cap,
         second_full
       );
     end
@@ -223,24 +271,42 @@ module wt_ord_start
     first_story_count = source_story_count[first_index];
     first_kind = source_kind[first_index];
 
-    // the queue head, or while the queue is empty an order the expander creates now
+    // The queue head, or while the queue is empty an order that an expander creates now.
+    // The lane of a new order depends on the verdicts of this cycle, so the head and both
+    // lanes are checked apart, as the first-order sources are.
+    further_entry = {further_lane_new[1], further_lane_new[0], further_head};
+    for (int unsigned i = 0; i < Sources; i++) begin
+      further_source_due[i] = due_reached(further_entry[i].stamp + wt_stamp_t'(WT_N - 2), cycle);
+      further_source_shape[i] = wt_ord_shape(
+          descriptors[further_entry[i].story.tver][further_entry[i].tmpl[TmplW-1:0]]);
+      further_source_count[i] = started_count(
+        further_entry[i].story.story, story_count, count_pending, count_story, count_value
+      );
+      further_source_kind[i] = candidate_kind(
+        further_entry[i],
+        1'b0,
+        capped_story(
+          further_entry[i].story.story, story_capped, count_pending, count_story, pending_capped
+        ),
+        verdict,
+        newest,
+        kill,
+        second_full
+      );
+    end
+
     further_valid = further_head_valid || further_new_valid;
-    further_candidate = further_head_valid ? further_head : further_new;
-    further_due = due_reached(further_candidate.stamp + wt_stamp_t'(WT_N - 2), cycle);
-    further_shape = wt_ord_shape(
-        descriptors[further_candidate.story.tver][further_candidate.tmpl[TmplW-1:0]]);
-    further_story_count = story_count[further_candidate.story.story];
-    further_kind = candidate_kind(
-      further_candidate,
-      1'b0,
-      further_story_count,
-      verdict,
-      newest,
-      kill,
-      settings.story_cap,
-      second_full
-    );
-    replay_kind = candidate_kind(replay_entry, 1'b1, '0, verdict, newest, kill, '0, 1'b0);
+    if (further_head_valid) begin
+      further_index = 2'd0;
+    end else begin
+      further_index = further_new_lane ? 2'd2 : 2'd1;
+    end
+    further_candidate = further_entry[further_index];
+    further_due = further_source_due[further_index];
+    further_shape = further_source_shape[further_index];
+    further_story_count = further_source_count[further_index];
+    further_kind = further_source_kind[further_index];
+    replay_kind = candidate_kind(replay_entry, 1'b1, 1'b0, verdict, newest, kill, 1'b0);
   end
 
   // PICK
@@ -320,15 +386,28 @@ module wt_ord_start
   // The counts after a start are ready for each candidate, and the start only picks one.
   logic count_first;
   logic count_further;
-  logic [7:0] first_story_next;
-  logic [7:0] further_story_next;
   logic [15:0] second_next;
 
   assign count_first = go && (winner == WT_WIN_FIRST);
   assign count_further = go && (winner == WT_WIN_FURTHER);
-  assign first_story_next = first_story_count + 8'(first_story_count != '1);
-  assign further_story_next = further_story_count + 8'(further_story_count != '1);
+  // The pending count is incremented after its register, away from the late pick.
+  assign count_value = count_base + 8'(count_base != '1);
   assign second_next = second_effective + 16'(second_effective != '1);
+
+  // A story that starts again in the cycle of a start clears its count, pending or not.
+  wt_story_t count_story_next;
+  logic count_restart;
+
+  always_comb begin
+    count_story_next = (winner == WT_WIN_FIRST) ? first_candidate.story.story :
+        further_candidate.story.story;
+    count_restart = 1'b0;
+    for (int unsigned l = 0; l < WT_LANES; l++) begin
+      if (story[l].valid && (story[l].story == count_story_next)) begin
+        count_restart = 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -338,6 +417,9 @@ module wt_ord_start
       order_id_base_q <= '0;
       order_id_loaded <= 1'b0;
       story_count <= '0;
+      count_pending <= 1'b0;
+      count_story <= '0;
+      count_base <= '0;
       second_count <= '0;
     end else begin
       order_id_loaded <= 1'b1;
@@ -350,12 +432,11 @@ module wt_ord_start
         order_id_q[63:32] <= order_id_q[63:32] + 32'(order_id_carry);
       end
       order_id_step <= counted;
-      for (int unsigned n = 0; n < (1 << WT_STORY_W); n++) begin
-        if (count_first && (first_candidate.story.story == WT_STORY_W'(n))) begin
-          story_count[n] <= first_story_next;
-        end else if (count_further && (further_candidate.story.story == WT_STORY_W'(n))) begin
-          story_count[n] <= further_story_next;
-        end
+      count_pending <= (count_first || count_further) && !count_restart;
+      count_story <= count_story_next;
+      count_base <= (winner == WT_WIN_FIRST) ? first_story_count : further_story_count;
+      if (count_pending) begin
+        story_count[count_story] <= count_value;
       end
       for (int unsigned l = 0; l < WT_LANES; l++) begin
         if (story[l].valid) begin
@@ -385,6 +466,11 @@ module wt_ord_start
   assert property (@(posedge clk) disable iff (!rst_n)
       (first_take != WT_TAKE_NONE) |-> first_valid && (winner == WT_WIN_FIRST))
   else $error("wt_ord_start: first order taken without a first order picked");
+
+  a_count_forward :
+  assert property (@(posedge clk) disable iff (!rst_n) count_first |=>
+      count_pending || (story_count[$past(first_candidate.story.story)] == '0))
+  else $error("wt_ord_start: story count of a first order neither pending nor cleared");
 
   a_go_checked :
   assert property (@(posedge clk) disable iff (!rst_n) go |-> can_start && !start_event_valid)

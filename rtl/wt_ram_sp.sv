@@ -82,31 +82,42 @@ module wt_ram_sp #(
 
   // INPUT STAGE
   // With a read latency of 2 the inputs are registered once per group of rows, so that no
-  // register drives more than about 16 macro pins.
+  // register drives more than about 16 macro pins. The copies carry keep, because synthesis
+  // joins equal registers and would leave one register driving every macro again.
   logic [GROUPS-1:0]             in_en;
   logic [GROUPS-1:0]             in_we;
   logic [GROUPS-1:0][ADDR_W-1:0] in_addr;
   logic [GROUPS-1:0][ WIDTH-1:0] in_wdata;
 
   if (READ_LATENCY > 1) begin : g_input_reg
+    (* keep *) logic [GROUPS-1:0]             en_q;
+    (* keep *) logic [GROUPS-1:0]             we_q;
+    (* keep *) logic [GROUPS-1:0][ADDR_W-1:0] addr_q;
+    (* keep *) logic [GROUPS-1:0][ WIDTH-1:0] wdata_q;
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        in_en <= '0;
-        in_we <= '0;
+        en_q <= '0;
+        we_q <= '0;
       end else begin
         for (int unsigned g = 0; g < GROUPS; g++) begin
-          in_en[g] <= en;
-          in_we[g] <= we;
+          en_q[g] <= en;
+          we_q[g] <= we;
         end
       end
     end
 
     always_ff @(posedge clk) begin
       for (int unsigned g = 0; g < GROUPS; g++) begin
-        in_addr[g]  <= addr;
-        in_wdata[g] <= wdata;
+        addr_q[g]  <= addr;
+        wdata_q[g] <= wdata;
       end
     end
+
+    assign in_en    = en_q;
+    assign in_we    = we_q;
+    assign in_addr  = addr_q;
+    assign in_wdata = wdata_q;
   end else begin : g_input_direct
     assign in_en    = en;
     assign in_we    = we;
@@ -135,18 +146,26 @@ module wt_ram_sp #(
     localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
     localparam int unsigned FULL_ADDR_W = MACRO_ADDR_W + ROW_W;
 
-    logic [ROW_W-1:0] read_row;
     logic [ROWS-1:0][COLS*MACRO_WIDTH-1:0] row_rdata;
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        read_row <= '0;
-      end else if (in_en[0] && !in_we[0]) begin
-        read_row <= (ROWS > 1) ? ROW_W'(FULL_ADDR_W'(in_addr[0]) >> MACRO_ADDR_W) : '0;
-      end
-    end
+    // OUTPUT SELECT
+    // A single row is wired straight through, because a row index of one bit could name a
+    // row that does not exist.
+    if (ROWS > 1) begin : g_read_row
+      logic [ROW_W-1:0] read_row;
 
-    assign rdata = row_rdata[read_row][WIDTH-1:0];
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          read_row <= '0;
+        end else if (in_en[0] && !in_we[0]) begin
+          read_row <= ROW_W'(FULL_ADDR_W'(in_addr[0]) >> MACRO_ADDR_W);
+        end
+      end
+
+      assign rdata = row_rdata[read_row][WIDTH-1:0];
+    end else begin : g_one_row
+      assign rdata = row_rdata[0][WIDTH-1:0];
+    end
 
     for (genvar r = 0; r < ROWS; r++) begin : g_row
       localparam int unsigned G = (GROUPS > 1) ? r / GROUP_ROWS : 0;
