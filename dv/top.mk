@@ -26,7 +26,7 @@ TOP_CASES := dv/tests/cases
 TOP_RTL := $(shell grep -v '^[#+]' $(RTL_F))
 TOP_MODEL_SRC := dv/model/wt_model.cpp dv/model/wt_automaton.cpp
 TOP_TB_SRC := dv/tb/wt_tb.cpp dv/tb/wt_case.cpp dv/tb/wt_check.cpp dv/tb/wt_expect.cpp dv/tb/wt_pcie.cpp \
-  dv/tb/wt_cover.cpp
+  dv/tb/wt_fifo.cpp dv/tb/wt_cover.cpp
 TOP_HDR := $(wildcard dv/model/*.h dv/tb/*.h)
 TOP_INCLUDES := -std=c++17 -I$(abspath dv/model) -I$(abspath dv/tb)
 TOP_CXXFLAGS := -O2 $(TOP_INCLUDES)
@@ -75,6 +75,7 @@ TOP_SEED_uc5_throughput := 53
 TOP_SEED_uc5_image := 54
 TOP_SEED_uc5_template := 55
 TOP_SEED_uc5_capture := 56
+
 
 FORCE:
 

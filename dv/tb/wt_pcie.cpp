@@ -109,33 +109,6 @@ void Pcie::post(int chan, uint64_t addr, uint32_t len, bool irq, bool eop) {
   open_[chan].push_back(d);
 }
 
-void Pcie::h2c_beat(int chan, uint64_t data, int keep, bool last, bool user) {
-  std::string where = "H2C" + std::to_string(chan);
-  if (open_[chan].empty()) {
-    fail(where + " beat with no descriptor open");
-    return;
-  }
-  const Descriptor& d = open_[chan].front();
-  uint32_t n = std::min<uint32_t>(8, d.len - h2c_pos_[chan]);
-  bool want_last = d.eop && h2c_pos_[chan] + n == d.len;
-  if (keep != (1 << n) - 1 || last != want_last || user) {
-    fail(where + " beat keep " + hex(keep) + " last " + std::to_string(last) + " at offset " +
-         std::to_string(h2c_pos_[chan]));
-  }
-  for (uint32_t i = 0; i < n; i++) {
-    if (static_cast<uint8_t>(data >> (8 * i)) != read8(d.addr + h2c_pos_[chan] + i)) {
-      fail(where + " data differs from host memory at " + hex(d.addr + h2c_pos_[chan] + i));
-      break;
-    }
-  }
-  h2c_pos_[chan] += n;
-  port_bytes[chan] += n;
-  if (h2c_pos_[chan] == d.len) {
-    open_[chan].pop_front();
-    h2c_pos_[chan] = 0;
-  }
-}
-
 // PORTS
 
 void Pcie::reset() {
@@ -424,13 +397,19 @@ void Pcie::on_write() {
   }
   int chan = region_chan(start);
   if (chan >= 4) {
+    // the enabled bytes, as C2H buffers may start and end at any byte
+    int first_byte = __builtin_ctz(static_cast<unsigned>(first_be_ | 0x10));
+    int last_be = dwords_ == 1 ? first_be_ : last_be_;
+    uint64_t begin = start + static_cast<uint64_t>(first_byte);
+    uint64_t end = start + 4 * static_cast<uint64_t>(dwords_ - 1) + (32 - __builtin_clz(static_cast<unsigned>(last_be | 1)));
     bool owned = false;
-    for (size_t i = 0; i < open_[chan].size() && i < 2; i++) {
-      const Descriptor& d = open_[chan][i];
-      if (start >= d.addr && start + 4 * dwords_ <= d.addr + d.len) owned = true;
+    for (const Descriptor& d : open_[chan]) {
+      if (begin >= d.addr && end <= d.addr + d.len) owned = true;
     }
-    if (!owned) fail("MWr at " + hex(start) + " outside the open buffers of C2H" + std::to_string(chan - 4));
-    buffer_bytes[chan] += 4 * dwords_;
+    if (!owned || first_be_ == 0 || (dwords_ > 1 && last_be_ == 0)) {
+      fail("MWr of " + hex(begin) + " to " + hex(end) + " outside the open buffers of C2H" + std::to_string(chan - 4));
+    }
+    buffer_bytes[chan] += static_cast<uint64_t>(ones(first_be_) + (dwords_ > 1 ? ones(last_be_) + 4 * (dwords_ - 2) : 0));
     return;
   }
   chan = ring_chan(start);
@@ -466,6 +445,7 @@ namespace {
 constexpr uint16_t kRegControl = 0x0008;
 constexpr uint16_t kRegDma = 0x1000;
 constexpr uint16_t kRegTimeout = 0x1200;
+constexpr uint16_t kRegQuota = 0x1218;
 constexpr int kRingLog = 8;
 constexpr uint32_t kRecordBytes = 16;
 constexpr uint32_t kLoadBuffer = 4096;
@@ -474,10 +454,26 @@ uint16_t chan_reg(int chan, int offset) { return static_cast<uint16_t>(kRegDma +
 
 }  // namespace
 
-DmaHost::DmaHost(const std::vector<std::string>& options, uint32_t seed) : pcie(seed), rng_(seed * 7 + 1) {
+DmaHost::DmaHost(const std::vector<std::string>& options, uint32_t seed, const FifoLayout& port_layout)
+    : pcie(seed), layout(port_layout), rng_(seed * 7 + 1) {
+  for (int k = 1; k < 4; k++) sinks_.emplace_back(&pcie, k, layout, seed * 11 + k);
+  for (int k = 6; k < 8; k++) sources_.emplace_back(k - 4, layout, seed * 13 + k);
   for (size_t i = 0; i < options.size(); i++) {
     const std::string& o = options[i];
     auto number = [&]() { return i + 1 < options.size() ? std::stoi(options[++i]) : 0; };
+    auto chans = [&](int first) {
+      uint32_t mask = 0;
+      if (i + 1 < options.size()) {
+        for (char ch : options[++i]) mask |= 1u << (first + ch - '0');
+      }
+      return mask;
+    };
+    auto pattern = [&](StallPattern* p) {
+      p->low_percent = number();
+      p->every = number();
+      p->length = number();
+      p->offset = number();
+    };
     if (o == "tables") {
       tables = true;
     } else if (o == "events") {
@@ -488,12 +484,56 @@ DmaHost::DmaHost(const std::vector<std::string>& options, uint32_t seed) : pcie(
       fifo_descs = number();
     } else if (o == "fifo_len") {
       fifo_len = static_cast<uint32_t>(number());
+    } else if (o == "fifo_chans") {
+      fifo_chans = chans(0);
     } else if (o == "packets") {
       packet = static_cast<uint32_t>(number());
       packet_budget = uint64_t(number()) * 1024;
+    } else if (o == "packet_range") {
+      packet_min = static_cast<uint32_t>(number());
+      packet_max = static_cast<uint32_t>(number());
+    } else if (o == "c2h_chans") {
+      c2h_chans = chans(4);
+    } else if (o == "c2h_buffer") {
+      c2h_buffer = static_cast<uint32_t>(number());
+    } else if (o == "unaligned") {
+      unaligned = true;
+    } else if (o == "ready") {
+      int k = number();
+      if (k >= 1 && k <= 3) {
+        pattern(&sink(k).pattern);
+      } else {
+        errors.push_back("ready names no H2C FIFO channel");
+      }
+    } else if (o == "stall") {
+      int k = number() + 4;
+      if (k >= 6 && k <= 7) {
+        pattern(&source(k).pattern);
+      } else {
+        errors.push_back("stall names no C2H FIFO channel");
+      }
+    } else if (o == "bad_keep") {
+      bad_keep_chan = number() + 4;
+      if (bad_keep_chan < 6 || bad_keep_chan > 7) {
+        errors.push_back("bad_keep names no C2H FIFO channel");
+        bad_keep_chan = -1;
+      }
+      int packet_index = number();
+      if (bad_keep_chan >= 0) source(bad_keep_chan).bad_packet = packet_index;
+    } else if (o == "quota") {
+      quota = number();
     } else if (o == "window") {
-      window_start = number();
+      window_ramp = number();
       window_length = number();
+    } else if (o == "target") {
+      std::string dir = i + 1 < options.size() ? options[++i] : "";
+      if (dir == "h2c") {
+        target_h2c = true;
+      } else if (dir == "c2h") {
+        target_c2h = true;
+      } else {
+        errors.push_back("target names no direction: " + dir);
+      }
     } else if (o == "drop") {
       drop_chan = number();
       pcie.settings.drop_chans = 1u << drop_chan;
@@ -515,6 +555,18 @@ DmaHost::DmaHost(const std::vector<std::string>& options, uint32_t seed) : pcie(
       errors.push_back("unknown dma option " + o);
     }
   }
+  if (packet_max == 0) packet_min = packet_max = packet;
+  if (c2h_buffer == 0) c2h_buffer = packet_max;
+  for (int k = 6; k < 8; k++) {
+    source(k).min_length = std::max<uint32_t>(1, packet_min);
+    source(k).max_length = std::max(source(k).min_length, packet_max);
+    source(k).budget = source_on(k) ? packet_budget : 0;
+  }
+  if (window_length > 0 && !target_h2c && !target_c2h) target_h2c = target_c2h = true;
+  for (int k : {drop_chan, poison_chan}) {
+    if (k >= 1 && k <= 3) sink(k).may_withdraw = true;
+  }
+  for (H2cSink& s : sinks_) s.fail = [this](const std::string& text) { errors.push_back("DMA host: " + text); };
   pcie.settings.timeout_cycles = 20 * 250;
   pcie.fail = [this](const std::string& text) { errors.push_back("DMA host: " + text); };
   pcie.on_done = [this](int chan, const Descriptor& d, uint32_t bytes, bool eop, bool user) {
@@ -538,21 +590,33 @@ std::vector<RegWrite> DmaHost::start_chan(int chan, bool wb) {
 // Channels after power-up or a host reset; the completion timeout is 20 us.
 std::vector<RegWrite> DmaHost::start() {
   std::vector<RegWrite> w = {{kRegTimeout, 20}};
+  if (quota > 0) w.push_back({kRegQuota, static_cast<uint64_t>(quota)});
   auto add = [&w](const std::vector<RegWrite>& more) { w.insert(w.end(), more.begin(), more.end()); };
   if (tables) add(start_chan(0, true));
   if (events) add(start_chan(4, true));
   if (captures) add(start_chan(5, true));
-  for (int k = 1; k < 4 && fifo_descs > 0; k++) {
+  for (int k = 1; k < 4; k++) {
+    sink(k).reset();
+    if (!sink_on(k)) continue;
     add(start_chan(k, true));
     for (int i = 0; i < fifo_descs; i++) {
-      uint32_t len = fifo_len ? fifo_len : 64 + 8 * (rng_() % 500);
-      pcie.post(k, pcie.alloc(k, len), len, false, (rng_() & 1) != 0);
+      uint32_t len = 0;
+      uint64_t addr = 0;
+      if (unaligned) {
+        len = 1 + rng_() % (fifo_len ? fifo_len : 4096);
+        addr = pcie.alloc(k, len + 512) + rng_() % 512;
+      } else {
+        len = fifo_len ? fifo_len : 64 + 8 * (rng_() % 500);
+        addr = pcie.alloc(k, len);
+      }
+      pcie.post(k, addr, len, false, (rng_() & 1) != 0);
     }
     w.push_back({chan_reg(k, 0x10), static_cast<uint64_t>(pcie.tail(k))});
   }
-  for (int k = 6; k < 8 && packet > 0; k++) {
-    add(start_chan(k, true));
-    sent_[k] = checked_[k] = 0;
+  for (int k = 6; k < 8; k++) {
+    source(k).reset();
+    checked_[k] = written_back_[k] = 0;
+    if (source_on(k)) add(start_chan(k, true));
   }
   add(refill());
   w.push_back({kRegControl, (events ? 1u : 0u) | (captures ? 2u : 0u)});
@@ -592,9 +656,16 @@ std::vector<RegWrite> DmaHost::refill() {
     while (pcie.outstanding(5) < 16) pcie.post(5, pcie.alloc(5, 512), 512, false, false);
     w.push_back({chan_reg(5, 0x10), static_cast<uint64_t>(pcie.tail(5))});
   }
-  for (int k = 6; k < 8 && packet > 0; k++) {
-    if (pcie.outstanding(k) >= 32) continue;
-    while (pcie.outstanding(k) < 64) pcie.post(k, pcie.alloc(k, packet), packet, false, false);
+  for (int k = 6; k < 8; k++) {
+    if (!source_on(k) || pcie.outstanding(k) >= 32) continue;
+    while (pcie.outstanding(k) < 64) {
+      if (unaligned) {
+        uint32_t len = c2h_unit * (1 + rng_() % std::max<uint32_t>(1, c2h_buffer / c2h_unit));
+        pcie.post(k, pcie.alloc(k, len + 512) + rng_() % 512, len, false, false);
+      } else {
+        pcie.post(k, pcie.alloc(k, c2h_buffer), c2h_buffer, false, false);
+      }
+    }
     w.push_back({chan_reg(k, 0x10), static_cast<uint64_t>(pcie.tail(k))});
   }
   return w;
@@ -631,6 +702,8 @@ void DmaHost::host_reset() {
   }
   host_epoch_++;
   pcie.reset();
+  for (H2cSink& s : sinks_) s.reset();
+  for (C2hSource& s : sources_) s.reset();
   started_ = false;
 }
 
@@ -646,18 +719,7 @@ void DmaHost::done(int chan, const Descriptor& d, uint32_t bytes, bool eop, bool
       events_seen++;
     }
   } else if (chan >= 6) {
-    if (bytes != packet || !eop || user) {
-      errors.push_back("C2H" + std::to_string(chan - 4) + " buffer of " + std::to_string(bytes) + " bytes, EOP " +
-                       std::to_string(eop));
-    }
-    for (uint32_t i = 0; i < bytes; i++) {
-      if (pcie.read8(d.addr + i) != stream(chan, checked_[chan] + i)) {
-        errors.push_back("C2H" + std::to_string(chan - 4) + " data differs from the stream at byte " +
-                         std::to_string(checked_[chan] + i));
-        break;
-      }
-    }
-    checked_[chan] += bytes;
+    check_packets(chan, d, bytes, eop, user);
   } else if (chan == 5) {
     uint32_t at = 0;
     while (at < bytes) {
@@ -685,47 +747,147 @@ void DmaHost::done(int chan, const Descriptor& d, uint32_t bytes, bool eop, bool
   }
 }
 
-// Packets of fixed length, one per buffer, in a byte pattern of the channel.
-bool DmaHost::c2h_beat(int chan, uint64_t* data, int* keep, bool* last) {
-  if (packet == 0 || !started_ || sent_[chan] >= packet_budget) return false;
-  uint64_t at = sent_[chan] % packet;
-  int n = static_cast<int>(std::min<uint64_t>(8, packet - at));
-  *data = 0;
-  for (int i = 0; i < n; i++) *data |= uint64_t(stream(chan, sent_[chan] + i)) << (8 * i);
-  *keep = (1 << n) - 1;
-  *last = at + n == packet;
+// A C2H2 or C2H3 buffer holds the stream from where the last one ended, up to its length or
+// to the end of a packet, whichever comes first, and EOP tells which.
+void DmaHost::check_packets(int chan, const Descriptor& d, uint32_t bytes, bool eop, bool user) {
+  C2hSource& s = source(chan);
+  std::string where = "C2H" + std::to_string(chan - 4);
+  uint64_t at = checked_[chan];
+  uint64_t end = s.packet_end_after(at);
+  uint64_t want = std::min<uint64_t>(d.len, end - at);
+  bool want_eop = at + want == end;
+  if (bytes != want || eop != want_eop || user) {
+    errors.push_back(where + " buffer of " + std::to_string(d.len) + " bytes at " + hex(d.addr) + " written back with " +
+                     std::to_string(bytes) + " bytes, EOP " + std::to_string(eop) + ", USER " + std::to_string(user) +
+                     ", expected " + std::to_string(want) + " bytes, EOP " + std::to_string(want_eop) +
+                     ", at stream byte " + std::to_string(at));
+  }
+  if (at + bytes > s.taken()) {
+    errors.push_back(where + " buffer written back with stream bytes to " + std::to_string(at + bytes) +
+                     ", the port took " + std::to_string(s.taken()));
+  }
+  for (uint32_t i = 0; i < bytes; i++) {
+    if (pcie.read8(d.addr + i) != s.stream(at + i)) {
+      errors.push_back(where + " data differs from the stream at byte " + std::to_string(at + i) + " (buffer " +
+                       hex(d.addr) + " offset " + std::to_string(i) + ")");
+      break;
+    }
+  }
+  checked_[chan] += bytes;
+  written_back_[chan] += bytes;
+}
+
+bool DmaHost::fifo_idle() {
+  for (int k = 1; k < 4; k++) {
+    if (sink_on(k) && k != drop_chan && k != poison_chan && pcie.outstanding(k) != 0) return false;
+  }
+  for (int k = 6; k < 8; k++) {
+    if (!source_on(k)) continue;
+    if (!source(k).done()) return false;
+    if (k != bad_keep_chan && checked_[k] != source(k).taken()) return false;
+  }
   return true;
 }
 
-void DmaHost::c2h_taken(int chan) {
-  uint64_t at = sent_[chan] % packet;
-  sent_[chan] += std::min<uint64_t>(8, packet - at);
+// Bytes of channel k at the block's ports: H2C0 as completion data, H2C1 to H2C3 and C2H2,
+// C2H3 as beats taken, C2H0 and C2H1 as record bytes written; 8 and 9 are C2H2 and C2H3 written.
+uint64_t DmaHost::window_bytes(int k) const {
+  if (k == 0) return pcie.read_bytes[0];
+  if (k < 4) return sinks_[k - 1].count.bytes;
+  if (k < 6) return pcie.buffer_bytes[k];
+  if (k < 8) return sources_[k - 6].count.bytes;
+  return pcie.buffer_bytes[k - 2];
+}
+
+std::string DmaHost::port_times() const {
+  std::string text;
+  char item[96];
+  for (int k = 1; k < 4; k++) {
+    if (!sinks_[k - 1].count.beats) continue;
+    snprintf(item, sizeof(item), " H2C%d %lld to %lld", k, static_cast<long long>(sinks_[k - 1].count.first),
+             static_cast<long long>(sinks_[k - 1].count.last));
+    text += item;
+  }
+  for (int k = 6; k < 8; k++) {
+    if (!sources_[k - 6].count.beats) continue;
+    snprintf(item, sizeof(item), " C2H%d %lld to %lld", k - 4, static_cast<long long>(sources_[k - 6].count.first),
+             static_cast<long long>(sources_[k - 6].count.last));
+    text += item;
+  }
+  return text;
+}
+
+// While an H2C port is held low for a stretch, the other H2C ports with descriptors must move.
+void DmaHost::watch_stretches(int64_t cycle) {
+  for (int j = 1; j < 4; j++) {
+    if (!sink_on(j) || sink(j).pattern.every == 0) continue;
+    Stretch& st = stretch_[j];
+    uint64_t others = 0;
+    bool busy = false;
+    for (int k = 1; k < 4; k++) {
+      if (k == j || !sink_on(k)) continue;
+      others += sink(k).count.bytes;
+      busy = busy || (pcie.outstanding(k) > 0 && !sink(k).pattern.in_stretch(cycle));
+    }
+    bool in = sink(j).pattern.in_stretch(cycle);
+    if (in && !st.open) {
+      st.open = true;
+      st.start = cycle;
+      st.others_at = others;
+      st.others_busy = busy;
+    } else if (!in && st.open) {
+      st.open = false;
+      st.others_busy = st.others_busy && busy;
+      if (st.others_busy && others == st.others_at) {
+        errors.push_back("H2C" + std::to_string(j) + " held low from host cycle " + std::to_string(st.start) +
+                         " to " + std::to_string(cycle) + " and no other H2C port moved");
+      }
+      if (st.others_busy) {
+        st.cycles += cycle - st.start;
+        st.others_bytes += others - st.others_at;
+        st.count++;
+      }
+    }
+  }
 }
 
 void DmaHost::tick() {
   int64_t c = pcie.cycle();
-  if (window_length == 0 || (c != window_start && c != window_start + window_length)) return;
-  uint64_t bytes[kChansHost];
-  for (int k = 0; k < kChansHost; k++) {
-    bytes[k] = k == 0 ? pcie.read_bytes[0] : k < 4 ? pcie.port_bytes[k] : pcie.buffer_bytes[k];
+  watch_stretches(c);
+  if (window_length == 0) return;
+  if (window_open_ < 0) {
+    int64_t first = -1;
+    for (int k = 1; k < 4; k++) {
+      if (sink_on(k) && sink(k).count.first >= 0) first = first < 0 ? sink(k).count.first : std::min(first, sink(k).count.first);
+    }
+    for (int k = 6; k < 8; k++) {
+      if (source_on(k) && source(k).count.first >= 0) {
+        first = first < 0 ? source(k).count.first : std::min(first, source(k).count.first);
+      }
+    }
+    if (first < 0) return;
+    window_open_ = first + window_ramp;
   }
-  if (c == window_start) {
-    for (int k = 0; k < kChansHost; k++) window_at_[k] = bytes[k];
+  if (c == window_open_) {
+    for (int k = 0; k < kChansHost + 2; k++) window_at_[k] = window_bytes(k);
     return;
   }
+  if (c != window_open_ + window_length) return;
   // bytes per 4 ns host cycle give GB/s
-  double rate[kChansHost];
+  double rate[kChansHost + 2];
   double h2c = 0;
   double c2h = 0;
-  for (int k = 0; k < kChansHost; k++) {
-    rate[k] = double(bytes[k] - window_at_[k]) / double(window_length) / 4.0;
-    (k < 4 ? h2c : c2h) += rate[k];
+  for (int k = 0; k < kChansHost + 2; k++) {
+    rate[k] = double(window_bytes(k) - window_at_[k]) / double(window_length) / 4.0;
+    if (k < kChansHost) (k < 4 ? h2c : c2h) += rate[k];
   }
-  char text[400];
+  char text[600];
   snprintf(text, sizeof(text),
-           "h2c %.2f GB/s (H2C0 %.2f, H2C1 %.2f, H2C2 %.2f, H2C3 %.2f) c2h %.2f GB/s (C2H0 %.2f, C2H1 %.2f, "
-           "C2H2 %.2f, C2H3 %.2f)",
-           h2c, rate[0], rate[1], rate[2], rate[3], c2h, rate[4], rate[5], rate[6], rate[7]);
+           "window host cycles %lld to %lld (%lld after the first FIFO port beat), h2c %.2f GB/s (H2C0 %.2f, H2C1 "
+           "%.2f, H2C2 %.2f, H2C3 %.2f) c2h %.2f GB/s (C2H0 %.2f, C2H1 %.2f, C2H2 %.2f, C2H3 %.2f; C2H2 and C2H3 "
+           "written %.2f, %.2f)",
+           static_cast<long long>(window_open_), static_cast<long long>(c), static_cast<long long>(window_ramp), h2c,
+           rate[0], rate[1], rate[2], rate[3], c2h, rate[4], rate[5], rate[6], rate[7], rate[8], rate[9]);
   throughput = text;
   h2c_rate = h2c;
   c2h_rate = c2h;
@@ -733,14 +895,57 @@ void DmaHost::tick() {
 
 std::vector<std::string> DmaHost::final_check() const {
   std::vector<std::string> out = errors;
-  for (int k = 1; k < 4 && fifo_descs > 0; k++) {
-    if (k != drop_chan && k != poison_chan && pcie.outstanding(k) != 0) {
+  for (int k = 1; k < 4; k++) {
+    if (sink_on(k) && k != drop_chan && k != poison_chan && pcie.outstanding(k) != 0) {
       out.push_back("H2C" + std::to_string(k) + " has " + std::to_string(pcie.outstanding(k)) +
                     " descriptors not delivered");
     }
   }
+  for (int k = 6; k < 8; k++) {
+    if (!source_on(k)) continue;
+    const C2hSource& s = sources_[k - 6];
+    std::string where = "C2H" + std::to_string(k - 4);
+    if (k == bad_keep_chan) {
+      if (!s.bad_taken()) out.push_back(where + " never took the beat with the illegal keep");
+      if (checked_[k] > s.bad_at()) out.push_back(where + " wrote stream bytes past the beat with the illegal keep");
+      continue;
+    }
+    if (!s.done() || checked_[k] != s.taken()) {
+      out.push_back(where + " took " + std::to_string(s.taken()) + " stream bytes and wrote back " +
+                    std::to_string(checked_[k]) + (s.done() ? "" : ", and the source did not finish"));
+    }
+    if (host_epoch_ == 0 && pcie.buffer_bytes[k] != written_back_[k]) {
+      out.push_back(where + " wrote " + std::to_string(pcie.buffer_bytes[k]) + " bytes into buffers and wrote back " +
+                    std::to_string(written_back_[k]));
+    }
+  }
+  if (window_length > 0) {
+    if (throughput.empty()) out.push_back("the throughput window never closed");
+    for (int k = 1; k < 8; k++) {
+      const PortCount* count = k < 4 ? (sink_on(k) ? &sinks_[k - 1].count : nullptr)
+                                     : (k >= 6 && source_on(k) ? &sources_[k - 6].count : nullptr);
+      if (count == nullptr) continue;
+      if (count->first < 0 || count->first > window_open_ || count->last < window_open_ + window_length) {
+        out.push_back("port of channel " + std::to_string(k) + " not busy over the whole throughput window:" +
+                      port_times());
+      }
+    }
+  }
   if (tables && !load_done_) out.push_back("H2C0 load not written back as done");
   return out;
+}
+
+std::string DmaHost::stretch_figures() const {
+  std::string text;
+  char item[160];
+  for (int j = 1; j < 4; j++) {
+    const Stretch& st = stretch_[j];
+    if (st.count == 0) continue;
+    snprintf(item, sizeof(item), "%sH2C%d low %d times for %lld host cycles, the others %.2f GB/s", text.empty() ? "" : "; ",
+             j, st.count, static_cast<long long>(st.cycles), double(st.others_bytes) / double(st.cycles) / 4.0);
+    text += item;
+  }
+  return text;
 }
 
 }  // namespace wtb

@@ -10,6 +10,8 @@
 #include <unordered_map>
 #include <vector>
 
+#include "wt_fifo.h"
+
 namespace wtb {
 
 // Requester side of the PCIe controller with host memory: RQ, RC and the credits
@@ -76,12 +78,8 @@ class Pcie {
   int tail(int chan) const { return tail_[chan]; }
   int outstanding(int chan) const { return static_cast<int>(open_[chan].size()); }
   const std::deque<Descriptor>& open(int chan) const { return open_[chan]; }
-  void forget(int chan) {
-    open_[chan].clear();
-    h2c_pos_[chan] = 0;
-  }
-  // An H2C port beat against the next bytes of the channel's open descriptors
-  void h2c_beat(int chan, uint64_t data, int keep, bool last, bool user);
+  void forget(int chan) { open_[chan].clear(); }
+  void retire(int chan) { open_[chan].pop_front(); }
 
   // PORTS, as Verilator lays out wide ports in 32-bit words
   void sample(const uint32_t* rq, bool rq_ready, const uint32_t* rc, bool rc_ready, const uint32_t* link);
@@ -98,8 +96,7 @@ class Pcie {
   uint64_t dropped_reads = 0;
   uint64_t poisoned_parts = 0;
   uint64_t late_parts = 0;      // parts sent after their read's timeout
-  uint64_t buffer_bytes[kChans] = {};
-  uint64_t port_bytes[kChans] = {};      // H2C port bytes
+  uint64_t buffer_bytes[kChans] = {};    // C2H data bytes written into buffers
   uint64_t read_bytes[kChans] = {};      // completion bytes of data reads
   uint64_t msix_messages[kVectors] = {};
 
@@ -150,7 +147,6 @@ class Pcie {
   int tail_[kChans] = {};
   std::deque<Descriptor> open_[kChans];
   uint64_t next_buffer_[kChans] = {};
-  uint32_t h2c_pos_[kChans] = {};
 
   // requests
   bool in_tlp_ = false;
@@ -203,7 +199,7 @@ struct RegWrite {
 class DmaHost {
  public:
   static constexpr int kChansHost = 8;
-  DmaHost(const std::vector<std::string>& options, uint32_t seed);
+  DmaHost(const std::vector<std::string>& options, uint32_t seed, const FifoLayout& layout);
 
   Pcie pcie;
   bool tables = false;
@@ -211,20 +207,35 @@ class DmaHost {
   bool captures = false;
   int drop_chan = -1;           // H2C channel whose reads lose parts and time out
   int poison_chan = -1;         // H2C channel whose reads get poisoned parts
-  int fifo_descs = 0;           // descriptors on each of H2C1 to H2C3
+  int fifo_descs = 0;           // descriptors on each FIFO H2C channel
   uint32_t fifo_len = 0;        // their length, random when 0
+  uint32_t fifo_chans = 0xE;    // H2C channels with descriptors
   uint32_t packet = 0;          // C2H2 and C2H3 packet length, no source when 0
+  uint32_t packet_min = 0;      // or lengths at random in this range
+  uint32_t packet_max = 0;
   uint64_t packet_budget = 0;   // bytes each source sends
-  int64_t window_start = 0;     // throughput window in host cycles, none when 0
+  uint32_t c2h_chans = 0xC0;    // C2H channels with a source
+  uint32_t c2h_buffer = 0;      // C2H2 and C2H3 buffer length, the longest packet when 0
+  uint32_t c2h_unit = 8;        // C2H buffer lengths are multiples of it
+  bool unaligned = false;       // buffers at any byte address, lengths at random
+  int bad_keep_chan = -1;       // C2H channel that is sent an illegal keep
+  int quota = 0;                // QUOTA register, left at its reset value when 0
+  int64_t window_ramp = 0;      // throughput window from the first FIFO port beat, none when 0
   int64_t window_length = 0;
+  bool target_h2c = false;      // directions held to the throughput target
+  bool target_c2h = false;
   std::string throughput;       // figures of the window
   double h2c_rate = 0;          // GB/s in the window
   double c2h_rate = 0;
   std::vector<std::string> errors;
 
-  // C2H2 and C2H3 sources: the beat to present, and its acceptance
-  bool c2h_beat(int chan, uint64_t* data, int* keep, bool* last);
-  void c2h_taken(int chan);
+  // FIFO ports: H2C1 to H2C3 sinks and C2H2, C2H3 sources, by channel number 0 to 7
+  FifoLayout layout;
+  H2cSink& sink(int chan) { return sinks_[chan - 1]; }
+  C2hSource& source(int chan) { return sources_[chan - 6]; }
+  bool sink_on(int chan) const { return fifo_descs > 0 && ((fifo_chans >> chan) & 1); }
+  bool source_on(int chan) const { return packet_budget > 0 && ((c2h_chans >> chan) & 1); }
+  bool fifo_idle();             // every FIFO port has done its work
   void tick();
 
   std::vector<RegWrite> start();
@@ -241,6 +252,8 @@ class DmaHost {
   bool started() const { return started_; }
   bool load_done() const { return load_done_; }
   std::vector<std::string> final_check() const;
+  std::string stretch_figures() const;   // what the other H2C ports carried while one was held low
+  std::string port_times() const;
 
   struct Capture {
     uint64_t words[4];
@@ -253,16 +266,31 @@ class DmaHost {
  private:
   void done(int chan, const Descriptor& d, uint32_t bytes, bool eop, bool user);
   std::vector<RegWrite> start_chan(int chan, bool wb);
+  void check_packets(int chan, const Descriptor& d, uint32_t bytes, bool eop, bool user);
+  void watch_stretches(int64_t cycle);
 
   bool started_ = false;
   bool load_done_ = false;
   int load_tail_ = -1;          // H2C0 head that ends the load
   std::deque<Event> events_;
   int host_epoch_ = 0;
-  uint64_t sent_[kChansHost] = {};      // source bytes taken
-  uint64_t checked_[kChansHost] = {};   // bytes found in written-back buffers
-  uint64_t window_at_[kChansHost] = {};  // channel bytes when the window opens
-  uint8_t stream(int chan, uint64_t i) const { return static_cast<uint8_t>((i * 131 + chan * 17 + (i >> 9)) & 0xff); }
+  uint64_t checked_[kChansHost] = {};   // stream bytes found in written-back buffers
+  uint64_t written_back_[kChansHost] = {};
+  std::vector<H2cSink> sinks_;
+  std::vector<C2hSource> sources_;
+  int64_t window_open_ = -1;
+  uint64_t window_at_[kChansHost + 2] = {};   // channel bytes when the window opens, then C2H2 and C2H3 written
+  uint64_t window_bytes(int k) const;
+  struct Stretch {
+    bool open = false;
+    int64_t start = 0;
+    uint64_t others_at = 0;
+    bool others_busy = false;
+    int64_t cycles = 0;
+    uint64_t others_bytes = 0;
+    int count = 0;
+  };
+  Stretch stretch_[4];
   std::mt19937 rng_;
 };
 

@@ -26,6 +26,9 @@ constexpr uint64_t kHostPhasePs = 700;   // host edges never meet line edges
 constexpr uint64_t kIdValue = 0x5754325400010000ull;
 constexpr uint16_t kRequester = 0x0100;
 constexpr uint16_t kCompleter = 0x0A00;
+// FIFO ports as Verilator lays them out, in 32-bit words
+constexpr int kFifoWords = static_cast<int>(sizeof(Vwt_top::h2c1) / sizeof(uint32_t));
+const FifoLayout kFifo = FifoLayout::of_words(kFifoWords);
 
 // BAR0
 constexpr uint16_t kRegId = 0x0000;
@@ -174,7 +177,7 @@ class Harness {
     pattern_ = std::make_unique<ReadyPattern>(case_.tready_low_percent, case_.tready_seed, case_.tready_stall_at,
                                               case_.tready_stall_cycles);
     time_.step_ps = static_cast<uint64_t>(case_.tod_step_ps);
-    if (!case_.dma.empty()) dma_ = std::make_unique<DmaHost>(case_.dma, 5);
+    if (!case_.dma.empty()) dma_ = std::make_unique<DmaHost>(case_.dma, 5, kFifo);
   }
   int run();
 
@@ -276,7 +279,7 @@ class Harness {
   void dma_event_loop();
   int dma_idle_polls_ = 0;
   int dma_events_at_ = 0;
-  bool dma_c2h_taken_[2] = {false, false};
+  bool fifo_valid(const uint32_t* port) const { return get_bits(port, kFifo.valid(), 1) != 0; }
   void expect(bool ok, const std::string& text) {
     if (!ok) report_.fail(text);
   }
@@ -459,14 +462,14 @@ void Harness::host_sample() {
   // USE CASE 5 HOOK
   if (dma_) {
     if (ready_now) dma_sample();
-    if (!ready_now && (get_bits(top_->rq, 380, 1) || get_bits(top_->h2c1, 74, 1) || get_bits(top_->h2c2, 74, 1) ||
-                       get_bits(top_->h2c3, 74, 1))) {
+    if (!ready_now && (get_bits(top_->rq, 380, 1) || fifo_valid(top_->h2c1.data()) || fifo_valid(top_->h2c2.data()) ||
+                       fifo_valid(top_->h2c3.data()))) {
       expect(false, "rq or h2c valid in host reset, host period " + std::to_string(host_period_));
     }
   } else {
     // no DMA channel is started by these cases
     expect(get_bits(top_->rq, 380, 1) == 0, "rq.valid high while no DMA channel runs");
-    expect(get_bits(top_->h2c1, 74, 1) == 0 && get_bits(top_->h2c2, 74, 1) == 0 && get_bits(top_->h2c3, 74, 1) == 0,
+    expect(!fifo_valid(top_->h2c1.data()) && !fifo_valid(top_->h2c2.data()) && !fifo_valid(top_->h2c3.data()),
            "h2c valid high while no DMA channel runs");
   }
   if (!ready_now) {
@@ -621,19 +624,12 @@ void Harness::host_drive() {
 // The DMA ports go to the controller model; the H2C ports are checked against host memory.
 void Harness::dma_sample() {
   dma_->pcie.sample(top_->rq.data(), top_->rq_ready, top_->rc.data(), top_->rc_ready, &top_->link);
-  const uint32_t* ports[3] = {top_->h2c1.data(), top_->h2c2.data(), top_->h2c3.data()};
-  for (int k = 1; k < 4; k++) {
-    if (get_bits(ports[k - 1], 74, 1)) {
-      dma_->pcie.h2c_beat(k, get_bits(ports[k - 1], 10, 64), static_cast<int>(get_bits(ports[k - 1], 2, 8)),
-                          get_bits(ports[k - 1], 1, 1), get_bits(ports[k - 1], 0, 1));
-    }
-  }
-  uint32_t* sources[2] = {top_->c2h2.data(), top_->c2h3.data()};
+  int64_t cycle = dma_->pcie.cycle();
+  const uint32_t* sinks[3] = {top_->h2c1.data(), top_->h2c2.data(), top_->h2c3.data()};
+  for (int k = 1; k < 4; k++) dma_->sink(k).sample(sinks[k - 1], cycle);
+  const uint32_t* sources[2] = {top_->c2h2.data(), top_->c2h3.data()};
   bool ready[2] = {top_->c2h2_ready != 0, top_->c2h3_ready != 0};
-  for (int j = 0; j < 2; j++) {
-    dma_c2h_taken_[j] = get_bits(sources[j], 74, 1) && ready[j];
-    if (dma_c2h_taken_[j]) dma_->c2h_taken(6 + j);
-  }
+  for (int j = 0; j < 2; j++) dma_->source(6 + j).sample(fifo_valid(sources[j]), ready[j], cycle);
   dma_->tick();
   for (const std::string& e : dma_->errors) report_.fail(e);
   dma_->errors.clear();
@@ -650,20 +646,17 @@ void Harness::dma_drive() {
   top_->rq_ready = ready;
   top_->credit = credit;
 
-  // C2H2 and C2H3 sources hold a beat until it is taken
+  // FIFO ports for the coming cycle, numbered as the samples are; a C2H beat stays until taken
+  int64_t cycle = dma_->pcie.cycle() + 1;
+  bool up = host_ready();
+  top_->h2c1_ready = dma_->sink(1).drive(cycle, up);
+  top_->h2c2_ready = dma_->sink(2).drive(cycle, up);
+  top_->h2c3_ready = dma_->sink(3).drive(cycle, up);
   uint32_t* sources[2] = {top_->c2h2.data(), top_->c2h3.data()};
   for (int j = 0; j < 2; j++) {
-    if (get_bits(sources[j], 74, 1) && !dma_c2h_taken_[j] && host_ready()) continue;
-    uint64_t data = 0;
-    int keep = 0;
-    bool last = false;
-    bool valid = host_ready() && dma_->c2h_beat(6 + j, &data, &keep, &last);
-    put_bits(sources[j], 74, 1, valid);
-    put_bits(sources[j], 10, 64, valid ? data : 0);
-    put_bits(sources[j], 2, 8, valid ? keep : 0);
-    put_bits(sources[j], 1, 1, valid && last);
-    put_bits(sources[j], 0, 1, 0);
-    dma_c2h_taken_[j] = false;
+    FifoBeat beat;
+    bool valid = up && dma_->source(6 + j).drive(cycle, &beat);
+    write_beat(sources[j], kFifo, valid ? &beat : nullptr);
   }
 }
 
@@ -687,7 +680,7 @@ void Harness::dma_event_loop() {
     if (events_paused_) return;
     // The event FIFO drains at once into C2H0, so the end waits until no record has come for
     // five polls, longer than a quiet C2H0 buffer stays open.
-    bool idle = *count == 0 && dma_->pcie.quiet() && dma_->events_seen == dma_events_at_;
+    bool idle = *count == 0 && dma_->pcie.quiet() && dma_->events_seen == dma_events_at_ && dma_->fifo_idle();
     dma_events_at_ = dma_->events_seen;
     dma_idle_polls_ = idle ? dma_idle_polls_ + 1 : 0;
     if (traffic_done_ && dma_idle_polls_ >= 5) {
@@ -701,6 +694,21 @@ void Harness::dma_event_loop() {
           uint64_t cause = (c.data >> 8) & 0xF;
           expect((c.data & 3) == 3 && (cause == 2 || cause == 3),
                  "H2C" + std::to_string(k) + " not halted by its timeout or poisoned data: STATUS " + hex64(c.data));
+        }));
+      }
+      // every other FIFO channel runs on, and one sent an illegal keep halts with cause 8
+      for (int k : {1, 2, 3, 6, 7}) {
+        bool on = k < 4 ? dma_->sink_on(k) : dma_->source_on(k);
+        if (!on || k == dma_->drop_chan || k == dma_->poison_chan) continue;
+        std::string name = k < 4 ? "H2C" + std::to_string(k) : "C2H" + std::to_string(k - 4);
+        t.push_back(read_step(static_cast<uint16_t>(0x1028 + 0x40 * k), [this, k, name](const Completion& c) {
+          access_log_.push_back(name + " STATUS " + hex64(c.data));
+          uint64_t cause = (c.data >> 8) & 0xF;
+          if (k == dma_->bad_keep_chan) {
+            expect((c.data & 3) == 3 && cause == 8, name + " not halted by the illegal keep: STATUS " + hex64(c.data));
+          } else {
+            expect((c.data & 3) != 3 && cause == 0, name + " halted or with a cause: STATUS " + hex64(c.data));
+          }
         }));
       }
       t.push_back(wait_step([this, until = host_period_ + 2000] { return host_period_ >= until; }));
@@ -1448,10 +1456,14 @@ void Harness::finish() {
            static_cast<unsigned long long>(dma_->pcie.poisoned_parts),
            static_cast<unsigned long long>(dma_->pcie.late_parts), dma_->events_seen, dma_->captures_seen.size(),
            dma_->loads);
+    printf("RESULT %s fifo ports first to last beat in host cycles:%s\n", case_.name.c_str(), dma_->port_times().c_str());
+    if (!dma_->stretch_figures().empty()) {
+      printf("RESULT %s while held low: %s\n", case_.name.c_str(), dma_->stretch_figures().c_str());
+    }
     if (!dma_->throughput.empty()) {
-      printf("RESULT %s throughput %s, target 6.80 GB/s each direction, bound 2 GB/s per 64-bit port\n",
-             case_.name.c_str(), dma_->throughput.c_str());
-      if (dma_->h2c_rate < 6.8 || dma_->c2h_rate < 6.8) {
+      std::string held = std::string(dma_->target_h2c ? " h2c" : "") + (dma_->target_c2h ? " c2h" : "");
+      printf("RESULT %s throughput %s, target 6.80 GB/s%s\n", case_.name.c_str(), dma_->throughput.c_str(), held.c_str());
+      if ((dma_->target_h2c && dma_->h2c_rate < 6.8) || (dma_->target_c2h && dma_->c2h_rate < 6.8)) {
         report_.fail("throughput below 6.80 GB/s: " + dma_->throughput);
       }
     }
@@ -1528,10 +1540,8 @@ int Harness::run() {
   top_->h2c2_ready = 1;
   top_->h2c3_ready = 1;
   // no completion and no C2H data: random initial state would otherwise show a valid beat
-  for (int w = 0; w < 3; w++) {
-    top_->c2h2[w] = 0;
-    top_->c2h3[w] = 0;
-  }
+  write_beat(top_->c2h2.data(), kFifo, nullptr);
+  write_beat(top_->c2h3.data(), kFifo, nullptr);
   for (int w = 0; w < 11; w++) top_->rc[w] = 0;   // 342 bits
   top_->rq_ready = 1;
   top_->credit = (uint32_t(32) << 20) | (uint32_t(256) << 8) | 32;
