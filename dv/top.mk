@@ -76,6 +76,13 @@ TOP_SEED_uc5_image := 54
 TOP_SEED_uc5_template := 55
 TOP_SEED_uc5_capture := 56
 
+# use case 5 FIFO ports: one channel alone at full rate, unaligned buffers, long low ready, illegal keep
+TOP_TESTS += uc5_throughput_h2c1 uc5_throughput_c2h2 uc5_unaligned uc5_ready_low uc5_keep_error
+TOP_SEED_uc5_throughput_h2c1 := 57
+TOP_SEED_uc5_throughput_c2h2 := 58
+TOP_SEED_uc5_unaligned := 59
+TOP_SEED_uc5_ready_low := 60
+TOP_SEED_uc5_keep_error := 62
 
 FORCE:
 
