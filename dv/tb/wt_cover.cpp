@@ -347,6 +347,14 @@ void print_cover(const CoverInput& in) {
       uint64_t cause = (status >> 8) & 0xF;
       if ((status & 3) == 3 && cause < 8 && kCause[cause]) add(kCause[cause], 1);
     }
+
+    // C2H FIFO channels halted by an illegal keep on their port
+    for (const std::string& a : *in.access_log) {
+      size_t at = a.find(" STATUS ");
+      if (a.rfind("C2H", 0) != 0 || at == std::string::npos) continue;
+      uint64_t status = std::strtoull(a.c_str() + at + 8, nullptr, 16);
+      add("uc5.dma_port_keep", (status & 3) == 3 && ((status >> 8) & 0xF) == 8);
+    }
   }
 
   for (const auto& h : hits) printf("COVER %s %lld\n", h.first.c_str(), static_cast<long long>(h.second));

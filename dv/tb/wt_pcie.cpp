@@ -1,6 +1,7 @@
 #include "wt_pcie.h"
 
 #include <cstdio>
+#include <set>
 
 namespace wtb {
 
@@ -526,13 +527,12 @@ DmaHost::DmaHost(const std::vector<std::string>& options, uint32_t seed, const F
       window_ramp = number();
       window_length = number();
     } else if (o == "target") {
-      std::string dir = i + 1 < options.size() ? options[++i] : "";
-      if (dir == "h2c") {
-        target_h2c = true;
-      } else if (dir == "c2h") {
-        target_c2h = true;
+      std::string name = i + 1 < options.size() ? options[++i] : "";
+      static const std::set<std::string> kTargets = {"h2c", "c2h", "h2c1", "h2c2", "h2c3", "c2h2", "c2h3"};
+      if (kTargets.count(name)) {
+        targets.push_back(name);
       } else {
-        errors.push_back("target names no direction: " + dir);
+        errors.push_back("target names no direction or FIFO port: " + name);
       }
     } else if (o == "drop") {
       drop_chan = number();
@@ -562,7 +562,7 @@ DmaHost::DmaHost(const std::vector<std::string>& options, uint32_t seed, const F
     source(k).max_length = std::max(source(k).min_length, packet_max);
     source(k).budget = source_on(k) ? packet_budget : 0;
   }
-  if (window_length > 0 && !target_h2c && !target_c2h) target_h2c = target_c2h = true;
+  if (window_length > 0 && targets.empty()) targets = {"h2c", "c2h"};
   for (int k : {drop_chan, poison_chan}) {
     if (k >= 1 && k <= 3) sink(k).may_withdraw = true;
   }
@@ -889,8 +889,10 @@ void DmaHost::tick() {
            static_cast<long long>(window_open_), static_cast<long long>(c), static_cast<long long>(window_ramp), h2c,
            rate[0], rate[1], rate[2], rate[3], c2h, rate[4], rate[5], rate[6], rate[7], rate[8], rate[9]);
   throughput = text;
-  h2c_rate = h2c;
-  c2h_rate = c2h;
+  for (const std::string& t : targets) {
+    double r = t == "h2c" ? h2c : t == "c2h" ? c2h : rate[(t[0] == 'c' ? 4 : 0) + (t[3] - '0')];
+    rates.push_back({t, r});
+  }
 }
 
 std::vector<std::string> DmaHost::final_check() const {

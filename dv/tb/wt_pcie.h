@@ -222,11 +222,9 @@ class DmaHost {
   int quota = 0;                // QUOTA register, left at its reset value when 0
   int64_t window_ramp = 0;      // throughput window from the first FIFO port beat, none when 0
   int64_t window_length = 0;
-  bool target_h2c = false;      // directions held to the throughput target
-  bool target_c2h = false;
+  std::vector<std::string> targets;   // h2c, c2h or one FIFO port, held to the throughput target
   std::string throughput;       // figures of the window
-  double h2c_rate = 0;          // GB/s in the window
-  double c2h_rate = 0;
+  std::vector<std::pair<std::string, double>> rates;   // GB/s in the window of each target
   std::vector<std::string> errors;
 
   // FIFO ports: H2C1 to H2C3 sinks and C2H2, C2H3 sources, by channel number 0 to 7

@@ -1461,10 +1461,12 @@ void Harness::finish() {
       printf("RESULT %s while held low: %s\n", case_.name.c_str(), dma_->stretch_figures().c_str());
     }
     if (!dma_->throughput.empty()) {
-      std::string held = std::string(dma_->target_h2c ? " h2c" : "") + (dma_->target_c2h ? " c2h" : "");
-      printf("RESULT %s throughput %s, target 6.80 GB/s%s\n", case_.name.c_str(), dma_->throughput.c_str(), held.c_str());
-      if ((dma_->target_h2c && dma_->h2c_rate < 6.8) || (dma_->target_c2h && dma_->c2h_rate < 6.8)) {
-        report_.fail("throughput below 6.80 GB/s: " + dma_->throughput);
+      std::string held;
+      for (const auto& r : dma_->rates) held += " " + r.first;
+      printf("RESULT %s throughput %s, target 6.80 GB/s for%s\n", case_.name.c_str(), dma_->throughput.c_str(),
+             held.c_str());
+      for (const auto& r : dma_->rates) {
+        if (r.second < 6.8) report_.fail("throughput of " + r.first + " below 6.80 GB/s: " + dma_->throughput);
       }
     }
   }
