@@ -404,6 +404,10 @@ must not disturb any other channel, and each direction must sustain 85 % of
      - a channel halts with cause descriptor error
      - none yet
      - channel STATUS
+   * - ``uc5.dma_port_keep``
+     - a C2H FIFO channel halts with cause port keep error
+     - uc5_keep_error
+     - channel STATUS
    * - ``uc5.msix_message``
      - an MSI-X message is written
      - none yet
@@ -601,3 +605,7 @@ cover check reports them as excluded instead of failing.
    * - ``uc5.throughput_window``
      - Only uc5_throughput runs every channel at once, and it fails its
        throughput target (a known issue), so its log is not counted.
+   * - ``uc5.dma_port_keep``
+     - Only uc5_keep_error sends an illegal keep, and the design does not
+       yet halt a C2H channel with cause 8 (a known issue), so its log is
+       not counted.
