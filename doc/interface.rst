@@ -210,10 +210,10 @@ Widths of struct ports are the packed widths of the ``wt_pkg`` types.
      - Link and configuration sideband.
    * - ``h2c1``, ``h2c2``, ``h2c3``
      - out
-     - ``wt_stream_t`` (75)
+     - ``wt_fifo_t`` (291)
      - host
-     - Host-to-card FIFO data ports of channels H2C1 to H2C3. ``valid`` is
-       low in host reset.
+     - Host-to-card FIFO data ports of channels H2C1 to H2C3, 32 bytes a
+       beat. ``valid`` is low in host reset.
    * - ``h2c1_ready``, ``h2c2_ready``, ``h2c3_ready``
      - in
      - 1
@@ -221,9 +221,10 @@ Widths of struct ports are the packed widths of the ``wt_pkg`` types.
      - Ready of the H2C ports.
    * - ``c2h2``, ``c2h3``
      - in
-     - ``wt_stream_t`` (75)
+     - ``wt_fifo_t`` (291)
      - host
-     - Card-to-host FIFO data ports of channels C2H2 and C2H3.
+     - Card-to-host FIFO data ports of channels C2H2 and C2H3, 32 bytes a
+       beat.
    * - ``c2h2_ready``, ``c2h3_ready``
      - out
      - 1
@@ -2508,12 +2509,37 @@ TLP only if the levels, less what it sent in the previous cycle, cover it
      - 0
      - user flag
 
+.. list-table:: ``wt_fifo_t`` (291 bits)
+   :header-rows: 1
+   :widths: 20 14 66
+
+   * - field
+     - bits
+     - meaning
+   * - ``valid``
+     - 290
+     - beat present
+   * - ``data``
+     - 289:34
+     - data, byte 0 in bits 7:0 of the field
+   * - ``keep``
+     - 33:2
+     - byte enables, bit ``i`` for byte ``i``
+   * - ``last``
+     - 1
+     - last beat of a packet
+   * - ``user``
+     - 0
+     - user flag
+
 DMA channels
 ------------
 
 Four host-to-card (H2C) and four card-to-host (C2H) channels run at once.
 H2C0 feeds the table loader, C2H0 carries the event log and C2H1 the
 headline capture. H2C1 to H2C3 and C2H2 to C2H3 are the FIFO data ports.
+Each FIFO port moves one 32-byte beat a cycle (8 GB/s at 250 MHz), with no
+gap at a descriptor, buffer or 4 KB boundary and whatever the host address.
 
 Descriptor rings
 ~~~~~~~~~~~~~~~~
@@ -2539,21 +2565,37 @@ keeps one descriptor unused.
        interrupt), bit 1 EOP (H2C: end of packet), other bits zero
 
 - **H2C.** The buffer is read in address order and sent on the channel's
-  port, 8 bytes a beat, byte 0 in bits 7:0. Each descriptor starts a new
-  beat. The last beat of a descriptor with EOP has ``last`` set, and
-  ``keep`` marks the valid bytes. ``user`` is 0. For H2C0 the buffer holds
-  16-byte table-write records, so its length must be a multiple of 16.
+  port. On H2C1 to H2C3 byte ``k`` of the buffer is byte lane ``k % 32`` of
+  beat ``k / 32`` of the descriptor, whatever the host address. Each
+  descriptor starts a new beat. Every beat has ``keep`` all ones except the
+  last beat of a descriptor, whose ``keep`` has the low
+  ``(length - 1) % 32 + 1`` bits set. Bytes outside ``keep`` are zero. The
+  last beat of a descriptor with EOP has ``last`` set, and ``user`` is 0.
+  H2C0 feeds the table loader 8 bytes a beat by the same rule with 8 in
+  place of 32. Its buffer holds 16-byte table-write records, so its length
+  must be a multiple of 16.
 - **C2H.** Data fills buffers in order. A buffer ends when it is full, when
   the port presents ``last`` (C2H2, C2H3), or when the next record does not
   fit (C2H0, C2H1, whose records never span buffers). We then write back
   bytes 8 to 15 of the descriptor: bits 31:0 bytes written, bit 32 DONE,
   bit 33 EOP (ended by ``last``), bit 34 USER (``user`` seen on the last
   beat), other bits zero.
-- **C2H buffers and beats.** A C2H buffer address must be 32-byte aligned
-  and a C2H buffer length a multiple of 8 bytes. The ``keep`` of a C2H beat
-  is contiguous from byte 0, and only a beat with ``last`` may have fewer
-  than 8 bytes. A C2H0 or C2H1 buffer that cannot hold the record that
-  starts in it is a descriptor error.
+- **C2H buffers.** A C2H buffer may start at any byte address. A C2H0 or
+  C2H1 buffer length must be a multiple of 8 bytes, and a C2H2 or C2H3
+  buffer length a multiple of 32 bytes, so that no port beat is split
+  between two buffers. A C2H0 or C2H1 buffer that cannot hold the record
+  that starts in it is a descriptor error.
+- **C2H beats.** The ``keep`` of a beat on C2H2 or C2H3 is contiguous from
+  bit 0. A beat without ``last`` has all 32 bits set, and a beat with
+  ``last`` has 1 to 32. A beat with any other ``keep`` (zero, a hole, or
+  fewer than 32 bytes without ``last``) is a port keep error. It is taken
+  and discarded, and the channel takes no further beat and halts with
+  cause 8 as for a descriptor error: its tags drain first, then STATUS and
+  the interrupt report it. The data of the open buffer is discarded. Writes
+  of that buffer already issued may have reached host memory, but its
+  status is never written back and HEAD does not pass it. Packets (by
+  ``last``) may have any byte length. The 8-byte record ports of C2H0 and
+  C2H1 follow the rule with 8 in place of 32.
 - **Quiet log.** A C2H0 or C2H1 buffer that holds data also ends when no
   record is half taken and no beat has arrived for the time threshold of
   the channel's IRQ register, or for 1 us when that threshold is 0, so
@@ -2689,8 +2731,9 @@ when the channel runs again.
 CLEAR returns a halted channel to idle with cause 0, and the channel runs
 again at once if RUN is still set. STATUS keeps the first cause. The causes
 are 0 none, 1 abort, 2 timeout, 3 poisoned, 4 UR, 5 CA, 6 malformed
-completion and 7 descriptor error (length 0 or above 2^24, and the rules of
-"Descriptor rings").
+completion, 7 descriptor error (length 0 or above 2^24, and the rules of
+"Descriptor rings") and 8 port keep error (a C2H2 or C2H3 beat that breaks
+the keep rule of "Descriptor rings").
 
 .. list-table::
    :header-rows: 1
@@ -2785,7 +2828,10 @@ The controller's MSI-X capability must point the table at BAR0 offset
 A channel counts an event for each done descriptor with IRQ set and for
 entering halted. Vector 8 counts event records of kinds ``GAP``,
 ``REVERT``, ``TRUNC``, ``QUEUE_FULL``, ``LATE_HIT``, ``NO_CONTEXT`` and
-``LINE_RESET``. A vector with its channel's IRQ_EN set (ERR_IRQ bit 32 for
+``LINE_RESET``, one host cycle after the record is written into the
+host-domain event FIFO. A record dropped at a full event FIFO (counted in
+``EVENTS_DROPPED``) is not counted, and records written before ERR_IRQ is
+set, the power-up ``LINE_RESET`` record among them, are. A vector with its channel's IRQ_EN set (ERR_IRQ bit 32 for
 vector 8) becomes pending when its count reaches the count threshold, or
 when the oldest counted event is older than the time threshold. A pending
 vector is sent as a one-dword memory write of the message data to the
@@ -2806,6 +2852,13 @@ and the time threshold is met when the age reaches it, so a message can come
 up to one microsecond early. A pending vector stays pending until it is
 sent, and an event in the cycle of the send is counted for the next
 message. Vectors that are ready together are sent lowest first.
+
+A message is committed in the host cycle in which its vector is picked
+while ``msix_enable`` is set, ``msix_mask`` is clear and the entry is not
+masked, as sampled at that clock edge. A committed message is presented on
+RQ whatever the masks do afterwards, and the MSI-X unit holds one message
+at a time, so after a mask is set at most one message sop appears on RQ,
+under any RQ backpressure, and none after it until the mask is clear again.
 
 DMA tag protocol
 ----------------

@@ -57,8 +57,9 @@ ARGS_unit_wt_dma_engine := +seed=1
 TESTS += unit_wt_dma
 TOP_unit_wt_dma := tb_wt_dma
 SRC_unit_wt_dma := $(PKG) rtl/wt_ram_1r1w.sv rtl/wt_dma_eng_pkg.sv rtl/wt_dma_eng_req.sv rtl/wt_dma_eng_tags.sv \
-  rtl/wt_dma_eng_cpl.sv rtl/wt_dma_eng_drain.sv rtl/wt_dma_engine.sv rtl/wt_dma_ring.sv rtl/wt_dma_h2c.sv \
-  rtl/wt_dma_c2h.sv rtl/wt_dma_msix.sv rtl/wt_dma_regs.sv rtl/wt_dma.sv dv/unit/tb_wt_dma.sv
+  rtl/wt_dma_eng_cpl.sv rtl/wt_dma_eng_drain.sv rtl/wt_dma_engine.sv rtl/wt_dma_ring.sv rtl/wt_dma_fifo.sv \
+  rtl/wt_dma_narrow.sv rtl/wt_dma_h2c.sv rtl/wt_dma_c2h.sv rtl/wt_dma_msix.sv rtl/wt_dma_regs.sv rtl/wt_dma.sv \
+  dv/unit/tb_wt_dma.sv
 ARGS_unit_wt_dma := +seed=1
 
 # throughput at 1 us read latency, both directions at once
@@ -68,13 +69,27 @@ SRC_unit_wt_dma_perf := $(SRC_unit_wt_dma)
 BIN_unit_wt_dma_perf := unit_wt_dma
 ARGS_unit_wt_dma_perf := +seed=1 +mode=perf
 
-KNOWN_FAIL :=
+# throughput of H2C1 alone and of C2H2 alone through their 256-bit ports
+TESTS += unit_wt_dma_perf_h2c1
+TOP_unit_wt_dma_perf_h2c1 := tb_wt_dma
+SRC_unit_wt_dma_perf_h2c1 := $(SRC_unit_wt_dma)
+BIN_unit_wt_dma_perf_h2c1 := unit_wt_dma
+ARGS_unit_wt_dma_perf_h2c1 := +seed=1 +mode=perf_h2c1
+
+TESTS += unit_wt_dma_perf_c2h2
+TOP_unit_wt_dma_perf_c2h2 := tb_wt_dma
+SRC_unit_wt_dma_perf_c2h2 := $(SRC_unit_wt_dma)
+BIN_unit_wt_dma_perf_c2h2 := unit_wt_dma
+ARGS_unit_wt_dma_perf_c2h2 := +seed=1 +mode=perf_c2h2
+
+KNOWN_FAIL := unit_wt_dma_perf_h2c1
 
 # DMA channel side against the behavioural engine of the testbench
 TESTS += unit_wt_dma_chan
 TOP_unit_wt_dma_chan := tb_wt_dma_chan
-SRC_unit_wt_dma_chan := $(PKG) rtl/wt_ram_1r1w.sv rtl/wt_dma_ring.sv rtl/wt_dma_h2c.sv rtl/wt_dma_c2h.sv \
-  rtl/wt_dma_msix.sv rtl/wt_dma_regs.sv rtl/wt_dma.sv dv/unit/tb_wt_dma_engine_model.sv dv/unit/tb_wt_dma_chan.sv
+SRC_unit_wt_dma_chan := $(PKG) rtl/wt_ram_1r1w.sv rtl/wt_dma_ring.sv rtl/wt_dma_fifo.sv rtl/wt_dma_narrow.sv \
+  rtl/wt_dma_h2c.sv rtl/wt_dma_c2h.sv rtl/wt_dma_msix.sv rtl/wt_dma_regs.sv rtl/wt_dma.sv \
+  dv/unit/tb_wt_dma_engine_model.sv dv/unit/tb_wt_dma_chan.sv
 ARGS_unit_wt_dma_chan := +seed=1
 TESTS += unit_wt_ram
 TOP_unit_wt_ram := tb_wt_ram

@@ -9,6 +9,7 @@ module wt_dma
     parameter type req_beat_t = wt_req_beat_t,
     parameter type cpl_beat_t = wt_cpl_beat_t,
     parameter type stream_t = wt_stream_t,
+    parameter type fifo_t = wt_fifo_t,
     parameter type reg_req_t = wt_reg_req_t,
     parameter type reg_rsp_t = wt_reg_rsp_t
 ) (
@@ -22,10 +23,16 @@ module wt_dma
     input  wt_link_t         link,
     input  reg_req_t         reg_req,
     output reg_rsp_t         reg_rsp,
-    output stream_t    [3:0] h2c,
-    input  logic       [3:0] h2c_ready,
-    input  stream_t    [3:0] c2h,
-    output logic       [3:0] c2h_ready,
+    output stream_t          h2c_table,
+    input  logic             h2c_table_ready,
+    output fifo_t      [3:1] h2c,
+    input  logic       [3:1] h2c_ready,
+    input  stream_t          c2h_event,
+    output logic             c2h_event_ready,
+    input  stream_t          c2h_capture,
+    output logic             c2h_capture_ready,
+    input  fifo_t      [3:2] c2h,
+    output logic       [3:2] c2h_ready,
     input  logic             err_event
 );
 
@@ -122,79 +129,196 @@ module wt_dma
 
   // CHANNELS
   for (genvar c = 0; c < DIR_CHANS; c++) begin : g_h2c
-    wt_dma_h2c #(
-        .stream_t(stream_t),
-        .CHAN(c)
-    ) u_h2c (
-        .clk(clk),
-        .rst_n(rst_n),
-        .link(link),
-        .ring_base(ring_base[c]),
-        .ring_size(ring_size[c]),
-        .tail(tail[c]),
-        .run(run[c]),
-        .abort_cmd(abort_cmd[c]),
-        .clear_cmd(clear_cmd[c]),
-        .wb_en(wb_en[c]),
-        .wb_addr(wb_addr[c]),
-        .head_we(head_we[c]),
-        .head_wdata(head_wdata),
-        .head(head[c]),
-        .state(state[c]),
-        .cause(cause[c]),
-        .irq_events(irq_events[c]),
-        .rd_req(rd_req[c]),
-        .rd_grant(rd_grant[c]),
-        .rd_data(rd_data),
-        .wr_req(wr_req[c]),
-        .wr_grant(wr_grant[c]),
-        .wr_beat(wr_beat[c]),
-        .wr_pop(wr_pop[c]),
-        .chan_stop(chan_stop[c]),
-        .chan_err(chan_err[c]),
-        .chan_drained(chan_drained[c]),
-        .h2c(h2c[c]),
-        .h2c_ready(h2c_ready[c])
-    );
+    if (c == 0) begin : g_table
+      // The table loader takes 8 bytes a cycle, so H2C0 needs no more than 4 KB of read data.
+      wt_dma_h2c #(
+          .fifo_t(fifo_t),
+          .out_t(stream_t),
+          .CHAN(0),
+          .FIFO_WORDS(128)
+      ) u_h2c (
+          .clk(clk),
+          .rst_n(rst_n),
+          .link(link),
+          .ring_base(ring_base[0]),
+          .ring_size(ring_size[0]),
+          .tail(tail[0]),
+          .run(run[0]),
+          .abort_cmd(abort_cmd[0]),
+          .clear_cmd(clear_cmd[0]),
+          .wb_en(wb_en[0]),
+          .wb_addr(wb_addr[0]),
+          .head_we(head_we[0]),
+          .head_wdata(head_wdata),
+          .head(head[0]),
+          .state(state[0]),
+          .cause(cause[0]),
+          .irq_events(irq_events[0]),
+          .rd_req(rd_req[0]),
+          .rd_grant(rd_grant[0]),
+          .rd_data(rd_data),
+          .wr_req(wr_req[0]),
+          .wr_grant(wr_grant[0]),
+          .wr_beat(wr_beat[0]),
+          .wr_pop(wr_pop[0]),
+          .chan_stop(chan_stop[0]),
+          .chan_err(chan_err[0]),
+          .chan_drained(chan_drained[0]),
+          .h2c(h2c_table),
+          .h2c_ready(h2c_table_ready)
+      );
+    end else begin : g_fifo
+      wt_dma_h2c #(
+          .fifo_t(fifo_t),
+          .out_t(fifo_t),
+          .CHAN(c)
+      ) u_h2c (
+          .clk(clk),
+          .rst_n(rst_n),
+          .link(link),
+          .ring_base(ring_base[c]),
+          .ring_size(ring_size[c]),
+          .tail(tail[c]),
+          .run(run[c]),
+          .abort_cmd(abort_cmd[c]),
+          .clear_cmd(clear_cmd[c]),
+          .wb_en(wb_en[c]),
+          .wb_addr(wb_addr[c]),
+          .head_we(head_we[c]),
+          .head_wdata(head_wdata),
+          .head(head[c]),
+          .state(state[c]),
+          .cause(cause[c]),
+          .irq_events(irq_events[c]),
+          .rd_req(rd_req[c]),
+          .rd_grant(rd_grant[c]),
+          .rd_data(rd_data),
+          .wr_req(wr_req[c]),
+          .wr_grant(wr_grant[c]),
+          .wr_beat(wr_beat[c]),
+          .wr_pop(wr_pop[c]),
+          .chan_stop(chan_stop[c]),
+          .chan_err(chan_err[c]),
+          .chan_drained(chan_drained[c]),
+          .h2c(h2c[c]),
+          .h2c_ready(h2c_ready[c])
+      );
+    end
   end
 
   for (genvar c = 0; c < DIR_CHANS; c++) begin : g_c2h
-    wt_dma_c2h #(
-        .stream_t(stream_t),
-        .CHAN(c)
-    ) u_c2h (
-        .clk(clk),
-        .rst_n(rst_n),
-        .link(link),
-        .ring_base(ring_base[DIR_CHANS+c]),
-        .ring_size(ring_size[DIR_CHANS+c]),
-        .tail(tail[DIR_CHANS+c]),
-        .run(run[DIR_CHANS+c]),
-        .abort_cmd(abort_cmd[DIR_CHANS+c]),
-        .clear_cmd(clear_cmd[DIR_CHANS+c]),
-        .wb_en(wb_en[DIR_CHANS+c]),
-        .wb_addr(wb_addr[DIR_CHANS+c]),
-        .head_we(head_we[DIR_CHANS+c]),
-        .head_wdata(head_wdata),
-        .irq_time(irq_time[DIR_CHANS+c]),
-        .tick(tick),
-        .head(head[DIR_CHANS+c]),
-        .state(state[DIR_CHANS+c]),
-        .cause(cause[DIR_CHANS+c]),
-        .irq_events(irq_events[DIR_CHANS+c]),
-        .rd_req(rd_req[DIR_CHANS+c]),
-        .rd_grant(rd_grant[DIR_CHANS+c]),
-        .rd_data(rd_data),
-        .wr_req(wr_req[DIR_CHANS+c]),
-        .wr_grant(wr_grant[DIR_CHANS+c]),
-        .wr_beat(wr_beat[DIR_CHANS+c]),
-        .wr_pop(wr_pop[DIR_CHANS+c]),
-        .chan_stop(chan_stop[DIR_CHANS+c]),
-        .chan_err(chan_err[DIR_CHANS+c]),
-        .chan_drained(chan_drained[DIR_CHANS+c]),
-        .c2h(c2h[c]),
-        .c2h_ready(c2h_ready[c])
-    );
+    if (c == 0) begin : g_event
+      wt_dma_c2h #(
+          .in_t(stream_t),
+          .CHAN(c)
+      ) u_c2h (
+          .clk(clk),
+          .rst_n(rst_n),
+          .link(link),
+          .ring_base(ring_base[DIR_CHANS+c]),
+          .ring_size(ring_size[DIR_CHANS+c]),
+          .tail(tail[DIR_CHANS+c]),
+          .run(run[DIR_CHANS+c]),
+          .abort_cmd(abort_cmd[DIR_CHANS+c]),
+          .clear_cmd(clear_cmd[DIR_CHANS+c]),
+          .wb_en(wb_en[DIR_CHANS+c]),
+          .wb_addr(wb_addr[DIR_CHANS+c]),
+          .head_we(head_we[DIR_CHANS+c]),
+          .head_wdata(head_wdata),
+          .irq_time(irq_time[DIR_CHANS+c]),
+          .tick(tick),
+          .head(head[DIR_CHANS+c]),
+          .state(state[DIR_CHANS+c]),
+          .cause(cause[DIR_CHANS+c]),
+          .irq_events(irq_events[DIR_CHANS+c]),
+          .rd_req(rd_req[DIR_CHANS+c]),
+          .rd_grant(rd_grant[DIR_CHANS+c]),
+          .rd_data(rd_data),
+          .wr_req(wr_req[DIR_CHANS+c]),
+          .wr_grant(wr_grant[DIR_CHANS+c]),
+          .wr_beat(wr_beat[DIR_CHANS+c]),
+          .wr_pop(wr_pop[DIR_CHANS+c]),
+          .chan_stop(chan_stop[DIR_CHANS+c]),
+          .chan_err(chan_err[DIR_CHANS+c]),
+          .chan_drained(chan_drained[DIR_CHANS+c]),
+          .c2h(c2h_event),
+          .c2h_ready(c2h_event_ready)
+      );
+    end else if (c == 1) begin : g_capture
+      wt_dma_c2h #(
+          .in_t(stream_t),
+          .CHAN(c)
+      ) u_c2h (
+          .clk(clk),
+          .rst_n(rst_n),
+          .link(link),
+          .ring_base(ring_base[DIR_CHANS+c]),
+          .ring_size(ring_size[DIR_CHANS+c]),
+          .tail(tail[DIR_CHANS+c]),
+          .run(run[DIR_CHANS+c]),
+          .abort_cmd(abort_cmd[DIR_CHANS+c]),
+          .clear_cmd(clear_cmd[DIR_CHANS+c]),
+          .wb_en(wb_en[DIR_CHANS+c]),
+          .wb_addr(wb_addr[DIR_CHANS+c]),
+          .head_we(head_we[DIR_CHANS+c]),
+          .head_wdata(head_wdata),
+          .irq_time(irq_time[DIR_CHANS+c]),
+          .tick(tick),
+          .head(head[DIR_CHANS+c]),
+          .state(state[DIR_CHANS+c]),
+          .cause(cause[DIR_CHANS+c]),
+          .irq_events(irq_events[DIR_CHANS+c]),
+          .rd_req(rd_req[DIR_CHANS+c]),
+          .rd_grant(rd_grant[DIR_CHANS+c]),
+          .rd_data(rd_data),
+          .wr_req(wr_req[DIR_CHANS+c]),
+          .wr_grant(wr_grant[DIR_CHANS+c]),
+          .wr_beat(wr_beat[DIR_CHANS+c]),
+          .wr_pop(wr_pop[DIR_CHANS+c]),
+          .chan_stop(chan_stop[DIR_CHANS+c]),
+          .chan_err(chan_err[DIR_CHANS+c]),
+          .chan_drained(chan_drained[DIR_CHANS+c]),
+          .c2h(c2h_capture),
+          .c2h_ready(c2h_capture_ready)
+      );
+    end else begin : g_fifo
+      wt_dma_c2h #(
+          .in_t(fifo_t),
+          .CHAN(c)
+      ) u_c2h (
+          .clk(clk),
+          .rst_n(rst_n),
+          .link(link),
+          .ring_base(ring_base[DIR_CHANS+c]),
+          .ring_size(ring_size[DIR_CHANS+c]),
+          .tail(tail[DIR_CHANS+c]),
+          .run(run[DIR_CHANS+c]),
+          .abort_cmd(abort_cmd[DIR_CHANS+c]),
+          .clear_cmd(clear_cmd[DIR_CHANS+c]),
+          .wb_en(wb_en[DIR_CHANS+c]),
+          .wb_addr(wb_addr[DIR_CHANS+c]),
+          .head_we(head_we[DIR_CHANS+c]),
+          .head_wdata(head_wdata),
+          .irq_time(irq_time[DIR_CHANS+c]),
+          .tick(tick),
+          .head(head[DIR_CHANS+c]),
+          .state(state[DIR_CHANS+c]),
+          .cause(cause[DIR_CHANS+c]),
+          .irq_events(irq_events[DIR_CHANS+c]),
+          .rd_req(rd_req[DIR_CHANS+c]),
+          .rd_grant(rd_grant[DIR_CHANS+c]),
+          .rd_data(rd_data),
+          .wr_req(wr_req[DIR_CHANS+c]),
+          .wr_grant(wr_grant[DIR_CHANS+c]),
+          .wr_beat(wr_beat[DIR_CHANS+c]),
+          .wr_pop(wr_pop[DIR_CHANS+c]),
+          .chan_stop(chan_stop[DIR_CHANS+c]),
+          .chan_err(chan_err[DIR_CHANS+c]),
+          .chan_drained(chan_drained[DIR_CHANS+c]),
+          .c2h(c2h[c]),
+          .c2h_ready(c2h_ready[c])
+      );
+    end
   end
 
   // MSI-X

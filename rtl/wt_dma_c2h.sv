@@ -1,8 +1,8 @@
-// Card-to-host DMA channel: buffer filling, data writes and status write-back.
+// Card-to-host DMA channel: buffer filling at any byte address, data writes and status write-back.
 module wt_dma_c2h
   import wt_pkg::*;
 #(
-    parameter type         stream_t   = wt_stream_t,
+    parameter type         in_t       = wt_fifo_t,    // wt_stream_t for the record channels
     parameter int unsigned CHAN       = 0,            // C2H index, 0 event log, 1 capture
     parameter int unsigned FIFO_WORDS = 64,           // 32-byte words awaiting their write
     parameter int unsigned JOB_DEPTH  = 8,            // queued writes
@@ -45,8 +45,8 @@ module wt_dma_c2h
     input  logic            chan_drained,
 
     // STREAM
-    input  stream_t c2h,
-    output logic    c2h_ready
+    input  in_t  c2h,
+    output logic c2h_ready
 );
 
   localparam int unsigned ENGINE_CHAN = CHAN + 4;
@@ -89,6 +89,7 @@ module wt_dma_c2h
   logic graceful;
   logic flush;
   logic halt_event;
+  logic port_error;
 
   wt_dma_ring #(
       .DESC_DEPTH(DESC_DEPTH)
@@ -125,6 +126,7 @@ module wt_dma_c2h
       .desc_index(desc_index),
       .desc_pop(desc_pop),
       .desc_error(desc_error),
+      .port_error(port_error),
       .desc_done(desc_done),
       .quiet(quiet),
       .busy_write(busy_write),
@@ -165,52 +167,139 @@ module wt_dma_c2h
     end
   end
 
-  // INPUT SKID
-  stream_t [1:0] in_beat;
+  // INPUT
+  // A beat in the skid carries its byte count and a keep check, so no wide compare follows the
+  // port. C2H0 and C2H1 gather 8-byte record beats into 32-byte beats first.
+  typedef struct packed {
+    logic [255:0] data;
+    logic [5:0] bytes;  // 1 to 32
+    logic last;
+    logic user;
+    logic bad;  // keep breaks the port rule
+  } in_beat_t;
+
+  in_beat_t [1:0] in_beat;
+  in_beat_t in_next;
   logic [1:0] in_count;
   logic in_wptr;
   logic in_rptr;
   logic in_push;
   logic in_pop;
   logic mid_record;
-  logic skip;
-  logic drop;
-  stream_t beat;
+  logic wide_busy;
+  in_beat_t beat;
 
-  // While RUN is cleared a record already begun is taken to its end, so no record is cut.
-  assign c2h_ready = (in_count != 2'd2) && (active || (graceful && RECORDS && mid_record));
-  assign in_push = c2h.valid && c2h_ready;
   assign beat = in_beat[in_rptr];
+
+  if (RECORDS) begin : g_records
+    // While RUN is cleared a record already begun is taken to its end, so no record is cut.
+    // A halt can leave a record half taken, so its rest is dropped when the channel runs again.
+    logic take;
+    logic skip;
+    logic [1:0] wide_count;  // 8-byte beats gathered
+    logic [255:0] wide_data;
+    logic [255:0] wide_next;
+    logic [3:0] rec_bytes;
+
+    // A beat that may complete a 32-byte beat waits for an empty skid, so a record is never taken
+    // whole ahead of the buffer that must hold it.
+    assign c2h_ready = ((in_count == 2'd0) || ((in_count == 2'd1) && (wide_count != 2'd3)))
+        && (active || (graceful && mid_record));
+    assign take = c2h.valid && c2h_ready;
+    assign in_push = take && !skip && (c2h.last || (wide_count == 2'd3));
+    assign wide_busy = (wide_count != '0);
+
+    always_comb begin
+      rec_bytes = 4'd0;
+      for (int i = 0; i < 8; i++) begin
+        if (c2h.keep[i]) begin
+          rec_bytes = 4'(i + 1);
+        end
+      end
+      wide_next = wide_data;
+      wide_next[{wide_count, 6'd0}+:64] = c2h.data;
+    end
+
+    assign in_next.data = wide_next;
+    assign in_next.bytes = {wide_count, 3'b000} + 6'(rec_bytes);
+    assign in_next.last = c2h.last;
+    assign in_next.user = c2h.user;
+    assign in_next.bad = 1'b0;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        wide_count <= '0;
+        wide_data <= '0;
+        mid_record <= 1'b0;
+        skip <= 1'b0;
+      end else if (flush) begin
+        wide_count <= '0;
+        wide_data <= '0;
+        mid_record <= 1'b0;
+        skip <= mid_record;
+      end else if (take) begin
+        mid_record <= !c2h.last;
+        if (c2h.last) begin
+          skip <= 1'b0;
+        end
+        if (in_push) begin
+          wide_count <= '0;
+          wide_data  <= '0;
+        end else if (!skip) begin
+          wide_count <= wide_count + 2'd1;
+          wide_data  <= wide_next;
+        end
+      end
+    end
+
+    a_record_keep :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        take |-> (c2h.keep == 8'hff) || (c2h.last && c2h.keep != 8'h00
+            && ((c2h.keep & (c2h.keep + 8'd1)) == 8'h00)))
+    else $error("wt_dma_c2h: record beat with gaps in keep or a partial beat before last");
+  end else begin : g_port
+    logic contiguous;
+
+    assign c2h_ready = (in_count != 2'd2) && active;
+    assign in_push = c2h.valid && c2h_ready;
+    assign mid_record = 1'b0;
+    assign wide_busy = 1'b0;
+    assign contiguous = ((c2h.keep & (c2h.keep + 32'd1)) == '0);
+
+    always_comb begin
+      in_next.bytes = 6'd0;
+      for (int i = 0; i < 32; i++) begin
+        if (c2h.keep[i]) begin
+          in_next.bytes = 6'(i + 1);
+        end
+      end
+    end
+
+    assign in_next.data = c2h.data;
+    assign in_next.last = c2h.last;
+    assign in_next.user = c2h.user;
+    assign in_next.bad = (c2h.keep == '0) || !contiguous || (!c2h.last && (c2h.keep != '1));
+  end
 
   always_ff @(posedge clk) begin
     if (in_push) begin
-      in_beat[in_wptr] <= c2h;
+      in_beat[in_wptr] <= in_next;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_count <= '0;
-      in_wptr <= 1'b0;
-      in_rptr <= 1'b0;
-      mid_record <= 1'b0;
-      skip <= 1'b0;
+      in_wptr  <= 1'b0;
+      in_rptr  <= 1'b0;
     end else if (flush) begin
       in_count <= '0;
-      in_wptr <= 1'b0;
-      in_rptr <= 1'b0;
-      mid_record <= 1'b0;
-      skip <= RECORDS && mid_record;
+      in_wptr  <= 1'b0;
+      in_rptr  <= 1'b0;
     end else begin
       in_count <= in_count + 2'(in_push) - 2'(in_pop);
       in_wptr  <= in_wptr ^ in_push;
       in_rptr  <= in_rptr ^ in_pop;
-      if (in_push) begin
-        mid_record <= !c2h.last;
-      end
-      if (drop && beat.last) begin
-        skip <= 1'b0;
-      end
     end
   end
 
@@ -220,19 +309,18 @@ module wt_dma_c2h
   logic [24:0] buf_fill;
   logic [15:0] buf_index;
   logic buf_irq;
-  logic [63:0] beat_addr;
+  logic [63:0] beat_addr;  // host address of the next byte
   logic [63:0] seg_addr;
   logic [SEG_W-1:0] seg_bytes;
   logic at_boundary;
-  logic [255:0] assembly;
+  logic [255:0] assembly;  // word of beat_addr, bytes below it filled
 
-  logic [FIFO_CNT_W-1:0] stored;
+  logic [FIFO_CNT_W-1:0] fifo_count;
   logic [JOB_CNT_W-1:0] job_count;
   logic room;
   logic want_buffer;
   logic buffer_bad;
-  logic [3:0] beat_bytes;
-  logic [10:0] record_bytes;
+  logic [SEG_W-1:0] record_bytes;
   logic record_start;
   logic fits;
   logic [24:0] fill_next;
@@ -240,15 +328,13 @@ module wt_dma_c2h
   logic end_by_last;
   logic buffer_end;
   logic [8:0] write_max;
-  logic seg_boundary;
-  logic seg_end;
+  logic [SEG_W-1:0] block_left;
+  logic crossing;
+  logic exact;
+  logic [63:0] bound;
   logic accept;
   logic close;
   logic too_big;
-  logic [1:0] lane;
-  logic [255:0] word_next;
-  logic ram_we;
-  logic [255:0] ram_wdata;
 
   // The link setting is registered, because the segment end feeds the buffer step.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -263,34 +349,28 @@ module wt_dma_c2h
     end
   end
 
-  function automatic logic [3:0] keep_bytes(input logic [7:0] keep);
-    logic [3:0] n;
-    n = 4'd0;
-    for (int i = 0; i < 8; i++) begin
-      if (keep[i]) begin
-        n = 4'(i + 1);
-      end
-    end
-    return n;
-  endfunction
-
-  assign room = (stored != FIFO_CNT_W'(FIFO_WORDS)) && (32'(job_count) + 2 <= JOB_DEPTH);
+  // C2H2 and C2H3 buffers hold whole 32-byte beats, so no beat spans two buffers.
+  assign room = (32'(fifo_count) + 2 <= FIFO_WORDS) && (32'(job_count) + 2 <= JOB_DEPTH);
   assign want_buffer = !buf_valid && desc_valid && (active || (graceful && in_count != '0));
-  assign buffer_bad = desc_bad || (desc_addr[4:0] != 5'd0) || (desc_len[2:0] != 3'd0);
-  assign desc_pop = want_buffer && !chan_stop;
+  assign buffer_bad = desc_bad || (desc_len[2:0] != 3'd0) || (!RECORDS && (desc_len[4:3] != 2'd0));
+  // The next buffer is taken in the cycle that ends the last one, so beats flow on unbroken.
+  assign desc_pop = (want_buffer || (accept && buffer_end && desc_valid && active)) && !chan_stop;
 
-  assign beat_bytes = keep_bytes(beat.keep);
-  assign record_bytes = (CHAN == 0) ? 11'(EVENT_BYTES)
-      : ((beat.data[13:9] == 5'd0) ? 11'(CAPTURE_UNIT) : {1'b0, beat.data[13:9], 5'd0});
+  assign record_bytes = (CHAN == 0) ? SEG_W'(EVENT_BYTES)
+      : ((beat.data[13:9] == 5'd0) ? SEG_W'(CAPTURE_UNIT) : {beat.data[13:9], 5'd0});
   assign record_start = RECORDS && at_boundary;
   assign fits = (26'(buf_fill) + 26'(record_bytes)) <= 26'(buf_len);
-  assign fill_next = buf_fill + 25'(beat_bytes);
+  assign fill_next = buf_fill + 25'(beat.bytes);
   assign full = (fill_next >= buf_len);
   assign end_by_last = !RECORDS && beat.last;
   assign buffer_end = full || end_by_last;
-  assign seg_boundary = ((beat_addr[8:0] | ~write_max) == 9'h1f8);
-  assign seg_end = buffer_end || seg_boundary;
-  assign lane = buf_fill[4:3];
+
+  // A write ends at a block of the write size. Blocks are at least 128 bytes, so a beat meets
+  // at most one block end.
+  assign block_left = SEG_W'(write_max) + SEG_W'(1) - SEG_W'(beat_addr[8:0] & write_max);
+  assign crossing = (SEG_W'(beat.bytes) > block_left);
+  assign exact = (SEG_W'(beat.bytes) == block_left);
+  assign bound = beat_addr + 64'(block_left);
 
   // FLUSH TIMER
   // A C2H0 or C2H1 buffer that holds whole records is ended once no beat has come for the
@@ -305,7 +385,8 @@ module wt_dma_c2h
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       idle_time <= '0;
-    end else if (flush || accept || !buf_valid || (buf_fill == '0) || (in_count != '0)) begin
+    end else if (flush || accept || !buf_valid || (buf_fill == '0) || (in_count != '0)
+        || wide_busy) begin
       idle_time <= '0;
     end else if (tick && !idle_expired) begin
       idle_time <= idle_time + 16'd1;
@@ -313,41 +394,96 @@ module wt_dma_c2h
   end
 
   // One of three steps a cycle: take a beat, end the buffer before a record that does not fit,
-  // or end it because RUN was cleared or the log went quiet.
-  // A halt can leave a record half taken, so its rest is dropped when the channel runs again.
-  assign drop = skip && (in_count != '0) && !chan_stop;
-  assign accept = buf_valid && (in_count != '0) && !skip && (!record_start || fits) && room
+  // or end it because RUN was cleared or the log went quiet. A port beat with a bad keep is
+  // taken and halts the channel.
+  assign port_error = !RECORDS && (in_count != '0) && beat.bad && !chan_stop;
+  assign accept = buf_valid && (in_count != '0) && !beat.bad && (!record_start || fits) && room
       && !chan_stop;
-  assign too_big = buf_valid && (in_count != '0) && !skip && record_start && !fits
-      && (buf_fill == '0) && !chan_stop;
+  assign too_big = buf_valid && (in_count != '0) && record_start && !fits && (buf_fill == '0)
+      && !chan_stop;
   assign close = buf_valid && room && !chan_stop && (buf_fill != '0) && (
-      ((in_count != '0) && !skip && record_start && !fits)
+      ((in_count != '0) && record_start && !fits)
       || (graceful && (in_count == '0) && (!RECORDS || !mid_record))
       || (RECORDS && idle_expired && (in_count == '0) && !mid_record));
-  assign in_pop = accept || drop;
+  assign in_pop = accept || port_error;
   assign desc_error = (desc_pop && buffer_bad) || too_big;
 
+  // PACKING
+  // The FIFO holds the buffer in host address order, 32-byte aligned, so a beat is shifted by
+  // the low address bits and meets the word already begun.
+  logic [4:0] pos;
+  logic [511:0] rotated;
+  logic [255:0] merged;
+  logic [5:0] pos_end;
+  logic complete;
+  logic [1:0] push;
+  logic [1:0][255:0] push_data;
+
+  assign pos = beat_addr[4:0];
+  assign rotated = {256'd0, beat.data} << {pos, 3'b000};
+  assign pos_end = 6'(pos) + beat.bytes;
+  assign complete = (pos_end >= 6'd32);
+
   always_comb begin
-    word_next = assembly;
-    word_next[{lane, 6'd0}+:64] = beat.data;
+    for (int i = 0; i < 32; i++) begin
+      merged[8*i+:8] = (5'(i) < pos) ? assembly[8*i+:8] : rotated[8*i+:8];
+    end
+    push = 2'd0;
+    push_data[0] = merged;
+    push_data[1] = rotated[511:256];
+    if (accept) begin
+      push = 2'(complete || buffer_end) + 2'(complete && buffer_end && (pos_end != 6'd32));
+    end else if (close && (pos != 5'd0)) begin
+      push = 2'd1;
+      push_data[0] = assembly;
+    end
   end
 
-  assign ram_we = (accept && ((lane == 2'd3) || buffer_end)) || (close && (buf_fill[4:0] != 5'd0));
-  assign ram_wdata = accept ? word_next : assembly;
+  // JOBS
+  // A job is a data write, a status write-back, or both. A beat that crosses a block end
+  // and ends its buffer gives two jobs.
+  typedef struct packed {
+    logic [63:0] addr;
+    logic [SEG_W-1:0] bytes;  // data bytes, 0 for a status write-back alone
+    logic status;
+    logic [15:0] index;
+    logic [24:0] filled;
+    logic eop;
+    logic user;
+    logic irq;
+  } job_t;
 
-  // Job entries: data writes carry their address and length, status write-backs the ring
-  // index and the bytes written.
-  logic push_data;
-  logic push_status;
-  logic [SEG_W-1:0] data_bytes;
-  logic status_eop;
-  logic status_user;
+  job_t job_a;
+  job_t job_b;
+  logic push_a;
+  logic push_b;
 
-  assign data_bytes  = accept ? (seg_bytes + SEG_W'(beat_bytes)) : seg_bytes;
-  assign push_data   = (accept && seg_end) || (close && (seg_bytes != '0));
-  assign push_status = (accept && buffer_end) || close;
-  assign status_eop  = accept && end_by_last;
-  assign status_user = accept && end_by_last && beat.user;
+  always_comb begin
+    job_a = '0;
+    job_a.addr = seg_addr;
+    job_a.index = buf_index;
+    job_a.irq = buf_irq;
+    job_a.filled = accept ? fill_next : buf_fill;
+    job_a.eop = accept && end_by_last;
+    job_a.user = accept && end_by_last && beat.user;
+    if (!accept) begin
+      job_a.bytes  = seg_bytes;
+      job_a.status = 1'b1;
+    end else if (crossing) begin
+      job_a.bytes  = seg_bytes + block_left;
+      job_a.status = 1'b0;
+    end else begin
+      job_a.bytes  = seg_bytes + SEG_W'(beat.bytes);
+      job_a.status = buffer_end;
+    end
+    job_b = job_a;
+    job_b.addr = bound;
+    job_b.bytes = SEG_W'(beat.bytes) - block_left;
+    job_b.status = 1'b1;
+  end
+
+  assign push_a = (accept && (crossing || exact || buffer_end)) || close;
+  assign push_b = accept && crossing && buffer_end;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -367,6 +503,9 @@ module wt_dma_c2h
       at_boundary <= 1'b1;
       assembly <= '0;
     end else begin
+      if (accept) begin
+        at_boundary <= beat.last;
+      end
       if (desc_pop && !buffer_bad) begin
         buf_valid <= 1'b1;
         buf_len   <= desc_len;
@@ -379,21 +518,19 @@ module wt_dma_c2h
         assembly  <= '0;
       end else if (accept) begin
         buf_fill <= fill_next;
-        beat_addr <= beat_addr + 64'd8;
-        at_boundary <= beat.last;
-        if (seg_end) begin
-          seg_addr  <= beat_addr + 64'd8;
-          seg_bytes <= '0;
-        end else begin
-          seg_bytes <= data_bytes;
-        end
-        if ((lane == 2'd3) || buffer_end) begin
-          assembly <= '0;
-        end else begin
-          assembly <= word_next;
-        end
+        beat_addr <= beat_addr + 64'(beat.bytes);
+        assembly <= complete ? rotated[511:256] : merged;
         if (buffer_end) begin
           buf_valid <= 1'b0;
+          seg_bytes <= '0;
+        end else if (crossing) begin
+          seg_addr  <= bound;
+          seg_bytes <= SEG_W'(beat.bytes) - block_left;
+        end else if (exact) begin
+          seg_addr  <= bound;
+          seg_bytes <= '0;
+        end else begin
+          seg_bytes <= seg_bytes + SEG_W'(beat.bytes);
         end
       end else if (close) begin
         buf_valid <= 1'b0;
@@ -404,35 +541,20 @@ module wt_dma_c2h
   end
 
   // JOB QUEUE
-  logic [JOB_DEPTH-1:0][1:0] job_kind;
-  logic [JOB_DEPTH-1:0][63:0] job_addr;
-  logic [JOB_DEPTH-1:0][24:0] job_count_bytes;
-  logic [JOB_DEPTH-1:0] job_eop;
-  logic [JOB_DEPTH-1:0] job_user;
-  logic [JOB_DEPTH-1:0] job_irq;
+  job_t [JOB_DEPTH-1:0] job_q;
+  job_t job;
   logic [JOB_PTR_W-1:0] job_wptr;
   logic [JOB_PTR_W-1:0] job_rptr;
   logic job_pop;
-  logic [JOB_PTR_W-1:0] status_slot;
 
-  assign status_slot = job_wptr + JOB_PTR_W'(push_data);
+  assign job = job_q[job_rptr];
 
   always_ff @(posedge clk) begin
-    if (push_data) begin
-      job_kind[job_wptr] <= KIND_DATA;
-      job_addr[job_wptr] <= seg_addr;
-      job_count_bytes[job_wptr] <= 25'(data_bytes);
-      job_eop[job_wptr] <= 1'b0;
-      job_user[job_wptr] <= 1'b0;
-      job_irq[job_wptr] <= 1'b0;
+    if (push_a) begin
+      job_q[job_wptr] <= job_a;
     end
-    if (push_status) begin
-      job_kind[status_slot] <= KIND_STATUS;
-      job_addr[status_slot] <= {48'd0, buf_index};
-      job_count_bytes[status_slot] <= accept ? fill_next : buf_fill;
-      job_eop[status_slot] <= status_eop;
-      job_user[status_slot] <= status_user;
-      job_irq[status_slot] <= buf_irq;
+    if (push_b) begin
+      job_q[job_wptr+JOB_PTR_W'(1)] <= job_b;
     end
   end
 
@@ -446,126 +568,106 @@ module wt_dma_c2h
       job_rptr  <= '0;
       job_count <= '0;
     end else begin
-      job_wptr <= job_wptr + JOB_PTR_W'(push_data) + JOB_PTR_W'(push_status);
+      job_wptr <= job_wptr + JOB_PTR_W'(push_a) + JOB_PTR_W'(push_b);
       job_rptr <= job_rptr + JOB_PTR_W'(job_pop);
-      job_count <= job_count + JOB_CNT_W'(push_data) + JOB_CNT_W'(push_status)
-          - JOB_CNT_W'(job_pop);
+      job_count <= job_count + JOB_CNT_W'(push_a) + JOB_CNT_W'(push_b) - JOB_CNT_W'(job_pop);
     end
   end
 
   // DATA FIFO
-  logic [FIFO_PTR_W-1:0] ram_waddr;
-  logic [FIFO_PTR_W-1:0] ram_raddr;
-  logic ram_re;
-  logic [255:0] ram_rdata;
+  logic [1:0][255:0] fifo_head;
+  logic [2:0] head_count;
+  logic [1:0] fifo_pop;
 
-  wt_ram_1r1w #(
+  wt_dma_fifo #(
       .DEPTH(FIFO_WORDS),
       .WIDTH(256)
   ) u_fifo (
       .clk(clk),
       .rst_n(rst_n),
-      .we(ram_we),
-      .waddr(ram_waddr),
-      .wdata(ram_wdata),
-      .re(ram_re),
-      .raddr(ram_raddr),
-      .rdata(ram_rdata)
+      .flush(flush),
+      .push(push),
+      .push_data(push_data),
+      .pop(fifo_pop),
+      .head(fifo_head),
+      .head_count(head_count),
+      .count(fifo_count)
   );
 
-  // PREFETCH
-  // Three places ahead keep pops gapless at one a cycle while the read is decided from
-  // registers alone, so the engine's pop never reaches the RAM port.
-  localparam int unsigned AHEAD = 3;
-
-  logic [AHEAD-1:0][255:0] ahead;
-  logic [1:0] ahead_count;
-  logic read_inflight;
-  logic word_pop;
-  logic [1:0] after_pop;
-
-  assign after_pop = ahead_count - 2'(word_pop);
-  assign ram_re = (stored != '0) && ((32'(ahead_count) + 32'(read_inflight)) < AHEAD) && !flush;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ram_waddr <= '0;
-      ram_raddr <= '0;
-      stored <= '0;
-      ahead_count <= '0;
-      read_inflight <= 1'b0;
-    end else if (flush) begin
-      ram_waddr <= '0;
-      ram_raddr <= '0;
-      stored <= '0;
-      ahead_count <= '0;
-      read_inflight <= 1'b0;
-    end else begin
-      ram_waddr <= ram_waddr + FIFO_PTR_W'(ram_we);
-      ram_raddr <= ram_raddr + FIFO_PTR_W'(ram_re);
-      stored <= stored + FIFO_CNT_W'(ram_we) - FIFO_CNT_W'(ram_re);
-      ahead_count <= after_pop + 2'(read_inflight);
-      read_inflight <= ram_re;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (word_pop) begin
-      ahead[0] <= ahead[1];
-      ahead[1] <= ahead[2];
-    end
-    if (read_inflight) begin
-      ahead[after_pop] <= ram_rdata;
-    end
-  end
-
   // WRITE REQUESTS
+  // RQ carries payload dword 0 in lane 0, so the first write of a buffer that starts inside a
+  // 32-byte word is shifted down by whole dwords, taking two FIFO words a beat.
   write_kind_e wr_kind;
   logic [5:0] beats_left;
+  logic [5:0] words_left;
   logic [10:0] dwords_left;
+  logic [2:0] lane;
   logic [63:0] wr_payload;
   logic wr_irq;
   logic granted;
   logic wb_pending;
+  logic job_phase;  // data of the head job is issued, its status write-back follows
+  logic has_data;
   logic load_head;
   logic load_job;
-  logic [24:0] head_bytes;
+  logic [SEG_W:0] job_span;
   logic [5:0] head_words;
   logic [10:0] head_dwords;
-  logic [3:0] tail_be;
+  logic [1:0] end_byte;
+  logic [3:0] first_be;
+  logic [3:0] last_be;
   logic job_ready;
   logic wr_idle;
   logic status_granted;
+  logic [255:0] pair;
+  logic [1:0] word_need;
 
-  assign head_bytes = job_count_bytes[job_rptr];
-  assign head_words = 6'((head_bytes + 25'd31) >> 5);
-  assign head_dwords = 11'((head_bytes + 25'd3) >> 2);
-  assign tail_be = (head_bytes[1:0] == 2'd0) ? 4'hf : 4'((5'd1 << head_bytes[1:0]) - 5'd1);
-  assign job_ready = (job_count != '0) && ((job_kind[job_rptr] != KIND_DATA)
-      || (ahead_count >= ((head_words > 6'd1) ? 2'd2 : 2'd1)));
+  assign has_data = (job.bytes != '0) && !job_phase;
+  assign job_span = (SEG_W + 1)'(job.addr[1:0]) + (SEG_W + 1)'(job.bytes);
+  assign head_words = 6'(((SEG_W + 1)'(job.addr[4:0]) + (SEG_W + 1)'(job.bytes) + 11'd31) >> 5);
+  assign head_dwords = 11'((job_span + 11'd3) >> 2);
+  assign end_byte = 2'(job_span - 11'd1);
+
+  always_comb begin
+    first_be = 4'b1111 << job.addr[1:0];
+    last_be  = 4'b1111 >> (2'd3 - end_byte);
+    if (head_dwords == 11'd1) begin
+      first_be = first_be & last_be;
+      last_be  = 4'b0000;
+    end
+  end
+
+  assign job_ready = (job_count != '0)
+      && (!has_data || (head_count >= ((head_words > 6'd1) ? 3'd2 : 3'd1)));
   assign wr_idle = !wr_req.valid && (beats_left == '0) && !chan_stop && !flush;
   assign load_head = wr_idle && wb_pending;
   assign load_job = wr_idle && !wb_pending && job_ready;
-  assign job_pop = load_job;
-  assign word_pop = wr_pop && (wr_kind == KIND_DATA);
+  assign job_pop = load_job && !(has_data && job.status);
   assign status_granted = wr_req.valid && wr_grant && (wr_kind == KIND_STATUS);
   assign desc_done = status_granted;
+  assign word_need = (beats_left == 6'd1) ? 2'(words_left) : ((lane != 3'd0) ? 2'd2 : 2'd1);
+  assign fifo_pop = (wr_pop && (wr_kind == KIND_DATA)) ? ((beats_left == 6'd1) ? 2'(words_left) : 2'd1)
+      : 2'd0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wr_req <= '0;
       wr_kind <= KIND_DATA;
       beats_left <= '0;
+      words_left <= '0;
       dwords_left <= '0;
+      lane <= '0;
       wr_payload <= '0;
       wr_irq <= 1'b0;
       granted <= 1'b0;
       wb_pending <= 1'b0;
+      job_phase <= 1'b0;
     end else if (flush) begin
       wr_req.valid <= 1'b0;
       beats_left <= '0;
       granted <= 1'b0;
       wb_pending <= 1'b0;
+      job_phase <= 1'b0;
     end else begin
       wb_pending <= (wb_pending && !load_head) || (status_granted && wb_en);
 
@@ -586,33 +688,37 @@ module wt_dma_c2h
         wr_irq <= 1'b0;
       end else if (load_job) begin
         wr_req.valid <= 1'b1;
-        wr_irq <= job_irq[job_rptr];
-        if (job_kind[job_rptr] == KIND_DATA) begin
-          wr_req.addr <= job_addr[job_rptr];
+        if (has_data) begin
+          wr_req.addr <= {job.addr[63:2], 2'b00};
           wr_req.dwords <= head_dwords;
-          wr_req.first_be <= (head_dwords == 11'd1) ? tail_be : 4'hf;
-          wr_req.last_be <= (head_dwords == 11'd1) ? 4'h0 : tail_be;
+          wr_req.first_be <= first_be;
+          wr_req.last_be <= last_be;
           wr_kind <= KIND_DATA;
+          wr_irq <= 1'b0;
+          lane <= job.addr[4:2];
+          job_phase <= job.status;
         end else begin
-          wr_req.addr <= ring_base + {44'd0, job_addr[job_rptr][15:0], 4'd8};
+          wr_req.addr <= ring_base + {44'd0, job.index, 4'd8};
           wr_req.dwords <= 11'd2;
           wr_req.first_be <= 4'hf;
           wr_req.last_be <= 4'hf;
           wr_kind <= KIND_STATUS;
-          wr_payload <= {
-            29'd0, job_user[job_rptr], job_eop[job_rptr], 1'b1, 7'd0, job_count_bytes[job_rptr]
-          };
+          wr_irq <= job.irq;
+          wr_payload <= {29'd0, job.user, job.eop, 1'b1, 7'd0, job.filled};
+          job_phase <= 1'b0;
         end
       end
 
-      if (load_head || (load_job && job_kind[job_rptr] != KIND_DATA)) begin
+      if (load_head || (load_job && !has_data)) begin
         beats_left  <= 6'd1;
         dwords_left <= 11'd2;
       end else if (load_job) begin
-        beats_left  <= head_words;
+        beats_left  <= 6'((head_dwords + 11'd7) >> 3);
+        words_left  <= head_words;
         dwords_left <= head_dwords;
       end else if (wr_pop) begin
         beats_left  <= beats_left - 6'd1;
+        words_left  <= words_left - 6'd1;
         dwords_left <= (dwords_left > 11'd8) ? (dwords_left - 11'd8) : 11'd0;
         if (beats_left == 6'd1) begin
           granted <= 1'b0;
@@ -621,9 +727,11 @@ module wt_dma_c2h
     end
   end
 
+  assign pair = 256'({fifo_head[1], fifo_head[0]} >> {lane, 5'd0});
+
   always_comb begin
     if (wr_kind == KIND_DATA) begin
-      wr_beat.data = ahead[0];
+      wr_beat.data = pair;
       wr_beat.dw_keep = (dwords_left >= 11'd8) ? 8'hff : 8'((9'd1 << dwords_left[2:0]) - 9'd1);
     end else begin
       wr_beat.data = {192'd0, wr_payload};
@@ -634,7 +742,7 @@ module wt_dma_c2h
   // Registers only, because the flush that follows fans out widely.
   assign busy_write = granted || wr_req.valid;
 
-  assign quiet = (in_count == '0) && (!buf_valid || (buf_fill == '0)) && (job_count == '0)
+  assign quiet = (in_count == '0) && !wide_busy && (!buf_valid || (buf_fill == '0)) && (job_count == '0)
       && !wr_req.valid && (beats_left == '0) && !wb_pending && (outstanding == '0)
       && !rd_req.valid;
 
@@ -707,7 +815,7 @@ module wt_dma_c2h
 
   a_wr_pop_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wr_pop && (wr_kind == KIND_DATA) |-> ahead_count != '0)
+      wr_pop && (wr_kind == KIND_DATA) |-> head_count >= 3'(word_need))
   else $error("wt_dma_c2h: write beat popped before its data was ready");
 
   a_wr_4k :
@@ -720,24 +828,23 @@ module wt_dma_c2h
       wr_req.valid |-> (32'(wr_req.dwords) * 4 <= (128 << link.max_payload)) && (wr_req.dwords != '0))
   else $error("wt_dma_c2h: write above the max payload");
 
-  a_fifo_room :
-  assert property (@(posedge clk) disable iff (!rst_n) ram_we |-> stored != FIFO_CNT_W'(FIFO_WORDS))
-  else $error("wt_dma_c2h: data FIFO overflow");
-
   a_job_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      32'(job_count) + 32'(push_data) + 32'(push_status) <= JOB_DEPTH)
+      32'(job_count) + 32'(push_a) + 32'(push_b) <= JOB_DEPTH)
   else $error("wt_dma_c2h: job queue overflow");
 
   a_in_stable :
   assert property (@(posedge clk) disable iff (!rst_n) in_count <= 2'd2)
   else $error("wt_dma_c2h: input skid overflow");
 
-  a_keep_contiguous :
+  a_keep_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) accept |-> !beat.bad)
+  else $error("wt_dma_c2h: beat with a bad keep written to a buffer");
+
+  a_partial_last :
   assert property (@(posedge clk) disable iff (!rst_n)
-      in_push |-> (c2h.keep == 8'hff) || (c2h.last && c2h.keep != 8'h00
-          && ((c2h.keep & (c2h.keep + 8'd1)) == 8'h00)))
-  else $error("wt_dma_c2h: beat with gaps in keep or a partial beat before last");
+      accept && !RECORDS && !buffer_end |-> beat.bytes == 6'd32)
+  else $error("wt_dma_c2h: partial beat inside a buffer");
 
   a_one_step :
   assert property (@(posedge clk) disable iff (!rst_n) !(accept && close))

@@ -1,8 +1,9 @@
-// Host-to-card DMA channel: buffer reads, data FIFO and stream repacking.
+// Host-to-card DMA channel: buffer reads, realignment, data FIFO and the 256-bit port.
 module wt_dma_h2c
   import wt_pkg::*;
 #(
-    parameter type         stream_t   = wt_stream_t,
+    parameter type         fifo_t     = wt_fifo_t,
+    parameter type         out_t      = wt_fifo_t,    // wt_stream_t for H2C0
     parameter int unsigned CHAN       = 0,            // H2C index, 0 feeds the table loader
     parameter int unsigned FIFO_WORDS = 128,          // 32-byte words of read data
     parameter int unsigned INFO_DEPTH = 16,           // descriptors with data in flight
@@ -43,8 +44,8 @@ module wt_dma_h2c
     input  logic            chan_drained,
 
     // STREAM
-    output stream_t h2c,
-    input  logic    h2c_ready
+    output out_t h2c,
+    input  logic h2c_ready
 );
 
   localparam int unsigned WORD_BYTES = 32;
@@ -55,7 +56,7 @@ module wt_dma_h2c
   localparam int unsigned READ_WORDS_W = 6;
   localparam int unsigned OUTSTANDING_W = 7;
   localparam int unsigned RECORD_BYTES = 16;  // table-write record on H2C0
-  localparam int unsigned BEAT_BYTES = WT_BEAT_BYTES;
+  localparam int unsigned WORDS_W = 20;  // 32-byte words of one buffer
 
   // RING
   logic fetch_valid;
@@ -115,6 +116,7 @@ module wt_dma_h2c
       .desc_index(desc_index),
       .desc_pop(desc_pop),
       .desc_error(desc_error),
+      .port_error(1'b0),
       .desc_done(desc_done),
       .quiet(quiet),
       .busy_write(busy_write),
@@ -145,7 +147,8 @@ module wt_dma_h2c
   logic [WT_DMA_READ_W-1:0] block_left;
   logic [WT_DMA_READ_W-1:0] read_bytes;
   logic [READ_WORDS_W-1:0] read_words;
-  logic [FIFO_CNT_W-1:0] committed;
+  logic [FIFO_CNT_W-1:0] pending;  // words reserved by reads and not yet in the FIFO
+  logic [FIFO_CNT_W-1:0] fifo_count;
   logic data_valid;
   logic data_take;
   logic [10:0] span;
@@ -168,11 +171,11 @@ module wt_dma_h2c
   assign span = 11'(cur_addr[4:0]) + 11'(read_bytes) + 11'(WORD_BYTES - 1);
   assign read_words = READ_WORDS_W'(span >> 5);
   assign data_valid = cur_valid && (active || graceful)
-      && (32'(committed) + 32'(read_words) <= FIFO_WORDS);
+      && (32'(fifo_count) + 32'(pending) + 32'(read_words) <= FIFO_WORDS);
 
   // READ REQUEST REGISTER
   // A request is loaded into an empty register only, so each channel leaves a cycle between
-  // grants. That is far above the one read per 16 beats that a full stream needs.
+  // grants. That is far above the one read per 16 words that a full stream needs.
   logic [OUTSTANDING_W-1:0] outstanding;
   logic rd_load;
 
@@ -229,21 +232,32 @@ module wt_dma_h2c
   end
 
   // DESCRIPTOR INFO QUEUE
+  // The realigner reads the entry of the descriptor whose words arrive, the packer the entry
+  // of the descriptor it sends. An entry is freed when its last beat is sent.
   logic [INFO_DEPTH-1:0][4:0] info_offset;
   logic [INFO_DEPTH-1:0][24:0] info_len;
+  logic [INFO_DEPTH-1:0][WORDS_W-1:0] info_last_word;  // words of the buffer less one
+  logic [INFO_DEPTH-1:0] info_alone;  // last beat lies in the last word alone
   logic [INFO_DEPTH-1:0] info_eop;
   logic [INFO_DEPTH-1:0] info_irq;
   logic [INFO_PTR_W-1:0] info_wptr;
   logic [INFO_PTR_W-1:0] info_rptr;
+  logic [INFO_PTR_W-1:0] info_next;
+  logic [INFO_PTR_W-1:0] align_ptr;
   logic info_push;
   logic info_pop;
+  logic [25:0] span_end;  // offset of the last byte from the first word
 
   assign info_push = desc_pop && !desc_length_bad;
+  assign info_next = info_rptr + INFO_PTR_W'(1);
+  assign span_end  = 26'(desc_addr[4:0]) + 26'(desc_len) - 26'd1;
 
   always_ff @(posedge clk) begin
     if (info_push) begin
       info_offset[info_wptr] <= desc_addr[4:0];
       info_len[info_wptr] <= desc_len;
+      info_last_word[info_wptr] <= WORDS_W'(span_end >> 5);
+      info_alone[info_wptr] <= (span_end[4:0] >= desc_addr[4:0]);
       info_eop[info_wptr] <= desc_eop;
       info_irq[info_wptr] <= desc_irq;
     end
@@ -265,114 +279,141 @@ module wt_dma_h2c
     end
   end
 
-  // DATA FIFO
-  logic ram_we;
-  logic [FIFO_PTR_W-1:0] ram_waddr;
-  logic ram_re;
-  logic [FIFO_PTR_W-1:0] ram_raddr;
-  logic [255:0] ram_rdata;
-  logic [FIFO_CNT_W-1:0] stored;
+  // REALIGNMENT
+  // Words arrive aligned to 32-byte host addresses. Beat k of a buffer is bytes 32k to
+  // 32k + 31 of the buffer, taken from words k and k + 1 of it by one funnel shift.
+  logic arrive;
+  logic [WORDS_W-1:0] align_word;
+  logic align_first;
+  logic align_last;
+  logic s1_valid;
+  logic [255:0] s1_data;
+  logic [4:0] s1_offset;
+  logic s1_first;
+  logic s1_last;
+  logic s1_alone;
+  logic [255:0] carry;
+  logic [511:0] shifted;
+  logic write_low;
+  logic write_high;
+  logic [1:0] push;
+  logic [1:0][255:0] push_data;
 
-  assign ram_we = mine && !rd_data.desc && !chan_stop;
-
-  wt_ram_1r1w #(
-      .DEPTH(FIFO_WORDS),
-      .WIDTH(256)
-  ) u_fifo (
-      .clk(clk),
-      .rst_n(rst_n),
-      .we(ram_we),
-      .waddr(ram_waddr),
-      .wdata(rd_data.data),
-      .re(ram_re),
-      .raddr(ram_raddr),
-      .rdata(ram_rdata)
-  );
-
-  // WORD WINDOW
-  // Two words give every 8-byte beat whatever its offset in the first word. A third place lets
-  // the RAM read be decided from registers alone, so the port's ready never reaches the RAM.
-  localparam int unsigned WINDOW = 3;
-
-  logic [WINDOW-1:0][255:0] window;
-  logic [1:0] window_count;
-  logic read_inflight;
-  logic [1:0] word_pops;
-  logic [1:0] after_pop;
-
-  assign after_pop = window_count - word_pops;
-  assign ram_re = (stored != '0) && ((32'(window_count) + 32'(read_inflight)) < WINDOW) && !flush;
+  assign arrive = mine && !rd_data.desc && !chan_stop;
+  assign align_first = (align_word == '0);
+  assign align_last = (align_word == info_last_word[align_ptr]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ram_waddr <= '0;
-      ram_raddr <= '0;
-      stored <= '0;
-      committed <= '0;
-      window_count <= '0;
-      read_inflight <= 1'b0;
+      align_ptr <= '0;
+      align_word <= '0;
+      s1_valid <= 1'b0;
+      s1_offset <= '0;
+      s1_first <= 1'b0;
+      s1_last <= 1'b0;
+      s1_alone <= 1'b0;
     end else if (flush) begin
-      ram_waddr <= '0;
-      ram_raddr <= '0;
-      stored <= '0;
-      committed <= '0;
-      window_count <= '0;
-      read_inflight <= 1'b0;
+      align_ptr  <= '0;
+      align_word <= '0;
+      s1_valid   <= 1'b0;
     end else begin
-      ram_waddr <= ram_waddr + FIFO_PTR_W'(ram_we);
-      ram_raddr <= ram_raddr + FIFO_PTR_W'(ram_re);
-      stored <= stored + FIFO_CNT_W'(ram_we) - FIFO_CNT_W'(ram_re);
-      committed <= committed + (data_take ? FIFO_CNT_W'(read_words) : '0) - FIFO_CNT_W'(ram_re);
-      window_count <= after_pop + 2'(read_inflight);
-      read_inflight <= ram_re;
+      s1_valid <= arrive;
+      if (arrive) begin
+        s1_offset <= info_offset[align_ptr];
+        s1_first  <= align_first;
+        s1_last   <= align_last;
+        s1_alone  <= info_alone[align_ptr];
+        if (align_last) begin
+          align_ptr  <= align_ptr + INFO_PTR_W'(1);
+          align_word <= '0;
+        end else begin
+          align_word <= align_word + WORDS_W'(1);
+        end
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (word_pops == 2'd1) begin
-      window[0] <= window[1];
-      window[1] <= window[2];
-    end else if (word_pops == 2'd2) begin
-      window[0] <= window[2];
+    if (arrive) begin
+      s1_data <= rd_data.data;
     end
-    if (read_inflight) begin
-      window[after_pop] <= ram_rdata;
+    if (s1_valid) begin
+      carry <= s1_data;
     end
   end
 
-  // REPACKING
-  logic pack_active;
-  logic [4:0] pack_pos;
-  logic [24:0] pack_left;
-  logic [3:0] take_bytes;
-  logic need_second;
-  logic [5:0] pos_next;
-  logic emit;
-  logic out_free;
-  logic [511:0] window_bits;
-  logic [63:0] beat_data;
-  logic [7:0] beat_keep;
-  logic pack_last;
+  assign shifted = {s1_data, carry} >> {s1_offset, 3'b000};
+  assign write_low = s1_valid && (s1_offset != 5'd0) && !s1_first;
+  assign write_high = s1_valid && ((s1_offset == 5'd0) || (s1_last && s1_alone));
+  assign push = 2'(write_low) + 2'(write_high);
+  assign push_data[0] = write_low ? shifted[255:0] : shifted[511:256];
+  assign push_data[1] = shifted[511:256];
 
-  assign take_bytes = (pack_left < 25'(BEAT_BYTES)) ? 4'(pack_left) : 4'(BEAT_BYTES);
-  assign need_second = (6'(pack_pos) + 6'(take_bytes)) > 6'(WORD_BYTES);
-  assign pos_next = 6'(pack_pos) + 6'(BEAT_BYTES);
-  assign out_free = !h2c.valid || h2c_ready;
-  assign emit = pack_active && !chan_stop && out_free
-      && (window_count >= (need_second ? 2'd2 : 2'd1));
-  assign pack_last = (pack_left == 25'(take_bytes));
-  assign window_bits = {window[1], window[0]};
-  assign beat_data = window_bits[{1'b0, pack_pos, 3'b000}+:64];
-  assign beat_keep = 8'((9'd1 << take_bytes) - 9'd1);
+  // A reservation is released as beats are written, and the word a buffer reads beyond its
+  // beats at its last word, so a held first word keeps its place.
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending <= '0;
+    end else if (flush) begin
+      pending <= '0;
+    end else begin
+      pending <= pending + (data_take ? FIFO_CNT_W'(read_words) : '0) - FIFO_CNT_W'(push)
+          - FIFO_CNT_W'(s1_valid && s1_last && (s1_offset != 5'd0) && !s1_alone);
+    end
+  end
+
+  // DATA FIFO
+  logic [0:0][255:0] fifo_head;
+  logic [2:0] head_count;
+  logic [1:0] fifo_pop;
+
+  wt_dma_fifo #(
+      .DEPTH(FIFO_WORDS),
+      .WIDTH(256),
+      .HEAD_OUT(1)
+  ) u_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .push(push),
+      .push_data(push_data),
+      .pop(fifo_pop),
+      .head(fifo_head),
+      .head_count(head_count),
+      .count(fifo_count)
+  );
+
+  // BEATS
+  // Every FIFO word is one beat. The packer counts the buffer down and loads the next
+  // descriptor in the cycle of a last beat, so descriptors follow without a gap.
+
+  logic pack_active;
+  logic [24:0] pack_left;
+  logic pack_last;
+  logic emit;
+  logic [31:0] beat_keep;
+  logic [255:0] beat_data;
+
+  // OUTPUT SKID
+  // Two places, so the port's ready reaches only the skid and not the FIFO head.
+  fifo_t [1:0] skid;
+  logic [1:0] skid_count;
+  logic skid_wptr;
+  logic skid_rptr;
+  logic skid_pop;
+  fifo_t beat_out;
+  logic beat_out_ready;
+  logic port_busy;
+
+  assign pack_last = (pack_left <= 25'(WORD_BYTES));
+  assign emit = pack_active && !chan_stop && (head_count != '0) && (skid_count != 2'd2);
+  assign fifo_pop = 2'(emit);
+  assign beat_keep = pack_last ? 32'((33'd1 << pack_left[5:0]) - 33'd1) : '1;
 
   always_comb begin
-    word_pops = 2'd0;
-    if (emit) begin
-      if (pack_last) begin
-        word_pops = need_second ? 2'd2 : 2'd1;
-      end else if (pos_next >= 6'(WORD_BYTES)) begin
-        word_pops = 2'd1;
-      end
+    for (int i = 0; i < WORD_BYTES; i++) begin
+      beat_data[8*i+:8] = beat_keep[i] ? fifo_head[0][8*i+:8] : 8'd0;
     end
   end
 
@@ -382,41 +423,80 @@ module wt_dma_h2c
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pack_active <= 1'b0;
-      pack_pos <= '0;
       pack_left <= '0;
     end else if (flush) begin
       pack_active <= 1'b0;
     end else if (!pack_active) begin
       if (info_count != '0 && !chan_stop) begin
         pack_active <= 1'b1;
-        pack_pos <= info_offset[info_rptr];
-        pack_left <= info_len[info_rptr];
+        pack_left   <= info_len[info_rptr];
       end
     end else if (emit) begin
-      pack_pos  <= 5'(pos_next);
-      pack_left <= pack_left - 25'(take_bytes);
-      if (pack_last) begin
+      if (!pack_last) begin
+        pack_left <= pack_left - 25'(WORD_BYTES);
+      end else if (info_count >= INFO_CNT_W'(2)) begin
+        pack_left <= info_len[info_next];
+      end else begin
         pack_active <= 1'b0;
       end
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      h2c <= '0;
-    end else if (flush) begin
-      h2c <= '0;
-    end else if (emit) begin
-      h2c.valid <= 1'b1;
-      h2c.data  <= beat_data;
-      h2c.keep  <= beat_keep;
-      h2c.last  <= pack_last && info_eop[info_rptr];
-      h2c.user  <= 1'b0;
-    end else if (h2c_ready) begin
-      h2c.valid <= 1'b0;
+  assign skid_pop = beat_out.valid && beat_out_ready;
+
+  always_ff @(posedge clk) begin
+    if (emit) begin
+      skid[skid_wptr].valid <= 1'b1;
+      skid[skid_wptr].data <= beat_data;
+      skid[skid_wptr].keep <= beat_keep;
+      skid[skid_wptr].last <= pack_last && info_eop[info_rptr];
+      skid[skid_wptr].user <= 1'b0;
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skid_count <= '0;
+      skid_wptr  <= 1'b0;
+      skid_rptr  <= 1'b0;
+    end else if (flush) begin
+      skid_count <= '0;
+      skid_wptr  <= 1'b0;
+      skid_rptr  <= 1'b0;
+    end else begin
+      skid_count <= skid_count + 2'(emit) - 2'(skid_pop);
+      skid_wptr  <= skid_wptr ^ emit;
+      skid_rptr  <= skid_rptr ^ skid_pop;
+    end
+  end
+
+  // The port shows zeros while it holds no beat.
+  assign beat_out = (skid_count != '0) ? skid[skid_rptr] : '0;
+
+  // PORT
+  if (CHAN == 0) begin : g_narrow
+    logic narrow_busy;
+
+    wt_dma_narrow #(
+        .wide_t  (fifo_t),
+        .stream_t(out_t)
+    ) u_narrow (
+        .clk(clk),
+        .rst_n(rst_n),
+        .flush(flush),
+        .wide(beat_out),
+        .wide_ready(beat_out_ready),
+        .narrow(h2c),
+        .narrow_ready(h2c_ready),
+        .busy(narrow_busy)
+    );
+
+    assign port_busy = narrow_busy || beat_out.valid;
+  end else begin : g_wide
+    assign h2c = beat_out;
+    assign beat_out_ready = h2c_ready;
+    assign port_busy = h2c.valid;
+  end
 
   // HEAD WRITE-BACK
   // Descriptors that finish while a write-back waits for its grant share the next one.
@@ -464,7 +544,7 @@ module wt_dma_h2c
   // Registers only, because the flush that follows fans out widely.
   assign busy_write = wb_active || wr_req.valid;
 
-  assign quiet = !cur_valid && (info_count == '0) && !pack_active && !h2c.valid
+  assign quiet = !cur_valid && (info_count == '0) && !pack_active && !port_busy
       && (outstanding == '0) && !rd_req.valid && !wb_pending && !wr_req.valid && !wb_active;
 
   // INTERRUPT EVENTS
@@ -536,13 +616,14 @@ module wt_dma_h2c
       wr_pop |-> wb_active || (wr_req.valid && wr_grant))
   else $error("wt_dma_h2c: write beat popped outside a granted write");
 
-  a_fifo_room :
-  assert property (@(posedge clk) disable iff (!rst_n) ram_we |-> stored != FIFO_CNT_W'(FIFO_WORDS))
-  else $error("wt_dma_h2c: data FIFO overflow");
-
   a_fifo_reserved :
-  assert property (@(posedge clk) disable iff (!rst_n) stored <= committed)
-  else $error("wt_dma_h2c: data beyond the reserved room");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(fifo_count) + 32'(pending) <= FIFO_WORDS)
+  else $error("wt_dma_h2c: data FIFO beyond the room reserved by reads");
+
+  a_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) s1_valid |-> pending != '0)
+  else $error("wt_dma_h2c: read data beyond the reserved words");
 
   a_outstanding :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -551,14 +632,29 @@ module wt_dma_h2c
 
   a_stream_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      h2c.valid && !h2c_ready && !flush |=> h2c.valid && $stable(
-      h2c
+      beat_out.valid && !beat_out_ready && !flush |=> beat_out.valid && $stable(
+      beat_out
   ))
   else $error("wt_dma_h2c: stream beat changed before it was taken");
 
-  a_window_count :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(window_count) <= WINDOW)
-  else $error("wt_dma_h2c: word window overflow");
+  a_skid_count :
+  assert property (@(posedge clk) disable iff (!rst_n) skid_count <= 2'd2)
+  else $error("wt_dma_h2c: output skid overflow");
+
+  a_keep_contiguous :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_out.valid |-> (beat_out.keep != '0) && ((beat_out.keep & (beat_out.keep + 32'd1)) == '0))
+  else $error("wt_dma_h2c: beat keep not contiguous from byte 0");
+
+  a_keep_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      emit && !pack_last |-> beat_keep == '1)
+  else $error("wt_dma_h2c: partial beat before the end of a descriptor");
+
+  a_low_second :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s1_valid && write_low |-> !s1_first)
+  else $error("wt_dma_h2c: beat written before its second word");
 
   a_info_room :
   assert property (@(posedge clk) disable iff (!rst_n) info_push |-> info_room)

@@ -49,6 +49,7 @@ module wt_dma_ring
     output logic [15:0] desc_index,
     input  logic        desc_pop,
     input  logic        desc_error,
+    input  logic        port_error,  // C2H port beat with a bad keep
     input  logic        desc_done,
 
     // DATA SIDE STATE
@@ -172,6 +173,8 @@ module wt_dma_ring
       fail_cause = engine_err.cause;
     end else if (desc_error) begin
       fail_cause = WT_DMA_CAUSE_DESC;
+    end else if (port_error) begin
+      fail_cause = WT_DMA_CAUSE_KEEP;
     end else begin
       fail = 1'b0;
     end

@@ -591,6 +591,15 @@ package wt_pkg;
     logic user;
   } wt_stream_t;
 
+  // 256-bit beat of the DMA FIFO ports
+  typedef struct packed {
+    logic valid;
+    logic [255:0] data;  // byte 0 in bits 7:0
+    logic [31:0] keep;
+    logic last;
+    logic user;
+  } wt_fifo_t;
+
   // BAR0 MAP
   localparam logic [15:0] WT_REG_ID = 16'h0000;
   localparam logic [15:0] WT_REG_CONTROL = 16'h0008;
@@ -669,7 +678,8 @@ package wt_pkg;
     WT_DMA_CAUSE_UR = 4'd4,
     WT_DMA_CAUSE_CA = 4'd5,
     WT_DMA_CAUSE_MALFORMED = 4'd6,
-    WT_DMA_CAUSE_DESC = 4'd7
+    WT_DMA_CAUSE_DESC = 4'd7,
+    WT_DMA_CAUSE_KEEP = 4'd8           // C2H port beat with a bad keep
   } wt_dma_cause_e;
 
   // BAR0 access from the completer to the DMA register block (0x1000 to 0x2FFF). One access is

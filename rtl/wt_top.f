@@ -48,6 +48,8 @@ rtl/wt_csr_capture_host.sv
 rtl/wt_csr_capture.sv
 rtl/wt_csr.sv
 rtl/wt_dma_ring.sv
+rtl/wt_dma_fifo.sv
+rtl/wt_dma_narrow.sv
 rtl/wt_dma_h2c.sv
 rtl/wt_dma_c2h.sv
 rtl/wt_dma_msix.sv

@@ -51,15 +51,15 @@ module wt_top
     input  wt_link_t     link,
 
     // DMA FIFO PORTS
-    output wt_stream_t h2c1,
+    output wt_fifo_t   h2c1,
     input  logic       h2c1_ready,
-    output wt_stream_t h2c2,
+    output wt_fifo_t   h2c2,
     input  logic       h2c2_ready,
-    output wt_stream_t h2c3,
+    output wt_fifo_t   h2c3,
     input  logic       h2c3_ready,
-    input  wt_stream_t c2h2,
+    input  wt_fifo_t   c2h2,
     output logic       c2h2_ready,
-    input  wt_stream_t c2h3,
+    input  wt_fifo_t   c2h3,
     output logic       c2h3_ready
 );
 
@@ -335,10 +335,12 @@ module wt_top
   // REGISTERS AND CROSSING
   wt_reg_req_t reg_req;
   wt_reg_rsp_t reg_rsp;
-  wt_stream_t [3:0] dma_h2c;
-  logic [3:0] dma_h2c_ready;
-  wt_stream_t [3:0] dma_c2h;
-  logic [3:0] dma_c2h_ready;
+  wt_stream_t h2c_table;
+  logic h2c_table_ready;
+  wt_stream_t c2h_event;
+  logic c2h_event_ready;
+  wt_stream_t c2h_capture;
+  logic c2h_capture_ready;
   logic err_event;
 
   wt_csr #(
@@ -357,12 +359,12 @@ module wt_top
       .link(link),
       .reg_req(reg_req),
       .reg_rsp(reg_rsp),
-      .h2c_table(dma_h2c[0]),
-      .h2c_table_ready(dma_h2c_ready[0]),
-      .c2h_event(dma_c2h[0]),
-      .c2h_event_ready(dma_c2h_ready[0]),
-      .c2h_capture(dma_c2h[1]),
-      .c2h_capture_ready(dma_c2h_ready[1]),
+      .h2c_table(h2c_table),
+      .h2c_table_ready(h2c_table_ready),
+      .c2h_event(c2h_event),
+      .c2h_event_ready(c2h_event_ready),
+      .c2h_capture(c2h_capture),
+      .c2h_capture_ready(c2h_capture_ready),
       .err_event(err_event),
       .twr(twr),
       .ver(ver),
@@ -383,6 +385,11 @@ module wt_top
   );
 
   // DMA
+  wt_fifo_t [3:1] dma_h2c;
+  logic [3:1] dma_h2c_ready;
+  wt_fifo_t [3:2] dma_c2h;
+  logic [3:2] dma_c2h_ready;
+
   assign dma_c2h[2] = c2h2;
   assign dma_c2h[3] = c2h3;
   assign c2h2_ready = dma_c2h_ready[2];
@@ -407,8 +414,14 @@ module wt_top
       .link(link),
       .reg_req(reg_req),
       .reg_rsp(reg_rsp),
+      .h2c_table(h2c_table),
+      .h2c_table_ready(h2c_table_ready),
       .h2c(dma_h2c),
       .h2c_ready(dma_h2c_ready),
+      .c2h_event(c2h_event),
+      .c2h_event_ready(c2h_event_ready),
+      .c2h_capture(c2h_capture),
+      .c2h_capture_ready(c2h_capture_ready),
       .c2h(dma_c2h),
       .c2h_ready(dma_c2h_ready),
       .err_event(err_event)

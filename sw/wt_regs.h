@@ -282,7 +282,9 @@ enum wt_counter {
 #define WT_DMA_RING_SIZE_MAX  15u
 #define WT_DMA_RING_BASE_ALIGN 64u
 #define WT_DMA_WB_ADDR_ALIGN  8u
-#define WT_DMA_C2H_BUF_ALIGN  32u
+#define WT_DMA_C2H_REC_LEN_MULT  8u   /* C2H0, C2H1 buffer length multiple; any buffer address */
+#define WT_DMA_C2H_FIFO_LEN_MULT 32u  /* C2H2, C2H3 buffer length multiple; any buffer address */
+#define WT_DMA_FIFO_BEAT_BYTES   32u  /* H2C1..H2C3, C2H2, C2H3 port beat */
 #define WT_DMA_INDEX_MASK     0xFFFFull
 
 #define WT_DMA_CONTROL_RUN    (1ull << 0)
@@ -307,7 +309,8 @@ enum wt_dma_cause {
   WT_DMA_CAUSE_UR = 4,
   WT_DMA_CAUSE_CA = 5,
   WT_DMA_CAUSE_MALFORMED = 6,
-  WT_DMA_CAUSE_DESCRIPTOR = 7
+  WT_DMA_CAUSE_DESCRIPTOR = 7,
+  WT_DMA_CAUSE_KEEP = 8 /* C2H2, C2H3 port beat with a bad keep */
 };
 
 #define WT_DMA_IRQ_COUNT_MASK 0xFFFFull

@@ -80,11 +80,28 @@ module tb_wt_dma;
   wt_link_t link;
   wt_reg_req_t reg_req;
   wt_reg_rsp_t reg_rsp;
-  wt_stream_t [3:0] h2c;
+  // Channel 0 of each direction is an 8-byte port and uses the low bytes and keep bits here.
+  wt_fifo_t [3:0] h2c;
   logic [3:0] h2c_ready;
-  wt_stream_t [3:0] c2h;
+  wt_fifo_t [3:0] c2h;
   logic [3:0] c2h_ready;
   logic err_event;
+  wt_stream_t h2c_table;
+  wt_stream_t c2h_event;
+  wt_stream_t c2h_capture;
+
+  always_comb begin
+    h2c[0] = '0;
+    h2c[0].valid = h2c_table.valid;
+    h2c[0].data[63:0] = h2c_table.data;
+    h2c[0].keep[7:0] = h2c_table.keep;
+    h2c[0].last = h2c_table.last;
+    h2c[0].user = h2c_table.user;
+    c2h_event = '{valid: c2h[0].valid, data: c2h[0].data[63:0], keep: c2h[0].keep[7:0], last: c2h[0].last,
+                  user: c2h[0].user};
+    c2h_capture = '{valid: c2h[1].valid, data: c2h[1].data[63:0], keep: c2h[1].keep[7:0], last: c2h[1].last,
+                    user: c2h[1].user};
+  end
 
   wt_dma u_dut (
       .clk(clk),
@@ -97,10 +114,16 @@ module tb_wt_dma;
       .link(link),
       .reg_req(reg_req),
       .reg_rsp(reg_rsp),
-      .h2c(h2c),
-      .h2c_ready(h2c_ready),
-      .c2h(c2h),
-      .c2h_ready(c2h_ready),
+      .h2c_table(h2c_table),
+      .h2c_table_ready(h2c_ready[0]),
+      .h2c(h2c[3:1]),
+      .h2c_ready(h2c_ready[3:1]),
+      .c2h_event(c2h_event),
+      .c2h_event_ready(c2h_ready[0]),
+      .c2h_capture(c2h_capture),
+      .c2h_capture_ready(c2h_ready[1]),
+      .c2h(c2h[3:2]),
+      .c2h_ready(c2h_ready[3:2]),
       .err_event(err_event)
   );
 
@@ -151,6 +174,9 @@ module tb_wt_dma;
   bit [3:0] c2h_on = '0;
   int c2h_budget[4];  // records or packets still to send, -1 without end
   int pkt_max = 600;
+  int pkt_min = 1;
+  int c2h_bad_in[4] = '{default: 0};  // a beat with a hole in keep comes after this many beats
+  bit [3:0] c2h_bad_taken = '0;
 
   // MONITOR COUNTS
   longint h2c_bytes[4];
@@ -254,7 +280,7 @@ module tb_wt_dma;
   bit [CHANS-1:0] wb_en = '0;
   int head_wb[CHANS];
   int done_idx[CHANS];  // next descriptor to be written back
-  wt_stream_t h2c_prev[4];
+  wt_fifo_t h2c_prev[4];
   bit [3:0] h2c_prev_stall = '0;
 
   // C2H stream model: bytes accepted on each port, with packet ends and record sizes
@@ -267,7 +293,7 @@ module tb_wt_dma;
   bit [3:0] c2h_in_record = '0;
   byte unsigned src_rec[4][$];
   bit src_user[4];
-  wt_stream_t c2h_prev[4];
+  wt_fifo_t c2h_prev[4];
 
   // MSI-X
   bit [VECTORS-1:0] entry_mask = '1;
@@ -738,6 +764,9 @@ module tb_wt_dma;
       longint unsigned start;
       longint unsigned a;
       int bytes;
+      int written;
+      longint unsigned first_byte;
+      longint unsigned end_byte;
       int k;
       int v;
       int limit;
@@ -771,30 +800,41 @@ module tb_wt_dma;
 
       // payload bytes at their addresses
       a = start;
+      first_byte = 0;
+      end_byte = 0;
+      written = 0;
       for (int d = 0; d < dws.size(); d++) begin
         logic [3:0] be;
         be = (d == 0) ? h.first_be : (d == dws.size() - 1) ? h.last_be : 4'hf;
         for (int b = 0; b < 4; b++) begin
           if (be[b]) begin
             mem[a] = dws[d][8*b+:8];
+            if (written == 0) begin
+              first_byte = a;
+            end
+            end_byte = a + 1;
+            written++;
           end
           a++;
         end
       end
       bytes = 4 * h.dwords;
+      if (written != end_byte - first_byte) begin
+        fail($sformatf("MWr at %h with byte enables %h %h leaves a hole", start, h.first_be, h.last_be));
+      end
 
       k = buf_chan(start);
       if (k >= 4) begin
         bit owned = 1'b0;
         for (int i = 0; i < posted[k].size() && i < 2; i++) begin
-          if (start >= posted[k][i].addr && start + bytes <= ((posted[k][i].addr + posted[k][i].len + 3) & ~64'd3)) begin
+          if (first_byte >= posted[k][i].addr && end_byte <= posted[k][i].addr + posted[k][i].len) begin
             owned = 1'b1;
           end
         end
         if (!owned) begin
           fail($sformatf("MWr at %h (%0d bytes) outside the open buffers of %s", start, bytes, cname(k)));
         end
-        c2h_bytes[k-4] += bytes;
+        c2h_bytes[k-4] += written;
         return;
       end
       k = ring_chan(start);
@@ -1142,18 +1182,20 @@ module tb_wt_dma;
     endfunction
 
     // H2C SINKS
-    static function automatic void h2c_beat(input int k, input wt_stream_t b);
+    // Beats of H2C0 carry 8 bytes and those of H2C1 to H2C3 32 bytes, each descriptor from a new beat.
+    static function automatic void h2c_beat(input int k, input wt_fifo_t b);
       desc_t d;
       int n;
-      logic [7:0] keep;
+      int width = (k == 0) ? 8 : 32;
+      logic [31:0] keep;
       bit last;
       if (h2c_exp[k].size() == 0) begin
         fail($sformatf("H2C%0d beat %h with no descriptor data expected", k, b.data));
         return;
       end
       d = h2c_exp[k][0];
-      n = (d.len - h2c_pos[k] < 8) ? d.len - h2c_pos[k] : 8;
-      keep = 8'((9'd1 << n) - 1);
+      n = (d.len - h2c_pos[k] < width) ? d.len - h2c_pos[k] : width;
+      keep = 32'((33'd1 << n) - 1);
       last = d.eop && (h2c_pos[k] + n == d.len);
       checks++;
       if (b.keep != keep || b.last != last || b.user) begin
@@ -1194,7 +1236,7 @@ module tb_wt_dma;
           src_rec[j].push_back(w0[8*i+:8]);
         end
       end else begin
-        len = $urandom_range(pkt_max, 1);
+        len = $urandom_range(pkt_max, pkt_min);
       end
       while (src_rec[j].size() < len) begin
         src_rec[j].push_back(8'($urandom));
@@ -1205,8 +1247,9 @@ module tb_wt_dma;
       end
     endfunction
 
-    static function automatic wt_stream_t c2h_next(input int j);
-      wt_stream_t b = '0;
+    static function automatic wt_fifo_t c2h_next(input int j);
+      wt_fifo_t b = '0;
+      int width = (j < 2) ? 8 : 32;
       int n;
       if (src_rec[j].size() == 0) begin
         if (c2h_budget[j] == 0) begin
@@ -1217,19 +1260,33 @@ module tb_wt_dma;
         end
         new_record(j);
       end
-      n = (src_rec[j].size() < 8) ? src_rec[j].size() : 8;
+      if (c2h_bad_in[j] == 1) begin
+        b.valid = 1'b1;
+        b.data = {8{$urandom}};
+        b.keep = 32'h0000_ff0f;
+        return b;
+      end
+      if (c2h_bad_in[j] > 1) begin
+        c2h_bad_in[j]--;
+      end
+      n = (src_rec[j].size() < width) ? src_rec[j].size() : width;
       b.valid = 1'b1;
       for (int i = 0; i < n; i++) begin
         b.data[8*i+:8] = src_rec[j][i];
       end
-      b.keep = 8'((9'd1 << n) - 1);
+      b.keep = 32'((33'd1 << n) - 1);
       b.last = (n == src_rec[j].size());
       b.user = b.last && src_user[j];
       return b;
     endfunction
 
-    static function automatic void c2h_taken(input int j, input wt_stream_t b);
+    static function automatic void c2h_taken(input int j, input wt_fifo_t b);
       int n = $countones(b.keep);
+      if (j >= 2 && b.keep == 32'h0000_ff0f) begin
+        c2h_bad_in[j] = 0;
+        c2h_bad_taken[j] = 1'b1;
+        return;
+      end
       if (j < 2 && !c2h_in_record[j]) begin
         c2h_first_at[j].push_back(cycle);
       end
@@ -1704,7 +1761,8 @@ module tb_wt_dma;
       end
       for (int j = 0; j < 4; j++) begin
         for (int i = 0; i < ((j < 2) ? 2 * descs : 3 * descs); i++) begin
-          post(4 + j, (j < 2) ? 64 * $urandom_range(40, 5) : 8 * $urandom_range(400, 16), 1'b0, 1'b0);
+          post(4 + j, (j < 2) ? 64 * $urandom_range(40, 5) : 32 * $urandom_range(100, 4), 1'b0, 1'b0,
+               odd ? $urandom_range(63) : 0);
         end
         c2h_budget[j] = (j == 0) ? descs * 16 : (j == 1) ? descs * 6 : descs;
         c2h_on[j] = 1'b1;
@@ -2213,6 +2271,64 @@ module tb_wt_dma;
       wait_done(8'b0000_0100, 20000);
     endtask
 
+    // A C2H2 beat with a hole in keep halts the channel with cause 8 and nothing of its buffer is
+    // written back. A C2H2 buffer length that is not a multiple of 32 is a descriptor error.
+    static task automatic test_keep_error();
+      int cause;
+      int done_before;
+      enter("keep error");
+      stop_chan(6);
+      chan_start(6, 8, 1'b0, 1'b1);
+      for (int i = 0; i < 4; i++) begin
+        post(6, 1024, 1'b0, 1'b0, $urandom_range(63));
+      end
+      doorbell(6);
+      done_before = done_idx[6];
+      pkt_min = 300;
+      c2h_bad_in[2] = 4;
+      c2h_bad_taken[2] = 1'b0;
+      broken[6] = 1'b1;
+      c2h_budget[2] = 1;
+      c2h_on[2] = 1'b1;
+      wait_state(6, ST_HALTED, 20000, cause);
+      check(cause == 8, $sformatf("C2H2 beat with a hole in keep: cause %0d", cause));
+      check(c2h_bad_taken[2], "C2H2 beat with a hole in keep was not taken");
+      check(done_idx[6] == done_before, $sformatf("C2H2 wrote back %0d buffers around a bad beat",
+                                                  done_idx[6] - done_before));
+      c2h_on[2] = 1'b0;
+      c2h_budget[2] = 0;
+      c2h_bad_in[2] = 0;
+      c2h_prev[2] = '0;
+      pkt_min = 1;
+      wait_cycles(50);
+      src_rec[2].delete();
+      c2h_data[2].delete();
+      c2h_end[2].delete();
+      c2h_user[2].delete();
+      restart(6);
+
+      post(6, 1000, 1'b0, 1'b0);
+      doorbell(6);
+      wait_state(6, ST_HALTED, 20000, cause);
+      check(cause == 7, $sformatf("C2H2 buffer of 1000 bytes: cause %0d", cause));
+      restart(6);
+
+      for (int i = 0; i < 6; i++) begin
+        post(6, 32 * $urandom_range(40, 4), 1'b0, 1'b0, $urandom_range(63));
+      end
+      doorbell(6);
+      c2h_budget[2] = 4;
+      c2h_on[2] = 1'b1;
+      wait_done(8'b0100_0000, 100000);
+
+      // the two halts counted on vector 6 go out before the MSI-X phase counts its own
+      stop_chan(6);
+      chan_start(6, 8, 1'b1, 1'b1);
+      wait_cycles(600);
+      stop_chan(6);
+      chan_start(6, 8, 1'b0, 1'b1);
+    endtask
+
     static task automatic c2h_events(input int count);
       for (int i = 0; i < count; i++) begin
         post(6, 2048, 1'b1, 1'b0);
@@ -2609,7 +2725,9 @@ module tb_wt_dma;
   end
 
   // THROUGHPUT
-  task automatic run_perf();
+  // Buffers start at random host addresses and H2C lengths are odd, so every channel realigns at
+  // full rate. Data is checked byte for byte as in every other phase.
+  task automatic run_perf(input bit [CHANS-1:0] chans, input int quota);
     longint h2c_start;
     longint c2h_start;
     longint t0;
@@ -2622,20 +2740,26 @@ module tb_wt_dma;
     latency = 250;
     desc_latency = 250;
     split256 = 1'b1;
+    Tb::wr(REG_QUOTA, 64'(quota));
     Tb::start_all(10, 1'b0, 1'b1);
-    for (int i = 0; i < 24; i++) begin
+    for (int i = 0; i < 64; i++) begin
       for (int k = 0; k < 4; k++) begin
-        Tb::post(k, 32768, 1'b0, 1'b1);
+        if (chans[k]) begin
+          Tb::post(k, (k == 0) ? 16 * $urandom_range(2048, 1024) : 32768 - 2 * $urandom_range(2048, 0) - 1,
+                   1'b0, 1'b1, $urandom_range(63));
+        end
       end
-      Tb::post(4, 32768, 1'b0, 1'b0);
-      Tb::post(5, 32768, 1'b0, 1'b0);
-      Tb::post(6, 32768, 1'b0, 1'b0);
-      Tb::post(7, 32768, 1'b0, 1'b0);
+      for (int k = 4; k < CHANS; k++) begin
+        if (chans[k]) begin
+          Tb::post(k, 32768, 1'b0, 1'b0, $urandom_range(63));
+        end
+      end
     end
-    pkt_max = 32768;
+    pkt_min = 8191;
+    pkt_max = 32767;
     for (int j = 0; j < 4; j++) begin
       c2h_budget[j] = -1;
-      c2h_on[j] = 1'b1;
+      c2h_on[j] = chans[4+j];
     end
     for (int k = 0; k < CHANS; k++) begin
       Tb::doorbell(k);
@@ -2648,21 +2772,29 @@ module tb_wt_dma;
     // bytes per 4 ns cycle give GB/s at 250 MHz
     h2c_gbps = real'(h2c_bytes[0] + h2c_bytes[1] + h2c_bytes[2] + h2c_bytes[3] - h2c_start) / real'(cycle - t0) / 4.0;
     c2h_gbps = real'(c2h_bytes[0] + c2h_bytes[1] + c2h_bytes[2] + c2h_bytes[3] - c2h_start) / real'(cycle - t0) / 4.0;
-    $display("RESULT wt_dma throughput h2c %.2f GB/s c2h %.2f GB/s, target 6.80 GB/s each (85%% of 8 GB/s)",
-             h2c_gbps, c2h_gbps);
-    Tb::check(h2c_gbps >= 6.8, $sformatf("H2C throughput %.2f GB/s below 6.80", h2c_gbps));
-    Tb::check(c2h_gbps >= 6.8, $sformatf("C2H throughput %.2f GB/s below 6.80", c2h_gbps));
+    $display("RESULT wt_dma throughput channels %b, quota %0d: h2c %.2f GB/s c2h %.2f GB/s, target 6.80 GB/s (85%% of 8 GB/s)",
+             chans, quota, h2c_gbps, c2h_gbps);
+    if (chans[3:0] != 0) begin
+      Tb::check(h2c_gbps >= 6.8, $sformatf("H2C throughput %.2f GB/s below 6.80", h2c_gbps));
+    end
+    if (chans[7:4] != 0) begin
+      Tb::check(c2h_gbps >= 6.8, $sformatf("C2H throughput %.2f GB/s below 6.80", c2h_gbps));
+    end
   endtask
 
   // MAIN
   initial begin
     int seed;
+    int quota;
     string mode;
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
     end
     if (!$value$plusargs("mode=%s", mode)) begin
       mode = "full";
+    end
+    if (!$value$plusargs("quota=%d", quota)) begin
+      quota = 16;
     end
     void'($urandom(seed));
     trace = $test$plusargs("trace");
@@ -2704,13 +2836,20 @@ module tb_wt_dma;
                                                     reset_first_value));
     if (mode == "perf") begin
       Tb::setup_after_reset();
-      run_perf();
+      run_perf('1, 16);
+    end else if (mode == "perf_h2c1") begin
+      Tb::setup_after_reset();
+      run_perf(8'b0000_0010, quota);
+    end else if (mode == "perf_c2h2") begin
+      Tb::setup_after_reset();
+      run_perf(8'b0100_0000, quota);
     end else begin
       Tb::test_registers();
       Tb::setup_after_reset();
       Tb::test_basic();
       Tb::test_credits();
       Tb::test_desc_error();
+      Tb::test_keep_error();
       Tb::test_m1();
       Tb::test_m2();
       Tb::test_p1();

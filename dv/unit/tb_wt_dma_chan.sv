@@ -55,11 +55,28 @@ module tb_wt_dma_chan;
   wt_link_t link;
   wt_reg_req_t reg_req;
   wt_reg_rsp_t reg_rsp;
-  wt_stream_t [3:0] h2c;
+  // Channel 0 of each direction is an 8-byte port and uses the low bytes and keep bits here.
+  wt_fifo_t [3:0] h2c;
   logic [3:0] h2c_ready;
-  wt_stream_t [3:0] c2h;
+  wt_fifo_t [3:0] c2h;
   logic [3:0] c2h_ready;
   logic err_event;
+  wt_stream_t h2c_table;
+  wt_stream_t c2h_event;
+  wt_stream_t c2h_capture;
+
+  always_comb begin
+    h2c[0] = '0;
+    h2c[0].valid = h2c_table.valid;
+    h2c[0].data[63:0] = h2c_table.data;
+    h2c[0].keep[7:0] = h2c_table.keep;
+    h2c[0].last = h2c_table.last;
+    h2c[0].user = h2c_table.user;
+    c2h_event = '{valid: c2h[0].valid, data: c2h[0].data[63:0], keep: c2h[0].keep[7:0], last: c2h[0].last,
+                  user: c2h[0].user};
+    c2h_capture = '{valid: c2h[1].valid, data: c2h[1].data[63:0], keep: c2h[1].keep[7:0], last: c2h[1].last,
+                    user: c2h[1].user};
+  end
 
   wt_dma dut (
       .clk(clk),
@@ -72,10 +89,16 @@ module tb_wt_dma_chan;
       .link(link),
       .reg_req(reg_req),
       .reg_rsp(reg_rsp),
-      .h2c(h2c),
-      .h2c_ready(h2c_ready),
-      .c2h(c2h),
-      .c2h_ready(c2h_ready),
+      .h2c_table(h2c_table),
+      .h2c_table_ready(h2c_ready[0]),
+      .h2c(h2c[3:1]),
+      .h2c_ready(h2c_ready[3:1]),
+      .c2h_event(c2h_event),
+      .c2h_event_ready(c2h_ready[0]),
+      .c2h_capture(c2h_capture),
+      .c2h_capture_ready(c2h_ready[1]),
+      .c2h(c2h[3:2]),
+      .c2h_ready(c2h_ready[3:2]),
       .err_event(err_event)
   );
 
@@ -183,8 +206,8 @@ module tb_wt_dma_chan;
 
   // H2C SINKS
   typedef struct {
-    logic [63:0] data;
-    logic [7:0] keep;
+    logic [255:0] data;
+    logic [31:0] keep;
     logic last;
   } beat_t;
 
@@ -210,7 +233,7 @@ module tb_wt_dma_chan;
                  e.last
                  ));
           end
-          for (int b = 0; b < 8; b++) begin
+          for (int b = 0; b < 32; b++) begin
             if (e.keep[b] && h2c[c].data[8*b+:8] !== e.data[8*b+:8]) begin
               fail($sformatf(
                    "H2C%0d: byte %0d is %h, expected %h", c, b, h2c[c].data[8*b+:8], e.data[8*b+:8]
@@ -232,7 +255,7 @@ module tb_wt_dma_chan;
   end
 
   // C2H SOURCES
-  wt_stream_t c2h_queue[DIR][$];
+  wt_fifo_t c2h_queue[DIR][$];
   int c2h_valid_pct[DIR];
   logic [DIR-1:0] c2h_taken;
   longint c2h_bytes[DIR];
@@ -286,19 +309,20 @@ module tb_wt_dma_chan;
     reg_write(chan_reg(c, R_TAIL), 64'(tail));
   endtask
 
-  // Expected H2C beats of one descriptor
+  // Expected H2C beats of one descriptor, 8 bytes on H2C0 and 32 on the others
   function automatic void expect_h2c(input int c, input longint unsigned addr, input int len,
                                      input logic eop);
-    for (int off = 0; off < len; off += 8) begin
+    int width = (c == 0) ? 8 : 32;
+    for (int off = 0; off < len; off += width) begin
       beat_t e;
       int n;
-      n = (len - off < 8) ? len - off : 8;
+      n = (len - off < width) ? len - off : width;
       e.data = '0;
       for (int b = 0; b < n; b++) begin
         e.data[8*b+:8] = read_byte(addr + longint'(off + b));
       end
-      e.keep = 8'((9'd1 << n) - 9'd1);
-      e.last = eop && (off + 8 >= len);
+      e.keep = 32'((33'd1 << n) - 33'd1);
+      e.last = eop && (off + width >= len);
       h2c_expect[c].push_back(e);
     end
   endfunction
@@ -383,16 +407,17 @@ module tb_wt_dma_chan;
   endfunction
 
   function automatic void queue_bytes(input int c, input logic [7:0] bytes[$], input logic user);
-    for (int off = 0; off < bytes.size(); off += 8) begin
-      wt_stream_t s;
+    int width = (c < 2) ? 8 : 32;
+    for (int off = 0; off < bytes.size(); off += width) begin
+      wt_fifo_t s;
       int n;
-      n = (bytes.size() - off < 8) ? bytes.size() - off : 8;
+      n = (bytes.size() - off < width) ? bytes.size() - off : width;
       s = '0;
       for (int b = 0; b < n; b++) begin
         s.data[8*b+:8] = bytes[off+b];
       end
-      s.keep = 8'((9'd1 << n) - 9'd1);
-      s.last = (off + 8 >= bytes.size());
+      s.keep = 32'((33'd1 << n) - 33'd1);
+      s.last = (off + width >= bytes.size());
       s.user = s.last && user;
       c2h_queue[c].push_back(s);
     end
@@ -423,12 +448,12 @@ module tb_wt_dma_chan;
       if (c < 2) begin
         model_unit(c, bytes, 1'b1, 1'b0);
       end else begin
-        for (int off = 0; off < len; off += 8) begin
+        for (int off = 0; off < len; off += 32) begin
           logic [7:0] part[$];
-          for (int b = off; b < len && b < off + 8; b++) begin
+          for (int b = off; b < len && b < off + 32; b++) begin
             part.push_back(bytes[b]);
           end
-          model_unit(c, part, off + 8 >= len, user);
+          model_unit(c, part, off + 32 >= len, user);
         end
       end
     end
@@ -445,12 +470,13 @@ module tb_wt_dma_chan;
     c2h_open_data[c].delete();
     for (int i = 0; i < count; i++) begin
       int len;
-      len = $urandom_range(max_len, min_len) / 8 * 8;
+      // C2H0 and C2H1 buffers are a multiple of 8 bytes, C2H2 and C2H3 buffers of 32, at any address
+      len = (c < 2) ? $urandom_range(max_len, min_len) / 8 * 8 : $urandom_range(max_len, min_len) / 32 * 32;
       put_desc(DIR + c, i, next, len, (i % 2) == 0, 1'b0);
       c2h_buf_addr[c].push_back(next);
       c2h_buf_len[c].push_back(len);
       next = (next + longint'(len) + 64'd4095) & ~64'd4095;
-      next += longint'(32 * $urandom_range(7, 0));
+      next += longint'($urandom_range(255, 0));
     end
   endfunction
 
@@ -924,14 +950,61 @@ module tb_wt_dma_chan;
       fail("H2C0 sent data of a bad descriptor");
     end
 
-    // C2H2 buffer address not 32-byte aligned
-    put_desc(6, 0, buffer_region(6) + 8, 256, 1'b0, 1'b0);
+    // C2H2 buffer length not a multiple of 32 bytes
+    put_desc(6, 0, buffer_region(6) + 8, 264, 1'b0, 1'b0);
     start_ring(6, 4, 1, CTL_RUN);
     c2h[2] = '0;
-    c2h_queue[2].push_back('{valid: 1'b1, data: 64'h1, keep: 8'hff, last: 1'b1, user: 1'b0});
+    c2h_queue[2].push_back('{valid: 1'b1, data: 256'h1, keep: '1, last: 1'b1, user: 1'b0});
     wait_state(6, ST_HALTED);
     expect_reg(chan_reg(6, R_STATUS), 64'h703, "C2H2 descriptor error");
     c2h_queue[2].delete();
+
+    // C2H3 beats whose keep breaks the port rule: taken, nothing written, halted with cause 8
+    begin
+      logic [31:0] bad_keep[3] = '{32'h0000_0000, 32'h0000_ff0f, 32'h0000_ffff};
+      logic bad_last[3] = '{1'b1, 1'b1, 1'b0};
+      for (int k = 0; k < 3; k++) begin
+        put_desc(7, 0, buffer_region(7) + 64'(4096 * k) + 5, 256, 1'b0, 1'b0);
+        fill_random(buffer_region(7) + 64'(4096 * k), 300);
+        begin
+          logic [7:0] prior[$];
+          for (int i = 0; i < 300; i++) begin
+            prior.push_back(read_byte(buffer_region(7) + 64'(4096 * k) + longint'(i)));
+          end
+          if (k == 0) begin
+            start_ring(7, 4, 1, CTL_RUN);
+          end else begin
+            reg_write(chan_reg(7, R_CONTROL), CTL_CLEAR);
+            wait_state(7, ST_IDLE);
+            reg_write(chan_reg(7, R_HEAD), 64'h0);
+            reg_write(chan_reg(7, R_TAIL), 64'h0);
+            reg_write(chan_reg(7, R_CONTROL), CTL_RUN);
+            reg_write(chan_reg(7, R_TAIL), 64'h1);
+          end
+          c2h[3] = '0;
+          c2h_queue[3].push_back('{valid: 1'b1, data: {8{32'h1234_5678}}, keep: '1, last: 1'b0, user: 1'b0});
+          c2h_queue[3].push_back('{valid: 1'b1, data: {8{32'h9abc_def0}}, keep: bad_keep[k], last: bad_last[k],
+                                   user: 1'b0});
+          wait_state(7, ST_HALTED);
+          expect_reg(chan_reg(7, R_STATUS), 64'h803, $sformatf("C2H3 keep %h last %0d", bad_keep[k], bad_last[k]));
+          if (c2h_queue[3].size() != 0) begin
+            fail($sformatf("C2H3 keep %h: bad beat not taken", bad_keep[k]));
+          end
+          if (read_word(ring_addr(7) + 8) != 64'd256) begin
+            fail($sformatf("C2H3 keep %h: buffer written back", bad_keep[k]));
+          end
+          for (int i = 0; i < 300; i++) begin
+            if (read_byte(buffer_region(7) + 64'(4096 * k) + longint'(i)) != prior[i]) begin
+              fail($sformatf("C2H3 keep %h: buffer byte %0d written", bad_keep[k], i));
+              break;
+            end
+          end
+          c2h_queue[3].delete();
+        end
+      end
+      reg_write(chan_reg(7, R_CONTROL), CTL_CLEAR);
+      wait_state(7, ST_IDLE);
+    end
 
     // C2H0 buffer smaller than a record
     put_desc(4, 0, buffer_region(4), 32, 1'b0, 1'b0);
