@@ -82,7 +82,7 @@ SRC_unit_wt_dma_perf_c2h2 := $(SRC_unit_wt_dma)
 BIN_unit_wt_dma_perf_c2h2 := unit_wt_dma
 ARGS_unit_wt_dma_perf_c2h2 := +seed=1 +mode=perf_c2h2
 
-KNOWN_FAIL := unit_wt_dma_perf_h2c1
+KNOWN_FAIL :=
 
 # DMA channel side against the behavioural engine of the testbench
 TESTS += unit_wt_dma_chan

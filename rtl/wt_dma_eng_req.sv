@@ -102,9 +102,21 @@ module wt_dma_eng_req
   end
 
   // ROUND ROBIN
+  // Descriptor fetches go first, so channels with deep read FIFOs cannot keep every tag from a
+  // ring that waits for its descriptors.
   logic pick_valid;
   logic [SrcW-1:0] pick;
   logic [SrcW-1:0] rr_q;
+  logic [WT_DMA_SRC_ALL-1:0] fetching;
+  logic [WT_DMA_SRC_ALL-1:0] pool;
+
+  always_comb begin
+    fetching = '0;
+    for (int unsigned c = 0; c < WT_DMA_CHANS; c++) begin
+      fetching[c] = eligible[c] && rd_req[c].desc;
+    end
+    pool = (fetching != '0) ? fetching : eligible;
+  end
 
   always_comb begin
     logic found_high;
@@ -114,7 +126,7 @@ module wt_dma_eng_req
     high = '0;
     low = '0;
     for (int i = WT_DMA_SRC_ALL - 1; i >= 0; i--) begin
-      if (eligible[i]) begin
+      if (pool[i]) begin
         low = SrcW'(i);
         if (SrcW'(i) > rr_q) begin
           found_high = 1'b1;

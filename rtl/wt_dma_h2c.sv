@@ -5,7 +5,7 @@ module wt_dma_h2c
     parameter type         fifo_t     = wt_fifo_t,
     parameter type         out_t      = wt_fifo_t,    // wt_stream_t for H2C0
     parameter int unsigned CHAN       = 0,            // H2C index, 0 feeds the table loader
-    parameter int unsigned FIFO_WORDS = 128,          // 32-byte words of read data
+    parameter int unsigned FIFO_WORDS = 512,          // 32-byte words of read data
     parameter int unsigned INFO_DEPTH = 16,           // descriptors with data in flight
     parameter int unsigned DESC_DEPTH = 8
 ) (

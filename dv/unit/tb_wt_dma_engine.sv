@@ -1083,6 +1083,9 @@ module tb_wt_dma_engine;
   task automatic case_random(input int reads);
     /*verilator no_inline_task*/
     $display("case: random reads on all channels");
+    // Completions of 96 reads queue on RC for far longer than 100 ticks, so the timeout is
+    // raised to keep every read live whatever the order the threads run in.
+    set_timing(4, 2000, 2);
     rc_gaps = 1'b1;
     fork
       for (int c = 0; c < CHANS; c++) begin
@@ -1113,6 +1116,7 @@ module tb_wt_dma_engine;
     join
     idle(reads * 200);
     rc_gaps = 1'b0;
+    set_timing(4, 100, 2);
     for (int c = 0; c < CHANS; c++) begin
       check(expect_q[c].size() == 0, $sformatf(
             "random: channel %0d has %0d reads undelivered", c, expect_q[c].size()));

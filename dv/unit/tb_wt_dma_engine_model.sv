@@ -126,6 +126,7 @@ module wt_dma_engine
   endfunction
 
   logic rq_busy;
+  logic fetch_waits;
 
   // Grants, pops and data change on the falling edge, so the channel side sees them in the
   // same cycle as the requests they answer, as if the engine decided combinationally.
@@ -177,10 +178,20 @@ module wt_dma_engine
         take_beat();
         rq_busy = 1'b1;
       end else begin
-        // New write or read request, one a cycle on RQ, round robin over all sources
+        // New write or read request, one a cycle on RQ, round robin over all sources with
+        // descriptor fetches first
+        fetch_waits = 1'b0;
+        for (int c = 0; c < WT_DMA_CHANS; c++) begin
+          if (usable_read(c) && rd_req[c].desc) begin
+            fetch_waits = 1'b1;
+          end
+        end
         for (int k = 0; k < WT_DMA_SOURCES + WT_DMA_CHANS && !rq_busy; k++) begin
           int p;
           p = (rq_rr + k) % (WT_DMA_SOURCES + WT_DMA_CHANS);
+          if (fetch_waits && (p < WT_DMA_SOURCES || !rd_req[p-WT_DMA_SOURCES].desc)) begin
+            continue;
+          end
           if (p < WT_DMA_SOURCES && usable_write(p)) begin
             wr_grant[p] = 1'b1;
             wr_src = p;
