@@ -121,8 +121,9 @@ void H2cSink::sample(const uint32_t* port, int64_t cycle) {
   check(b);
 }
 
-// Byte k of a descriptor is on beat k / bytes in lane k % bytes; only the descriptor's last
-// beat may be short, and only the last beat of a descriptor with EOP has last.
+// Byte k of a descriptor is on beat k / bytes in lane k % bytes. Only the descriptor's last
+// beat may be short, its lanes outside keep are zero, and only the last beat of a descriptor
+// with EOP has last.
 void H2cSink::check(const FifoBeat& b) {
   std::string where = "H2C" + std::to_string(chan_);
   if (pcie_->open(chan_).empty()) {
@@ -142,6 +143,13 @@ void H2cSink::check(const FifoBeat& b) {
     if (b.data[i] != pcie_->read8(d.addr + pos_ + i)) {
       fail(where + " data differs from host memory at " + hex(d.addr + pos_ + i) + " (lane " + std::to_string(i) +
            "): " + hex(b.data[i]) + " for " + hex(pcie_->read8(d.addr + pos_ + i)));
+      break;
+    }
+  }
+  for (int i = static_cast<int>(n); i < layout_.bytes; i++) {
+    if (b.data[i] != 0) {
+      fail(where + " lane " + std::to_string(i) + " outside keep is " + hex(b.data[i]) + " at offset " +
+           std::to_string(pos_) + " of a descriptor of " + std::to_string(d.len) + " bytes");
       break;
     }
   }

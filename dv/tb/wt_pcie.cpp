@@ -556,7 +556,8 @@ DmaHost::DmaHost(const std::vector<std::string>& options, uint32_t seed, const F
     }
   }
   if (packet_max == 0) packet_min = packet_max = packet;
-  if (c2h_buffer == 0) c2h_buffer = packet_max;
+  uint32_t beat = static_cast<uint32_t>(layout.bytes);
+  if (c2h_buffer == 0) c2h_buffer = (packet_max + beat - 1) / beat * beat;
   for (int k = 6; k < 8; k++) {
     source(k).min_length = std::max<uint32_t>(1, packet_min);
     source(k).max_length = std::max(source(k).min_length, packet_max);
@@ -660,7 +661,8 @@ std::vector<RegWrite> DmaHost::refill() {
     if (!source_on(k) || pcie.outstanding(k) >= 32) continue;
     while (pcie.outstanding(k) < 64) {
       if (unaligned) {
-        uint32_t len = c2h_unit * (1 + rng_() % std::max<uint32_t>(1, c2h_buffer / c2h_unit));
+        uint32_t beat = static_cast<uint32_t>(layout.bytes);
+        uint32_t len = beat * (1 + rng_() % std::max<uint32_t>(1, c2h_buffer / beat));
         pcie.post(k, pcie.alloc(k, len + 512) + rng_() % 512, len, false, false);
       } else {
         pcie.post(k, pcie.alloc(k, c2h_buffer), c2h_buffer, false, false);

@@ -215,8 +215,7 @@ class DmaHost {
   uint32_t packet_max = 0;
   uint64_t packet_budget = 0;   // bytes each source sends
   uint32_t c2h_chans = 0xC0;    // C2H channels with a source
-  uint32_t c2h_buffer = 0;      // C2H2 and C2H3 buffer length, the longest packet when 0
-  uint32_t c2h_unit = 8;        // C2H buffer lengths are multiples of it
+  uint32_t c2h_buffer = 0;      // C2H2 and C2H3 buffer length, a multiple of a beat, the longest packet when 0
   bool unaligned = false;       // buffers at any byte address, lengths at random
   int bad_keep_chan = -1;       // C2H channel that is sent an illegal keep
   int quota = 0;                // QUOTA register, left at its reset value when 0
