@@ -136,6 +136,7 @@ void Pcie::sample(const uint32_t* rq, bool rq_ready, const uint32_t* rc, bool rc
 
   // requests
   if (get(rq, kRqValid, 1) && rq_ready) {
+    rq_beats++;
     bool sop = get(rq, kRqSop, 1);
     if (sop) {
       if (in_tlp_) fail("RQ sop inside a TLP");
@@ -812,8 +813,9 @@ std::string DmaHost::port_times() const {
   }
   for (int k = 6; k < 8; k++) {
     if (!sources_[k - 6].count.beats) continue;
-    snprintf(item, sizeof(item), " C2H%d %lld to %lld", k - 4, static_cast<long long>(sources_[k - 6].count.first),
-             static_cast<long long>(sources_[k - 6].count.last));
+    snprintf(item, sizeof(item), " C2H%d %lld to %lld (waited %llu)", k - 4,
+             static_cast<long long>(sources_[k - 6].count.first), static_cast<long long>(sources_[k - 6].count.last),
+             static_cast<unsigned long long>(sources_[k - 6].count.waits));
     text += item;
   }
   return text;
@@ -872,6 +874,7 @@ void DmaHost::tick() {
   }
   if (c == window_open_) {
     for (int k = 0; k < kChansHost + 2; k++) window_at_[k] = window_bytes(k);
+    window_rq_at_ = pcie.rq_beats;
     return;
   }
   if (c != window_open_ + window_length) return;
@@ -887,9 +890,10 @@ void DmaHost::tick() {
   snprintf(text, sizeof(text),
            "window host cycles %lld to %lld (%lld after the first FIFO port beat), h2c %.2f GB/s (H2C0 %.2f, H2C1 "
            "%.2f, H2C2 %.2f, H2C3 %.2f) c2h %.2f GB/s (C2H0 %.2f, C2H1 %.2f, C2H2 %.2f, C2H3 %.2f; C2H2 and C2H3 "
-           "written %.2f, %.2f)",
+           "written %.2f, %.2f), RQ busy in %.1f %% of the cycles",
            static_cast<long long>(window_open_), static_cast<long long>(c), static_cast<long long>(window_ramp), h2c,
-           rate[0], rate[1], rate[2], rate[3], c2h, rate[4], rate[5], rate[6], rate[7], rate[8], rate[9]);
+           rate[0], rate[1], rate[2], rate[3], c2h, rate[4], rate[5], rate[6], rate[7], rate[8], rate[9],
+           100.0 * double(pcie.rq_beats - window_rq_at_) / double(window_length));
   throughput = text;
   for (const std::string& t : targets) {
     double r = t == "h2c" ? h2c : t == "c2h" ? c2h : rate[(t[0] == 'c' ? 4 : 0) + (t[3] - '0')];

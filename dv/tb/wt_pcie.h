@@ -91,6 +91,7 @@ class Pcie {
 
   // COUNTS
   uint64_t reads = 0;
+  uint64_t rq_beats = 0;        // beats taken on RQ
   uint64_t writes = 0;
   uint64_t completions = 0;
   uint64_t dropped_reads = 0;
@@ -277,6 +278,7 @@ class DmaHost {
   std::vector<C2hSource> sources_;
   int64_t window_open_ = -1;
   uint64_t window_at_[kChansHost + 2] = {};   // channel bytes when the window opens, then C2H2 and C2H3 written
+  uint64_t window_rq_at_ = 0;
   uint64_t window_bytes(int k) const;
   struct Stretch {
     bool open = false;
