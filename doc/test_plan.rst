@@ -380,9 +380,8 @@ must not disturb any other channel, and each direction must sustain 85 % of
      - uc5_host_reset, uc5_host_reset2
      - host model
    * - ``uc5.throughput_window``
-     - every channel of both directions runs at once over the measured
-       window
-     - uc5_throughput
+     - the FIFO ports stay busy over the measured throughput window
+     - uc5_throughput, uc5_throughput_h2c1
      - host model
    * - ``uc5.dma_ur``
      - a channel halts with cause UR
@@ -602,10 +601,3 @@ cover check reports them as excluded instead of failing.
      - The host model of the harness never sends the parts it holds back
        from a read that is to time out. The unit testbench of the DMA
        unit delivers late completions inside and after the quarantine.
-   * - ``uc5.throughput_window``
-     - Only uc5_throughput runs every channel at once, and it fails its
-       throughput target (a known issue), so its log is not counted.
-   * - ``uc5.dma_port_keep``
-     - Only uc5_keep_error sends an illegal keep, and the design does not
-       yet halt a C2H channel with cause 8 (a known issue), so its log is
-       not counted.

@@ -119,8 +119,11 @@ counts the two apart.
 | use case 4, map reload and settings commits during traffic (filter entry off, caps of 2 per story and 40 per second, new order ID base) | passes: 44 stated targets met; the client order ID restarts at the first commit only; 24 first orders all exact, 6 CAP_STORY, 8 CAP_SECOND | every story under one map and one set of settings | `make test` (top-uc4_map) || use case 5, tables over H2C0, events over C2H0, captures over C2H1, H2C1 timing out, H2C2 poisoned, H2C3 whole, completions split, reordered and delayed | passes: 324 reads, 1,081 completions, 4 reads dropped to time out, channels halted with causes 2 and 3, the others uncorrupted | every tag retired once, no completion in another channel's buffer | `make test` (top-uc5_dma) |
 | use case 5, host reset in mid-traffic from two random initial states | passes | first access after the reset served | `make test` (top-uc5_host_reset, top-uc5_host_reset2) |
 | use cases 4 and 5, the loads and commits of uc4_image and uc4_template over H2C0 with completions reordered, split and delayed | both pass: 120 and 46 stated targets met, commit windows 1,037 to 2,010 and 1,479 to 1,779 line cycles | as over BAR0 | `make test` (top-uc5_image, top-uc5_template) |
-| use case 5, captures of truncated headlines and bad FCS verdicts over C2H1 | passes | capture records carry the truncated and FCS bad bits | `make test` (top-uc5_capture) || DMA throughput at the transaction interface, 1 us read latency, 512-byte reads, MPS 256, completions split at 256 bytes, both directions at once | H2C 8.00 GB/s, C2H 7.46 GB/s | 6.80 GB/s each | `make test` (unit_wt_dma_perf) |
-| DMA throughput at the top level, every channel of each direction at once | H2C 7.33 GB/s, C2H 4.90 GB/s (see known issues) | 6.80 GB/s each | `make test` (top-uc5_throughput) |
+| use case 5, captures of truncated headlines and bad FCS verdicts over C2H1 | passes | capture records carry the truncated and FCS bad bits | `make test` (top-uc5_capture) |
+| DMA throughput at the transaction interface, 1 us read latency, 512-byte reads, MPS 256, completions split at 256 bytes, both directions at once | H2C 8.00 GB/s, C2H 7.46 GB/s | 6.80 GB/s each | `make test` (unit_wt_dma_perf) |
+| DMA throughput at the top-level ports, every channel of each direction at once with the traffic of uc1_random, over 20,000 host cycles from 2,000 after the first FIFO port beat | H2C 7.92 GB/s (H2C0 0.67, H2C1 3.60, H2C2 3.00, H2C3 0.65), C2H 7.26 GB/s (C2H0 1.28, C2H1 0.67, C2H2 2.69, C2H3 2.62) | 6.80 GB/s each | `make test` (top-uc5_throughput) |
+| DMA throughput of one FIFO port alone at the top level, over the same window | H2C1 6.99 GB/s; C2H2 6.79 GB/s with RQ busy in 88.8 % of the cycles (see known issues) | 6.80 GB/s | `make test` (top-uc5_throughput_h2c1, top-uc5_throughput_c2h2) |
+| DMA throughput while each H2C port in turn holds ready low for 8,000 host cycles | the other two H2C ports carry 6.75 to 7.83 GB/s during the stretches, no channel halts | other channels unaffected | `make test` (top-uc5_ready_low) |
 | use case 6, random traffic across a forward ToD step of 1.5 s, per-second cap | passes: 299 first orders, 256 exact and 43 flagged by collisions | stamps exact to the line cycle | `make test` (top-uc6_stamps) |
 | use case 6, stamps across a second boundary and a ToD step | passes: 162 first orders all exact, 181 event records with every stamp exact | stamps exact to the line cycle | `make test` (top-uc6_exact) |
 | resets in mid-traffic | line reset 6 beats into an order and host reset: all targets met, 92 first orders all exact | every first order exact | `make test` (top-rst_line_order, top-rst_host_traffic) |
@@ -133,7 +136,7 @@ counts the two apart.
 | line and branch coverage of the RTL over the unit, scan-core and top-level tests (45 runs; the failing uc5_throughput gives no data) | 99.1 % of lines (5,207 of 5,253), 97.7 % of branches (1,728 of 1,768); every unit at least 96.8 % and 90.9 %; assertion code and 4 excluded constant functions left out | 90 % | `make coverage` |
 | formal proofs at small sizes | crossing FIFO order and gray pointers, one-shot rule exclusivity, the dispatcher's event queue keeping every no-context record (any context pick, headlines of a lane at least 9 idle cycles apart): unbounded; release timing: 9 cycles; sequence wins on the split arbiter: 8 cycles, good FCS only; all pass, 5 min 58 s one file after another | proved | `make formal` |
 | formal properties bound into the unit testbenches under the simulator | tb_wt_csr, tb_wt_rule, tb_wt_dispeq and tb_wt_arb pass | every bound property holds | `make formal-sim` |
-| test plan cover points | 85 points: 74 hit by passing top-level tests, 11 listed as not reached with reasons, none missed | every point hit or excluded with a reason | `make top-cover` |
+| test plan cover points | 86 points: 76 hit by passing top-level tests, 10 listed as not reached with reasons, none missed | every point hit or excluded with a reason | `make top-cover` |
 | Murphi model of the DMA tags | 7,458,992 states, no error, liveness holds | no error | `make model` |
 | Murphi model of the completion pipeline | 4,428,141 states, no error | no error | `make model` |
 
@@ -142,12 +145,14 @@ counts the two apart.
 Each line gives the issue and its reason. The block is not ready for release while any of them
 stands.
 
-- uc5_throughput fails and is kept in the suite (`TOP_KNOWN_FAIL`). At the top level C2H reaches
-  4.90 GB/s and H2C 7.33 GB/s against 6.80 GB/s. C2H2 and C2H3 run at the 2 GB/s that a 64-bit port
-  at 250 MHz carries, C2H0 and C2H1 carry only the event and capture records that the traffic
-  produces, and H2C0 is paced by the table loader. The 85 % target is met at the DMA engine's
-  transaction interface (unit_wt_dma_perf, H2C 8.00 GB/s and C2H 7.46 GB/s at once), which is where
-  the design review places the measurement, but not through the top-level ports.
+- uc5_throughput_c2h2 fails and is kept in the suite (`TOP_KNOWN_FAIL`). C2H2 alone carries 6.79
+  GB/s at its port against 6.80 GB/s, while RQ is busy in only 88.8 % of the cycles of the window. A
+  one-off count of RQ in the same run, not part of the test, found every idle cycle right after the
+  end of a TLP, so the requester leaves a one-cycle gap after most TLPs and 256-byte writes use at
+  most eight cycles in nine. With every channel at once (uc5_throughput) C2H reaches 7.26 GB/s.
+- With every H2C channel running, the tags are not shared evenly: in uc5_throughput H2C3 carries
+  0.65 GB/s in the window against 3.60 GB/s on H2C1 and ends about 21,000 host cycles after it. The
+  specification states a round-robin pick but no share per channel, so no test fails on it.
 - The harness knows the cycle in which a commit or an ARM write is applied only to within a window
   it measures (about 20 line cycles over BAR0, up to about 2,000 over H2C0). The use-case-4 cases
   therefore decide no header, filter check or ARM-armed fire inside a window, and the model fails
@@ -170,11 +175,11 @@ stands.
 - The release-timing and sequence-win proofs are bounded (9 and 8 cycles), and the sequence proof
   drives no bad FCS, revert or close. An unbounded engine on the sequence proof had not finished
   after 8 minutes.
-- Eleven cover points of the test plan are reached by no top-level test and are excluded from the
+- Ten cover points of the test plan are reached by no top-level test and are excluded from the
   check with their reasons in `doc/test_plan.rst`: LATE_HIT and NO_CONTEXT (ruled out by the latency
   budget), UR, CA and malformed completions, ABORT, descriptor errors, MSI-X messages and coalescing
   and late completions (the harness's host model produces none of them, and the DMA unit
-  testbenches drive each), and the throughput window (only the failing uc5_throughput reaches it).
+  testbenches drive each).
 - Some branches stay uncovered in the order unit, the DMA channels, the capture, the release unit,
   the rule unit and the sequence window; `dv/coverage/README.rst` lists them by file and line.
 - Planted faults that survive their test (`MUTANT_KNOWN` and `MUTANT_EQUIVALENT` of the Makefile):
