@@ -192,71 +192,27 @@ module wt_dma_c2h
   assign beat = in_beat[in_rptr];
 
   if (RECORDS) begin : g_records
-    // While RUN is cleared a record already begun is taken to its end, so no record is cut.
-    // A halt can leave a record half taken, so its rest is dropped when the channel runs again.
-    logic take;
-    logic skip;
-    logic [1:0] wide_count;  // 8-byte beats gathered
-    logic [255:0] wide_data;
-    logic [255:0] wide_next;
-    logic [3:0] rec_bytes;
+    wt_dma_gather #(
+        .stream_t(in_t)
+    ) u_gather (
+        .clk(clk),
+        .rst_n(rst_n),
+        .flush(flush),
+        .rec(c2h),
+        .rec_ready(c2h_ready),
+        .in_count(in_count),
+        .active(active),
+        .graceful(graceful),
+        .push(in_push),
+        .data(in_next.data),
+        .bytes(in_next.bytes),
+        .last(in_next.last),
+        .user(in_next.user),
+        .mid_record(mid_record),
+        .busy(wide_busy)
+    );
 
-    // A beat that may complete a 32-byte beat waits for an empty skid, so a record is never taken
-    // whole ahead of the buffer that must hold it.
-    assign c2h_ready = ((in_count == 2'd0) || ((in_count == 2'd1) && (wide_count != 2'd3)))
-        && (active || (graceful && mid_record));
-    assign take = c2h.valid && c2h_ready;
-    assign in_push = take && !skip && (c2h.last || (wide_count == 2'd3));
-    assign wide_busy = (wide_count != '0);
-
-    always_comb begin
-      rec_bytes = 4'd0;
-      for (int i = 0; i < 8; i++) begin
-        if (c2h.keep[i]) begin
-          rec_bytes = 4'(i + 1);
-        end
-      end
-      wide_next = wide_data;
-      wide_next[{wide_count, 6'd0}+:64] = c2h.data;
-    end
-
-    assign in_next.data = wide_next;
-    assign in_next.bytes = {wide_count, 3'b000} + 6'(rec_bytes);
-    assign in_next.last = c2h.last;
-    assign in_next.user = c2h.user;
     assign in_next.bad = 1'b0;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        wide_count <= '0;
-        wide_data <= '0;
-        mid_record <= 1'b0;
-        skip <= 1'b0;
-      end else if (flush) begin
-        wide_count <= '0;
-        wide_data <= '0;
-        mid_record <= 1'b0;
-        skip <= mid_record;
-      end else if (take) begin
-        mid_record <= !c2h.last;
-        if (c2h.last) begin
-          skip <= 1'b0;
-        end
-        if (in_push) begin
-          wide_count <= '0;
-          wide_data  <= '0;
-        end else if (!skip) begin
-          wide_count <= wide_count + 2'd1;
-          wide_data  <= wide_next;
-        end
-      end
-    end
-
-    a_record_keep :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        take |-> (c2h.keep == 8'hff) || (c2h.last && c2h.keep != 8'h00
-            && ((c2h.keep & (c2h.keep + 8'd1)) == 8'h00)))
-    else $error("wt_dma_c2h: record beat with gaps in keep or a partial beat before last");
   end else begin : g_port
     logic contiguous;
 
@@ -747,44 +703,17 @@ module wt_dma_c2h
       && !rd_req.valid;
 
   // INTERRUPT EVENTS
-  // With WB_EN an event waits until the head write-back that follows its status write-back is
-  // granted, so the message can never overtake either on RQ. The grant is registered first, to
-  // keep the engine's arbitration off this path, and events then leave one a cycle.
-  localparam int unsigned EVENT_W = 8;
-
-  logic [EVENT_W-1:0] owed;
-  logic [EVENT_W-1:0] covered;
-  logic [EVENT_W-1:0] release_count;
-  logic irq_done;
-  logic head_granted;
-
-  assign irq_done = status_granted && wr_irq;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      owed <= '0;
-      covered <= '0;
-      release_count <= '0;
-      head_granted <= 1'b0;
-    end else if (flush) begin
-      head_granted <= 1'b0;
-      owed <= '0;
-      covered <= '0;
-      release_count <= release_count + owed + covered - EVENT_W'(release_count != '0);
-    end else begin
-      head_granted <= wr_req.valid && wr_grant && (wr_kind == KIND_HEAD);
-      if (load_head) begin
-        covered <= owed;
-        owed <= EVENT_W'(irq_done && wb_en);
-      end else begin
-        owed <= owed + EVENT_W'(irq_done && wb_en);
-      end
-      release_count <= release_count + EVENT_W'(irq_done && !wb_en)
-          + (head_granted ? covered : '0) - EVENT_W'(release_count != '0);
-    end
-  end
-
-  assign irq_events = 2'(release_count != '0) + 2'(halt_event);
+  wt_dma_irq u_irq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .done(status_granted && wr_irq),
+      .wb_en(wb_en),
+      .wb_load(load_head),
+      .wb_grant(wr_req.valid && wr_grant && (wr_kind == KIND_HEAD)),
+      .halt_event(halt_event),
+      .irq_events(irq_events)
+  );
 
   // ASSERTIONS
   a_rd_stable :

@@ -548,44 +548,17 @@ module wt_dma_h2c
       && (outstanding == '0) && !rd_req.valid && !wb_pending && !wr_req.valid && !wb_active;
 
   // INTERRUPT EVENTS
-  // With WB_EN an event waits until the head write-back that covers its descriptor is granted,
-  // so the message can never overtake it on RQ. The grant is registered first, to keep the
-  // engine's arbitration off this path, and events then leave one a cycle.
-  localparam int unsigned EVENT_W = 8;
-
-  logic [EVENT_W-1:0] owed;
-  logic [EVENT_W-1:0] covered;
-  logic [EVENT_W-1:0] release_count;
-  logic irq_done;
-  logic wb_granted;
-
-  assign irq_done = desc_done && info_irq[info_rptr];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      owed <= '0;
-      covered <= '0;
-      release_count <= '0;
-      wb_granted <= 1'b0;
-    end else if (flush) begin
-      wb_granted <= 1'b0;
-      owed <= '0;
-      covered <= '0;
-      release_count <= release_count + owed + covered - EVENT_W'(release_count != '0);
-    end else begin
-      wb_granted <= wr_req.valid && wr_grant;
-      if (wb_load) begin
-        covered <= owed;
-        owed <= EVENT_W'(irq_done && wb_en);
-      end else begin
-        owed <= owed + EVENT_W'(irq_done && wb_en);
-      end
-      release_count <= release_count + EVENT_W'(irq_done && !wb_en)
-          + (wb_granted ? covered : '0) - EVENT_W'(release_count != '0);
-    end
-  end
-
-  assign irq_events = 2'(release_count != '0) + 2'(halt_event);
+  wt_dma_irq u_irq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .done(desc_done && info_irq[info_rptr]),
+      .wb_en(wb_en),
+      .wb_load(wb_load),
+      .wb_grant(wr_req.valid && wr_grant),
+      .halt_event(halt_event),
+      .irq_events(irq_events)
+  );
 
   // ASSERTIONS
   a_rd_stable :

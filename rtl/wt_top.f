@@ -50,6 +50,8 @@ rtl/wt_csr.sv
 rtl/wt_dma_ring.sv
 rtl/wt_dma_fifo.sv
 rtl/wt_dma_narrow.sv
+rtl/wt_dma_gather.sv
+rtl/wt_dma_irq.sv
 rtl/wt_dma_h2c.sv
 rtl/wt_dma_c2h.sv
 rtl/wt_dma_msix.sv
