@@ -6,7 +6,8 @@ operations that meet on the same state, full queues, errors and resets in
 mid-operation, and recomputed budgets. Each row below is a fault that was
 shown with a failing case, and the plan and the interface specification
 carry every fix. Rows DR-1 to DR-13 come from the first pass over the plan,
-and rows RC-1 to RC-6 from a second pass over the plan and the requirements.
+rows RC-1 to RC-6 from a second pass over the plan and the requirements,
+and row PT-1 from the top-level throughput test.
 The last column names the test or run that shows the case.
 
 .. list-table::
@@ -206,3 +207,20 @@ The last column names the test or run that shows the case.
        the host writes RESUME, which it does after stopping and draining
        its table channel.
      - register test, line reset halfway through a load (unit_wt_csr)
+   * - PT-1
+     - The FIFO data ports h2c1 to h2c3, c2h2 and c2h3 were 64 bits wide
+       at 250 MHz, which carries 2 GB/s a port. With every channel running
+       the top level measured H2C 7.33 and C2H 4.90 GB/s, so the use case 5
+       target of 6.80 GB/s could not be met at the ports although the
+       engine reached it at its transaction interface.
+     - high
+     - The FIFO ports are 256-bit ``wt_fifo_t`` ports, one beat a cycle.
+       H2C channels realign read data into buffer order as it enters a
+       two-bank FIFO, and C2H channels pack port beats into host-address
+       order at any buffer address, both at one beat a cycle with no gap
+       at a descriptor, buffer or 4 KB boundary. H2C1 to H2C3 hold 16 KB
+       of read data, enough for one channel alone at 1 us read latency,
+       and descriptor fetches are picked ahead of other requests so the
+       deeper FIFOs cannot starve another ring (interface specification,
+       DMA channels).
+     - DMA unit test, all channels and H2C1 or C2H2 alone with unaligned buffers (unit_wt_dma_perf, unit_wt_dma_perf_h2c1, unit_wt_dma_perf_c2h2); top level (top-uc5_throughput)

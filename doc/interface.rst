@@ -2616,8 +2616,12 @@ Requests
 - Requests come from channel data, descriptor fetches, status write-backs
   and MSI-X. A source is masked unless it has the credits, a free tag, room
   reserved in the reorder buffer and its channel FIFO (reads) or its data
-  (writes), and is under its channel's tag quota. A round-robin arbiter
-  picks among the unmasked sources.
+  (writes), and is under its channel's tag quota. Unmasked descriptor
+  fetches are picked first, and a round-robin arbiter picks among them or,
+  when there are none, among all unmasked sources.
+- H2C1 to H2C3 reserve up to 16 KB of read data and H2C0 4 KB, and C2H
+  channels hold 2 KB of port data. One H2C channel alone is then limited
+  by its tag quota, 8 KB in flight at the reset value of QUOTA.
 - A read is at most the smaller of 512 bytes and ``128 << max_read``. A
   write is at most ``128 << max_payload``. Neither crosses a 4 KB boundary.
   Channels split buffer reads at aligned blocks of the read size and C2H
