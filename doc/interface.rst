@@ -2594,8 +2594,9 @@ keeps one descriptor unused.
   the interrupt report it. The data of the open buffer is discarded. Writes
   of that buffer already issued may have reached host memory, but its
   status is never written back and HEAD does not pass it. Packets (by
-  ``last``) may have any byte length. The 8-byte record ports of C2H0 and
-  C2H1 follow the rule with 8 in place of 32.
+  ``last``) may have any byte length. The 8-byte record beats of C2H0 and
+  C2H1 come from inside the block and keep the same rule with 8 in place
+  of 32.
 - **Quiet log.** A C2H0 or C2H1 buffer that holds data also ends when no
   record is half taken and no beat has arrived for the time threshold of
   the channel's IRQ register, or for 1 us when that threshold is 0, so
