@@ -2594,8 +2594,9 @@ keeps one descriptor unused.
   the interrupt report it. The data of the open buffer is discarded. Writes
   of that buffer already issued may have reached host memory, but its
   status is never written back and HEAD does not pass it. Packets (by
-  ``last``) may have any byte length. The 8-byte record ports of C2H0 and
-  C2H1 follow the rule with 8 in place of 32.
+  ``last``) may have any byte length. The 8-byte record beats of C2H0 and
+  C2H1 come from inside the block and keep the same rule with 8 in place
+  of 32.
 - **Quiet log.** A C2H0 or C2H1 buffer that holds data also ends when no
   record is half taken and no beat has arrived for the time threshold of
   the channel's IRQ register, or for 1 us when that threshold is 0, so
@@ -2616,8 +2617,12 @@ Requests
 - Requests come from channel data, descriptor fetches, status write-backs
   and MSI-X. A source is masked unless it has the credits, a free tag, room
   reserved in the reorder buffer and its channel FIFO (reads) or its data
-  (writes), and is under its channel's tag quota. A round-robin arbiter
-  picks among the unmasked sources.
+  (writes), and is under its channel's tag quota. Unmasked descriptor
+  fetches are picked first, and a round-robin arbiter picks among them or,
+  when there are none, among all unmasked sources.
+- H2C1 to H2C3 reserve up to 16 KB of read data and H2C0 4 KB, and C2H
+  channels hold 2 KB of port data. One H2C channel alone is then limited
+  by its tag quota, 8 KB in flight at the reset value of QUOTA.
 - A read is at most the smaller of 512 bytes and ``128 << max_read``. A
   write is at most ``128 << max_payload``. Neither crosses a 4 KB boundary.
   Channels split buffer reads at aligned blocks of the read size and C2H
