@@ -181,7 +181,8 @@ void C2hSource::reset() {
 void C2hSource::plan_until(uint64_t at) {
   while (planned_ <= at) {
     uint32_t span = max_length - min_length + 1;
-    planned_ += min_length + (span > 1 ? rng_() % span : 0);
+    bool tiny = short_percent > 0 && static_cast<int>(rng_() % 100) < short_percent;
+    planned_ += tiny ? 1 + rng_() % 64 : min_length + (span > 1 ? rng_() % span : 0);
     ends_.push_back(planned_);
     if (packets_planned_ == bad_packet) bad_end_ = static_cast<int64_t>(planned_);
     packets_planned_++;

@@ -92,6 +92,7 @@ class C2hSource {
   StallPattern pattern;
   uint32_t min_length = 4096;
   uint32_t max_length = 4096;
+  int short_percent = 0;        // packets of 1 to 64 bytes instead
   uint64_t budget = 0;          // the source stops at the first packet end at or past it
   int64_t bad_packet = -1;      // packet whose first beat carries an illegal keep
   PortCount count;

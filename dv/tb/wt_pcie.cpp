@@ -500,6 +500,8 @@ DmaHost::DmaHost(const std::vector<std::string>& options, uint32_t seed, const F
       c2h_buffer = static_cast<uint32_t>(number());
     } else if (o == "unaligned") {
       unaligned = true;
+    } else if (o == "short") {
+      short_percent = number();
     } else if (o == "ready") {
       int k = number();
       if (k >= 1 && k <= 3) {
@@ -563,6 +565,7 @@ DmaHost::DmaHost(const std::vector<std::string>& options, uint32_t seed, const F
     source(k).min_length = std::max<uint32_t>(1, packet_min);
     source(k).max_length = std::max(source(k).min_length, packet_max);
     source(k).budget = source_on(k) ? packet_budget : 0;
+    source(k).short_percent = short_percent;
   }
   if (window_length > 0 && targets.empty()) targets = {"h2c", "c2h"};
   for (int k : {drop_chan, poison_chan}) {
@@ -605,7 +608,8 @@ std::vector<RegWrite> DmaHost::start() {
       uint32_t len = 0;
       uint64_t addr = 0;
       if (unaligned) {
-        len = 1 + rng_() % (fifo_len ? fifo_len : 4096);
+        bool tiny = short_percent > 0 && static_cast<int>(rng_() % 100) < short_percent;
+        len = 1 + rng_() % (tiny ? 64 : fifo_len ? fifo_len : 4096);
         addr = pcie.alloc(k, len + 512) + rng_() % 512;
       } else {
         len = fifo_len ? fifo_len : 64 + 8 * (rng_() % 500);

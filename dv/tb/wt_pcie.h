@@ -211,6 +211,7 @@ class DmaHost {
   int fifo_descs = 0;           // descriptors on each FIFO H2C channel
   uint32_t fifo_len = 0;        // their length, random when 0
   uint32_t fifo_chans = 0xE;    // H2C channels with descriptors
+  int short_percent = 0;        // share of FIFO descriptors and packets of 1 to 64 bytes
   uint32_t packet = 0;          // C2H2 and C2H3 packet length, no source when 0
   uint32_t packet_min = 0;      // or lengths at random in this range
   uint32_t packet_max = 0;
