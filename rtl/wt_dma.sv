@@ -170,8 +170,8 @@ module wt_dma
     end else begin : g_fifo
       wt_dma_h2c #(
           .fifo_t(fifo_t),
-          .out_t(fifo_t),
-          .CHAN(c)
+          .out_t (fifo_t),
+          .CHAN  (c)
       ) u_h2c (
           .clk(clk),
           .rst_n(rst_n),

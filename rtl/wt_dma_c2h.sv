@@ -2,10 +2,10 @@
 module wt_dma_c2h
   import wt_pkg::*;
 #(
-    parameter type         in_t       = wt_fifo_t,    // wt_stream_t for the record channels
-    parameter int unsigned CHAN       = 0,            // C2H index, 0 event log, 1 capture
-    parameter int unsigned FIFO_WORDS = 64,           // 32-byte words awaiting their write
-    parameter int unsigned JOB_DEPTH  = 8,            // queued writes
+    parameter type         in_t       = wt_fifo_t,  // wt_stream_t for the record channels
+    parameter int unsigned CHAN       = 0,          // C2H index, 0 event log, 1 capture
+    parameter int unsigned FIFO_WORDS = 64,         // 32-byte words awaiting their write
+    parameter int unsigned JOB_DEPTH  = 8,          // queued writes
     parameter int unsigned DESC_DEPTH = 8
 ) (
     input logic clk,
@@ -234,7 +234,7 @@ module wt_dma_c2h
     assign in_next.data = c2h.data;
     assign in_next.last = c2h.last;
     assign in_next.user = c2h.user;
-    assign in_next.bad = (c2h.keep == '0) || !contiguous || (!c2h.last && (c2h.keep != '1));
+    assign in_next.bad  = (c2h.keep == '0) || !contiguous || (!c2h.last && (c2h.keep != '1));
   end
 
   always_ff @(posedge clk) begin
@@ -473,9 +473,8 @@ module wt_dma_c2h
         seg_bytes <= '0;
         assembly  <= '0;
       end else if (accept) begin
-        buf_fill <= fill_next;
+        buf_fill  <= fill_next;
         beat_addr <= beat_addr + 64'(beat.bytes);
-        assembly <= complete ? rotated[511:256] : merged;
         if (buffer_end) begin
           buf_valid <= 1'b0;
           seg_bytes <= '0;
@@ -488,6 +487,7 @@ module wt_dma_c2h
         end else begin
           seg_bytes <= seg_bytes + SEG_W'(beat.bytes);
         end
+        assembly <= complete ? rotated[511:256] : merged;
       end else if (close) begin
         buf_valid <= 1'b0;
         seg_bytes <= '0;
@@ -524,8 +524,8 @@ module wt_dma_c2h
       job_rptr  <= '0;
       job_count <= '0;
     end else begin
-      job_wptr <= job_wptr + JOB_PTR_W'(push_a) + JOB_PTR_W'(push_b);
-      job_rptr <= job_rptr + JOB_PTR_W'(job_pop);
+      job_wptr  <= job_wptr + JOB_PTR_W'(push_a) + JOB_PTR_W'(push_b);
+      job_rptr  <= job_rptr + JOB_PTR_W'(job_pop);
       job_count <= job_count + JOB_CNT_W'(push_a) + JOB_CNT_W'(push_b) - JOB_CNT_W'(job_pop);
     end
   end

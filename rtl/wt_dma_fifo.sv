@@ -11,14 +11,14 @@ module wt_dma_fifo #(
     input logic flush,
 
     // WRITE SIDE
-    input logic [1:0]            push,       // words, 0 to 2
-    input logic [1:0][WIDTH-1:0] push_data,  // push_data[0] first
+    input logic [1:0]            push,      // words, 0 to 2
+    input logic [1:0][WIDTH-1:0] push_data, // push_data[0] first
 
     // READ SIDE
-    input  logic [      1:0]            pop,         // words taken from the head, 0 to 2
-    output logic [HEAD_OUT-1:0][WIDTH-1:0] head,     // the oldest words
-    output logic [      2:0]            head_count,  // words in the head registers
-    output logic [CNT_W-1:0]            count        // every word held
+    input  logic [         1:0]            pop,         // words taken from the head, 0 to 2
+    output logic [HEAD_OUT-1:0][WIDTH-1:0] head,        // the oldest words
+    output logic [         2:0]            head_count,  // words in the head registers
+    output logic [   CNT_W-1:0]            count        // every word held
 );
 
   localparam int unsigned BANK_DEPTH = DEPTH / 2;
@@ -132,7 +132,7 @@ module wt_dma_fifo #(
   // HEAD REGISTERS
   logic [1:0][WIDTH-1:0] arriving;
 
-  assign after_pop = window_count - 3'(pop);
+  assign after_pop   = window_count - 3'(pop);
   assign arriving[0] = bank_rdata[inflight_bank];
   assign arriving[1] = bank_rdata[!inflight_bank];
 
@@ -158,8 +158,7 @@ module wt_dma_fifo #(
 
   // ASSERTIONS
   a_push_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !flush |-> 32'(count) + 32'(push) <= DEPTH)
+  assert property (@(posedge clk) disable iff (!rst_n) !flush |-> 32'(count) + 32'(push) <= DEPTH)
   else $error("wt_dma_fifo: push into a full FIFO");
 
   a_push_count :

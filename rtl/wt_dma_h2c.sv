@@ -3,10 +3,10 @@ module wt_dma_h2c
   import wt_pkg::*;
 #(
     parameter type         fifo_t     = wt_fifo_t,
-    parameter type         out_t      = wt_fifo_t,    // wt_stream_t for H2C0
-    parameter int unsigned CHAN       = 0,            // H2C index, 0 feeds the table loader
-    parameter int unsigned FIFO_WORDS = 512,          // 32-byte words of read data
-    parameter int unsigned INFO_DEPTH = 16,           // descriptors with data in flight
+    parameter type         out_t      = wt_fifo_t,  // wt_stream_t for H2C0
+    parameter int unsigned CHAN       = 0,          // H2C index, 0 feeds the table loader
+    parameter int unsigned FIFO_WORDS = 512,        // 32-byte words of read data
+    parameter int unsigned INFO_DEPTH = 16,         // descriptors with data in flight
     parameter int unsigned DESC_DEPTH = 8
 ) (
     input logic clk,
@@ -423,7 +423,7 @@ module wt_dma_h2c
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pack_active <= 1'b0;
-      pack_left <= '0;
+      pack_left   <= '0;
     end else if (flush) begin
       pack_active <= 1'b0;
     end else if (!pack_active) begin
@@ -447,10 +447,10 @@ module wt_dma_h2c
   always_ff @(posedge clk) begin
     if (emit) begin
       skid[skid_wptr].valid <= 1'b1;
-      skid[skid_wptr].data <= beat_data;
-      skid[skid_wptr].keep <= beat_keep;
-      skid[skid_wptr].last <= pack_last && info_eop[info_rptr];
-      skid[skid_wptr].user <= 1'b0;
+      skid[skid_wptr].data  <= beat_data;
+      skid[skid_wptr].keep  <= beat_keep;
+      skid[skid_wptr].last  <= pack_last && info_eop[info_rptr];
+      skid[skid_wptr].user  <= 1'b0;
     end
   end
 
@@ -590,8 +590,7 @@ module wt_dma_h2c
   else $error("wt_dma_h2c: write beat popped outside a granted write");
 
   a_fifo_reserved :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      32'(fifo_count) + 32'(pending) <= FIFO_WORDS)
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(fifo_count) + 32'(pending) <= FIFO_WORDS)
   else $error("wt_dma_h2c: data FIFO beyond the room reserved by reads");
 
   a_pending :
@@ -620,13 +619,11 @@ module wt_dma_h2c
   else $error("wt_dma_h2c: beat keep not contiguous from byte 0");
 
   a_keep_full :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      emit && !pack_last |-> beat_keep == '1)
+  assert property (@(posedge clk) disable iff (!rst_n) emit && !pack_last |-> beat_keep == '1)
   else $error("wt_dma_h2c: partial beat before the end of a descriptor");
 
   a_low_second :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s1_valid && write_low |-> !s1_first)
+  assert property (@(posedge clk) disable iff (!rst_n) s1_valid && write_low |-> !s1_first)
   else $error("wt_dma_h2c: beat written before its second word");
 
   a_info_room :

@@ -46,7 +46,7 @@ module wt_dma_narrow
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      held <= 1'b0;
+      held  <= 1'b0;
       piece <= '0;
     end else if (flush) begin
       held <= 1'b0;

@@ -51,16 +51,16 @@ module wt_top
     input  wt_link_t     link,
 
     // DMA FIFO PORTS
-    output wt_fifo_t   h2c1,
-    input  logic       h2c1_ready,
-    output wt_fifo_t   h2c2,
-    input  logic       h2c2_ready,
-    output wt_fifo_t   h2c3,
-    input  logic       h2c3_ready,
-    input  wt_fifo_t   c2h2,
-    output logic       c2h2_ready,
-    input  wt_fifo_t   c2h3,
-    output logic       c2h3_ready
+    output wt_fifo_t h2c1,
+    input  logic     h2c1_ready,
+    output wt_fifo_t h2c2,
+    input  logic     h2c2_ready,
+    output wt_fifo_t h2c3,
+    input  logic     h2c3_ready,
+    input  wt_fifo_t c2h2,
+    output logic     c2h2_ready,
+    input  wt_fifo_t c2h3,
+    output logic     c2h3_ready
 );
 
   localparam int unsigned EventSources = 4;
