@@ -533,6 +533,7 @@ module wt_dma_c2h
   // DATA FIFO
   logic [1:0][255:0] fifo_head;
   logic [2:0] head_count;
+  logic [2:0] head_next;
   logic [1:0] fifo_pop;
 
   wt_dma_fifo #(
@@ -547,6 +548,7 @@ module wt_dma_c2h
       .pop(fifo_pop),
       .head(fifo_head),
       .head_count(head_count),
+      .head_next(head_next),
       .count(fifo_count)
   );
 
@@ -574,6 +576,8 @@ module wt_dma_c2h
   logic [3:0] last_be;
   logic job_ready;
   logic wr_idle;
+  logic last_pop;
+  logic [2:0] held_words;
   logic status_granted;
   logic [255:0] pair;
   logic [1:0] word_need;
@@ -593,9 +597,13 @@ module wt_dma_c2h
     end
   end
 
+  // The next request is loaded in the cycle of the last beat, so the engine can grant it in the
+  // cycle after. Its first beat then needs its own words behind those the last beat takes.
+  assign last_pop = wr_pop && (beats_left == 6'd1);
+  assign held_words = ((beats_left != '0) && (wr_kind == KIND_DATA)) ? 3'(words_left) : 3'd0;
   assign job_ready = (job_count != '0)
-      && (!has_data || (head_count >= ((head_words > 6'd1) ? 3'd2 : 3'd1)));
-  assign wr_idle = !wr_req.valid && (beats_left == '0) && !chan_stop && !flush;
+      && (!has_data || (head_next >= held_words + ((head_words > 6'd1) ? 3'd2 : 3'd1)));
+  assign wr_idle = !wr_req.valid && ((beats_left == '0) || last_pop) && !chan_stop && !flush;
   assign load_head = wr_idle && wb_pending;
   assign load_job = wr_idle && !wb_pending && job_ready;
   assign job_pop = load_job && !(has_data && job.status);
@@ -626,10 +634,13 @@ module wt_dma_c2h
       job_phase <= 1'b0;
     end else begin
       wb_pending <= (wb_pending && !load_head) || (status_granted && wb_en);
+      if (last_pop) begin
+        granted <= 1'b0;
+      end
 
       if (wr_req.valid && wr_grant) begin
         wr_req.valid <= 1'b0;
-        granted <= !(wr_pop && beats_left == 6'd1);
+        granted <= !last_pop;
       end else if (wr_req.valid && chan_stop) begin
         wr_req.valid <= 1'b0;
         beats_left   <= '0;
@@ -676,9 +687,6 @@ module wt_dma_c2h
         beats_left  <= beats_left - 6'd1;
         words_left  <= words_left - 6'd1;
         dwords_left <= (dwords_left > 11'd8) ? (dwords_left - 11'd8) : 11'd0;
-        if (beats_left == 6'd1) begin
-          granted <= 1'b0;
-        end
       end
     end
   end

@@ -103,12 +103,43 @@ module wt_dma_eng_req
 
   // ROUND ROBIN
   // Descriptor fetches go first, so channels with deep read FIFOs cannot keep every tag from a
-  // ring that waits for its descriptors.
+  // ring that waits for its descriptors. Reads and writes take turns when both wait, and each
+  // kind keeps its own round robin, so the writes picked between reads do not hand every freed
+  // tag to the lowest channel.
+  localparam logic [WT_DMA_SRC_ALL-1:0] READS = WT_DMA_SRC_ALL'((1 << WT_DMA_CHANS) - 1);
+
   logic pick_valid;
   logic [SrcW-1:0] pick;
-  logic [SrcW-1:0] rr_q;
+  logic [SrcW-1:0] rr_read_q;
+  logic [SrcW-1:0] rr_write_q;
+  logic last_write_q;
   logic [WT_DMA_SRC_ALL-1:0] fetching;
   logic [WT_DMA_SRC_ALL-1:0] pool;
+  logic [WT_DMA_SRC_ALL-1:0] read_pool;
+  logic [WT_DMA_SRC_ALL-1:0] write_pool;
+  logic [SrcW-1:0] read_pick;
+  logic [SrcW-1:0] write_pick;
+  logic take_write;
+
+  function automatic logic [SrcW-1:0] rr_next(input logic [WT_DMA_SRC_ALL-1:0] mask,
+                                              input logic [SrcW-1:0] last);
+    logic found_high;
+    logic [SrcW-1:0] high;
+    logic [SrcW-1:0] low;
+    found_high = 1'b0;
+    high = '0;
+    low = '0;
+    for (int i = WT_DMA_SRC_ALL - 1; i >= 0; i--) begin
+      if (mask[i]) begin
+        low = SrcW'(i);
+        if (SrcW'(i) > last) begin
+          found_high = 1'b1;
+          high = SrcW'(i);
+        end
+      end
+    end
+    return found_high ? high : low;
+  endfunction
 
   always_comb begin
     fetching = '0;
@@ -118,25 +149,13 @@ module wt_dma_eng_req
     pool = (fetching != '0) ? fetching : eligible;
   end
 
-  always_comb begin
-    logic found_high;
-    logic [SrcW-1:0] high;
-    logic [SrcW-1:0] low;
-    found_high = 1'b0;
-    high = '0;
-    low = '0;
-    for (int i = WT_DMA_SRC_ALL - 1; i >= 0; i--) begin
-      if (pool[i]) begin
-        low = SrcW'(i);
-        if (SrcW'(i) > rr_q) begin
-          found_high = 1'b1;
-          high = SrcW'(i);
-        end
-      end
-    end
-    pick_valid = can_start && (|eligible);
-    pick = found_high ? high : low;
-  end
+  assign read_pool = pool & READS;
+  assign write_pool = pool & ~READS;
+  assign read_pick = rr_next(read_pool, rr_read_q);
+  assign write_pick = rr_next(write_pool, rr_write_q);
+  assign take_write = (write_pool != '0) && ((read_pool == '0) || !last_write_q);
+  assign pick_valid = can_start && (|eligible);
+  assign pick = take_write ? write_pick : read_pick;
 
   // READ HEADER
   wt_dma_rd_req_t read;
@@ -268,13 +287,15 @@ module wt_dma_eng_req
   // RQ REGISTER
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rq_q        <= '0;
-      cost_q      <= '0;
-      sent_q      <= '0;
-      wr_active_q <= 1'b0;
-      wr_src_q    <= '0;
-      wr_left_q   <= '0;
-      rr_q        <= '0;
+      rq_q         <= '0;
+      cost_q       <= '0;
+      sent_q       <= '0;
+      wr_active_q  <= 1'b0;
+      wr_src_q     <= '0;
+      wr_left_q    <= '0;
+      rr_read_q    <= '0;
+      rr_write_q   <= '0;
+      last_write_q <= 1'b0;
     end else begin
       sent_q <= (rq_q.valid && rq_ready && rq_q.sop) ? cost_q : '0;
       if (rq_free) begin
@@ -289,8 +310,12 @@ module wt_dma_eng_req
         wr_left_q   <= write_beats - 1'b1;
         wr_active_q <= write_beats != WT_DMA_BEAT_W'(1);
       end
-      if (pick_valid) begin
-        rr_q <= pick;
+      if (pick_valid && take_write) begin
+        rr_write_q   <= pick;
+        last_write_q <= 1'b1;
+      end else if (pick_valid) begin
+        rr_read_q    <= pick;
+        last_write_q <= 1'b0;
       end
     end
   end

@@ -18,6 +18,7 @@ module wt_dma_fifo #(
     input  logic [         1:0]            pop,         // words taken from the head, 0 to 2
     output logic [HEAD_OUT-1:0][WIDTH-1:0] head,        // the oldest words
     output logic [         2:0]            head_count,  // words in the head registers
+    output logic [         2:0]            head_next,   // and those arriving there next cycle
     output logic [   CNT_W-1:0]            count        // every word held
 );
 
@@ -154,6 +155,7 @@ module wt_dma_fifo #(
 
   assign head = window[HEAD_OUT-1:0];
   assign head_count = window_count;
+  assign head_next = window_count + 3'(inflight);
   assign count = stored + CNT_W'(inflight) + CNT_W'(window_count);
 
   // ASSERTIONS

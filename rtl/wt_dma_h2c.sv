@@ -381,6 +381,9 @@ module wt_dma_h2c
       .pop(fifo_pop),
       .head(fifo_head),
       .head_count(head_count),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .head_next(),
+      /* verilator lint_on PINCONNECTEMPTY */
       .count(fifo_count)
   );
 

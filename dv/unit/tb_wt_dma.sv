@@ -2730,6 +2730,8 @@ module tb_wt_dma;
   task automatic run_perf(input bit [CHANS-1:0] chans, input int quota);
     longint h2c_start;
     longint c2h_start;
+    longint h2c_each[4];
+    longint c2h_each[4];
     longint t0;
     real h2c_gbps;
     real c2h_gbps;
@@ -2767,8 +2769,17 @@ module tb_wt_dma;
     Tb::wait_cycles(5000);
     h2c_start = h2c_bytes[0] + h2c_bytes[1] + h2c_bytes[2] + h2c_bytes[3];
     c2h_start = c2h_bytes[0] + c2h_bytes[1] + c2h_bytes[2] + c2h_bytes[3];
+    for (int j = 0; j < 4; j++) begin
+      h2c_each[j] = h2c_bytes[j];
+      c2h_each[j] = c2h_bytes[j];
+    end
     t0 = cycle;
     Tb::wait_cycles(window);
+    for (int j = 0; j < 4; j++) begin
+      $display("RESULT wt_dma throughput H2C%0d %.2f GB/s, C2H%0d %.2f GB/s", j,
+               real'(h2c_bytes[j] - h2c_each[j]) / real'(cycle - t0) / 4.0, j,
+               real'(c2h_bytes[j] - c2h_each[j]) / real'(cycle - t0) / 4.0);
+    end
     // bytes per 4 ns cycle give GB/s at 250 MHz
     h2c_gbps = real'(h2c_bytes[0] + h2c_bytes[1] + h2c_bytes[2] + h2c_bytes[3] - h2c_start) / real'(cycle - t0) / 4.0;
     c2h_gbps = real'(c2h_bytes[0] + c2h_bytes[1] + c2h_bytes[2] + c2h_bytes[3] - c2h_start) / real'(cycle - t0) / 4.0;
