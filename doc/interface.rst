@@ -2618,8 +2618,11 @@ Requests
   and MSI-X. A source is masked unless it has the credits, a free tag, room
   reserved in the reorder buffer and its channel FIFO (reads) or its data
   (writes), and is under its channel's tag quota. Unmasked descriptor
-  fetches are picked first, and a round-robin arbiter picks among them or,
-  when there are none, among all unmasked sources.
+  fetches are picked first. Otherwise reads and writes take turns while
+  both wait, and each kind has its own round robin, so the channels of one
+  direction share the tags and RQ evenly. A C2H channel presents its next
+  write in the cycle of the last beat of the one before, so writes of one
+  channel follow each other on RQ without an idle cycle.
 - H2C1 to H2C3 reserve up to 16 KB of read data and H2C0 4 KB, and C2H
   channels hold 2 KB of port data. One H2C channel alone is then limited
   by its tag quota, 8 KB in flight at the reset value of QUOTA.
