@@ -899,6 +899,27 @@ void DmaHost::tick() {
            rate[0], rate[1], rate[2], rate[3], c2h, rate[4], rate[5], rate[6], rate[7], rate[8], rate[9],
            100.0 * double(pcie.rq_beats - window_rq_at_) / double(window_length));
   throughput = text;
+
+  // the FIFO ports of one direction share it evenly: each carries 90 % of their mean or more
+  for (int dir = 0; dir < 2; dir++) {
+    std::vector<int> ports;
+    for (int k = dir == 0 ? 1 : 6; k < (dir == 0 ? 4 : 8); k++) {
+      if (dir == 0 ? sink_on(k) : source_on(k)) ports.push_back(k);
+    }
+    if (ports.size() < 2) continue;
+    double mean = 0;
+    for (int k : ports) mean += rate[k] / double(ports.size());
+    for (int k : ports) {
+      if (rate[k] < 0.9 * mean) {
+        char item[200];
+        snprintf(item, sizeof(item),
+                 "%s%d carries %.2f GB/s in the throughput window, below 90 %% of the mean %.2f of its "
+                 "direction's FIFO ports",
+                 dir == 0 ? "H2C" : "C2H", dir == 0 ? k : k - 4, rate[k], mean);
+        errors.push_back(item);
+      }
+    }
+  }
   for (const std::string& t : targets) {
     double r = t == "h2c" ? h2c : t == "c2h" ? c2h : rate[(t[0] == 'c' ? 4 : 0) + (t[3] - '0')];
     rates.push_back({t, r});
