@@ -76,7 +76,7 @@ TOP_PASSING := uc1_directed uc1_random uc1_random2 uc1_errors uc1_line_reset uc1
   uc1_replay uc1_trunc uc1_wrap
 TOP_PASSING += uc2_lines uc3_rules uc3_kill_reg uc4_reload uc4_image uc4_template uc4_map uc6_stamps uc6_exact rst_line_order rst_host_traffic
 TOP_PASSING += uc5_dma uc5_host_reset uc5_host_reset2 uc5_throughput uc5_image uc5_template uc5_capture
-TOP_PASSING += uc5_throughput_h2c1 uc5_unaligned uc5_ready_low uc5_keep_error
+TOP_PASSING += uc5_throughput_h2c1 uc5_throughput_c2h2 uc5_unaligned uc5_ready_low uc5_keep_error
 TOP_KNOWN_FAIL := $(filter-out $(TOP_PASSING),$(TOP_TESTS))
 
 # The top-level tests share one harness build and run side by side under make -j.

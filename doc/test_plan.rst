@@ -381,7 +381,7 @@ must not disturb any other channel, and each direction must sustain 85 % of
      - host model
    * - ``uc5.throughput_window``
      - the FIFO ports stay busy over the measured throughput window
-     - uc5_throughput, uc5_throughput_h2c1
+     - uc5_throughput, uc5_throughput_h2c1, uc5_throughput_c2h2
      - host model
    * - ``uc5.dma_ur``
      - a channel halts with cause UR

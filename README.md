@@ -121,9 +121,9 @@ counts the two apart.
 | use cases 4 and 5, the loads and commits of uc4_image and uc4_template over H2C0 with completions reordered, split and delayed | both pass: 120 and 46 stated targets met, commit windows 1,037 to 2,010 and 1,479 to 1,779 line cycles | as over BAR0 | `make test` (top-uc5_image, top-uc5_template) |
 | use case 5, captures of truncated headlines and bad FCS verdicts over C2H1 | passes | capture records carry the truncated and FCS bad bits | `make test` (top-uc5_capture) |
 | DMA throughput at the transaction interface, 1 us read latency, 512-byte reads, MPS 256, completions split at 256 bytes, both directions at once | H2C 8.00 GB/s, C2H 7.46 GB/s | 6.80 GB/s each | `make test` (unit_wt_dma_perf) |
-| DMA throughput at the top-level ports, every channel of each direction at once with the traffic of uc1_random, over 20,000 host cycles from 2,000 after the first FIFO port beat | H2C 7.92 GB/s (H2C0 0.67, H2C1 3.60, H2C2 3.00, H2C3 0.65), C2H 7.26 GB/s (C2H0 1.28, C2H1 0.67, C2H2 2.69, C2H3 2.62) | 6.80 GB/s each | `make test` (top-uc5_throughput) |
-| DMA throughput of one FIFO port alone at the top level, over the same window | H2C1 6.99 GB/s; C2H2 6.79 GB/s with RQ busy in 88.8 % of the cycles (see known issues) | 6.80 GB/s | `make test` (top-uc5_throughput_h2c1, top-uc5_throughput_c2h2) |
-| DMA throughput while each H2C port in turn holds ready low for 8,000 host cycles | the other two H2C ports carry 6.75 to 7.83 GB/s during the stretches, no channel halts | other channels unaffected | `make test` (top-uc5_ready_low) |
+| DMA throughput at the top-level ports, every channel of each direction at once with the traffic of uc1_random, over 20,000 host cycles from 2,000 after the first FIFO port beat | H2C 7.94 GB/s (H2C0 0.67, H2C1 2.51, H2C2 2.42, H2C3 2.33), C2H 7.27 GB/s (C2H0 1.22, C2H1 0.63, C2H2 2.71, C2H3 2.71), RQ busy in every cycle | 6.80 GB/s each, each FIFO port at least 90 % of the mean of its direction | `make test` (top-uc5_throughput) |
+| DMA throughput of one FIFO port alone at the top level, over the same window | H2C1 7.04 GB/s; C2H2 7.55 GB/s with RQ busy in 98.6 % of the cycles | 6.80 GB/s | `make test` (top-uc5_throughput_h2c1, top-uc5_throughput_c2h2) |
+| DMA throughput while each H2C port in turn holds ready low for 8,000 host cycles | the other two H2C ports carry 6.74 to 7.81 GB/s during the stretches, no channel halts | other channels unaffected | `make test` (top-uc5_ready_low) |
 | use case 6, random traffic across a forward ToD step of 1.5 s, per-second cap | passes: 299 first orders, 256 exact and 43 flagged by collisions | stamps exact to the line cycle | `make test` (top-uc6_stamps) |
 | use case 6, stamps across a second boundary and a ToD step | passes: 162 first orders all exact, 181 event records with every stamp exact | stamps exact to the line cycle | `make test` (top-uc6_exact) |
 | resets in mid-traffic | line reset 6 beats into an order and host reset: all targets met, 92 first orders all exact | every first order exact | `make test` (top-rst_line_order, top-rst_host_traffic) |
@@ -145,14 +145,6 @@ counts the two apart.
 Each line gives the issue and its reason. The block is not ready for release while any of them
 stands.
 
-- uc5_throughput_c2h2 fails and is kept in the suite (`TOP_KNOWN_FAIL`). C2H2 alone carries 6.79
-  GB/s at its port against 6.80 GB/s, while RQ is busy in only 88.8 % of the cycles of the window. A
-  one-off count of RQ in the same run, not part of the test, found every idle cycle right after the
-  end of a TLP, so the requester leaves a one-cycle gap after most TLPs and 256-byte writes use at
-  most eight cycles in nine. With every channel at once (uc5_throughput) C2H reaches 7.26 GB/s.
-- With every H2C channel running, the tags are not shared evenly: in uc5_throughput H2C3 carries
-  0.65 GB/s in the window against 3.60 GB/s on H2C1 and ends about 21,000 host cycles after it. The
-  specification states a round-robin pick but no share per channel, so no test fails on it.
 - The harness knows the cycle in which a commit or an ARM write is applied only to within a window
   it measures (about 20 line cycles over BAR0, up to about 2,000 over H2C0). The use-case-4 cases
   therefore decide no header, filter check or ARM-armed fire inside a window, and the model fails
