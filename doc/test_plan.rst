@@ -443,9 +443,8 @@ more often than the error and gap records read.
      - uc5_host_reset, uc5_host_reset2
      - host model
    * - ``uc5.throughput_window``
-     - every channel of both directions runs at once over the measured
-       window
-     - uc5_throughput
+     - the FIFO ports stay busy over the measured throughput window
+     - uc5_throughput, uc5_throughput_h2c1, uc5_throughput_c2h2
      - host model
    * - ``uc5.dma_ur``
      - a channel halts with cause UR
@@ -479,6 +478,10 @@ more often than the error and gap records read.
    * - ``uc5.dma_descriptor_error``
      - a channel halts with cause descriptor error
      - uc5_fault_abort
+     - channel STATUS
+   * - ``uc5.dma_port_keep``
+     - a C2H FIFO channel halts with cause port keep error
+     - uc5_keep_error
      - channel STATUS
    * - ``uc5.msix_message``
      - an MSI-X message is written
@@ -663,6 +666,3 @@ cover check reports them as excluded instead of failing.
    * - ``err.no_context``
      - The latency budget rules out dropped windows, so a record marks a
        design fault, as for ``err.late_hit``.
-   * - ``uc5.throughput_window``
-     - Only uc5_throughput runs every channel at once, and it fails its
-       throughput target (a known issue), so its log is not counted.

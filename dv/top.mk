@@ -26,7 +26,7 @@ TOP_CASES := dv/tests/cases
 TOP_RTL := $(shell grep -v '^[#+]' $(RTL_F))
 TOP_MODEL_SRC := dv/model/wt_model.cpp dv/model/wt_automaton.cpp
 TOP_TB_SRC := dv/tb/wt_tb.cpp dv/tb/wt_case.cpp dv/tb/wt_check.cpp dv/tb/wt_expect.cpp dv/tb/wt_pcie.cpp \
-  dv/tb/wt_cover.cpp
+  dv/tb/wt_fifo.cpp dv/tb/wt_cover.cpp
 TOP_HDR := $(wildcard dv/model/*.h dv/tb/*.h)
 # bound into the loader to report the apply cycle of every commit and ARM write
 TOP_PROBE_SRC := dv/tb/wt_tb_probe.sv
@@ -90,6 +90,14 @@ TOP_SEED_uc5_fault_poison := 59
 TOP_SEED_uc5_fault_late := 60
 TOP_SEED_uc5_fault_abort := 62
 TOP_SEED_uc5_msix := 63
+
+# use case 5 FIFO ports: one channel alone at full rate, unaligned buffers, long low ready, illegal keep
+TOP_TESTS += uc5_throughput_h2c1 uc5_throughput_c2h2 uc5_unaligned uc5_ready_low uc5_keep_error
+TOP_SEED_uc5_throughput_h2c1 := 57
+TOP_SEED_uc5_throughput_c2h2 := 58
+TOP_SEED_uc5_unaligned := 59
+TOP_SEED_uc5_ready_low := 60
+TOP_SEED_uc5_keep_error := 62
 
 FORCE:
 

@@ -10,6 +10,8 @@
 #include <unordered_map>
 #include <vector>
 
+#include "wt_fifo.h"
+
 namespace wtb {
 
 // Requester side of the PCIe controller with host memory: RQ, RC and the credits
@@ -89,12 +91,8 @@ class Pcie {
   int outstanding(int chan) const { return static_cast<int>(open_[chan].size()); }
   const std::deque<Descriptor>& open(int chan) const { return open_[chan]; }
   const std::vector<Descriptor>& posted(int chan) const { return posted_[chan]; }
-  void forget(int chan) {
-    open_[chan].clear();
-    h2c_pos_[chan] = 0;
-  }
-  // An H2C port beat against the next bytes of the channel's open descriptors
-  void h2c_beat(int chan, uint64_t data, int keep, bool last, bool user);
+  void forget(int chan) { open_[chan].clear(); }
+  void retire(int chan) { open_[chan].pop_front(); }
 
   // PORTS, as Verilator lays out wide ports in 32-bit words
   void sample(const uint32_t* rq, bool rq_ready, const uint32_t* rc, bool rc_ready, const uint32_t* link);
@@ -116,6 +114,7 @@ class Pcie {
   int open_reads(int chan, int64_t at) const;
   // stream offset of the first data read the faults spoil, -1 when none
   int64_t spoiled_offset(int chan) const { return spoiled_[chan]; }
+  uint64_t port_bytes[kChans] = {};      // bytes presented on each H2C port
   uint64_t stream_offset(int chan, uint64_t addr) const;
   std::vector<std::string> read_check() const;
   uint64_t expect_dropped = 0;  // completions the DUT must drop and count
@@ -129,13 +128,13 @@ class Pcie {
 
   // COUNTS
   uint64_t reads = 0;
+  uint64_t rq_beats = 0;        // beats taken on RQ
   uint64_t writes = 0;
   uint64_t completions = 0;
   uint64_t dropped_reads = 0;
   uint64_t poisoned_parts = 0;
   uint64_t late_parts = 0;      // parts sent after their read's timeout
-  uint64_t buffer_bytes[kChans] = {};
-  uint64_t port_bytes[kChans] = {};      // H2C port bytes
+  uint64_t buffer_bytes[kChans] = {};    // C2H data bytes written into buffers
   uint64_t read_bytes[kChans] = {};      // completion bytes of data reads
   uint64_t msix_messages[kVectors] = {};
 
@@ -195,7 +194,6 @@ class Pcie {
   int tail_[kChans] = {};
   std::deque<Descriptor> open_[kChans];
   uint64_t next_buffer_[kChans] = {};
-  uint32_t h2c_pos_[kChans] = {};
   uint64_t stream_end_[kChans] = {};
   std::vector<Descriptor> posted_[kChans];
 
@@ -269,7 +267,7 @@ struct BarOp {
 class DmaHost {
  public:
   static constexpr int kChansHost = 8;
-  DmaHost(const std::vector<std::string>& options, uint32_t seed);
+  DmaHost(const std::vector<std::string>& options, uint32_t seed, const FifoLayout& layout);
 
   Pcie pcie;
   bool tables = false;
@@ -277,20 +275,33 @@ class DmaHost {
   bool captures = false;
   int drop_chan = -1;           // H2C channel whose reads lose parts and time out
   int poison_chan = -1;         // H2C channel whose reads get poisoned parts
-  int fifo_descs = 0;           // descriptors on each of H2C1 to H2C3
+  int fifo_descs = 0;           // descriptors on each FIFO H2C channel
   uint32_t fifo_len = 0;        // their length, random when 0
+  uint32_t fifo_chans = 0xE;    // H2C channels with descriptors
+  int short_percent = 0;        // share of FIFO descriptors and packets of 1 to 64 bytes
   uint32_t packet = 0;          // C2H2 and C2H3 packet length, no source when 0
+  uint32_t packet_min = 0;      // or lengths at random in this range
+  uint32_t packet_max = 0;
   uint64_t packet_budget = 0;   // bytes each source sends
-  int64_t window_start = 0;     // throughput window in host cycles, none when 0
+  uint32_t c2h_chans = 0xC0;    // C2H channels with a source
+  uint32_t c2h_buffer = 0;      // C2H2 and C2H3 buffer length, a multiple of a beat, the longest packet when 0
+  bool unaligned = false;       // buffers at any byte address, lengths at random
+  int bad_keep_chan = -1;       // C2H channel that is sent an illegal keep
+  int quota = 0;                // QUOTA register, left at its reset value when 0
+  int64_t window_ramp = 0;      // throughput window from the first FIFO port beat, none when 0
   int64_t window_length = 0;
+  std::vector<std::string> targets;   // h2c, c2h or one FIFO port, held to the throughput target
   std::string throughput;       // figures of the window
-  double h2c_rate = 0;          // GB/s in the window
-  double c2h_rate = 0;
+  std::vector<std::pair<std::string, double>> rates;   // GB/s in the window of each target
   std::vector<std::string> errors;
 
-  // C2H2 and C2H3 sources: the beat to present, and its acceptance
-  bool c2h_beat(int chan, uint64_t* data, int* keep, bool* last);
-  void c2h_taken(int chan);
+  // FIFO ports: H2C1 to H2C3 sinks and C2H2, C2H3 sources, by channel number 0 to 7
+  FifoLayout layout;
+  H2cSink& sink(int chan) { return sinks_[chan - 1]; }
+  C2hSource& source(int chan) { return sources_[chan - 6]; }
+  bool sink_on(int chan) const { return fifo_descs > 0 && ((fifo_chans >> chan) & 1); }
+  bool source_on(int chan) const { return packet_budget > 0 && ((c2h_chans >> chan) & 1); }
+  bool fifo_idle();             // every FIFO port has done its work
   void tick();
 
   std::vector<RegWrite> start();
@@ -307,6 +318,8 @@ class DmaHost {
   bool started() const { return started_; }
   bool load_done() const { return load_done_; }
   std::vector<std::string> final_check() const;
+  std::string stretch_figures() const;   // what the other H2C ports carried while one was held low
+  std::string port_times() const;
 
   // FAULTS AND MSI-X
   int bad_desc_chan = -1;       // H2C channel with a descriptor error
@@ -369,15 +382,32 @@ class DmaHost {
   bool mask_checked_ = false;
   int pba_state_ = 0;           // 0 waiting, 1 running, 2 done
 
+  void check_packets(int chan, const Descriptor& d, uint32_t bytes, bool eop, bool user);
+  void watch_stretches(int64_t cycle);
+
   bool started_ = false;
   bool load_done_ = false;
   int load_tail_ = -1;          // H2C0 head that ends the load
   std::deque<Event> events_;
   int host_epoch_ = 0;
-  uint64_t sent_[kChansHost] = {};      // source bytes taken
-  uint64_t checked_[kChansHost] = {};   // bytes found in written-back buffers
-  uint64_t window_at_[kChansHost] = {};  // channel bytes when the window opens
-  uint8_t stream(int chan, uint64_t i) const { return static_cast<uint8_t>((i * 131 + chan * 17 + (i >> 9)) & 0xff); }
+  uint64_t checked_[kChansHost] = {};   // stream bytes found in written-back buffers
+  uint64_t written_back_[kChansHost] = {};
+  std::vector<H2cSink> sinks_;
+  std::vector<C2hSource> sources_;
+  int64_t window_open_ = -1;
+  uint64_t window_at_[kChansHost + 2] = {};   // channel bytes when the window opens, then C2H2 and C2H3 written
+  uint64_t window_rq_at_ = 0;
+  uint64_t window_bytes(int k) const;
+  struct Stretch {
+    bool open = false;
+    int64_t start = 0;
+    uint64_t others_at = 0;
+    bool others_busy = false;
+    int64_t cycles = 0;
+    uint64_t others_bytes = 0;
+    int count = 0;
+  };
+  Stretch stretch_[4];
   std::mt19937 rng_;
 };
 

@@ -1083,10 +1083,9 @@ module tb_wt_dma_engine;
   task automatic case_random(input int reads);
     /*verilator no_inline_task*/
     $display("case: random reads on all channels");
-    // Every channel's completer shares the RC port here, so a read's later parts can wait
-    // several hundred cycles. The timeout is raised well past that, because this case checks
-    // delivery and timeouts have cases of their own.
-    set_timing(4, 1000, 2);
+    // Completions of 96 reads queue on RC for far longer than 100 ticks, so the timeout is
+    // raised to keep every read live whatever the order the threads run in.
+    set_timing(4, 2000, 2);
     rc_gaps = 1'b1;
     fork
       for (int c = 0; c < CHANS; c++) begin

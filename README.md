@@ -130,11 +130,15 @@ counts the two apart.
 | use case 5, UR on a read of H2C1 and CA on one of H2C2, on the traffic of uc1_directed with every DMA path running | passes: halted with causes 4 and 5, each read as draining with tags in flight first and halted only once none of its reads could be live; POISONED 2, CPL_DROPPED 0, TIMEOUTS 0 as the host model counts; one halt message per channel; every other channel byte-exact; 31 exact and 2 flagged first orders, the model's figures for the same traffic without faults | halted only after the channel's own tags drained, every tag retired once, no completion in another channel's buffer | `make test` (top-uc5_fault_ur) |
 | use case 5, a completion with a wrong byte count on H2C1 and one with a wrong lower address on H2C2, the rest of each read still sent | passes: both halted with cause 6 after draining; the 5 parts sent after the faults dropped and counted in CPL_DROPPED; 31 exact and 2 flagged first orders | as above | `make test` (top-uc5_fault_malformed) |
 | use case 5, a poisoned part on H2C1 and a read of H2C2 timing out | passes: halted with causes 3 and 2; POISONED 1, TIMEOUTS 1; 31 exact and 2 flagged first orders | as above | `make test` (top-uc5_fault_poison) |
-| use case 5, late completions: H2C1's missing parts 10 us after the timeout, H2C2's once the tag index was issued again | passes: both halted with cause 2; 2 parts inside the quarantine and 3 after the reissue, all dropped and counted in CPL_DROPPED, TIMEOUTS 2; no late byte on any port; 31 exact and 2 flagged first orders | late completions dropped and counted | `make test` (top-uc5_fault_late) |
+| use case 5, late completions: H2C1's missing parts 10 us after the timeout, H2C2's once the tag index was issued again | passes: both halted with cause 2; 1 part inside the quarantine and 3 after the reissue, all dropped and counted in CPL_DROPPED (4), TIMEOUTS 2; no late byte on any port; 31 exact and 2 flagged first orders | late completions dropped and counted | `make test` (top-uc5_fault_late) |
 | use case 5, CONTROL.ABORT on H2C1 while its reads are held, and a descriptor of length 0 on H2C2 | passes: H2C1 read as draining until the held reads completed, then halted with cause 1; H2C2 halted with cause 7; no byte of the held reads or of the bad descriptor on either port; 31 exact and 2 flagged first orders | as above | `make test` (top-uc5_fault_abort) |
-| use case 5, MSI-X with count thresholds of 1 to 4, a 20-tick time threshold at TICK 100, an entry mask and the function mask | passes: 71 messages (0, 1, 5, 4, 15, 31, 3, 9 and 3 on vectors 0 to 8), each on RQ after the head write-backs of its count threshold of events; 24 of thresholds above 1; 4 by the time threshold, none early or late; the masked vector pending in the PBA and sent on unmask; C2H3 held by the function mask and sent when it cleared, at most one message after the mask rose; 3 messages on vector 8 for 5 error and gap records; PBA clear at the end | every message after the writes it signals, none while masked | `make test` (top-uc5_msix) |
+| use case 5, MSI-X with count thresholds of 1 to 4, a 20-tick time threshold at TICK 100, an entry mask and the function mask | passes: 69 messages (0, 1, 5, 3, 15, 31, 3, 8 and 3 on vectors 0 to 8), each on RQ after the head write-backs of its count threshold of events; 24 of thresholds above 1; 3 by the time threshold, none early or late; the masked vector pending in the PBA and sent on unmask; C2H3 held by the function mask and sent when it cleared, at most one message after the mask rose; 3 messages on vector 8 for 5 error and gap records; PBA clear at the end | every message after the writes it signals, none while masked | `make test` (top-uc5_msix) |
 | DMA throughput at the transaction interface, 1 us read latency, 512-byte reads, MPS 256, completions split at 256 bytes, both directions at once | H2C 8.00 GB/s, C2H 7.46 GB/s | 6.80 GB/s each | `make test` (unit_wt_dma_perf) |
-| DMA throughput at the top level, every channel of each direction at once | H2C 7.33 GB/s, C2H 4.90 GB/s (see known issues) | 6.80 GB/s each | `make test` (top-uc5_throughput) |
+| DMA throughput at the top-level ports, every channel of each direction at once with the traffic of uc1_random, over 20,000 host cycles from 2,000 after the first FIFO port beat | H2C 7.94 GB/s (H2C0 0.67, H2C1 2.51, H2C2 2.42, H2C3 2.33), C2H 7.26 GB/s (C2H0 1.22, C2H1 0.63, C2H2 2.71, C2H3 2.71), RQ busy in every cycle | 6.80 GB/s each, each FIFO port at least 90 % of the mean of its direction | `make test` (top-uc5_throughput) |
+| DMA throughput of one FIFO port alone at the top level, over the same window | H2C1 7.04 GB/s; C2H2 7.55 GB/s with RQ busy in 98.6 % of the cycles | 6.80 GB/s | `make test` (top-uc5_throughput_h2c1, top-uc5_throughput_c2h2) |
+| DMA throughput while each H2C port in turn holds ready low for 8,000 host cycles | the other two H2C ports carry 6.74 to 7.81 GB/s during the stretches, no channel halts | other channels unaffected | `make test` (top-uc5_ready_low) |
+| FIFO ports at unaligned host addresses with odd lengths, on the traffic of uc1_random with completions reordered, split and delayed: H2C1 to H2C3 48 buffers each of 1 to 3,000 bytes at any byte address, C2H2 and C2H3 packets of 1 to 5,000 bytes into buffers at any byte address of up to 2 KB, 30 % of buffers and packets 1 to 64 bytes, ready and valid held low at random | passes: every H2C byte and every C2H buffer written back byte-exact against the host model, every channel running with cause 0 at the end | byte-exact at any length and alignment | `make test` (top-uc5_unaligned) |
+| a C2H2 beat with an illegal keep | passes: C2H2 halted with cause 8 (port keep error) after its tags drained, C2H3 and the H2C ports byte-exact and running | stated outcome, no corruption | `make test` (top-uc5_keep_error) |
 | use case 6, random traffic across a forward ToD step of 1.5 s, per-second cap | passes: 299 first orders, 256 exact and 43 flagged by collisions | stamps exact to the line cycle | `make test` (top-uc6_stamps) |
 | use case 6, stamps across a second boundary and a ToD step | passes: 162 first orders all exact, 181 event records with every stamp exact | stamps exact to the line cycle | `make test` (top-uc6_exact) |
 | resets in mid-traffic | line reset 6 beats into an order and host reset: all targets met, 92 first orders all exact | every first order exact | `make test` (top-rst_line_order, top-rst_host_traffic) |
@@ -149,7 +153,7 @@ counts the two apart.
 | line and branch coverage of the RTL over the unit, scan-core and top-level tests (45 runs; the failing uc5_throughput gives no data) | 99.1 % of lines (5,207 of 5,253), 97.7 % of branches (1,728 of 1,768); every unit at least 96.8 % and 90.9 %; assertion code and 4 excluded constant functions left out | 90 % | `make coverage` |
 | formal proofs at small sizes | crossing FIFO order and gray pointers, one-shot rule exclusivity, the dispatcher's event queue keeping every no-context record (any context pick, headlines of a lane at least 9 idle cycles apart), the DMA tag protocol at 4 tags (no tag retired twice, every tag retired once its timeout has run out, no index reissued while held or quarantined, completion data only in a slot its channel holds, each channel drained in issue order; 132 s on one core): unbounded; release timing: 9 cycles; sequence wins on the split arbiter with bad FCS, revert and close: 9 cycles (147 s on one core); all pass, 7 min 9 s one file after another | proved | `make formal` |
 | formal properties bound into the unit testbenches under the simulator | tb_wt_csr, tb_wt_rule, tb_wt_dispeq, tb_wt_arb and tb_wt_dma_engine pass | every bound property holds | `make formal-sim` |
-| test plan cover points | 94 points: 91 hit by passing top-level tests, 3 listed as not reached with reasons, none missed | every point hit or excluded with a reason | `make top-cover` |
+| test plan cover points | 99 points: 97 hit by passing top-level tests, 2 listed as not reached with reasons, none missed | every point hit or excluded with a reason | `make top-cover` |
 | equivalence of each unit's netlist with its RTL (unit synthesis at the slow corner, RAM macros compared at their pins, 3 threads) | equivalent: wt_rx 8 s, wt_arb 126 s, wt_norm 48 s, wt_disp 835 s, wt_eq 665 s, wt_time 3 s, wt_dma 372 s, wt_csr 121 s (control rule off, see known issues), wt_scan whole (706,452 cells, 1,536 RAM macros) 2,807 s, and the runs that the gate-level testbenches drive, wt_rx for line 1 12 s and wt_csr for 3 count and 3 event sources 154 s; no answer: wt_ord (1,800 s wall budget spent) and wt_rule (1,076,355 cells, 9 GB memory budget spent after 2,237 s) | every unit equivalent | `make eqcheck` |
 | unit testbenches on their units' netlists, four states from X, ASAP7 RVT cell models and the RAM macro models | pass: tb_wt_rx (two netlists, lines 0 and 1), tb_wt_arb, tb_wt_norm, tb_wt_dispeq, tb_wt_time, tb_wt_csr (netlist for 3 count and 3 event sources), tb_wt_dma, tb_wt_rule; tb_wt_ord fails, as it does on the RTL in four states (see known issues) | every unit testbench passes | `make gate-sim` |
 | flip-flops holding x eight clock cycles after the first reset release, in the same gate-level runs | none in wt_rx, wt_arb, wt_norm, wt_disp, wt_eq, wt_rule, wt_ord and wt_time; wt_csr 10,217 bits in 13 registers and wt_dma 17,868 bits in 23, all FIFO, queue, ring or RAM model entries, RAM read registers, or data fields of output and stage registers whose valid is low | no control register | `make gate-sim` |
@@ -162,12 +166,6 @@ counts the two apart.
 Each line gives the issue and its reason. The block is not ready for release while any of them
 stands.
 
-- uc5_throughput fails and is kept in the suite (`TOP_KNOWN_FAIL`). At the top level C2H reaches
-  4.90 GB/s and H2C 7.33 GB/s against 6.80 GB/s. C2H2 and C2H3 run at the 2 GB/s that a 64-bit port
-  at 250 MHz carries, C2H0 and C2H1 carry only the event and capture records that the traffic
-  produces, and H2C0 is paced by the table loader. The 85 % target is met at the DMA engine's
-  transaction interface (unit_wt_dma_perf, H2C 8.00 GB/s and C2H 7.46 GB/s at once), which is where
-  the design review places the measurement, but not through the top-level ports.
 - Across a host reset the top-level harness accepts the loss of event records from the last 1,000
   line periods before it when events go over C2H0 (300 otherwise), because records that C2H0 has
   taken but not written are lost uncounted, as the specification states.
@@ -222,9 +220,9 @@ stands.
 - The DMA tag proof traces a slot write to the completion head that matched a live tag, so a late
   completion of an index whose generation has come round again counts as the new read's data.
   That is the residual limit of the tag scheme, and the proof does not cover it.
-- Three cover points of the test plan are reached by no top-level test and are excluded from the
-  check with their reasons in `doc/test_plan.rst`: LATE_HIT and NO_CONTEXT (ruled out by the latency
-  budget) and the throughput window (only the failing uc5_throughput reaches it).
+- Two cover points of the test plan are reached by no top-level test and are excluded from the
+  check with their reasons in `doc/test_plan.rst`: LATE_HIT and NO_CONTEXT, which the latency budget
+  rules out.
 - The top-level MSI-X checks cannot see the DUT's event counts. A message must follow at least its
   count threshold of events per message so far, but a message that covers more events than the
   threshold is accepted. Vector 8 is checked only to be sent at least once and no more often than
