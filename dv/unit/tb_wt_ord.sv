@@ -1747,6 +1747,9 @@ module tb_wt_ord;
     kill_clear = 1;
     tick();
     drain(4000);
+    // The cap was drawn from the simulator's own random sequence, so restore it before the
+    // directed tests that follow, which send more than its range allows to one story.
+    settings.story_cap = 8'hff;
   endtask
 
   // TREADY STALLS
