@@ -272,8 +272,12 @@ module wt_csr_line
 
   // COUNTERS
   // Counters from 30 up are not kept in the line domain, so their inputs are ignored.
+  // Each counter is two 32-bit halves with the carry between them registered, to keep the
+  // increment inside the line clock. The count is {high, low} plus the carry at bit 32.
   logic [INCREMENT_W-1:0] increment[LINE_COUNTERS];
-  logic [63:0] counter[LINE_COUNTERS];
+  logic [31:0] counter_low[LINE_COUNTERS];
+  logic [31:0] counter_high[LINE_COUNTERS];
+  logic [LINE_COUNTERS-1:0] counter_carry;
   logic unused_counts;
 
   always_comb begin
@@ -291,8 +295,10 @@ module wt_csr_line
     if (!rst_n) begin
       for (int unsigned c = 0; c < LINE_COUNTERS; c++) begin
         increment[c] <= '0;
-        counter[c]   <= '0;
+        counter_low[c] <= '0;
+        counter_high[c] <= '0;
       end
+      counter_carry <= '0;
     end else begin
       for (int unsigned c = 0; c < LINE_COUNTERS; c++) begin
         logic [INCREMENT_W-1:0] sum;
@@ -307,23 +313,31 @@ module wt_csr_line
           sum = sum + INCREMENT_W'(capture_drops);
         end
         increment[c] <= sum;
-        counter[c]   <= counter[c] + 64'(increment[c]);
+        {counter_carry[c], counter_low[c]} <= 33'(counter_low[c]) + 33'(increment[c]);
+        counter_high[c] <= counter_high[c] + 32'(counter_carry[c]);
       end
     end
   end
 
   // REGISTER READS
-  // The value is taken in one cycle, so a 64-bit counter is never read torn.
+  // Both halves of a counter and its carry are sampled in the read cycle and the carry is added
+  // in the next, so a read gives the count of that cycle and is never torn.
   logic [WT_RULES-1:0] armed_q;
   logic kill_active_q;
   logic [63:0] read_value;
+  logic read_carry;
+  logic read_pending;
+  logic [63:0] sample_value;
+  logic sample_carry;
 
   always_comb begin
     read_value = '0;
+    read_carry = 1'b0;
     if (read_offset >= WT_REG_COUNTER && read_offset < WT_REG_COUNTER + 16'(LINE_COUNTERS * 8)) begin
       for (int unsigned c = 0; c < LINE_COUNTERS; c++) begin
         if (read_offset[7:3] == 5'(c)) begin
-          read_value = counter[c];
+          read_value = {counter_high[c], counter_low[c]};
+          read_carry = counter_carry[c];
         end
       end
     end else if (read_offset[15:5] == WT_REG_ARM[15:5]) begin
@@ -349,13 +363,23 @@ module wt_csr_line
 
   always_ff @(posedge clk or negedge cross_rst_n) begin
     if (!cross_rst_n) begin
-      reply_valid <= 1'b0;
-      reply_data  <= '0;
-    end else if (read_valid) begin
-      reply_valid <= 1'b1;
-      reply_data  <= read_value;
-    end else if (reply_ready) begin
-      reply_valid <= 1'b0;
+      read_pending <= 1'b0;
+      sample_value <= '0;
+      sample_carry <= 1'b0;
+      reply_valid  <= 1'b0;
+      reply_data   <= '0;
+    end else begin
+      read_pending <= read_valid;
+      if (read_valid) begin
+        sample_value <= read_value;
+        sample_carry <= read_carry;
+      end
+      if (read_pending) begin
+        reply_valid <= 1'b1;
+        reply_data  <= {sample_value[63:32] + 32'(sample_carry), sample_value[31:0]};
+      end else if (reply_ready) begin
+        reply_valid <= 1'b0;
+      end
     end
   end
 
@@ -390,8 +414,50 @@ module wt_csr_line
   else $error("wt_csr_line: empty event queue granted");
 
   a_read_single :
-  assert property (@(posedge clk) disable iff (!rst_n || !cross_rst_n) read_valid |-> !reply_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !cross_rst_n) read_valid |->
+                   !reply_valid && !read_pending)
   else $error("wt_csr_line: register read while a reply is waiting");
+
+  // An unsplit 64-bit count beside each counter, which the two halves and the carry must equal,
+  // and which a read of the counter must return
+  for (genvar c = 0; c < LINE_COUNTERS; c++) begin : g_counter_assert
+    logic [63:0] count_reference;
+    logic [63:0] read_reference;
+    logic [ 1:0] read_check;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        count_reference <= '0;
+      end else begin
+        count_reference <= count_reference + 64'(increment[c]);
+      end
+    end
+
+    always_ff @(posedge clk or negedge cross_rst_n) begin
+      if (!cross_rst_n) begin
+        read_check <= '0;
+        read_reference <= '0;
+      end else begin
+        read_check <= {
+          read_check[0], read_valid && read_offset[15:3] == WT_REG_COUNTER[15:3] + 13'(c)
+        };
+        if (read_valid) begin
+          read_reference <= count_reference;
+        end
+      end
+    end
+
+    a_counter_split :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     {counter_high[c], counter_low[c]} + {31'd0, counter_carry[c], 32'd0} ==
+                     count_reference)
+    else $error("wt_csr_line: split counter differs from a 64-bit count");
+
+    a_counter_read :
+    assert property (@(posedge clk) disable iff (!rst_n || !cross_rst_n)
+                     read_check[1] |-> reply_data == read_reference)
+    else $error("wt_csr_line: counter read differs from the count of its read cycle");
+  end
 
   for (genvar s = 0; s < EVENT_SOURCES; s++) begin : g_queue_assert
     a_queue_bound :
