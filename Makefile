@@ -225,8 +225,7 @@ GATE_DECL_wt_ord := $(GATE_CFG) $(GATE_CFG_CHECK)
 GATE_WRAP_wt_rx := dv/gate/wt_rx.sv
 GATE_WRAP_wt_csr := dv/gate/wt_csr.sv
 
-# wt_ord's testbench fails in four states on the RTL as well (README, known issues)
-GATE_KNOWN_FAIL := wt_ord
+GATE_KNOWN_FAIL :=
 
 .PHONY: gate-sim
 gate-sim:

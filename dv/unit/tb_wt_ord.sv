@@ -1747,8 +1747,8 @@ module tb_wt_ord;
     kill_clear = 1;
     tick();
     drain(4000);
-    // The cap was drawn from the simulator's own random sequence, so restore it before the
-    // directed tests that follow, which send more than its range allows to one story.
+    // Restore the default cap, because the cap drawn above depends on the simulator's random
+    // sequence and the directed tests after this one send up to four orders to one story.
     settings.story_cap = 8'hff;
   endtask
 
