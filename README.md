@@ -150,7 +150,7 @@ counts the two apart.
 | formal proofs at small sizes | crossing FIFO order and gray pointers, one-shot rule exclusivity, the dispatcher's event queue keeping every no-context record (any context pick, headlines of a lane at least 9 idle cycles apart), the DMA tag protocol at 4 tags (no tag retired twice, every tag retired once its timeout has run out, no index reissued while held or quarantined, completion data only in a slot its channel holds, each channel drained in issue order; 132 s on one core): unbounded; release timing: 9 cycles; sequence wins on the split arbiter with bad FCS, revert and close: 9 cycles (147 s on one core); all pass, 7 min 9 s one file after another | proved | `make formal` |
 | formal properties bound into the unit testbenches under the simulator | tb_wt_csr, tb_wt_rule, tb_wt_dispeq, tb_wt_arb and tb_wt_dma_engine pass | every bound property holds | `make formal-sim` |
 | test plan cover points | 94 points: 91 hit by passing top-level tests, 3 listed as not reached with reasons, none missed | every point hit or excluded with a reason | `make top-cover` |
-| equivalence of each unit's netlist with its RTL (unit synthesis at the slow corner, RAM macros compared at their pins, 3 threads) | equivalent: wt_rx 8 s, wt_arb 126 s, wt_norm 48 s, wt_disp 835 s, wt_eq 665 s, wt_time 3 s, wt_dma 372 s, wt_csr 121 s (control rule off, see known issues), wt_scan whole (706,452 cells, 1,536 RAM macros) 2,807 s, and the runs that the gate-level testbenches drive, wt_rx for line 1 12 s and wt_csr for 3 count and 3 event sources 154 s; no answer: wt_ord (1,800 s wall budget spent) and wt_rule (1,076,355 cells, 9 GB memory budget spent after 2,237 s) | every unit equivalent | `make eqcheck` |
+| equivalence of each unit's netlist with its RTL (unit synthesis at the slow corner, RAM macros compared at their pins, 3 threads) | equivalent: wt_rx 8 s, wt_arb 126 s, wt_norm 48 s, wt_disp 835 s, wt_eq 665 s, wt_time 3 s, wt_dma 372 s, wt_csr 34 s on 2 threads with the split line counters (control rule off, see known issues), wt_scan whole (706,452 cells, 1,536 RAM macros) 2,807 s, and the runs that the gate-level testbenches drive, wt_rx for line 1 12 s and wt_csr for 3 count and 3 event sources 32 s; no answer: wt_ord (1,800 s wall budget spent) and wt_rule (1,076,355 cells, 9 GB memory budget spent after 2,237 s) | every unit equivalent | `make eqcheck` |
 | unit testbenches on their units' netlists, four states from X, ASAP7 RVT cell models and the RAM macro models | pass: tb_wt_rx (two netlists, lines 0 and 1), tb_wt_arb, tb_wt_norm, tb_wt_dispeq, tb_wt_time, tb_wt_csr (netlist for 3 count and 3 event sources), tb_wt_dma, tb_wt_rule, tb_wt_ord (52 s) | every unit testbench passes | `make gate-sim` |
 | flip-flops holding x eight clock cycles after the first reset release, in the same gate-level runs | none in wt_rx, wt_arb, wt_norm, wt_disp, wt_eq, wt_rule, wt_ord and wt_time; wt_csr 10,217 bits in 13 registers and wt_dma 17,868 bits in 23, all FIFO, queue, ring or RAM model entries, RAM read registers, or data fields of output and stage registers whose valid is low | no control register | `make gate-sim` |
 | uc1_directed and uc5_dma replayed into wt_top from X, only the resets applied, outputs checked before every rising edge after reset release | both pass: 35,041 and 81,945 edges checked, no output different from the two-state run, no control output unknown; the data fields of `cc` are unknown while `cc.valid` is low at 13,364 and 57 edges | no x at an output after reset | `make xstart` |
