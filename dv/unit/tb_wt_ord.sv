@@ -1747,6 +1747,9 @@ module tb_wt_ord;
     kill_clear = 1;
     tick();
     drain(4000);
+    // Restore the default cap, because the cap drawn above depends on the simulator's random
+    // sequence and the directed tests after this one send up to four orders to one story.
+    settings.story_cap = 8'hff;
   endtask
 
   // TREADY STALLS

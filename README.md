@@ -140,7 +140,7 @@ counts the two apart.
 | resets in mid-traffic | line reset 6 beats into an order and host reset: all targets met, 92 first orders all exact | every first order exact | `make test` (top-rst_line_order, top-rst_host_traffic) |
 | planted faults, 39 rows (29 of the first draw, whose M09 left with its line, 6 drawn from the DMA engine and 4 written by hand at the commit boundary), all marked as deliberate test bugs | 36 killed, M16 proved equivalent (`make formal-m16`), M14 and M20 waived (listed below); M38 to M41 are killed by top-uc4_apply, each row taking 203 s with two build jobs (`dv/mutants/run.sh M38`), and the 35 earlier rows were not run again with them | all killed or shown equivalent, at most two waived | `make mutants` |
 | full-size synthesis, ASAP7 RVT SS, whole design with the DMA engine | 2,787,802 cells, 366,692 registers, 943,708 um2; clk_line met with 8 ps to spare in the synthesis layout estimate, worst slack -1,278 ps on ideal clocks, every reported failing endpoint on the order unit's template RAM read address (one unbuffered net to 64 macro pins), in a run made before the order unit read that RAM through its registered input stage; clk_host +41 ps on ideal clocks | 2.56 ns and 4 ns met on every register path | `make synth` |
-| synthesis by unit, worst setup slack of clk_line on ideal clocks / in the synthesis layout estimate, 2.56 ns | wt_rx +201 / +151 ps; wt_arb +69 / +11 ps; wt_norm +543 / +251 ps; wt_eq +62 / +64 ps; wt_rule +791 / +6 ps; wt_ord -222 / +39 ps (see known issues); wt_time +1,550 / +126 ps; wt_disp +26 / +4 ps; wt_dma 124,319 cells, +162 / +65 ps (4 ns); wt_dma_engine alone +14 ps in the estimate | met | `make synth TOP=unit` |
+| synthesis by unit, worst setup slack of clk_line on ideal clocks / in the synthesis layout estimate, 2.56 ns | wt_rx +201 / +151 ps; wt_arb +69 / +11 ps; wt_norm +543 / +251 ps; wt_eq +62 / +64 ps; wt_rule +791 / +6 ps; wt_ord -222 / +39 ps (see known issues); wt_time +1,550 / +126 ps; wt_disp +26 / +4 ps; wt_csr +347 / +281 ps with clk_host +1,083 / +1,129 ps (4 ns), every line counter split into 32-bit halves with a registered carry (`make synth TOP=wt_csr`); wt_dma 124,319 cells, +162 / +65 ps (4 ns); wt_dma_engine alone +14 ps in the estimate | met | `make synth TOP=unit` |
 | line-clock units at 2.3 ns, the same figures, to show their margin | wt_rx +43 / +35 ps; wt_arb -42 / +5 ps; wt_norm +410 / +118 ps; wt_eq -30 / +47 ps; wt_rule +538 / +23 ps; wt_ord -36 / +26 ps; wt_time +1,368 / +49 ps; wt_disp -49 / +5 ps (before its lane split) | none, margin only | `make synth TOP=unit` with a copy of `syn/wt_unit.sdc` at 2,300 ps |
 | order unit's template RAM inputs | 64 fakeregfile_128x64 for the later template words, fed by four registered copies of the inputs (16 macros each), and two word-0 copies of 4 macros; every macro input has at least 514 ps of slack on ideal clocks | 2.56 ns met | `make synth TOP=wt_ord` |
 | RAM macros after least-area tiling | whole design 1,690 macros, 534,011 um2 (1,024 fakeram7_256x32, 646 fakeregfile_128x64, 16 fakeregfile_64x64, 4 fakeregfile_32x46); the units that existed before the DMA engine and the capture: 1,624 macros, 516,582 um2, against 1,622 macros and 551,936 um2 with the earlier tiling; measured before the order unit's second word-0 copy, which adds 4 fakeregfile_128x64 | least area | `make synth` |
@@ -150,8 +150,8 @@ counts the two apart.
 | formal proofs at small sizes | crossing FIFO order and gray pointers, one-shot rule exclusivity, the dispatcher's event queue keeping every no-context record (any context pick, headlines of a lane at least 9 idle cycles apart), the DMA tag protocol at 4 tags (no tag retired twice, every tag retired once its timeout has run out, no index reissued while held or quarantined, completion data only in a slot its channel holds, each channel drained in issue order; 132 s on one core): unbounded; release timing: 9 cycles; sequence wins on the split arbiter with bad FCS, revert and close: 9 cycles (147 s on one core); all pass, 7 min 9 s one file after another | proved | `make formal` |
 | formal properties bound into the unit testbenches under the simulator | tb_wt_csr, tb_wt_rule, tb_wt_dispeq, tb_wt_arb and tb_wt_dma_engine pass | every bound property holds | `make formal-sim` |
 | test plan cover points | 94 points: 91 hit by passing top-level tests, 3 listed as not reached with reasons, none missed | every point hit or excluded with a reason | `make top-cover` |
-| equivalence of each unit's netlist with its RTL (unit synthesis at the slow corner, RAM macros compared at their pins, 3 threads) | equivalent: wt_rx 8 s, wt_arb 126 s, wt_norm 48 s, wt_disp 835 s, wt_eq 665 s, wt_time 3 s, wt_dma 372 s, wt_csr 121 s (control rule off, see known issues), wt_scan whole (706,452 cells, 1,536 RAM macros) 2,807 s, and the runs that the gate-level testbenches drive, wt_rx for line 1 12 s and wt_csr for 3 count and 3 event sources 154 s; no answer: wt_ord (1,800 s wall budget spent) and wt_rule (1,076,355 cells, 9 GB memory budget spent after 2,237 s) | every unit equivalent | `make eqcheck` |
-| unit testbenches on their units' netlists, four states from X, ASAP7 RVT cell models and the RAM macro models | pass: tb_wt_rx (two netlists, lines 0 and 1), tb_wt_arb, tb_wt_norm, tb_wt_dispeq, tb_wt_time, tb_wt_csr (netlist for 3 count and 3 event sources), tb_wt_dma, tb_wt_rule; tb_wt_ord fails, as it does on the RTL in four states (see known issues) | every unit testbench passes | `make gate-sim` |
+| equivalence of each unit's netlist with its RTL (unit synthesis at the slow corner, RAM macros compared at their pins, 3 threads) | equivalent: wt_rx 8 s, wt_arb 126 s, wt_norm 48 s, wt_disp 835 s, wt_eq 665 s, wt_time 3 s, wt_dma 372 s, wt_csr 34 s on 2 threads with the split line counters (control rule off, see known issues), wt_scan whole (706,452 cells, 1,536 RAM macros) 2,807 s, and the runs that the gate-level testbenches drive, wt_rx for line 1 12 s and wt_csr for 3 count and 3 event sources 32 s; no answer: wt_ord (1,800 s wall budget spent) and wt_rule (1,076,355 cells, 9 GB memory budget spent after 2,237 s) | every unit equivalent | `make eqcheck` |
+| unit testbenches on their units' netlists, four states from X, ASAP7 RVT cell models and the RAM macro models | pass: tb_wt_rx (two netlists, lines 0 and 1), tb_wt_arb, tb_wt_norm, tb_wt_dispeq, tb_wt_time, tb_wt_csr (netlist for 3 count and 3 event sources), tb_wt_dma, tb_wt_rule, tb_wt_ord (52 s) | every unit testbench passes | `make gate-sim` |
 | flip-flops holding x eight clock cycles after the first reset release, in the same gate-level runs | none in wt_rx, wt_arb, wt_norm, wt_disp, wt_eq, wt_rule, wt_ord and wt_time; wt_csr 10,217 bits in 13 registers and wt_dma 17,868 bits in 23, all FIFO, queue, ring or RAM model entries, RAM read registers, or data fields of output and stage registers whose valid is low | no control register | `make gate-sim` |
 | uc1_directed and uc5_dma replayed into wt_top from X, only the resets applied, outputs checked before every rising edge after reset release | both pass: 35,041 and 81,945 edges checked, no output different from the two-state run, no control output unknown; the data fields of `cc` are unknown while `cc.valid` is low at 13,364 and 57 edges | no x at an output after reset | `make xstart` |
 | Murphi model of the DMA tags | 7,458,992 states, no error, liveness holds | no error | `make model` |
@@ -186,11 +186,6 @@ stands.
   `make synth TOP=wt_disp` (+26 ps on ideal clocks, +4 ps in the layout estimate) with a small
   margin. At 2.3 ns wt_arb, wt_eq and wt_disp miss on ideal clocks by 42, 30 and 49 ps while
   meeting the estimate.
-- tb_wt_ord fails in four states under the simulator, on the RTL as well as on its netlist
-  (`make gate-sim` lists it in `GATE_KNOWN_FAIL`). In its "further on time" step a further order
-  is not sent in the cycle the testbench expects and no ORDER_LATE event is logged. The test passes
-  under Verilator from a random two-state start, so the difference comes from a value that is x
-  in four states and has not been traced yet.
 - The equivalence checks of wt_ord and wt_rule give no answer (exit 2) and are not counted as
   passes. wt_ord spent its wall budget of 1,800 s, after the checker had left the stages of the
   synthesis run out of its search when they passed their share of time and memory (6 GB budget).
