@@ -179,6 +179,7 @@ define EQ_UNIT
 ifeq ($(EQ_INPUT_$(1)),)
 $(BUILD)/synth/$(1)/eq.yaml: $(SYNTH_PACKAGES) $(SYNTH_SHARED) $(wildcard rtl/$(1)*.sv) \
   $(firstword $(wildcard syn/$(1).sdc) syn/wt_unit.sdc) tools/synth.tcl
+	mkdir -p $(BUILD)/synth
 	$(MAKE) --no-print-directory synth TOP=$(1) SYNTH_RUN=$(1) SYNTH_PARAMETERS= > $(BUILD)/synth/$(1).log 2>&1 \
 	  || { tail -20 $(BUILD)/synth/$(1).log; exit 1; }
 endif
@@ -247,6 +248,7 @@ gate-sim:
 # $(1) run, $(2) unit, $(3) module name in the copy, $(4) parameters of the run
 define GATE_NETLIST
 $(BUILD)/synth/$(1)/$(2).v: $(SYNTH_PACKAGES) $(SYNTH_SHARED) $(wildcard rtl/$(2)*.sv) tools/synth.tcl
+	mkdir -p $(BUILD)/synth
 	$(MAKE) --no-print-directory synth TOP=$(2) SYNTH_RUN=$(1) SYNTH_PARAMETERS="$(subst $(comma), ,$(4))" \
 	  > $(BUILD)/synth/$(1).log 2>&1 || { tail -20 $(BUILD)/synth/$(1).log; exit 1; }
 
