@@ -180,6 +180,7 @@ define EQ_UNIT
 ifeq ($(EQ_INPUT_$(1)),)
 $(BUILD)/synth/$(1)/eq.yaml: $(SYNTH_PACKAGES) $(SYNTH_SHARED) $(wildcard rtl/$(1)*.sv) \
   $(firstword $(wildcard syn/$(1).sdc) syn/wt_unit.sdc) tools/synth.tcl
+	mkdir -p $(BUILD)/synth
 	$(MAKE) --no-print-directory synth TOP=$(1) SYNTH_RUN=$(1) SYNTH_PARAMETERS= > $(BUILD)/synth/$(1).log 2>&1 \
 	  || { tail -20 $(BUILD)/synth/$(1).log; exit 1; }
 endif
@@ -226,8 +227,7 @@ GATE_DECL_wt_ord := $(GATE_CFG) $(GATE_CFG_CHECK)
 GATE_WRAP_wt_rx := dv/gate/wt_rx.sv
 GATE_WRAP_wt_csr := dv/gate/wt_csr.sv
 
-# wt_ord's testbench fails in four states on the RTL as well (README, known issues)
-GATE_KNOWN_FAIL := wt_ord
+GATE_KNOWN_FAIL :=
 
 .PHONY: gate-sim
 gate-sim:
@@ -249,6 +249,7 @@ gate-sim:
 # $(1) run, $(2) unit, $(3) module name in the copy, $(4) parameters of the run
 define GATE_NETLIST
 $(BUILD)/synth/$(1)/$(2).v: $(SYNTH_PACKAGES) $(SYNTH_SHARED) $(wildcard rtl/$(2)*.sv) tools/synth.tcl
+	mkdir -p $(BUILD)/synth
 	$(MAKE) --no-print-directory synth TOP=$(2) SYNTH_RUN=$(1) SYNTH_PARAMETERS="$(subst $(comma), ,$(4))" \
 	  > $(BUILD)/synth/$(1).log 2>&1 || { tail -20 $(BUILD)/synth/$(1).log; exit 1; }
 
