@@ -141,8 +141,8 @@ The last column names the test or run that shows the case.
        a Gen4 x4 link.
      - note
      - No change. The target is measured at the transaction interface with
-       the controller model, and the README says so.
-     - DMA unit test at the transaction interface (unit_wt_dma_perf); top level with every channel (top-uc5_throughput, a known issue of the README)
+       the controller model and at the FIFO ports of the block (row PT-1).
+     - DMA unit test at the transaction interface (unit_wt_dma_perf); top level with every channel and with one port alone (top-uc5_throughput, top-uc5_throughput_h2c1, top-uc5_throughput_c2h2)
    * - RC-1
      - A bit error turns sequence 1,001 into 1,001 + 2^40. The IP checksum
        does not cover it, the window jumps there, and every good message
@@ -223,4 +223,4 @@ The last column names the test or run that shows the case.
        and descriptor fetches are picked ahead of other requests so the
        deeper FIFOs cannot starve another ring (interface specification,
        DMA channels).
-     - DMA unit test, all channels and H2C1 or C2H2 alone with unaligned buffers (unit_wt_dma_perf, unit_wt_dma_perf_h2c1, unit_wt_dma_perf_c2h2); top level (top-uc5_throughput)
+     - DMA unit test, all channels and H2C1 or C2H2 alone with unaligned buffers (unit_wt_dma_perf, unit_wt_dma_perf_h2c1, unit_wt_dma_perf_c2h2); top level, every channel, one port alone, unaligned buffers and odd lengths (top-uc5_throughput, top-uc5_throughput_h2c1, top-uc5_throughput_c2h2, top-uc5_unaligned)
