@@ -40,7 +40,6 @@ module wt_scan
   localparam int unsigned WRITE_SYMS = 8;
   localparam int unsigned SLOT_W = $clog2(WRITE_SYMS);
   localparam int unsigned OFFSET_W = $clog2(WT_WIN_BUF);
-  localparam int unsigned BANKS = 2;
   localparam int unsigned BUFFER_W = 2;
   localparam int unsigned POSITION_W = $clog2(WT_WIN_SYMS);
   localparam int unsigned WAY_W = $clog2(WT_WAYS);
@@ -128,17 +127,7 @@ module wt_scan
     end
   end
 
-  // ENGINES
-  logic [ENGINES-1:0] lookup_valid;
-  logic [ENGINES-1:0] lookup_image;
-  logic [ENGINES-1:0][BANKS-1:0][WT_BANK_BUCKET_W-1:0] lookup_bucket;
-  wt_sym_t [ENGINES-1:0] lookup_symbol;
-  wt_way_t [ENGINES-1:0][BANKS*WT_WAYS-1:0] lookup_ways;
-  wt_state_t [ENGINES-1:0] lookup_root;
-  logic [ENGINES-1:0] list_valid;
-  logic [ENGINES-1:0] list_image;
-  wt_state_t [ENGINES-1:0] list_state;
-  wt_out_list_t [ENGINES-1:0] list_outs;
+  // SLICES
   logic [ENGINES-1:0] result_valid;
   logic [ENGINES-1:0][BUFFER_W-1:0] result_buffer;
   logic [ENGINES-1:0][POSITION_W-1:0] result_position;
@@ -147,44 +136,19 @@ module wt_scan
   logic [ENGINES-1:0][1:0] context_free;
   logic [ENGINES-1:0][1:0] engine_image_busy;
 
-  for (genvar e = 0; e < ENGINES; e++) begin : g_engine
-    wt_scan_engine #(
-        .INDEX(e),
+  for (genvar k = 0; k < COPIES; k++) begin : g_copy
+    localparam int unsigned E = ENGINES_PER_COPY * k;
+
+    wt_scan_slice #(
+        .INDEX(k),
         .WRITERS(WRITERS),
         .ctx_load_t(ctx_load_t)
-    ) u_engine (
+    ) u_slice (
         .clk(clk),
         .rst_n(rst_n),
         .ctx_load(ctx_load),
         .writer_ctx(writer_ctx),
         .spread(spread),
-        .lookup_valid(lookup_valid[e]),
-        .lookup_image(lookup_image[e]),
-        .lookup_bucket(lookup_bucket[e]),
-        .lookup_symbol(lookup_symbol[e]),
-        .lookup_ways(lookup_ways[e]),
-        .lookup_root(lookup_root[e]),
-        .list_valid(list_valid[e]),
-        .list_image(list_image[e]),
-        .list_state(list_state[e]),
-        .list_outs(list_outs[e]),
-        .result_valid(result_valid[e]),
-        .result_buffer(result_buffer[e]),
-        .result_position(result_position[e]),
-        .result_outs(result_outs[e]),
-        .context_idle(context_idle[e]),
-        .context_free(context_free[e]),
-        .image_busy(engine_image_busy[e])
-    );
-  end
-
-  // TABLE COPIES
-  for (genvar k = 0; k < COPIES; k++) begin : g_copy
-    localparam int unsigned E = ENGINES_PER_COPY * k;
-
-    wt_scan_copy u_copy (
-        .clk(clk),
-        .rst_n(rst_n),
         .sweep(sweeping),
         .sweep_index(sweep_index),
         .write_root(write_root),
@@ -199,16 +163,13 @@ module wt_scan
         .write_way_data(write_data[WAY_BITS-1:0]),
         .write_out_data(write_data[LIST_BITS-1:0]),
         .write_root_data(write_data[WT_STATE_W-1:0]),
-        .lookup_valid(lookup_valid[E+:ENGINES_PER_COPY]),
-        .lookup_image(lookup_image[E+:ENGINES_PER_COPY]),
-        .lookup_bucket(lookup_bucket[E+:ENGINES_PER_COPY]),
-        .lookup_symbol(lookup_symbol[E+:ENGINES_PER_COPY]),
-        .lookup_ways(lookup_ways[E+:ENGINES_PER_COPY]),
-        .lookup_root(lookup_root[E+:ENGINES_PER_COPY]),
-        .list_valid(list_valid[E+:ENGINES_PER_COPY]),
-        .list_image(list_image[E+:ENGINES_PER_COPY]),
-        .list_state(list_state[E+:ENGINES_PER_COPY]),
-        .list_outs(list_outs[E+:ENGINES_PER_COPY])
+        .result_valid(result_valid[E+:ENGINES_PER_COPY]),
+        .result_buffer(result_buffer[E+:ENGINES_PER_COPY]),
+        .result_position(result_position[E+:ENGINES_PER_COPY]),
+        .result_outs(result_outs[E+:ENGINES_PER_COPY]),
+        .context_idle(context_idle[E+:ENGINES_PER_COPY]),
+        .context_free(context_free[E+:ENGINES_PER_COPY]),
+        .image_busy(engine_image_busy[E+:ENGINES_PER_COPY])
     );
   end
 

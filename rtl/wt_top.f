@@ -25,6 +25,7 @@ rtl/wt_disp.sv
 rtl/wt_scan_engine.sv
 rtl/wt_scan_copy.sv
 rtl/wt_scan_result.sv
+rtl/wt_scan_slice.sv
 rtl/wt_scan.sv
 rtl/wt_eq.sv
 rtl/wt_rule.sv

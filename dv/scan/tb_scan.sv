@@ -111,7 +111,9 @@ module tb_scan
   logic [CFG.engines-1:0] stepping;
   logic [31:0] run[16];
 
-  assign stepping = u_scan.lookup_valid;
+  for (genvar k = 0; k < CFG.copies; k++) begin : g_stepping
+    assign stepping[2*k+:2] = u_scan.g_copy[k].u_slice.lookup_valid;
+  end
 
   initial begin
     all_steps = 0;
