@@ -50,3 +50,4 @@ TOOL_SIM = $(POPPY) sim -f $(1) --top $(2) --seed $(3)
 
 # top-level harness built by the simulator's Verilator interface (TOP_SIM=simulator)
 TOOL_VERILATE = $(POPPY) verilate
+include tools/pnr.mk
