@@ -40,6 +40,38 @@ synth:
 	mkdir -p $(BUILD)/synth
 	$(TOOL_SYNTH) wt_top $(RTL_F) syn/wt_top.sdc $(BUILD)/synth $(ASAP7_SLOW_LIBS)
 
+# LAYOUT
+# make pnr TOP=unit synthesizes the unit with the layout constraints of syn/wt_pnr.sdc and takes
+# it through the stock flow with syn/config.mk to GDS, in $(BUILD)/pnr/unit. A second call only
+# redoes the stages whose inputs changed. make pnr-report reads the reports of every unit laid out.
+PNR_UNITS := wt_time wt_rx wt_arb wt_norm wt_rule wt_csr wt_eq wt_dma wt_disp wt_ord wt_scan_slice
+PNR_CORES ?= 3
+PNR_ROOT = $(abspath $(BUILD))/pnr
+PNR_DIR = $(PNR_ROOT)/$(TOP)
+PNR_RESULTS = $(PNR_DIR)/results/asap7/$(TOP)/base
+PNR_NETLIST = $(PNR_DIR)/synth/$(if $(filter wt_top,$(TOP)),,$(TOP)/)$(TOP).v
+PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+  DESIGN_NAME=$(TOP) WT_PNR_DIR=$(PNR_DIR) NUM_CORES=$(PNR_CORES) $(TOOL_PNR_VARS)
+
+.PHONY: pnr pnr-report
+
+$(PNR_NETLIST): $(RTL_FILES) $(RTL_F) syn/wt_pnr.sdc
+	DESIGN_NAME=$(TOP) $(MAKE) --no-print-directory synth TOP=$(TOP) BUILD=$(PNR_DIR) \
+	  SYNTH_THREADS=$(PNR_CORES) SYNTH_UNIT_SDC=syn/wt_pnr.sdc SYNTH_UNIT_FILES="$(RTL_FILES)"
+
+# The flow copies the netlist in its synthesis stage, which it would redo on every call, so
+# a copy that is up to date is kept with -o.
+pnr: $(PNR_NETLIST)
+	$(TOOL_PNR_CHECK)
+	keep=
+	if [ -f $(PNR_RESULTS)/1_2_yosys.sdc ] && ! [ $(PNR_RESULTS)/1_2_yosys.v -ot $(PNR_NETLIST) ]; then
+	  keep="-o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc"
+	fi
+	$(PNR_FLOW) $$keep finish
+
+pnr-report:
+	python3 syn/pnr_report.py $(PNR_ROOT) $(PNR_UNITS)
+
 # TESTS
 # Each test is a self-checking testbench that ends with a PASS or FAIL line.
 TB_FLAGS := --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique \

@@ -1,0 +1,54 @@
+# Layout of one unit on ASAP7 by the stock flow. The Makefile's pnr target sets DESIGN_NAME to
+# the unit and WT_PNR_DIR to the unit's own build folder, which holds its synthesized netlist.
+export PLATFORM = asap7
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+export WORK_HOME = $(WT_PNR_DIR)
+
+WT_SYN_DIR := $(patsubst %/,%,$(dir $(DESIGN_CONFIG)))
+WT_PLATFORM_DIR := $(FLOW_HOME)/platforms/asap7
+
+# NETLIST AND CONSTRAINTS
+# The whole design keeps the constraints of its own synthesis, whose netlist has no unit folder.
+WT_WHOLE = $(filter wt_top,$(DESIGN_NAME))
+export SYNTH_NETLIST_FILES = $(WT_PNR_DIR)/synth/$(if $(WT_WHOLE),,$(DESIGN_NAME)/)$(DESIGN_NAME).v
+export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
+export SDC_FILE = $(WT_SYN_DIR)/$(if $(WT_WHOLE),wt_top.sdc,wt_pnr.sdc)
+
+# RAM MACROS
+WT_MACROS = fakeram7_64x256 fakeram7_128x64 fakeram7_256x32 fakeregfile_32x46 fakeregfile_64x64 \
+  fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach m,$(WT_MACROS),$(WT_PLATFORM_DIR)/lef/$(m).lef) $(WT_EXTRA_LEFS)
+export ADDITIONAL_LIBS = $(foreach m,$(WT_MACROS),$(WT_PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export ADDITIONAL_GDS = $(WT_EXTRA_GDS)
+export GDS_ALLOW_EMPTY = fake.*
+
+# CORNERS
+# The macros have one Liberty view, which both corners read.
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(WT_EXTRA_WC_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(WT_EXTRA_BC_LIBS)
+
+# FLOORPLAN AND PLACEMENT
+# Units full of macros get a lower utilization so that the standard cells between the macro
+# columns can still be placed and routed.
+WT_UTILIZATION = 50
+WT_UTILIZATION_wt_scan_slice = 40
+WT_UTILIZATION_wt_scan = 35
+WT_UTILIZATION_wt_ord = 40
+WT_DENSITY = 0.60
+export CORE_UTILIZATION = $(or $(WT_UTILIZATION_$(DESIGN_NAME)),$(WT_UTILIZATION))
+export PLACE_DENSITY = $(or $(WT_DENSITY_$(DESIGN_NAME)),$(WT_DENSITY))
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export MACRO_PLACE_HALO = 2 2
+
+# TIMING REPAIR
+# Hold is repaired at both corners with a margin of 10 ps, against the spread between the
+# estimates of the repair and the extraction after route.
+export HOLD_SLACK_MARGIN = 10
+export TNS_END_PERCENT = 100
+
+# REPORTS
+# The per-corner timing table of the report script is written after the final report.
+export POST_FINAL_REPORT_TCL = $(WT_SYN_DIR)/pnr_corners.tcl

@@ -1,0 +1,148 @@
+#!/usr/bin/env python3
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+CHECKS = ("setup", "hold")
+NUMBER = r"(-?[0-9]+(?:\.[0-9]+)?)"
+TIMING = re.compile(rf"timing (\w+) (\w+) worst {NUMBER} total {NUMBER} failing ([0-9]+)$")
+AREA = re.compile(rf"area die {NUMBER} core {NUMBER} cells {NUMBER} utilization {NUMBER}$")
+COUNT = re.compile(r"count cells ([0-9]+) macros ([0-9]+) physical ([0-9]+)$")
+ANTENNA = re.compile(r"\[INFO ANT-000[12]\] Found ([0-9]+) (net|pin) violations\.$")
+DRC_COUNT = re.compile(r"\[INFO DRT-0199\] +Number of violations = ([0-9]+)\.$")
+
+
+class ReportError(Exception):
+    pass
+
+
+def read_lines(path):
+    if not path.is_file():
+        raise ReportError(f"missing report {path}")
+    return path.read_text().splitlines()
+
+
+def read_corners(path):
+    timing = {}
+    area = None
+    count = None
+    for line in read_lines(path):
+        if match := TIMING.match(line):
+            corner, check = match.group(1), match.group(2)
+            timing[corner, check] = (float(match.group(3)), float(match.group(4)),
+                                     int(match.group(5)))
+        elif match := AREA.match(line):
+            area = tuple(float(value) for value in match.groups())
+        elif match := COUNT.match(line):
+            count = tuple(int(value) for value in match.groups())
+        else:
+            raise ReportError(f"{path}: cannot parse '{line}'")
+    for corner in CORNERS:
+        for check in CHECKS:
+            if (corner, check) not in timing:
+                raise ReportError(f"{path}: no {check} timing at corner {corner}")
+    if area is None or count is None:
+        raise ReportError(f"{path}: no area or count section")
+    return timing, area, count
+
+
+def read_route_log(path):
+    # The last count of each kind is that of the finished route.
+    drc = None
+    antennas = {}
+    for line in read_lines(path):
+        if match := DRC_COUNT.search(line):
+            drc = int(match.group(1))
+        elif match := ANTENNA.search(line):
+            antennas[match.group(2)] = int(match.group(1))
+    if drc is None or set(antennas) != {"net", "pin"}:
+        raise ReportError(f"{path}: no violation count of the router or the antenna check")
+    return drc, antennas["net"] + antennas["pin"]
+
+
+def read_drc(path):
+    # The router lists the violations of its last iteration here, none where it left none.
+    violations = 0
+    for line in read_lines(path):
+        if line.startswith("violation type:"):
+            violations += 1
+        elif line.strip() and not line[0].isspace():
+            raise ReportError(f"{path}: cannot parse '{line}'")
+    return violations
+
+
+def read_worst_path(path):
+    start = end = None
+    for line in read_lines(path):
+        if line.startswith("Startpoint:") and start is None:
+            start = line.split(":", 1)[1].strip()
+        elif line.startswith("Endpoint:") and end is None:
+            end = line.split(":", 1)[1].strip()
+    if start is None or end is None:
+        raise ReportError(f"{path}: no path")
+    return start, end
+
+
+def read_unit(root, unit):
+    reports = root / unit / "reports" / "asap7" / unit / "base"
+    timing, area, count = read_corners(reports / "6_corners.rpt")
+    logs = root / unit / "logs" / "asap7" / unit / "base"
+    drc, antennas = read_route_log(logs / "5_2_route.log")
+    listed = read_drc(reports / "5_route_drc.rpt")
+    if (listed == 0) != (drc == 0):
+        raise ReportError(f"{unit}: the router counts {drc} violations and lists {listed}")
+    read_lines(reports / "drt_antennas.log")
+    worst = read_worst_path(reports / "6_worst_setup_WC.rpt")
+    met = drc == 0 and antennas == 0 and all(slack >= 0 for slack, _, _ in timing.values())
+    return timing, area, count, drc, antennas, worst, met
+
+
+def main():
+    if len(sys.argv) < 3:
+        sys.exit("usage: pnr_report.py PNR_ROOT UNIT...")
+    root = Path(sys.argv[1])
+    header = ["unit"]
+    for corner in CORNERS:
+        for check in CHECKS:
+            header.append(f"{corner} {check} WNS / TNS (ps)")
+    header += ["core (um2)", "utilization", "cells", "macros", "DRC", "antenna", "targets"]
+    rows = []
+    paths = []
+    failed = False
+    missed = False
+    for unit in sys.argv[2:]:
+        try:
+            timing, area, count, drc, antennas, worst, met = read_unit(root, unit)
+        except ReportError as error:
+            print(f"FAIL pnr-report {unit}: {error}", file=sys.stderr)
+            failed = True
+            continue
+        row = [unit]
+        for corner in CORNERS:
+            for check in CHECKS:
+                slack, total, _ = timing[corner, check]
+                row.append(f"{slack:+.1f} / {total:.1f}")
+        row += [f"{area[1]:,.0f}", f"{area[3]:.1f} %", f"{count[0]:,}", str(count[1]), str(drc),
+                str(antennas), "met" if met else "missed"]
+        rows.append(row)
+        paths.append([unit, f"{timing['WC', 'setup'][0]:+.1f}", worst[0], worst[1]])
+        missed |= not met
+    print("| " + " | ".join(header) + " |")
+    print("|" + "---|" * len(header))
+    for row in rows:
+        print("| " + " | ".join(row) + " |")
+    print()
+    print("| unit | WC setup slack (ps) | worst path from | to |")
+    print("|---|---|---|---|")
+    for row in paths:
+        print("| " + " | ".join(row) + " |")
+    # a report that cannot be read fails before a missed target
+    if failed:
+        sys.exit(1)
+    if missed:
+        sys.exit(2)
+
+
+if __name__ == "__main__":
+    main()
