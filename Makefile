@@ -44,7 +44,8 @@ synth:
 # make pnr TOP=unit synthesizes the unit with the layout constraints of syn/wt_pnr.sdc and takes
 # it through the stock flow with syn/config.mk to GDS, in $(BUILD)/pnr/unit. A second call only
 # redoes the stages whose inputs changed. make pnr-report reads the reports of every unit laid out.
-PNR_UNITS := wt_time wt_rx wt_arb wt_norm wt_rule wt_csr wt_eq wt_dma wt_disp wt_ord wt_scan_slice
+PNR_UNITS := wt_time wt_rx wt_arb wt_norm wt_rule wt_csr wt_eq wt_dma wt_disp wt_ord wt_scan_slice \
+  wt_scan_result
 PNR_CORES ?= 3
 PNR_ROOT = $(abspath $(BUILD))/pnr
 PNR_DIR = $(PNR_ROOT)/$(TOP)

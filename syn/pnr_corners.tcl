@@ -52,8 +52,8 @@ close $summary
 
 # worst path of each corner, for the unit's timing notes
 foreach corner $::env(CORNERS) {
-  report_checks -path_delay max -scenes $corner -format full_clock_expanded \
+  report_checks -path_delay max -scenes $corner -sort_by_slack -format full_clock_expanded \
     > $::env(REPORTS_DIR)/6_worst_setup_$corner.rpt
-  report_checks -path_delay min -scenes $corner -format full_clock_expanded \
+  report_checks -path_delay min -scenes $corner -sort_by_slack -format full_clock_expanded \
     > $::env(REPORTS_DIR)/6_worst_hold_$corner.rpt
 }

@@ -10,6 +10,7 @@ TIMING = re.compile(rf"timing (\w+) (\w+) worst {NUMBER} total {NUMBER} failing 
 AREA = re.compile(rf"area die {NUMBER} core {NUMBER} cells {NUMBER} utilization {NUMBER}$")
 COUNT = re.compile(r"count cells ([0-9]+) macros ([0-9]+) physical ([0-9]+)$")
 ANTENNA = re.compile(r"\[INFO ANT-000[12]\] Found ([0-9]+) (net|pin) violations\.$")
+SLACK = re.compile(rf"\s*{NUMBER}\s+slack \((MET|VIOLATED)\)$")
 DRC_COUNT = re.compile(r"\[INFO DRT-0199\] +Number of violations = ([0-9]+)\.$")
 
 
@@ -73,15 +74,24 @@ def read_drc(path):
 
 
 def read_worst_path(path):
+    # The report holds the worst path of each path group, and the least slack among them is taken.
+    worst = None
     start = end = None
     for line in read_lines(path):
-        if line.startswith("Startpoint:") and start is None:
+        if line.startswith("Startpoint:"):
             start = line.split(":", 1)[1].strip()
-        elif line.startswith("Endpoint:") and end is None:
+        elif line.startswith("Endpoint:"):
             end = line.split(":", 1)[1].strip()
-    if start is None or end is None:
+        elif match := SLACK.match(line):
+            if start is None or end is None:
+                raise ReportError(f"{path}: slack without its path")
+            slack = float(match.group(1))
+            if worst is None or slack < worst[0]:
+                worst = (slack, start, end)
+            start = end = None
+    if worst is None:
         raise ReportError(f"{path}: no path")
-    return start, end
+    return worst[1], worst[2]
 
 
 def read_unit(root, unit):
