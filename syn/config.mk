@@ -33,15 +33,28 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(WT_EXTRA_BC_LIBS
 # Units full of macros get a lower utilization so that the standard cells between the macro
 # columns can still be placed and routed.
 WT_UTILIZATION = 50
-WT_UTILIZATION_wt_scan_slice = 40
-WT_UTILIZATION_wt_scan = 35
+WT_UTILIZATION_wt_scan_slice = 30
 WT_UTILIZATION_wt_ord = 40
 WT_DENSITY = 0.60
+
+# With a halo of 2 um the register unit and the scan slice left over a thousand spacing faults
+# on M4 beside the supply pins of their macros, so their macros get the platform's wider halo.
+WT_HALO_wt_csr = 10 10
+WT_HALO_wt_scan_slice = 10 10
+WT_UTILIZATION_wt_csr = 40
 export CORE_UTILIZATION = $(or $(WT_UTILIZATION_$(DESIGN_NAME)),$(WT_UTILIZATION))
 export PLACE_DENSITY = $(or $(WT_DENSITY_$(DESIGN_NAME)),$(WT_DENSITY))
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO = $(or $(WT_HALO_$(DESIGN_NAME)),2 2)
+
+# The million cells of the rule unit ran out of memory in timing-driven global placement (11.3 GB
+# at its second repair) on a machine shared by other jobs, so they are placed without the timing
+# and routability loops.
+ifeq ($(DESIGN_NAME),wt_rule)
+export GPL_TIMING_DRIVEN = 0
+export GPL_ROUTABILITY_DRIVEN = 0
+endif
 
 # TIMING REPAIR
 # Hold is repaired at both corners with a margin of 10 ps, against the spread between the
