@@ -37,16 +37,16 @@ WT_UTILIZATION_wt_scan_slice = 30
 WT_UTILIZATION_wt_ord = 40
 WT_DENSITY = 0.60
 
-# With a halo of 2 um the register unit and the scan slice left over a thousand spacing faults
-# on M4 beside the supply pins of their macros, so their macros get the platform's wider halo.
-WT_HALO_wt_csr = 10 10
-WT_HALO_wt_scan_slice = 10 10
 WT_UTILIZATION_wt_csr = 40
+WT_UTILIZATION_wt_dma = 40
 export CORE_UTILIZATION = $(or $(WT_UTILIZATION_$(DESIGN_NAME)),$(WT_UTILIZATION))
 export PLACE_DENSITY = $(or $(WT_DENSITY_$(DESIGN_NAME)),$(WT_DENSITY))
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
-export MACRO_PLACE_HALO = $(or $(WT_HALO_$(DESIGN_NAME)),2 2)
+# With a halo of 2 um the register unit, the DMA unit and the scan slice each left over a
+# thousand spacing faults on M4 beside the supply pins of their macros, so every macro gets the
+# platform's wider halo.
+export MACRO_PLACE_HALO = 10 10
 
 # The million cells of the rule unit ran out of memory in timing-driven global placement (11.3 GB
 # at its second repair) on a machine shared by other jobs, so they are placed without the timing
