@@ -44,9 +44,13 @@ export PLACE_DENSITY = $(or $(WT_DENSITY_$(DESIGN_NAME)),$(WT_DENSITY))
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 # With a halo of 2 um the register unit, the DMA unit and the scan slice each left over a
-# thousand spacing faults on M4 beside the supply pins of their macros, so every macro gets the
-# platform's wider halo.
-export MACRO_PLACE_HALO = 10 10
+# thousand spacing faults on M4 beside the supply pins of their macros, so their macros get the
+# platform's halo of 10 um. The time unit routes clean with 2 um and not with 10.
+WT_HALO_wt_csr = 10 10
+WT_HALO_wt_dma = 10 10
+WT_HALO_wt_scan_slice = 10 10
+WT_HALO_wt_ord = 10 10
+export MACRO_PLACE_HALO = $(or $(WT_HALO_$(DESIGN_NAME)),2 2)
 
 # The million cells of the rule unit ran out of memory in timing-driven global placement (11.3 GB
 # at its second repair) on a machine shared by other jobs, so they are placed without the timing
