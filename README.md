@@ -90,6 +90,7 @@ FCS, committed with their generator.
 | `make scan-test-macro`, `make top-macro-uc1_directed` | the scan-core tests and one top-level test on the RAM wrappers' macro branch (outside CI) |
 | `make top-test TOP_SIM=simulator` | the top-level tests built with the simulator of `tools/` instead of Verilator (outside CI) |
 | `make synth`, `make synth TOP=unit` | full-size or per-unit synthesis at the ASAP7 slow corner with a timing report |
+| `make pnr TOP=unit`, `make pnr-report` | synthesis of one unit under the layout constraints, placement and routing by the stock OpenROAD flow through detailed route and GDS, and the table of every unit's layout (outside CI) |
 | `make model` | Murphi models of the DMA tag protocol (outside CI) |
 
 ## Measured results
@@ -137,6 +138,51 @@ counts the two apart.
 | Murphi model of the DMA tags | 7,458,992 states, no error, liveness holds | no error | `make model` |
 | Murphi model of the completion pipeline | 4,428,141 states, no error | no error | `make model` |
 
+### Layout
+
+Each unit is synthesized with the constraints of `syn/wt_pnr.sdc` and placed and routed on ASAP7
+by the stock OpenROAD flow with `syn/config.mk`, through detailed route, extraction and the GDS
+merge (`make pnr TOP=unit`, in `build/pnr/unit`). The line clock is 2,560 ps and the host clock
+4,000 ps. A line port leaves 30 % of the period to the neighbour on an input and 70 % on an output,
+a host port 40 % on either side, and every minimum delay is 0. The port delays are given on
+virtual clocks that follow the clock tree. Timing is read on the extracted layout at the slow
+corner (WC: SS, 0.63 V, 100 C) and the fast corner (BC: FF, 0.77 V, 25 C). `make pnr-report`
+reads the flow's reports into the table below. It fails on a report, section or line it cannot
+read, and returns 2 when a unit misses setup or hold at a corner or keeps a DRC or antenna
+violation.
+
+The scan array is laid out as its repeated slice, `wt_scan_slice` (one table copy and the two
+engines that read it), at full size as copy 0. The other 15 copies differ only in the context
+numbers that their engines compare. The rest of wt_scan is taken as its result buffers
+(`wt_scan_result`), which hold most of its logic outside the slices. The window write
+alignment, the table write registers and the status logic, which feed the slices directly, are
+not laid out alone.
+
+| unit | cells | macros | core (um2) | utilization | WC setup WNS / TNS (ps) | WC hold | BC setup | BC hold | DRC after route | antenna | targets |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| wt_time | 1,459 | 2 | 1,242 | 56.9 % | +261.7 / 0 | +35.3 | +487.3 | +9.9 | 0 | 0 | met |
+| wt_rx | 6,276 | 0 | 1,358 | 61.5 % | -103.6 / -103.6 | +20.6 | -66.8 | -1.4 | 0 | 0 | missed (setup, hold) |
+| wt_arb | 72,531 | 0 | 16,622 | 58.1 % | +328.1 / 0 | +55.1 | +602.5 | +18.2 | 0 | 0 | met |
+| wt_norm | 82,097 | 0 | 23,313 | 53.9 % | +360.4 / 0 | +30.9 | +618.9 | +18.1 | 0 | 0 | met |
+| wt_disp | 231,501 | 0 | 49,642 | 61.7 % | +38.8 / 0 | +51.6 | +489.1 | +9.7 | 0 | 0 | met |
+| wt_eq | 143,486 | 0 | 31,707 | 57.4 % | +165.9 / 0 | +30.8 | +546.7 | +23.3 | 0 | 0 | met |
+| wt_csr | 70,105 after synthesis | 20 | | | not extracted | | | | 769 | | missed (DRC) |
+| wt_dma | 124,319 after synthesis | 64 | | | not extracted | | | | 5,776 | | missed (DRC) |
+| wt_ord | 348,423 after synthesis | 68 | | | | | | | | | not finished (stopped in global placement) |
+| wt_rule | 1,076,355 after synthesis | 0 | | | | | | | | | not finished (out of memory in global placement) |
+| wt_scan_slice | 23,156 after synthesis | 96 | | | not extracted | | | | 1,872 | | missed (DRC) |
+| wt_scan_result | 377,042 after synthesis | 0 | | | | | | | | | not finished |
+
+Cells count every logic cell after repair, without fill and tap cells, and utilization is their
+area with the macros over the core area. The worst setup path of each unit at the slow corner:
+
+- wt_time: from the bypass register of ToD port 0 to the output hist_tod[11], +261.7 ps.
+- wt_rx: from the input rst_n to the output rx_tready, -103.6 ps (see the known issues).
+- wt_arb: from a truncation event register to the output lane_beat[88], +328.1 ps.
+- wt_norm: from the symbol register sym[171] to its output, +360.4 ps.
+- wt_disp: from the story-pending register of lane 0 to the output busy[7], +38.8 ps.
+- wt_eq: from the input cycle[0] to the FIFO count of lane 1, +165.9 ps.
+
 ## Known issues
 
 Each line gives the issue and its reason. The block is not ready for release while any of them
@@ -166,7 +212,39 @@ stands.
   order pick one cycle earlier. The dispatcher's context pick misses by 72 ps on ideal clocks in `make
   synth TOP=wt_disp` after two attempts (+36 ps in the layout estimate). Synthesis warns that two
   reads in the macro branch of the 1R1W and two-clock wrappers can pass the end of a one-row array.
-  `make pnr` is not written and no layout, equivalence check or gate-level run has been made.
+  No equivalence check or gate-level run of a routed netlist has been made.
+- Layout (`make pnr TOP=unit`) does not yet meet its targets on every unit:
+  - wt_rx misses setup by 103.6 ps at WC and 66.8 ps at BC, and hold by 1.4 ps at BC, all on one
+    path. `rx_tready` is `ready && rst_n`, a combinational path from the port rst_n to the port
+    rx_tready, and the unit budget leaves such a path no time (30 % of the period outside on the
+    input and 70 % on the output). No layout setting can close it. Driving rx_tready from a
+    register would.
+  - wt_scan_slice leaves router DRC violations after two attempts: 2,709 with a 2 um macro halo
+    and 40 % utilization, 1,872 with a 10 um halo and 30 %. Most are spacing faults on M4 between
+    signal wires and the fixed shapes at the pins of its 96 macros. With shorts left, the final
+    extraction keeps no parasitics, so no timing after route was read.
+  - wt_csr and wt_dma leave router DRC violations of the same kind beside their macros: wt_csr
+    1,253 with a 2 um halo and 50 % utilization and 769 with 10 um and 40 %, wt_dma 5,776 with
+    2 um and 50 %. The second attempt on wt_dma (10 um, 40 %) had not finished. wt_time, with two
+    macros, routes clean with 2 um and left violations with 10 um.
+  - wt_scan_result (377,042 cells after synthesis) had not finished its layout.
+  - wt_rule is 1,076,355 cells after synthesis, most of them from 2,048 indexed reads of 256-bit
+    vectors in its evaluators. Its timing-driven global placement was killed by the out-of-memory
+    killer at 11.3 GB after 22 minutes, on a machine of 8 cores and 23 GB shared with other jobs.
+    `syn/config.mk` now places this unit without the timing and routability loops, and that second
+    attempt has not been run.
+  - wt_ord (348,423 cells after synthesis, 68 macros) was stopped in global placement after 22
+    minutes and has no layout figure.
+  - The whole design was started once (`make pnr TOP=wt_top` with a limit of two hours and 15 GB
+    of address space) and stopped after 8 minutes in synthesis to leave the memory to the unit
+    layouts. Its synthesis alone needs 9.6 GB (`make synth`), and its 2.8 million cells are 2.6
+    times those of wt_rule, whose placement did not fit in the memory left by other jobs. It has
+    no layout figure.
+  - The rest of wt_scan outside the slices and its result buffers (window write alignment, table
+    write registers, status) has no layout of its own.
+  - The port delays follow the clock tree through a setting of the router (see `tools/README.rst`).
+    Under another OpenROAD the virtual clocks keep no latency, and hold repair pads every input
+    against the full tree latency.
 - The release-timing and sequence-win proofs are bounded (9 and 8 cycles), and the sequence proof
   drives no bad FCS, revert or close. An unbounded engine on the sequence proof had not finished
   after 8 minutes.
