@@ -167,7 +167,7 @@ not laid out alone.
 | wt_disp | 231,501 | 0 | 49,642 | 61.7 % | +38.8 / 0 | +51.6 | +489.1 | +9.7 | 0 | 0 | met |
 | wt_eq | 143,486 | 0 | 31,707 | 57.4 % | +165.9 / 0 | +30.8 | +546.7 | +23.3 | 0 | 0 | met |
 | wt_csr | 70,105 after synthesis | 20 | | | not extracted | | | | 769 | | missed (DRC) |
-| wt_dma | 124,319 after synthesis | 64 | | | not extracted | | | | 5,776 | | missed (DRC) |
+| wt_dma | 124,319 after synthesis | 64 | | | not extracted | | | | 4,460 | | missed (DRC) |
 | wt_ord | 348,423 after synthesis | 68 | | | | | | | | | not finished (stopped in global placement) |
 | wt_rule | 1,076,355 after synthesis | 0 | | | | | | | | | not finished (out of memory in global placement) |
 | wt_scan_slice | 23,156 after synthesis | 96 | | | not extracted | | | | 1,872 | | missed (DRC) |
@@ -223,10 +223,10 @@ stands.
     and 40 % utilization, 1,872 with a 10 um halo and 30 %. Most are spacing faults on M4 between
     signal wires and the fixed shapes at the pins of its 96 macros. With shorts left, the final
     extraction keeps no parasitics, so no timing after route was read.
-  - wt_csr and wt_dma leave router DRC violations of the same kind beside their macros: wt_csr
-    1,253 with a 2 um halo and 50 % utilization and 769 with 10 um and 40 %, wt_dma 5,776 with
-    2 um and 50 %. The second attempt on wt_dma (10 um, 40 %) had not finished. wt_time, with two
-    macros, routes clean with 2 um and left violations with 10 um.
+  - wt_csr and wt_dma leave router DRC violations of the same kind beside their macros after two
+    attempts: wt_csr 1,253 with a 2 um halo and 50 % utilization and 769 with 10 um and 40 %,
+    wt_dma 5,776 and 4,460 with the same two settings. wt_time, with two macros, routes clean with
+    2 um and left violations with 10 um.
   - wt_scan_result (377,042 cells after synthesis) had not finished its layout.
   - wt_rule is 1,076,355 cells after synthesis, most of them from 2,048 indexed reads of 256-bit
     vectors in its evaluators. Its timing-driven global placement was killed by the out-of-memory
