@@ -171,7 +171,7 @@ not laid out alone.
 | wt_ord | 348,423 after synthesis | 68 | | | | | | | | | not finished (stopped in global placement) |
 | wt_rule | 1,076,355 after synthesis | 0 | | | | | | | | | not finished (out of memory in global placement) |
 | wt_scan_slice | 23,156 after synthesis | 96 | | | not extracted | | | | 1,872 | | missed (DRC) |
-| wt_scan_result | 377,042 after synthesis | 0 | | | | | | | | | not finished |
+| wt_scan_result | 377,042 after synthesis | 0 | | | | | | | | | not finished (stopped in global route) |
 
 Cells count every logic cell after repair, without fill and tap cells, and utilization is their
 area with the macros over the core area. The worst setup path of each unit at the slow corner:
@@ -227,7 +227,8 @@ stands.
     attempts: wt_csr 1,253 with a 2 um halo and 50 % utilization and 769 with 10 um and 40 %,
     wt_dma 5,776 and 4,460 with the same two settings. wt_time, with two macros, routes clean with
     2 um and left violations with 10 um.
-  - wt_scan_result (377,042 cells after synthesis) had not finished its layout.
+  - wt_scan_result (377,042 cells after synthesis) was stopped in global route after 21 minutes
+    and has no layout figure.
   - wt_rule is 1,076,355 cells after synthesis, most of them from 2,048 indexed reads of 256-bit
     vectors in its evaluators. Its timing-driven global placement was killed by the out-of-memory
     killer at 11.3 GB after 22 minutes, on a machine of 8 cores and 23 GB shared with other jobs.
