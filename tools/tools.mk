@@ -55,3 +55,4 @@ TOOL_SIM = $(POPPY) sim -f $(1) --top $(2) --seed $(3)
 TOOL_VERILATE = $(POPPY) verilate
 
 include tools/eqcheck.mk
+include tools/pnr.mk
