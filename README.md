@@ -51,6 +51,9 @@ table is `doc/design_review.rst`; the register header for software is `sw/wt_reg
   realigned in a 16 KB reorder buffer and drained per channel in issue order; completion timeout;
   poisoned, UR, CA and malformed completions; abort that drains its own tags before reporting; MSI-X
   with coalescing by count and time.
+- FIFO data ports H2C1 to H2C3 and C2H2 to C2H3 as 256-bit AXI4-Stream ports, one 32-byte beat a
+  cycle, with buffers at any byte address realigned at full rate and an illegal C2H keep halting its
+  channel with a cause of its own.
 
 ## Layout
 
@@ -155,9 +158,9 @@ counts the two apart.
 | formal proofs at small sizes | crossing FIFO order and gray pointers, one-shot rule exclusivity, the dispatcher's event queue keeping every no-context record (any context pick, headlines of a lane at least 9 idle cycles apart), the DMA tag protocol at 4 tags (no tag retired twice, every tag retired once its timeout has run out, no index reissued while held or quarantined, completion data only in a slot its channel holds, each channel drained in issue order; 132 s on one core): unbounded; release timing: 9 cycles; sequence wins on the split arbiter with bad FCS, revert and close: 9 cycles (147 s on one core); all pass, 7 min 9 s one file after another | proved | `make formal` |
 | formal properties bound into the unit testbenches under the simulator | tb_wt_csr, tb_wt_rule, tb_wt_dispeq, tb_wt_arb and tb_wt_dma_engine pass | every bound property holds | `make formal-sim` |
 | test plan cover points | 99 points: 97 hit by passing top-level tests, 2 listed as not reached with reasons, none missed | every point hit or excluded with a reason | `make top-cover` |
-| equivalence of each unit's netlist with its RTL (unit synthesis at the slow corner, RAM macros compared at their pins, 3 threads) | equivalent: wt_rx 8 s, wt_arb 126 s, wt_norm 48 s, wt_disp 835 s, wt_eq 665 s, wt_time 3 s, wt_dma 372 s, wt_csr 34 s on 2 threads with the split line counters (control rule off, see known issues), wt_scan whole (706,452 cells, 1,536 RAM macros) 2,807 s, and the runs that the gate-level testbenches drive, wt_rx for line 1 12 s and wt_csr for 3 count and 3 event sources 32 s; no answer: wt_ord (1,800 s wall budget spent) and wt_rule (1,076,355 cells, 9 GB memory budget spent after 2,237 s) | every unit equivalent | `make eqcheck` |
+| equivalence of each unit's netlist with its RTL (unit synthesis at the slow corner, RAM macros compared at their pins, 3 threads) | equivalent: wt_rx 8 s, wt_arb 126 s, wt_norm 48 s, wt_disp 411 s on 2 threads after its pick rework and lane split, wt_eq 665 s, wt_time 3 s, wt_dma 229 s on 2 threads with the 256-bit FIFO ports, wt_csr 34 s on 2 threads with the split line counters (control rule off, see known issues), wt_scan whole (706,452 cells, 1,536 RAM macros) 2,807 s, and the runs that the gate-level testbenches drive, wt_rx for line 1 12 s and wt_csr for 3 count and 3 event sources 32 s; no answer: wt_ord (1,800 s wall budget spent) and wt_rule (1,076,355 cells, 9 GB memory budget spent after 2,237 s) | every unit equivalent | `make eqcheck` |
 | unit testbenches on their units' netlists, four states from X, ASAP7 RVT cell models and the RAM macro models | pass: tb_wt_rx (two netlists, lines 0 and 1), tb_wt_arb, tb_wt_norm, tb_wt_dispeq, tb_wt_time, tb_wt_csr (netlist for 3 count and 3 event sources), tb_wt_dma, tb_wt_rule, tb_wt_ord (52 s) | every unit testbench passes | `make gate-sim` |
-| flip-flops holding x eight clock cycles after the first reset release, in the same gate-level runs | none in wt_rx, wt_arb, wt_norm, wt_disp, wt_eq, wt_rule, wt_ord and wt_time; wt_csr 10,217 bits in 13 registers and wt_dma 17,868 bits in 23, all FIFO, queue, ring or RAM model entries, RAM read registers, or data fields of output and stage registers whose valid is low | no control register | `make gate-sim` |
+| flip-flops holding x eight clock cycles after the first reset release, in the same gate-level runs | none in wt_rx, wt_arb, wt_norm, wt_disp, wt_eq, wt_rule, wt_ord and wt_time; wt_csr 10,217 bits in 13 registers and wt_dma 28,218 bits with the 256-bit FIFO ports (17,868 in 23 registers before them, read by name then and not since), all FIFO, queue, ring or RAM model entries, RAM read registers, or data fields of output and stage registers whose valid is low | no control register | `make gate-sim` |
 | uc1_directed and uc5_dma replayed into wt_top from X, only the resets applied, outputs checked before every rising edge after reset release | both pass: 35,041 and 81,945 edges checked, no output different from the two-state run, no control output unknown; the data fields of `cc` are unknown while `cc.valid` is low at 13,364 and 57 edges | no x at an output after reset | `make xstart` |
 | Murphi model of the DMA tags | 7,458,992 states, no error, liveness holds | no error | `make model` |
 | Murphi model of the completion pipeline | 4,428,141 states, no error | no error | `make model` |
@@ -191,8 +194,8 @@ not laid out alone.
 | wt_disp | 231,501 | 0 | 49,642 | 61.7 % | +38.8 / 0 | +51.6 | +489.1 | +9.7 | 0 | 0 | met |
 | wt_eq | 143,486 | 0 | 31,707 | 57.4 % | +165.9 / 0 | +30.8 | +546.7 | +23.3 | 0 | 0 | met |
 | wt_csr | 70,105 after synthesis | 20 | | | not extracted | | | | 769 | | missed (DRC) |
-| wt_dma | 124,319 after synthesis | 64 | | | not extracted | | | | 4,460 | | missed (DRC) |
-| wt_ord | 348,423 after synthesis | 68 | | | | | | | | | not finished (stopped in global placement) |
+| wt_dma (before the 256-bit FIFO ports) | 124,319 after synthesis | 64 | | | not extracted | | | | 4,460 | | missed (DRC) |
+| wt_ord (before the registered template read) | 348,423 after synthesis | 68 | | | | | | | | | not finished (stopped in global placement) |
 | wt_rule | 1,076,355 after synthesis | 0 | | | | | | | | | not finished (out of memory in global placement) |
 | wt_scan_slice | 23,156 after synthesis | 96 | | | not extracted | | | | 1,872 | | missed (DRC) |
 | wt_scan_result | 377,042 after synthesis | 0 | | | | | | | | | not finished (stopped in global route) |
@@ -254,6 +257,27 @@ stands.
   the gate level only, per unit, at one moment eight clock cycles after the first reset release, and
   not on wt_scan or on the whole design. The data fields of `cc` are not reset and stay unknown
   until the first completion.
+- No equivalence check or gate-level run of a routed netlist has been made; `make eqcheck` and
+  `make gate-sim` take the synthesized netlists.
+- The DMA unit meets the host clock with little margin in `make synth TOP=wt_dma` since the FIFO
+  ports were widened (+99 ps on ideal clocks, +21 ps in the layout estimate). Its worst path runs
+  from the `credit` input through the engine's write grant into the C2H write-request load. The
+  H2C1 to H2C3 FIFOs grew from 4 KB to 16 KB each, so that one channel alone can keep 1 us of reads
+  in flight.
+- The FIFO port tests measure rates and byte-exact data. No test measures directly that a port
+  carries a beat in every cycle across a descriptor, buffer or 4 KB boundary. On the channels that
+  a case makes time out or poison, the H2C sink accepts any change or withdrawal of a held beat.
+- The line counters of the register unit are split into 32-bit halves with a registered carry. No
+  committed test takes a counter past 2^32. The carry was checked with runs outside the suite and
+  is covered by the assertions `a_counter_split` and `a_counter_read` in every run.
+- The use-case-4 cases other than uc4_apply, uc4_apply_settings and uc4_apply_filter keep gaps
+  without headers around their commits. The three apply cases aim their headers with fixed delays
+  from a commit's due cycle to its apply cycle over BAR0 (21 line cycles, 51 for a settings
+  commit). If that delay changes, the cases fail their own expectations rather than pass without
+  reaching the apply cycle.
+- The DMA tag proof shows the safety half of "every tag retired exactly once": no tag retires twice
+  and every tag retires once its timeout has run out and no completion of it is in the pipeline.
+  That a timeout is not deferred forever by completions is not proved.
 - The release-timing and sequence-win proofs are bounded (9 cycles each). Two attempts at an
   unbounded proof of each stayed undecided (`abc pdr`, and k-induction: with per-entry lemmas over
   the equalizer's two 64-entry queues, and without lemmas for the arbiter). `dv/formal/README.rst`
@@ -319,3 +343,19 @@ stands.
     that every no-context record is queued and at most four are held, for any context pick and
     headlines of a lane at least 9 idle cycles apart, as the frame layout gives. With 8 idle cycles
     the branch it changes is reachable.
+
+## Release
+
+Release 1.0 is held. The ID register keeps its version, and the block is not released while any
+of these targets of the requirements is missed:
+
+- Timing at the slow corner on ideal clocks: the order unit misses the line clock by 222 ps in
+  `make synth TOP=wt_ord` after several restructurings, and the full-size figure of `make synth`
+  is given in the results above.
+- Layout (`make pnr TOP=unit`): wt_rx misses setup and hold on its reset-to-ready path, wt_csr,
+  wt_dma and wt_scan_slice keep router DRC violations after two attempts each, and wt_ord, wt_rule,
+  wt_scan_result and the whole design did not finish on this machine.
+- Equivalence (`make eqcheck`): wt_ord and wt_rule give no answer within their budgets, and no
+  routed netlist has been checked.
+- The full-size netlist has not run a top-level test.
+
