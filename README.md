@@ -160,7 +160,7 @@ counts the two apart.
 | test plan cover points | 99 points: 97 hit by passing top-level tests, 2 listed as not reached with reasons, none missed | every point hit or excluded with a reason | `make top-cover` |
 | equivalence of each unit's netlist with its RTL (unit synthesis at the slow corner, RAM macros compared at their pins, 3 threads) | equivalent: wt_rx 8 s, wt_arb 126 s, wt_norm 48 s, wt_disp 411 s on 2 threads after its pick rework and lane split, wt_eq 665 s, wt_time 3 s, wt_dma 229 s on 2 threads with the 256-bit FIFO ports, wt_csr 34 s on 2 threads with the split line counters (control rule off, see known issues), wt_scan whole (706,452 cells, 1,536 RAM macros) 2,807 s, and the runs that the gate-level testbenches drive, wt_rx for line 1 12 s and wt_csr for 3 count and 3 event sources 32 s; no answer: wt_ord (1,800 s wall budget spent) and wt_rule (1,076,355 cells, 9 GB memory budget spent after 2,237 s) | every unit equivalent | `make eqcheck` |
 | unit testbenches on their units' netlists, four states from X, ASAP7 RVT cell models and the RAM macro models | pass: tb_wt_rx (two netlists, lines 0 and 1), tb_wt_arb, tb_wt_norm, tb_wt_dispeq, tb_wt_time, tb_wt_csr (netlist for 3 count and 3 event sources), tb_wt_dma, tb_wt_rule, tb_wt_ord (52 s) | every unit testbench passes | `make gate-sim` |
-| flip-flops holding x eight clock cycles after the first reset release, in the same gate-level runs | none in wt_rx, wt_arb, wt_norm, wt_disp, wt_eq, wt_rule, wt_ord and wt_time; wt_csr 10,217 bits in 13 registers and wt_dma 28,218 bits with the 256-bit FIFO ports (17,868 in 23 registers before them, read by name then and not since), all FIFO, queue, ring or RAM model entries, RAM read registers, or data fields of output and stage registers whose valid is low | no control register | `make gate-sim` |
+| flip-flops holding x eight clock cycles after the first reset release, in the same gate-level runs | none in wt_rx, wt_arb, wt_norm, wt_disp, wt_eq, wt_rule, wt_ord and wt_time; wt_csr 10,217 bits in 13 registers, all FIFO, queue, ring or RAM model entries, RAM read registers, or data fields of output and stage registers whose valid is low; wt_dma 17,868 bits in 23 registers of the same kinds before the 256-bit FIFO ports and 28,218 bits with them, whose names have not been read | no control register | `make gate-sim` |
 | uc1_directed and uc5_dma replayed into wt_top from X, only the resets applied, outputs checked before every rising edge after reset release | both pass: 35,041 and 81,945 edges checked, no output different from the two-state run, no control output unknown; the data fields of `cc` are unknown while `cc.valid` is low at 13,364 and 57 edges | no x at an output after reset | `make xstart` |
 | Murphi model of the DMA tags | 7,458,992 states, no error, liveness holds | no error | `make model` |
 | Murphi model of the completion pipeline | 4,428,141 states, no error | no error | `make model` |
