@@ -147,11 +147,11 @@ counts the two apart.
 | use case 6, stamps across a second boundary and a ToD step | passes: 162 first orders all exact, 181 event records with every stamp exact | stamps exact to the line cycle | `make test` (top-uc6_exact) |
 | resets in mid-traffic | line reset 6 beats into an order and host reset: all targets met, 92 first orders all exact | every first order exact | `make test` (top-rst_line_order, top-rst_host_traffic) |
 | planted faults, 39 rows (29 of the first draw, whose M09 left with its line, 6 drawn from the DMA engine and 4 written by hand at the commit boundary), all marked as deliberate test bugs | 36 killed, M16 proved equivalent (`make formal-m16`), M14 and M20 waived (listed below); M38 to M41 are killed by top-uc4_apply, each row taking 203 s with two build jobs (`dv/mutants/run.sh M38`), and the 35 earlier rows were not run again with them | all killed or shown equivalent, at most two waived | `make mutants` |
-| full-size synthesis, ASAP7 RVT SS, whole design with the DMA engine | 2,787,802 cells, 366,692 registers, 943,708 um2; clk_line met with 8 ps to spare in the synthesis layout estimate, worst slack -1,278 ps on ideal clocks, every reported failing endpoint on the order unit's template RAM read address (one unbuffered net to 64 macro pins), in a run made before the order unit read that RAM through its registered input stage; clk_host +41 ps on ideal clocks | 2.56 ns and 4 ns met on every register path | `make synth` |
+| full-size synthesis, ASAP7 RVT SS, whole design | 2,895,317 cells, 378,688 registers, 970,010 um2, 870 s on 8 threads with a peak of 21.1 GB; clk_line met with 59 ps to spare in the synthesis layout estimate, worst slack -180 ps on ideal clocks, the ten worst clk_line endpoints all in the IPv4 checksum part of the receivers (`p1_checksum_part`) fed from `rx0_tdata` and `rx1_tdata`; clk_host -187 ps on ideal clocks, from the `link` sideband (max_read) to the tag entries of the DMA engine; total negative slack -3,073 ps | 2.56 ns and 4 ns met on every register path | `make synth` |
 | synthesis by unit, worst setup slack of clk_line on ideal clocks / in the synthesis layout estimate, 2.56 ns | wt_rx +201 / +151 ps; wt_arb +69 / +11 ps; wt_norm +543 / +251 ps; wt_eq +62 / +64 ps; wt_rule +791 / +6 ps; wt_ord -222 / +39 ps (see known issues); wt_time +1,550 / +126 ps; wt_disp +26 / +4 ps; wt_csr +347 / +281 ps with clk_host +1,083 / +1,129 ps (4 ns), every line counter split into 32-bit halves with a registered carry (`make synth TOP=wt_csr`); wt_dma 124,319 cells, +162 / +65 ps (4 ns); wt_dma_engine alone +14 ps in the estimate | met | `make synth TOP=unit` |
 | line-clock units at 2.3 ns, the same figures, to show their margin | wt_rx +43 / +35 ps; wt_arb -42 / +5 ps; wt_norm +410 / +118 ps; wt_eq -30 / +47 ps; wt_rule +538 / +23 ps; wt_ord -36 / +26 ps; wt_time +1,368 / +49 ps; wt_disp -49 / +5 ps (before its lane split) | none, margin only | `make synth TOP=unit` with a copy of `syn/wt_unit.sdc` at 2,300 ps |
 | order unit's template RAM inputs | 64 fakeregfile_128x64 for the later template words, fed by four registered copies of the inputs (16 macros each), and two word-0 copies of 4 macros; every macro input has at least 514 ps of slack on ideal clocks | 2.56 ns met | `make synth TOP=wt_ord` |
-| RAM macros after least-area tiling | whole design 1,690 macros, 534,011 um2 (1,024 fakeram7_256x32, 646 fakeregfile_128x64, 16 fakeregfile_64x64, 4 fakeregfile_32x46); the units that existed before the DMA engine and the capture: 1,624 macros, 516,582 um2, against 1,622 macros and 551,936 um2 with the earlier tiling; measured before the order unit's second word-0 copy, which adds 4 fakeregfile_128x64 | least area | `make synth` |
+| RAM macros after least-area tiling | whole design 1,766 macros, 546,039 um2 (1,024 fakeram7_256x32, 682 fakeregfile_128x64, 8 fakeregfile_64x64, 52 fakeregfile_32x46) | least area | `make synth` |
 | RAM wrappers' macro branch on the macro models | unit_wt_ram_macro (with a one-row two-clock RAM) and uc1_directed pass with the order unit's registered template read; uc1_directed gives the same 31 exact and 2 flagged first orders as on the behavioural RAMs; scan-test-macro passed before the one-row change of the wrappers and has not been run since | runs | `make test` (unit_wt_ram_macro), `make scan-test-macro`, `make top-macro-uc1_directed` |
 | elaboration with the chip rules | no latch, loop, undriven or multiply driven net, no out-of-range read | none | `make elab` |
 | line and branch coverage of the RTL over the unit, scan-core and top-level tests (45 runs; the failing uc5_throughput gives no data) | 99.1 % of lines (5,207 of 5,253), 97.7 % of branches (1,728 of 1,768); every unit at least 96.8 % and 90.9 %; assertion code and 4 excluded constant functions left out | 90 % | `make coverage` |
@@ -220,10 +220,14 @@ stands.
   taken but not written are lost uncounted, as the specification states.
 - Window 0 is dropped with a NO_CONTEXT event after waiting 8 cycles for a context. Within the
   context budget this cannot happen.
-- Timing at the slow corner is not closed on ideal clocks. The full-size figures (`make synth`) were
-  taken before the order unit read its template RAM through the wrapper's registered input stage,
-  and full-size synthesis has not been run since. In `make synth TOP=wt_ord` every macro input now
-  meets with at least 514 ps, but the unit misses clk_line by 222 ps on ideal clocks while meeting
+- Timing at the slow corner is not closed on ideal clocks. Full-size synthesis (`make synth`) meets
+  both clocks in the layout estimate (+59 ps) but misses on ideal clocks: clk_line by 180 ps on the
+  receivers' checksum part, which adds bytes of `rx0_tdata` and `rx1_tdata` straight from the port
+  after the 40 % input delay of `syn/wt_top.sdc`, and clk_host by 187 ps from the `link` sideband
+  through the read size to the DMA tag entries. Registering the checksum input beat and the
+  sideband would remove both, and has not been done. The order unit's template RAM net, the
+  earlier worst path, now meets with at least 514 ps at every macro input. Alone, in
+  `make synth TOP=wt_ord`, the order unit still misses clk_line by 222 ps on ideal clocks while meeting
   the layout estimate by 39 ps. Its worst paths run from the verdict inputs, the expanders' fire
   vectors and the queue heads through the order pick to the order records, the output beats and the
   staged event records, over nets of high fan-out that the ideal-clock report takes before any
@@ -247,12 +251,11 @@ stands.
 - tb_wt_dma_chan cannot drive a netlist, because it replaces the DMA engine inside wt_dma with a
   behavioural model. The wt_dma netlist runs tb_wt_dma only. The scan array's testbench is a C++
   harness around a two-state model and has no gate-level run.
-- The full-size wt_top netlist has not run uc1_directed. Its synthesis peaks near 10 GB and was not
-  run on the shared machine, so no short run could be measured either. Extrapolated from the rate
-  of the wt_dma gate-level run (124,319 cells over 141,901 clock cycles in 80 s), the 2.8 million
-  cells over the 35,108 clock edges of uc1_directed would simulate in about 7 minutes, after a
-  synthesis of about 18 minutes on 8 threads. This is an estimate from another netlist, not a
-  measurement.
+- The full-size wt_top netlist has not run uc1_directed. Its synthesis (`make synth`) took 870 s on
+  8 threads with a peak of 21.1 GB, and no gate-level run of it was started in the memory left.
+  Extrapolated from the rate of the wt_dma gate-level run (124,319 cells over 141,901 clock cycles
+  in 80 s), its 2.9 million cells over the 35,108 clock edges of uc1_directed would simulate in
+  about 7 minutes. This is an estimate from another netlist, not a measurement.
 - The replay of `make xstart` compares ports at rising edges only. Flip-flops are checked for x at
   the gate level only, per unit, at one moment eight clock cycles after the first reset release, and
   not on wt_scan or on the whole design. The data fields of `cc` are not reset and stay unknown
@@ -349,9 +352,9 @@ stands.
 Release 1.0 is held. The ID register keeps its version, and the block is not released while any
 of these targets of the requirements is missed:
 
-- Timing at the slow corner on ideal clocks: the order unit misses the line clock by 222 ps in
-  `make synth TOP=wt_ord` after several restructurings, and the full-size figure of `make synth`
-  is given in the results above.
+- Timing at the slow corner on ideal clocks: `make synth` misses clk_line by 180 ps and clk_host
+  by 187 ps on input-port paths, and the order unit alone misses clk_line by 222 ps in
+  `make synth TOP=wt_ord`.
 - Layout (`make pnr TOP=unit`): wt_rx misses setup and hold on its reset-to-ready path, wt_csr,
   wt_dma and wt_scan_slice keep router DRC violations after two attempts each, and wt_ord, wt_rule,
   wt_scan_result and the whole design did not finish on this machine.
