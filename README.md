@@ -146,7 +146,7 @@ counts the two apart.
 | use case 6, random traffic across a forward ToD step of 1.5 s, per-second cap | passes: 299 first orders, 256 exact and 43 flagged by collisions | stamps exact to the line cycle | `make test` (top-uc6_stamps) |
 | use case 6, stamps across a second boundary and a ToD step | passes: 162 first orders all exact, 181 event records with every stamp exact | stamps exact to the line cycle | `make test` (top-uc6_exact) |
 | resets in mid-traffic | line reset 6 beats into an order and host reset: all targets met, 92 first orders all exact | every first order exact | `make test` (top-rst_line_order, top-rst_host_traffic) |
-| planted faults, 44 rows (29 of the first draw, whose M09 left with its line; 5 drawn from the DMA engine, whose M31 and M34 left with their lines; 4 written by hand at the commit boundary; 6 drawn from the widened DMA channels), all marked as deliberate test bugs | 41 killed, M16 proved equivalent (`make formal-m16`), M14 and M20 waived (listed below); M38 to M41 are killed by top-uc4_apply and M42 to M47 by unit_wt_dma | all killed or shown equivalent, at most two waived | `make mutants` |
+| planted faults, 44 rows (29 of the first draw, whose M09 left with its line; 5 of the rows drawn from the DMA engine, since M31 and M34 left with their lines; 4 written by hand at the commit boundary; 6 drawn from the widened DMA channels), all marked as deliberate test bugs | 41 killed, M16 proved equivalent (`make formal-m16`), M14 and M20 waived (listed below); M38 to M41 are killed by top-uc4_apply and M42 to M47 by unit_wt_dma | all killed or shown equivalent, at most two waived | `make mutants` |
 | full-size synthesis, ASAP7 RVT SS, whole design | 2,895,317 cells, 378,688 registers, 970,010 um2, 870 s on 8 threads with a peak of 21.1 GB; clk_line met with 59 ps to spare in the synthesis layout estimate, worst slack -180 ps on ideal clocks, the ten worst clk_line endpoints all in the IPv4 checksum part of the receivers (`p1_checksum_part`) fed from `rx0_tdata` and `rx1_tdata`; clk_host -187 ps on ideal clocks, from the `link` sideband (max_read) to the tag entries of the DMA engine; total negative slack -3,073 ps | 2.56 ns and 4 ns met on every register path | `make synth` |
 | synthesis by unit, worst setup slack of clk_line on ideal clocks / in the synthesis layout estimate, 2.56 ns | wt_rx +201 / +151 ps; wt_arb +69 / +11 ps; wt_norm +543 / +251 ps; wt_eq +62 / +64 ps; wt_rule +791 / +6 ps; wt_ord -222 / +39 ps (see known issues); wt_time +1,550 / +126 ps; wt_disp +26 / +4 ps; wt_csr +347 / +281 ps with clk_host +1,083 / +1,129 ps (4 ns), every line counter split into 32-bit halves with a registered carry (`make synth TOP=wt_csr`); wt_dma 124,319 cells, +162 / +65 ps (4 ns); wt_dma_engine alone +14 ps in the estimate | met | `make synth TOP=unit` |
 | line-clock units at 2.3 ns, the same figures, to show their margin | wt_rx +43 / +35 ps; wt_arb -42 / +5 ps; wt_norm +410 / +118 ps; wt_eq -30 / +47 ps; wt_rule +538 / +23 ps; wt_ord -36 / +26 ps; wt_time +1,368 / +49 ps; wt_disp -49 / +5 ps (before its lane split) | none, margin only | `make synth TOP=unit` with a copy of `syn/wt_unit.sdc` at 2,300 ps |
