@@ -14,8 +14,11 @@ DEPS := $(RTL_SRCS) $(TB_SRCS) $(CPP_SRCS) $(DV)/wt_image.h $(DV)/wt_brute.h
 # models of the platform's RAM macros, for the wrappers' macro branch
 MACRO_SRCS := $(wildcard $(ROOT)/dv/macros/*.sv)
 
+# The code that runs once stays unoptimized: with coverage, the full array's largest such file
+# takes over half an hour at -O1.
 VERILATOR_FLAGS := --cc --exe --build -j $(JOBS) --assert --x-assign unique --x-initial unique \
-	-Wno-fatal -Wno-lint -Wno-style --top-module tb_scan -CFLAGS "-O1 -std=c++17 -I$(DV)"
+	-Wno-fatal -Wno-lint -Wno-style --top-module tb_scan -CFLAGS "-std=c++17 -I$(DV)" \
+	-MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1 OPT_SLOW=-O0"
 RUN_FLAGS := +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED)
 # $(1) run name, for the arguments of a coverage build (dv/coverage/scan.mk)
 COV_RUN =
