@@ -109,7 +109,7 @@ counts the two apart.
 
 | figure | result | target | measured by |
 |---|---|---|---|
-| CI run, `.ci/run` on a clean clone, eight cores | passes in 818 s: lint, elab, coverage of every test, cover points, formal proofs, bound properties under the simulator, 35 planted faults; measured before the 4 top-level planted faults and uc4_apply were added, and not measured again | half an hour | `make ci` |
+| CI run, `.ci/run` on a clean clone, eight cores | passes in 830 s: lint, elab, coverage of every test (44 top-level tests, all passing), 99 cover points, formal proofs, bound properties under the simulator, 44 planted faults | half an hour | `make ci` |
 | unit tests | 14 unit testbenches pass on seed 1 with random initial state and assertions on | all pass | `make test` |
 | scan array, full and reduced size | every position of 8,521 windows checked against brute-force search (139,276 hits) | all hits | `make test` (scan-test) |
 | result of position 15 of a dense full window | 62 to 63 cycles after the window write of its last symbol | 64 (2 + 1 + 59 + 2) | `make test` (scan-test) |
@@ -154,7 +154,7 @@ counts the two apart.
 | RAM macros after least-area tiling | whole design 1,766 macros, 546,039 um2 (1,024 fakeram7_256x32, 682 fakeregfile_128x64, 8 fakeregfile_64x64, 52 fakeregfile_32x46) | least area | `make synth` |
 | RAM wrappers' macro branch on the macro models | unit_wt_ram_macro (with a one-row two-clock RAM) and uc1_directed pass with the order unit's registered template read; uc1_directed gives the same 31 exact and 2 flagged first orders as on the behavioural RAMs; scan-test-macro passed before the one-row change of the wrappers and has not been run since | runs | `make test` (unit_wt_ram_macro), `make scan-test-macro`, `make top-macro-uc1_directed` |
 | elaboration with the chip rules | no latch, loop, undriven or multiply driven net, no out-of-range read | none | `make elab` |
-| line and branch coverage of the RTL over the unit, scan-core and top-level tests (45 runs; the failing uc5_throughput gives no data) | 99.1 % of lines (5,207 of 5,253), 97.7 % of branches (1,728 of 1,768); every unit at least 96.8 % and 90.9 %; assertion code and 4 excluded constant functions left out | 90 % | `make coverage` |
+| line and branch coverage of the RTL over the unit, scan-core and top-level tests (every test passing) | 99.1 % of lines (5,592 of 5,642), 97.9 % of branches (1,813 of 1,851); every unit at least 96.8 % and 92.6 %; assertion code and 4 excluded constant functions left out | 90 % | `make coverage` |
 | formal proofs at small sizes | crossing FIFO order and gray pointers, one-shot rule exclusivity, the dispatcher's event queue keeping every no-context record (any context pick, headlines of a lane at least 9 idle cycles apart), the DMA tag protocol at 4 tags (no tag retired twice, every tag retired once its timeout has run out, no index reissued while held or quarantined, completion data only in a slot its channel holds, each channel drained in issue order; 132 s on one core): unbounded; release timing: 9 cycles; sequence wins on the split arbiter with bad FCS, revert and close: 9 cycles (147 s on one core); all pass, 7 min 9 s one file after another | proved | `make formal` |
 | formal properties bound into the unit testbenches under the simulator | tb_wt_csr, tb_wt_rule, tb_wt_dispeq, tb_wt_arb and tb_wt_dma_engine pass | every bound property holds | `make formal-sim` |
 | test plan cover points | 99 points: 97 hit by passing top-level tests, 2 listed as not reached with reasons, none missed | every point hit or excluded with a reason | `make top-cover` |
