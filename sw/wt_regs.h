@@ -28,6 +28,26 @@
 
 #define WT_ID_VALUE 0x5754325400010000ull
 
+/* Reset values. STATUS bits 1:0 and KILL bit 2 follow the line domain and the kill pin. Line
+   registers (COMMIT_COUNT, ACTIVE, KILL state, ARM, counters 0 to 29) take theirs in a line
+   reset, the others in a host reset. */
+#define WT_CONTROL_RESET      0x0ull
+#define WT_STATUS_RESET       0x0ull
+#define WT_COMMIT_RESET       0x0ull
+#define WT_COMMIT_COUNT_RESET 0x0ull
+#define WT_ACTIVE_RESET       0x0ull
+#define WT_ORDER_ID_RESET     0x0ull
+#define WT_CAPS_RESET         0x0ull
+#define WT_KILL_RESET         0x0ull
+#define WT_LOADER_RESET       0x1ull   /* DISCARD set, nothing discarded */
+#define WT_ARM_RESET          0x0ull
+#define WT_FILTER_RESET       0x0ull
+#define WT_COUNTER_RESET      0x0ull
+#define WT_TW_ADDR_RESET      0x0ull
+#define WT_TW_DATA_READ       0x0ull   /* TW_DATA always reads zero */
+#define WT_EVENT_STATUS_RESET 0x0ull
+#define WT_EVENT_DATA_RESET   0x0ull
+
 #define WT_ARM_WORDS     4u
 #define WT_FILTERS       16u
 #define WT_COUNTER_SLOTS 64u
@@ -330,10 +350,23 @@ enum wt_dma_cause {
 #define WT_REG_DMA_POISONED    0x1240u
 
 /* reset values */
+#define WT_DMA_RING_BASE_RESET  0u
+#define WT_DMA_RING_SIZE_RESET  4u
+#define WT_DMA_TAIL_RESET       0u
+#define WT_DMA_HEAD_RESET       0u
+#define WT_DMA_CONTROL_RESET    0u
+#define WT_DMA_STATUS_RESET     0u
+#define WT_DMA_WB_ADDR_RESET    0u
+#define WT_DMA_IRQ_RESET        1u     /* count threshold 1, no time threshold */
 #define WT_DMA_TIMEOUT_RESET    50u    /* microseconds */
 #define WT_DMA_QUARANTINE_RESET 4u     /* timeout periods */
 #define WT_DMA_TICK_RESET       250u   /* host cycles per microsecond */
 #define WT_DMA_QUOTA_RESET      16u
+#define WT_DMA_ERR_IRQ_RESET    1u     /* as IRQ, vector 8 disabled */
+#define WT_DMA_TAGS_RESET        0u
+#define WT_DMA_CPL_DROPPED_RESET 0u
+#define WT_DMA_TIMEOUTS_RESET    0u
+#define WT_DMA_POISONED_RESET    0u
 #define WT_DMA_TIMEOUT_MASK     0xFFFFull
 #define WT_DMA_QUARANTINE_MASK  0xFFull
 #define WT_DMA_TICK_MASK        0x3FFull
@@ -376,6 +409,11 @@ struct wt_table_record {
 #define WT_MSIX_CONTROL    0xCu
 #define WT_MSIX_MASKED     (1u << 0)
 #define WT_REG_MSIX_PBA    0x2800u
+#define WT_MSIX_ADDR_LO_RESET 0u
+#define WT_MSIX_ADDR_HI_RESET 0u
+#define WT_MSIX_DATA_RESET    0u
+#define WT_MSIX_CONTROL_RESET WT_MSIX_MASKED
+#define WT_MSIX_PBA_RESET     0u
 #define WT_MSIX_VEC_H2C(c) (c)
 #define WT_MSIX_VEC_C2H(c) (4u + (c))
 #define WT_MSIX_VEC_ERROR  8u   /* GAP, REVERT, TRUNC, QUEUE_FULL, LATE_HIT, NO_CONTEXT, LINE_RESET */
