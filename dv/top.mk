@@ -28,8 +28,9 @@ TOP_MODEL_SRC := dv/model/wt_model.cpp dv/model/wt_automaton.cpp
 TOP_TB_SRC := dv/tb/wt_tb.cpp dv/tb/wt_case.cpp dv/tb/wt_check.cpp dv/tb/wt_expect.cpp dv/tb/wt_pcie.cpp \
   dv/tb/wt_fifo.cpp dv/tb/wt_cover.cpp
 TOP_HDR := $(wildcard dv/model/*.h dv/tb/*.h)
-# bound into the loader to report the apply cycle of every commit and ARM write
-TOP_PROBE_SRC := dv/tb/wt_tb_probe.sv
+# bound into the loader to report the apply cycle of every commit and ARM write, and to deposit
+# into a line counter
+TOP_PROBE_SRC := dv/tb/wt_tb_probe.vlt dv/tb/wt_tb_probe.sv
 TOP_INCLUDES := -std=c++17 -I$(abspath dv/model) -I$(abspath dv/tb)
 TOP_CXXFLAGS := -O2 $(TOP_INCLUDES)
 # The generated model compiles at -O1: -O2 and the default -Os take far longer to build and run

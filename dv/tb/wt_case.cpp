@@ -246,6 +246,22 @@ bool load_case(const std::string& path, Case* c, std::string* error) {
       line >> c->kill_write_segment >> c->kill_write_at;
     } else if (word == "tod_step") {
       line >> c->tod_step_segment >> c->tod_step_at >> c->tod_step_ps;
+    } else if (word == "mac") {
+      std::string mode;
+      line >> mode;
+      if (mode != "late") return fail("unknown MAC mode " + mode);
+      c->mac_late = true;
+    } else if (word == "counter_reads") {
+      line >> c->counter_read_lead;
+    } else if (word == "deposit") {
+      CaseDeposit d;
+      std::string low;
+      line >> d.counter >> d.segment >> d.at >> low >> d.reads_from >> d.reads_to;
+      if (d.counter < 0 || d.counter > 1) return fail("deposits go into RX_FRAMES0 or RX_FRAMES1 only");
+      d.low = static_cast<uint32_t>(std::stoul(low, nullptr, 16));
+      c->deposits.push_back(d);
+    } else if (word == "reset_values") {
+      line >> c->reset_values_lead;
     } else {
       return fail("unknown directive " + word);
     }
@@ -255,9 +271,11 @@ bool load_case(const std::string& path, Case* c, std::string* error) {
 
 // MAC
 
-bool Mac::beat(int64_t period, const std::vector<int64_t>& segment_base, wtm::RxBeat* out) {
+bool Mac::beat(int64_t period, const std::vector<int64_t>& segment_base, bool ready_before, wtm::RxBeat* out) {
+  bool held = presented_;
   presented_ = false;
   if (done()) return false;
+  if (late_ && !held && !ready_before) return false;
   const CaseFrame& f = (*frames_)[next_];
   if (beat_ < 0) {
     int64_t base = f.segment < static_cast<int>(segment_base.size()) ? segment_base[f.segment] : -1;

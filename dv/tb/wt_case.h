@@ -37,6 +37,17 @@ struct CaseLoad {
   uint8_t commit_bits = 0;            // wt_commit_t
 };
 
+// A value deposited into the low half of a line counter from the testbench, then read through
+// BAR0: exact before and after, and back to back while the counter runs over the carry
+struct CaseDeposit {
+  int counter = 0;              // counter index, RX_FRAMES0 or RX_FRAMES1
+  int segment = 0;
+  int64_t at = 0;               // segment-relative line cycle of the deposit
+  uint32_t low = 0;
+  int64_t reads_from = 0;       // back-to-back reads from at + reads_from to at + reads_to
+  int64_t reads_to = 0;
+};
+
 struct Case {
   std::string name;
   wtm::Config config;
@@ -62,24 +73,33 @@ struct Case {
   int tod_step_segment = -1;          // the ToD jumps forward from this segment-relative cycle
   int64_t tod_step_at = 0;
   int64_t tod_step_ps = 0;
+  bool mac_late = false;              // the MACs react to tready one cycle late
+  int64_t counter_read_lead = -1;     // frame counters read this many cycles before each line reset
+  std::vector<CaseDeposit> deposits;
+  int64_t reset_values_lead = -1;     // every register read after each reset, other values written before
 };
 
 bool load_case(const std::string& path, Case* result, std::string* error);
 
 // Plays one line's frames: one beat a cycle, starting each frame at its segment base plus its
-// start cycle, or when the previous frame ends
+// start cycle, or when the previous frame ends. A beat that is not taken is presented again
+// unchanged. A late MAC starts a beat only after a cycle in which it saw tready high, as one that
+// registers tready does, so it presents a beat in the cycle tready falls and holds it.
 class Mac {
  public:
-  explicit Mac(const std::vector<CaseFrame>* frames) : frames_(frames) {}
-  // Beat presented in an absolute line period, given the base period of each started segment
-  bool beat(int64_t period, const std::vector<int64_t>& segment_base, wtm::RxBeat* out);
-  void advance();               // the presented beat leaves (accepted or lost)
+  explicit Mac(const std::vector<CaseFrame>* frames, bool late = false) : frames_(frames), late_(late) {}
+  // Beat presented in an absolute line period, given the base period of each started segment and
+  // tready of the period before
+  bool beat(int64_t period, const std::vector<int64_t>& segment_base, bool ready_before, wtm::RxBeat* out);
+  void advance();               // the presented beat was transferred
+  bool in_frame() const { return beat_ > 0; }   // a frame started and not ended
   bool segment_done(int segment) const;
   bool done() const { return next_ >= frames_->size(); }
   size_t frame_index() const { return next_; }
 
  private:
   const std::vector<CaseFrame>* frames_;
+  bool late_ = false;
   size_t next_ = 0;
   int beat_ = -1;               // beat of frame next_ being presented, -1 before its start
   bool presented_ = false;

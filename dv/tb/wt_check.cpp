@@ -4,6 +4,8 @@
 #include <cstdio>
 #include <set>
 
+#include "../../sw/wt_regs.h"
+
 namespace wtb {
 
 std::string hex64(uint64_t value) {
@@ -142,7 +144,32 @@ void check_stream(const Epoch& epoch, const TimeSource& time, const std::vector<
       report->fail("order before N: order at line cycle " + std::to_string(o.first_accept) + " left " +
                    std::to_string(latency) + " cycles after its trigger beat");
     }
-    if (!f.valid) continue;
+    if (!f.valid) {
+      // An order cut by a line reset before its story ID and rule is known by its first beat,
+      // which the cycle-by-cycle comparison has placed where the model starts its order.
+      if (!o.cut || o.first_accept + 4 < end) continue;
+      for (const wtm::OrderInfo& m : model.orders) {
+        if (m.first && m.start_accept == o.first_accept && seen_first.insert(&m).second) {
+          report->first_orders++;
+          int64_t delay = latency - wtm::kN;
+          if (delay != m.delay) {
+            report->fail("first order latency differs from the model: order cut by a line reset at line cycle " +
+                         std::to_string(o.first_accept) + " measured " + std::to_string(latency) + ", model " +
+                         std::to_string(wtm::kN + m.delay));
+          }
+          if (report->latency_min < 0 || latency < report->latency_min) report->latency_min = latency;
+          report->latency_max = std::max(report->latency_max, latency);
+          if (delay == 0) {
+            report->exact_n++;
+          } else {
+            report->late++;
+            report->delays[delay]++;
+            report->max_delay = std::max(report->max_delay, delay);
+          }
+        }
+      }
+      continue;
+    }
     auto key = std::make_pair(f.story_id, f.rule);
     if (!o.cut) {
       complete[key]++;
@@ -349,6 +376,168 @@ void check_events(const std::vector<Epoch>& epochs, const EventCheck& check,
     report->notes.push_back(std::to_string(missing_earlier) +
                             " events of an epoch ended by a line reset were not read (its EVENTS_DROPPED was cleared)");
   }
+}
+
+// RX PORTS
+
+void RxPortMonitor::sample(int64_t period, bool valid, bool ready, const wtm::RxBeat& beat, Report* report) {
+  std::string where = " at rx port " + std::to_string(line_) + " in line period " + std::to_string(period);
+  if (waiting_) {
+    if (!valid) {
+      report->fail("held beat withdrawn" + where);
+    } else if (beat.data != beat_.data || beat.keep != beat_.keep || beat.last != beat_.last || beat.user != beat_.user) {
+      report->fail("held beat changed" + where);
+    }
+  }
+  if (valid && ready) transfers++;
+  if (valid && !ready) {
+    if (!waiting_) held_beats++;
+    wait_cycles++;
+  }
+  waiting_ = valid && !ready;
+  beat_ = beat;
+}
+
+int64_t frames_counted(const Epoch& epoch, int line, int64_t before_cycle, bool fcs_bad) {
+  int64_t count = 0;
+  bool discarding = true;
+  for (const wtm::RxBeat& beat : epoch.input.rx[line]) {
+    if (beat.cycle >= before_cycle) break;
+    if (!beat.last) continue;
+    if (discarding) {
+      discarding = false;
+      continue;
+    }
+    if (!fcs_bad || beat.user) count++;
+  }
+  return count;
+}
+
+// BAR0 REGISTERS
+
+uint64_t register_id_value() { return WT_ID_VALUE; }
+
+std::vector<RegisterSlot> register_slots() {
+  std::vector<RegisterSlot> slots;
+  auto add = [&](uint16_t addr, const std::string& name, uint64_t reset, RegisterSlot::Domain domain, bool writable,
+                 int dwords = 2) {
+    RegisterSlot r;
+    r.addr = addr;
+    r.dwords = dwords;
+    r.name = name;
+    r.reset = reset;
+    r.domain = domain;
+    r.writable = writable;
+    slots.push_back(r);
+  };
+  using R = RegisterSlot;
+
+  // global registers
+  add(WT_REG_ID, "ID", WT_ID_VALUE, R::kHost, false);
+  add(WT_REG_CONTROL, "CONTROL", WT_CONTROL_RESET, R::kHost, true);
+  add(WT_REG_STATUS, "STATUS", WT_STATUS_RESET, R::kHost, false);
+  add(WT_REG_COMMIT, "COMMIT", WT_COMMIT_RESET, R::kHost, false);
+  add(WT_REG_COMMIT_COUNT, "COMMIT_COUNT", WT_COMMIT_COUNT_RESET, R::kLine, false);
+  add(WT_REG_ACTIVE, "ACTIVE", WT_ACTIVE_RESET, R::kLine, false);
+  add(WT_REG_ORDER_ID, "ORDER_ID", WT_ORDER_ID_RESET, R::kHost, true);
+  add(WT_REG_CAPS, "CAPS", WT_CAPS_RESET, R::kHost, true);
+  add(WT_REG_KILL, "KILL", WT_KILL_RESET, R::kLine, true);
+  add(WT_REG_LOADER, "LOADER", WT_LOADER_RESET, R::kHost, false);
+  for (unsigned w = 0; w < WT_ARM_WORDS; w++) add(WT_REG_ARM(w), "ARM" + std::to_string(w), WT_ARM_RESET, R::kLine, true);
+  for (unsigned i = 0; i < WT_FILTERS; i++) {
+    add(WT_REG_FILTER(i), "FILTER" + std::to_string(i), WT_FILTER_RESET, R::kHost, true);
+  }
+  for (unsigned i = 0; i < WT_COUNTER_SLOTS; i++) {
+    add(WT_REG_COUNTER(i), "COUNTER" + std::to_string(i), WT_COUNTER_RESET, R::kCounter, false);
+  }
+  add(WT_REG_TW_ADDR, "TW_ADDR", WT_TW_ADDR_RESET, R::kHost, true);
+  add(WT_REG_TW_DATA, "TW_DATA", WT_TW_DATA_READ, R::kHost, false);
+  add(WT_REG_EVENT_STATUS, "EVENT_STATUS", WT_EVENT_STATUS_RESET, R::kEvent, false);
+  // the low half of word 6 alone, because a read of its high half pops the record
+  for (unsigned i = 0; i < 7; i++) {
+    add(WT_REG_EVENT_DATA(i), "EVENT_DATA" + std::to_string(i), WT_EVENT_DATA_RESET, R::kEvent, false, i < 6 ? 2 : 1);
+  }
+
+  // DMA channels and global registers
+  static const char* const kChannelNames[] = {"RING_BASE", "RING_SIZE", "TAIL", "HEAD", "CONTROL", "STATUS", "WB_ADDR",
+                                              "IRQ"};
+  static const uint64_t kChannelResets[] = {WT_DMA_RING_BASE_RESET, WT_DMA_RING_SIZE_RESET, WT_DMA_TAIL_RESET,
+                                            WT_DMA_HEAD_RESET,      WT_DMA_CONTROL_RESET,   WT_DMA_STATUS_RESET,
+                                            WT_DMA_WB_ADDR_RESET,   WT_DMA_IRQ_RESET};
+  for (unsigned k = 0; k < 8; k++) {
+    uint16_t base = static_cast<uint16_t>(k < 4 ? WT_DMA_H2C(k) : WT_DMA_C2H(k - 4));
+    std::string channel = (k < 4 ? "H2C" : "C2H") + std::to_string(k % 4) + ".";
+    for (unsigned r = 0; r < 8; r++) {
+      add(static_cast<uint16_t>(base + 8 * r), channel + kChannelNames[r], kChannelResets[r], R::kHost,
+          8 * r != WT_DMA_STATUS);
+    }
+  }
+  add(WT_REG_DMA_TIMEOUT, "TIMEOUT", WT_DMA_TIMEOUT_RESET, R::kHost, true);
+  add(WT_REG_DMA_QUARANTINE, "QUARANTINE", WT_DMA_QUARANTINE_RESET, R::kHost, true);
+  add(WT_REG_DMA_TICK, "TICK", WT_DMA_TICK_RESET, R::kHost, true);
+  add(WT_REG_DMA_QUOTA, "QUOTA", WT_DMA_QUOTA_RESET, R::kHost, true);
+  add(WT_REG_DMA_ERR_IRQ, "ERR_IRQ", WT_DMA_ERR_IRQ_RESET, R::kHost, true);
+  add(WT_REG_DMA_TAGS, "TAGS", WT_DMA_TAGS_RESET, R::kHost, false);
+  add(WT_REG_DMA_CPL_DROPPED, "CPL_DROPPED", WT_DMA_CPL_DROPPED_RESET, R::kHost, false);
+  add(WT_REG_DMA_TIMEOUTS, "TIMEOUTS", WT_DMA_TIMEOUTS_RESET, R::kHost, false);
+  add(WT_REG_DMA_POISONED, "POISONED", WT_DMA_POISONED_RESET, R::kHost, false);
+
+  // MSI-X table by dword, then the PBA
+  for (unsigned v = 0; v < WT_MSIX_VECTORS; v++) {
+    std::string entry = "MSIX" + std::to_string(v) + ".";
+    add(static_cast<uint16_t>(WT_MSIX_ENTRY(v) + WT_MSIX_ADDR_LO), entry + "ADDR_LO", WT_MSIX_ADDR_LO_RESET, R::kHost,
+        true, 1);
+    add(static_cast<uint16_t>(WT_MSIX_ENTRY(v) + WT_MSIX_ADDR_HI), entry + "ADDR_HI", WT_MSIX_ADDR_HI_RESET, R::kHost,
+        true, 1);
+    add(static_cast<uint16_t>(WT_MSIX_ENTRY(v) + WT_MSIX_DATA), entry + "DATA", WT_MSIX_DATA_RESET, R::kHost, true, 1);
+    add(static_cast<uint16_t>(WT_MSIX_ENTRY(v) + WT_MSIX_CONTROL), entry + "CONTROL", WT_MSIX_CONTROL_RESET, R::kHost,
+        false, 1);
+  }
+  add(WT_REG_MSIX_PBA, "MSIX_PBA", WT_MSIX_PBA_RESET, R::kHost, false);
+  return slots;
+}
+
+uint64_t other_value(const RegisterSlot& slot) {
+  uint16_t a = slot.addr;
+  if (a == WT_REG_CONTROL) return WT_CONTROL_CAPTURE;
+  if (a == WT_REG_ORDER_ID) return 0x0123456789ABCDEFull;
+  if (a == WT_REG_CAPS) return (300ull << WT_CAPS_SECOND_SHIFT) | 7;
+  if (a == WT_REG_KILL) return WT_KILL_SET;
+  if (a >= WT_REG_ARM(0) && a < WT_REG_ARM(WT_ARM_WORDS)) return 0x8000000000000001ull | (uint64_t(a) << 20);
+  if (a >= WT_REG_FILTER(0) && a < WT_REG_FILTER(WT_FILTERS)) {
+    // valid on no line, so it matches no frame
+    uint64_t i = (a - WT_REG_FILTER(0)) / 8;
+    return WT_FILTER_VALID | (2ull << WT_FILTER_FEED_SHIFT) | ((0x1200 + i) << WT_FILTER_PORT_SHIFT) | (0xEF100000 + i);
+  }
+  if (a == WT_REG_TW_ADDR) return (3ull << WT_TW_TABLE_SHIFT) | 0x0123;
+  if (a >= WT_REG_DMA && a < WT_REG_DMA_TIMEOUT) {
+    uint64_t k = (a - WT_REG_DMA) / 0x40;
+    switch (a % 0x40) {
+      case WT_DMA_RING_BASE: return 0x120000 + 0x1000 * k;
+      case WT_DMA_RING_SIZE: return 5 + k;
+      case WT_DMA_TAIL: return 9 + k;
+      case WT_DMA_HEAD: return 3 + k;
+      case WT_DMA_CONTROL: return WT_DMA_CONTROL_IRQ_EN | WT_DMA_CONTROL_WB_EN;   // RUN stays clear
+      case WT_DMA_WB_ADDR: return 0x5600 + 0x100 * k;
+      case WT_DMA_IRQ: return (0x10ull << WT_DMA_IRQ_TIME_SHIFT) | (3 + k);
+      default: return slot.reset;
+    }
+  }
+  if (a == WT_REG_DMA_TIMEOUT) return 77;
+  if (a == WT_REG_DMA_QUARANTINE) return 9;
+  if (a == WT_REG_DMA_TICK) return 123;
+  if (a == WT_REG_DMA_QUOTA) return 5;
+  if (a == WT_REG_DMA_ERR_IRQ) return (0x20ull << WT_DMA_IRQ_TIME_SHIFT) | 4;   // vector 8 stays disabled
+  if (a >= WT_REG_MSIX && a < WT_REG_MSIX + 16 * WT_MSIX_VECTORS) {
+    uint64_t v = (a - WT_REG_MSIX) / 16;
+    switch (a % 16) {
+      case WT_MSIX_ADDR_LO: return 0xFEE00000 + 16 * v;
+      case WT_MSIX_ADDR_HI: return 1 + v;
+      case WT_MSIX_DATA: return 0x40 + v;
+      default: return slot.reset;
+    }
+  }
+  return slot.reset;
 }
 
 }  // namespace wtb

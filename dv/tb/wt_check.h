@@ -102,4 +102,42 @@ void check_events(const std::vector<Epoch>& epochs, const EventCheck& check,
 
 std::string hex64(uint64_t value);
 
+// RX PORTS
+
+// AXI4-Stream rules at one rx port, checked in every cycle: a beat presented without tready is
+// presented again in the next cycle, unchanged, until it transfers
+class RxPortMonitor {
+ public:
+  explicit RxPortMonitor(int line = 0) : line_(line) {}
+  void sample(int64_t period, bool valid, bool ready, const wtm::RxBeat& beat, Report* report);
+  int64_t transfers = 0;
+  int64_t held_beats = 0;       // beats presented in a cycle without tready
+  int64_t wait_cycles = 0;      // cycles a presented beat waited
+
+ private:
+  int line_;
+  bool waiting_ = false;
+  wtm::RxBeat beat_{};
+};
+
+// Frames of one line that the receiver counts in an epoch: every frame whose tlast transfers
+// after the first tlast of the epoch, in a cycle before before_cycle (with tuser set for FCS_BAD)
+int64_t frames_counted(const Epoch& epoch, int line, int64_t before_cycle, bool fcs_bad);
+
+// BAR0 REGISTERS
+
+// Every register of the register header, one read each, and what a reset leaves in it
+struct RegisterSlot {
+  uint16_t addr = 0;
+  int dwords = 2;
+  std::string name;
+  uint64_t reset = 0;
+  enum Domain { kHost, kLine, kCounter, kEvent } domain = kHost;
+  bool writable = false;        // takes another value before a reset, see other_value
+};
+std::vector<RegisterSlot> register_slots();
+uint64_t register_id_value();
+// A legal value other than the reset value, which starts no DMA channel and no MSI-X message
+uint64_t other_value(const RegisterSlot& slot);
+
 }  // namespace wtb

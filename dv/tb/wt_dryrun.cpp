@@ -33,7 +33,7 @@ int main(int argc, char** argv) {
     bool busy = false;
     for (int l = 0; l < 2; l++) {
       wtm::RxBeat beat;
-      if (macs[l].beat(period, base, &beat)) {
+      if (macs[l].beat(period, base, true, &beat)) {
         epoch.input.rx[l].push_back(beat);
         busy = true;
       }

@@ -34,6 +34,7 @@ const FifoLayout kFifo = FifoLayout::of_words(kFifoWords);
 
 // BAR0
 constexpr uint16_t kRegId = 0x0000;
+constexpr uint16_t kRegControl = 0x0008;
 constexpr uint16_t kRegStatus = 0x0010;
 constexpr uint16_t kRegCommit = 0x0018;
 constexpr uint16_t kRegCommitCount = 0x0020;
@@ -168,13 +169,16 @@ Step barrier_step() {
   return s;
 }
 
+// counter deposits go through the bound probe, in its scope
+svScope probe_scope = nullptr;
+
 // HARNESS
 
 class Harness {
  public:
   Harness(const Case& c, VerilatedContext* context) : case_(c), context_(context) {
     top_ = std::make_unique<Vwt_top>(context_, "top");
-    macs_ = {Mac(&case_.frames[0]), Mac(&case_.frames[1])};
+    macs_ = {Mac(&case_.frames[0], case_.mac_late), Mac(&case_.frames[1], case_.mac_late)};
     segment_base_.assign(case_.segments, -1);
     pattern_ = std::make_unique<ReadyPattern>(case_.tready_low_percent, case_.tready_seed, case_.tready_stall_at,
                                               case_.tready_stall_cycles);
@@ -228,7 +232,11 @@ class Harness {
   std::vector<ReloadSpan> reload_spans_;
   int64_t last_activity_ = 0;
   int64_t last_progress_ = 0;             // line period of the last accepted request or completion
-  int64_t lost_beats_ = 0;
+  std::array<RxPortMonitor, 2> rx_monitors_ = {RxPortMonitor(0), RxPortMonitor(1)};
+  std::array<bool, 2> rx_ready_seen_{};   // tready of the last sampled period, for a late MAC
+  int resets_mid_frame_ = 0;              // line resets with a frame of either line cut
+  int resets_between_frames_ = 0;
+  int reset_segment_ = -1;                // segment of the latest line reset
   bool traffic_done_ = false;
   bool finished_ = false;
   bool events_paused_ = false;
@@ -304,6 +312,39 @@ class Harness {
   void start_epoch(int64_t base);
   void check_capture_dropped(uint64_t read);
   void finish();
+
+  // frame counters read through BAR0 during traffic, and the counters that take deposits
+  struct CounterRead {
+    int counter = 0;
+    int dwords = 2;
+    bool high = false;            // 4-byte read of bits 63:32
+    int64_t from = 0;             // line period before the request, and of its completion
+    int64_t done = 0;
+    uint64_t value = 0;
+  };
+  struct Deposit {
+    int counter = 0;
+    int64_t period = 0;           // first line period that holds the deposited value
+    uint32_t low = 0;
+  };
+  std::vector<CounterRead> counter_reads_;
+  std::vector<Deposit> deposits_;
+  std::vector<Step> counter_read(int counter, int dwords, bool high);
+  std::vector<Step> counter_stream(int counter, int64_t until);
+  void schedule_counter_steps();
+  void check_counter_reads();
+  int64_t deposit_offset(int counter, int64_t period, int64_t* deposit_period);
+
+  // every register after each reset, with other values written before it
+  enum SweepPhase { kPowerUp, kAfterLineReset, kAfterHostReset };
+  std::map<uint16_t, uint64_t> written_;              // other values written and not yet reset
+  std::vector<std::pair<int, uint64_t>> host_sweep_counters_;
+  uint64_t commit_written_ = 0;
+  int sweep_reads_ = 0;
+  int sweep_compared_ = 0;
+  int sweep_mismatches_ = 0;
+  std::vector<Step> register_sweep(SweepPhase phase);
+  std::vector<Step> other_values(bool line_reset);
 };
 
 // APPLY PROBE
@@ -358,25 +399,28 @@ void Harness::line_sample() {
   if (static_cast<int64_t>(ready_.size()) <= p) ready_.resize(p + 1, true);
   ready_[p] = ord_ready_driven_;
 
-  // rx ports are ready out of reset except in line cycle 0
+  // rx ports are ready out of reset except in line cycle 0, and a beat transfers when tvalid and
+  // tready are both high at the port
   bool rx_ready = ready_now && p > epoch().base_period;
   std::array<bool, 2> tready = {top_->rx0_tready != 0, top_->rx1_tready != 0};
+  std::array<bool, 2> tvalid = {top_->rx0_tvalid != 0, top_->rx1_tvalid != 0};
+  std::array<wtm::RxBeat, 2> pins{};
+  pins[0] = {0, top_->rx0_tdata, top_->rx0_tkeep, top_->rx0_tlast != 0, top_->rx0_tuser != 0};
+  pins[1] = {0, top_->rx1_tdata, top_->rx1_tkeep, top_->rx1_tlast != 0, top_->rx1_tuser != 0};
   for (int l = 0; l < 2; l++) {
     if (tready[l] != rx_ready) {
       expect(false, "rx" + std::to_string(l) + "_tready is " + std::to_string(tready[l]) + " in line period " +
                         std::to_string(p) + (ready_now ? ", out of reset" : ", in reset"));
     }
-    if (mac_presented_[l]) {
-      if (tready[l] && rx_ready) {
-        wtm::RxBeat beat = mac_beat_[l];
-        beat.cycle = p - epoch().base_period;
-        epoch().input.rx[l].push_back(beat);
-      } else {
-        lost_beats_++;
-      }
-      macs_[l].advance();
-      last_activity_ = p;
+    rx_monitors_[l].sample(p, tvalid[l], tready[l], pins[l], &report_);
+    rx_ready_seen_[l] = tready[l];
+    if (tvalid[l] && tready[l] && !epochs_.empty()) {
+      wtm::RxBeat beat = pins[l];
+      beat.cycle = p - epoch().base_period;
+      epoch().input.rx[l].push_back(beat);
+      if (mac_presented_[l]) macs_[l].advance();
     }
+    if (tvalid[l]) last_activity_ = p;
   }
 
   // order port
@@ -420,6 +464,13 @@ void Harness::line_drive() {
   }
   if (p == line_reset_at_) {
     top_->rst_line_n = 0;
+    if (macs_[0].in_frame() || macs_[1].in_frame()) {
+      resets_mid_frame_++;
+    } else {
+      resets_between_frames_++;
+    }
+    written_.erase(kRegKill);
+    for (int w = 0; w < 4; w++) written_.erase(kRegArm + 8 * w);
     if (!line_in_reset_) epoch().end_cycle = p - epoch().base_period;
     line_in_reset_ = true;
     line_pin_low_until_ = p + line_reset_length_;
@@ -430,6 +481,10 @@ void Harness::line_drive() {
   }
   if (p == host_reset_at_) {
     top_->rst_host_n = 0;
+    for (auto it = written_.begin(); it != written_.end();) {
+      bool line_register = it->first == kRegKill || (it->first >= kRegArm && it->first < kRegArm + 32);
+      it = line_register ? std::next(it) : written_.erase(it);
+    }
     host_in_reset_ = true;
     host_pin_low_until_ = host_period_ + 1 + host_reset_length_;
     host_reset_windows_.push_back({p, -1});
@@ -448,11 +503,13 @@ void Harness::line_drive() {
     if (r.line) {
       line_reset_at_ = p + 1;
       line_reset_length_ = r.cycles;
+      reset_segment_ = r.segment;
     } else {
       host_reset_at_ = p + 1;
       host_reset_length_ = r.cycles;
     }
   }
+  schedule_counter_steps();
   if (case_.tod_step_segment >= 0 && segment_base_[case_.tod_step_segment] >= 0 && time_.step_period < 0) {
     time_.step_period = segment_base_[case_.tod_step_segment] + case_.tod_step_at;
   }
@@ -472,7 +529,7 @@ void Harness::line_drive() {
   // MACs
   for (int l = 0; l < 2; l++) {
     wtm::RxBeat beat{};
-    mac_presented_[l] = macs_[l].beat(p, segment_base_, &beat);
+    mac_presented_[l] = macs_[l].beat(p, segment_base_, rx_ready_seen_[l], &beat);
     mac_beat_[l] = beat;
   }
   top_->rx0_tvalid = mac_presented_[0];
@@ -628,6 +685,14 @@ void Harness::host_drive() {
         expect(c.data == kIdValue, "ID read after power-up gave " + hex64(c.data));
       }));
       host_.program.push_back(wait_step([this] { return line_ready(); }));
+      if (case_.reset_values_lead >= 0) {
+        // the power-up LINE_RESET record has crossed by then
+        host_.program.push_back(call_step([this] {
+          int64_t until = host_period_ + 100;
+          host_.front({wait_step([this, until] { return host_period_ >= until; })});
+        }));
+        for (Step& step : register_sweep(kPowerUp)) host_.program.push_back(step);
+      }
       std::vector<Step> config = config_script(0);
       for (Step& s : config) host_.program.push_back(s);
       host_.program.push_back(call_step([this] { event_loop(); }));
@@ -1199,6 +1264,7 @@ std::vector<Step> Harness::config_script(int segment) {
       host_.front(t);
     }));
   } else {
+    s.push_back(call_step([this] { commit_written_ = 0x1F; }));
     s.push_back(write_step(kRegCommit, 0x1F));
   }
   auto after_commit = [this, epoch_ref, segment] {
@@ -1328,10 +1394,7 @@ void Harness::bar0_error_script() {
 
 void Harness::after_line_reset() {
   // first access as soon as the line domain is out of reset, then the reload
-  int segment = -1;
-  for (const CaseReset& r : case_.resets) {
-    if (r.line) segment = r.segment;
-  }
+  int segment = reset_segment_;
   std::vector<Step> s;
   s.push_back(read_step(kRegCommitCount, [this](const Completion& c) {
     access_log_.push_back("first access after the line reset: COMMIT_COUNT " + hex64(c.data));
@@ -1347,6 +1410,12 @@ void Harness::after_line_reset() {
     expect(c.data == static_cast<uint64_t>(line_resets_seen_), "TRESET after a line reset: " + hex64(c.data));
   }));
   s.push_back(barrier_step());
+  if (case_.reset_values_lead >= 0) {
+    for (Step& step : register_sweep(kAfterLineReset)) s.push_back(step);
+    // capture stays off for the traffic that follows
+    s.push_back(write_step(kRegControl, 0));
+    s.push_back(call_step([this] { written_.erase(kRegControl); }));
+  }
   s.push_back(wait_step([this, segment] { return macs_[0].segment_done(segment) && macs_[1].segment_done(segment); }));
   s.push_back(call_step([this, segment] {
     std::vector<Step> config = config_script(segment + 1);
@@ -1358,7 +1427,9 @@ void Harness::after_line_reset() {
   // wait for the configuration to finish, then resume the events
   host_.program.clear();
   host_.front(s);
-  host_.program.push_back(wait_step([this] { return !events_paused_ && segment_base_.back() >= 0; }));
+  host_.program.push_back(wait_step([this, segment] {
+    return !events_paused_ && segment + 1 < static_cast<int>(segment_base_.size()) && segment_base_[segment + 1] >= 0;
+  }));
   host_.program.push_back(call_step([this] { event_loop(); }));
 }
 
@@ -1369,6 +1440,9 @@ void Harness::after_host_reset() {
     access_log_.push_back("first access after the host reset: ID " + hex64(c.data));
     expect(c.data == kIdValue, "ID read after a host reset gave " + hex64(c.data));
   }));
+  if (case_.reset_values_lead >= 0) {
+    for (Step& step : register_sweep(kAfterHostReset)) s.push_back(step);
+  }
   s.push_back(read_step(kRegLoader, [this](const Completion& c) {
     expect((c.data & 1) == 1, "LOADER.DISCARD after a host reset: " + hex64(c.data));
   }));
@@ -1382,6 +1456,14 @@ void Harness::after_host_reset() {
   s.push_back(read_step(kRegCounter + 8 * wtm::kCntTreset, [this](const Completion& c) {
     expect(c.data == 0, "TRESET after a host reset: " + hex64(c.data));
   }));
+  if (written_.count(kRegKill)) {
+    // the kill state set before the reset is cleared again for the end of the test
+    s.push_back(write_step(kRegKill, 2));
+    s.push_back(call_step([this] { written_.erase(kRegKill); }));
+    for (Step& step : poll(kRegKill, [](uint64_t v) { return (v & 1) == 0; }, "KILL after its clear", [] {})) {
+      s.push_back(step);
+    }
+  }
   s.push_back(barrier_step());
   s.push_back(call_step([this] { event_loop(); }));
   host_.front(s);
@@ -1405,6 +1487,243 @@ void Harness::final_script() {
     finished_ = true;
   }));
   host_.front(s);
+}
+
+// FRAME COUNTERS DURING TRAFFIC
+
+// One read of a line counter through BAR0, kept with the line periods around it
+std::vector<Step> Harness::counter_read(int counter, int dwords, bool high) {
+  auto from = std::make_shared<int64_t>(0);
+  std::vector<Step> s;
+  s.push_back(call_step([this, from] { *from = line_period_; }));
+  uint16_t addr = static_cast<uint16_t>(kRegCounter + 8 * counter + (high ? 4 : 0));
+  s.push_back(read_step(addr, [this, counter, dwords, high, from](const Completion& c) {
+    CounterRead r;
+    r.counter = counter;
+    r.dwords = dwords;
+    r.high = high;
+    r.from = *from;
+    r.done = line_period_;
+    r.value = c.data;
+    counter_reads_.push_back(r);
+  }, dwords));
+  return s;
+}
+
+// 8-byte reads one after another until the line period given
+std::vector<Step> Harness::counter_stream(int counter, int64_t until) {
+  std::vector<Step> s = counter_read(counter, 2, false);
+  s.push_back(barrier_step());
+  s.push_back(call_step([this, counter, until] {
+    if (line_period_ < until) host_.front(counter_stream(counter, until));
+  }));
+  return s;
+}
+
+// Reads of the frame counters before each line reset, deposits with their reads, and other
+// register values before each reset
+void Harness::schedule_counter_steps() {
+  int64_t p = line_period_;
+  for (const CaseReset& r : case_.resets) {
+    int64_t base = segment_base_[r.segment];
+    if (base < 0) continue;
+    if (r.line && case_.counter_read_lead > 0 && p == base + r.at - case_.counter_read_lead) {
+      std::vector<Step> s;
+      for (int counter : {0, 1, 8, 9}) {   // RX_FRAMES0, RX_FRAMES1, FCS_BAD0, FCS_BAD1
+        for (Step& step : counter_read(counter, 2, false)) s.push_back(step);
+      }
+      host_.front(s);
+    }
+    if (case_.reset_values_lead > 0 && p == base + r.at - case_.reset_values_lead) host_.front(other_values(r.line));
+  }
+  for (const CaseDeposit& d : case_.deposits) {
+    int64_t base = segment_base_[d.segment];
+    if (base < 0) continue;
+    auto exact = [this, d] {
+      std::vector<Step> s;
+      for (Step& step : counter_read(d.counter, 2, false)) s.push_back(step);
+      for (Step& step : counter_read(d.counter, 1, false)) s.push_back(step);
+      for (Step& step : counter_read(d.counter, 1, true)) s.push_back(step);
+      return s;
+    };
+    if (p == base + d.at - 300) host_.front(exact());
+    if (p == base + d.at) {
+      // between clock edges, so the value is in place for the whole of this period
+      svSetScope(probe_scope);
+      wt_tb_deposit_counter(d.counter, d.low);
+      deposits_.push_back({d.counter, p, d.low});
+      host_.front(exact());
+    }
+    if (p == base + d.at + d.reads_from) host_.front(counter_stream(d.counter, base + d.at + d.reads_to));
+    if (p == base + d.at + d.reads_to + 300) host_.front(exact());
+  }
+}
+
+// What a deposit added to a counter beyond the frames counted: the offset that holds in a period,
+// and the period of the deposit it comes from (-1 before any)
+int64_t Harness::deposit_offset(int counter, int64_t period, int64_t* deposit_period) {
+  int64_t offset = 0;
+  *deposit_period = -1;
+  for (const Deposit& d : deposits_) {
+    if (d.counter != counter || d.period > period) continue;
+    const Epoch& ep = epochs_.back();
+    int64_t counted = frames_counted(ep, d.counter, d.period - ep.base_period, false);
+    uint64_t before = static_cast<uint64_t>(counted + offset);
+    uint64_t after = (before & ~0xFFFFFFFFull) | d.low;
+    offset = static_cast<int64_t>(after) - counted;
+    *deposit_period = d.period;
+  }
+  return offset;
+}
+
+// Each read returns a value the counter held between the request and its completion. The
+// specification gives no delay from a frame's tlast to its count, so frames whose tlast transferred
+// up to 64 cycles before the request may be counted or not.
+void Harness::check_counter_reads() {
+  constexpr int64_t kCountDelay = 64;
+  int exact = 0;
+  int at_carry = 0;
+  int deposited_reads = 0;
+  for (const CounterRead& r : counter_reads_) {
+    // the epoch of the read, which must not straddle a line reset
+    const Epoch* ep = nullptr;
+    for (const Epoch& e : epochs_) {
+      if (r.from >= e.base_period && r.done < e.base_period + e.end_cycle) ep = &e;
+    }
+    std::string what = std::string(wtm::counter_name(r.counter)) + " read in line periods " + std::to_string(r.from) +
+                       " to " + std::to_string(r.done);
+    if (!ep) {
+      report_.fail("counter read across a line reset: " + what);
+      continue;
+    }
+    int line = r.counter == wtm::kCntRxFrames0 || r.counter == wtm::kCntRxFrames0 + 1 ? r.counter - wtm::kCntRxFrames0
+                                                                                      : r.counter - wtm::kCntFcsBad0;
+    bool fcs = r.counter >= wtm::kCntFcsBad0;
+    int64_t from_deposit = -1;
+    int64_t done_deposit = -1;
+    int64_t offset = deposit_offset(r.counter, r.from, &from_deposit);
+    int64_t offset_done = deposit_offset(r.counter, r.done, &done_deposit);
+    if (from_deposit != done_deposit) {
+      report_.fail("counter read across a deposit: " + what);
+      continue;
+    }
+    if (done_deposit >= 0) deposited_reads++;
+    int64_t earliest = std::max(r.from - kCountDelay, from_deposit);
+    uint64_t low = static_cast<uint64_t>(frames_counted(*ep, line, earliest - ep->base_period, fcs) + offset);
+    uint64_t high = static_cast<uint64_t>(frames_counted(*ep, line, r.done + 1 - ep->base_period, fcs) + offset_done);
+    bool good;
+    if (r.dwords == 2) {
+      good = r.value >= low && r.value <= high;
+      if (good && (r.value & 0xFFFFFFFFull) == 0 && r.value > low && r.value < high) at_carry++;
+    } else if (r.high) {
+      good = r.value >= (low >> 32) && r.value <= (high >> 32);
+    } else {
+      good = false;
+      for (uint64_t v = low; v <= high && !good; v++) good = (v & 0xFFFFFFFFull) == r.value;
+    }
+    if (low == high && good) exact++;
+    if (!good) {
+      report_.fail("counter " + what + (r.dwords == 2 ? "" : r.high ? ", bits 63:32," : ", bits 31:0,") + " gave " +
+                   hex64(r.value) + ", frames counted give " + hex64(low) + " to " + hex64(high));
+    }
+  }
+  if (!case_.deposits.empty()) {
+    uint64_t last = 0;
+    for (const CounterRead& r : counter_reads_) {
+      if (r.dwords == 2) last = r.value;
+    }
+    printf("RESULT %s deposits=%zu counter_reads=%d exact=%d reads_at_carry=%d last_read=%s\n", case_.name.c_str(),
+           deposits_.size(), deposited_reads, exact, at_carry, hex64(last).c_str());
+    if (deposits_.size() != case_.deposits.size()) report_.fail("deposits made " + std::to_string(deposits_.size()));
+    if (at_carry == 0) report_.fail("no counter read returned the value of the cycle after a carry");
+  } else if (!counter_reads_.empty()) {
+    printf("RESULT %s frame counter reads=%zu exact=%d\n", case_.name.c_str(), counter_reads_.size(), exact);
+  }
+}
+
+// REGISTER SWEEPS
+
+// Other values in every writable register, then the line-domain ones read back so that the
+// reset clears values that have landed
+std::vector<Step> Harness::other_values(bool line_reset) {
+  std::vector<Step> s;
+  for (const RegisterSlot& r : register_slots()) {
+    if (!r.writable) continue;
+    uint64_t value = other_value(r);
+    s.push_back(write_step(r.addr, value, r.dwords));
+    s.push_back(call_step([this, r, value] { written_[r.addr] = value; }));
+  }
+  for (Step& step : poll(kRegKill, [](uint64_t v) { return (v & 1) == 1; }, "KILL after a set", [] {})) s.push_back(step);
+  for (int w = 0; w < 4; w++) {
+    s.push_back(read_step(kRegArm + 8 * w, [this, w](const Completion& c) {
+      expect(c.data == written_[kRegArm + 8 * w], "ARM" + std::to_string(w) + " before a reset: " + hex64(c.data));
+    }));
+  }
+  s.push_back(call_step([this, line_reset] {
+    access_log_.push_back(std::string("other values written before the ") + (line_reset ? "line" : "host") +
+                          " reset by line period " + std::to_string(line_period_));
+  }));
+  return s;
+}
+
+std::vector<Step> Harness::register_sweep(SweepPhase phase) {
+  static const char* const kPhaseNames[] = {"power-up", "the line reset", "the host reset"};
+  std::string after = std::string(" after ") + kPhaseNames[phase];
+  auto records = std::make_shared<uint64_t>(0);
+  std::vector<Step> s;
+  for (const RegisterSlot& r : register_slots()) {
+    s.push_back(read_step(r.addr, [this, r, phase, after, records](const Completion& c) {
+      sweep_reads_++;
+      uint64_t value = c.data;
+      bool compare = true;
+      uint64_t want = r.reset;
+      bool host_kept = phase == kAfterLineReset && r.domain == RegisterSlot::kHost;
+      bool line_kept = phase == kAfterHostReset && r.domain == RegisterSlot::kLine;
+      if (r.addr == kRegStatus) {
+        // LINE_READY, and RULES_ENABLED while the commit before a host reset stands
+        want = phase == kAfterHostReset ? 3 : 1;
+      } else if (r.addr == kRegCommit && phase == kAfterLineReset) {
+        want = commit_written_;
+      } else if (r.addr == kRegCommitCount && line_kept) {
+        want = 1;
+      } else if (r.addr == kRegActive && line_kept) {
+        want = 0xF;
+      } else if ((host_kept || line_kept) && written_.count(r.addr)) {
+        want = written_[r.addr];
+      } else if (r.domain == RegisterSlot::kCounter) {
+        int i = (r.addr - kRegCounter) / 8;
+        if (i == wtm::kCntTreset) {
+          want = static_cast<uint64_t>(line_resets_seen_);
+        } else if (i < wtm::kCntTreset && phase == kAfterHostReset) {
+          host_sweep_counters_.push_back({i, value});
+          compare = false;
+        }
+      } else if (r.addr == kRegEventStatus) {
+        // the LINE_RESET record of the line reset waits, or none after a host reset
+        want = phase == kAfterHostReset ? 0 : 1;
+        *records = value;
+      } else if (r.domain == RegisterSlot::kEvent) {
+        // only the kind of a waiting LINE_RESET record is given for every field
+        if (*records > 0 && r.addr == kRegEventData) {
+          want = uint64_t(wtm::kEvLineReset) << 59;
+          value &= uint64_t(0x1F) << 59;
+        } else if (*records > 0) {
+          compare = false;
+        }
+      }
+      if (!compare) return;
+      sweep_compared_++;
+      if (value != want) {
+        sweep_mismatches_++;
+        report_.fail("register " + r.name + after + " reads " + hex64(value) + ", expected " + hex64(want));
+      }
+    }, r.dwords));
+  }
+  s.push_back(barrier_step());
+  s.push_back(call_step([this, after] {
+    access_log_.push_back("every register read" + after + " by line period " + std::to_string(line_period_));
+  }));
+  return s;
 }
 
 // RUN
@@ -1494,6 +1813,10 @@ void Harness::finish() {
     printf("counter            read     model\n");
     for (int i = 0; i < 32; i++) {
       uint64_t want = i < 30 ? last.counters[i] : i == 30 ? static_cast<uint64_t>(line_resets_seen_) : 0;
+      if (i <= wtm::kCntRxFrames0 + 1 && !deposits_.empty()) {
+        int64_t deposit_period = -1;
+        want += static_cast<uint64_t>(deposit_offset(i, line_period_, &deposit_period));
+      }
       if (counters_[i] || want) {
         printf("  %-14s %8llu  %8llu\n", wtm::counter_name(i), static_cast<unsigned long long>(counters_[i]),
                static_cast<unsigned long long>(want));
@@ -1509,6 +1832,44 @@ void Harness::finish() {
                      ", model " + std::to_string(want));
       }
     }
+  }
+
+  // the line domain kept its counters across the host reset
+  for (const auto& read : host_sweep_counters_) {
+    if (counters_read_ && read.second != counters_[read.first]) {
+      report_.fail(std::string("counter ") + wtm::counter_name(read.first) + " after the host reset reads " +
+                   std::to_string(read.second) + ", at the end " + std::to_string(counters_[read.first]));
+    }
+  }
+  if (case_.reset_values_lead >= 0) {
+    printf("RESULT %s registers=%zu reads=%d compared=%d mismatches=%d\n", case_.name.c_str(),
+           register_slots().size(), sweep_reads_, sweep_compared_, sweep_mismatches_);
+  }
+
+  // frame counters read during traffic, and the frames each epoch counts by the harness and the model
+  check_counter_reads();
+  if (!counter_reads_.empty()) {
+    for (size_t e = 0; e < epochs_.size(); e++) {
+      for (int l = 0; l < 2; l++) {
+        for (int counter : {int(wtm::kCntRxFrames0) + l, int(wtm::kCntFcsBad0) + l}) {
+          int64_t frames = frames_counted(epochs_[e], l, std::numeric_limits<int64_t>::max(), counter >= wtm::kCntFcsBad0);
+          if (static_cast<uint64_t>(frames) != epochs_[e].expected.counters[counter]) {
+            report_.fail(std::string("model ") + wtm::counter_name(counter) + " of epoch " + std::to_string(e) + " is " +
+                         std::to_string(epochs_[e].expected.counters[counter]) + ", frames transferred give " +
+                         std::to_string(frames));
+          }
+        }
+      }
+    }
+  }
+  if (case_.mac_late) {
+    printf("RESULT %s rx transfers=%lld,%lld held_beats=%lld,%lld wait_cycles=%lld,%lld line_resets=%d mid_frame=%d "
+           "between_frames=%d\n",
+           case_.name.c_str(), static_cast<long long>(rx_monitors_[0].transfers),
+           static_cast<long long>(rx_monitors_[1].transfers), static_cast<long long>(rx_monitors_[0].held_beats),
+           static_cast<long long>(rx_monitors_[1].held_beats), static_cast<long long>(rx_monitors_[0].wait_cycles),
+           static_cast<long long>(rx_monitors_[1].wait_cycles), resets_mid_frame_ + resets_between_frames_,
+           resets_mid_frame_, resets_between_frames_);
   }
 
   // events
@@ -1757,8 +2118,9 @@ int Harness::run() {
   top_->final();
   if (!epochs_.empty() && (report_.failures.empty() || counters_read_)) finish();
 
-  printf("line periods %lld, beats lost %lld, epochs %zu\n", static_cast<long long>(line_period_),
-         static_cast<long long>(lost_beats_), epochs_.size());
+  printf("line periods %lld, rx beats held %lld and %lld, epochs %zu\n", static_cast<long long>(line_period_),
+         static_cast<long long>(rx_monitors_[0].held_beats), static_cast<long long>(rx_monitors_[1].held_beats),
+         epochs_.size());
   for (const std::string& a : access_log_) printf("  %s\n", a.c_str());
   static const wtm::ModelOutput none;
   const wtm::ModelOutput& last = epochs_.empty() ? none : epochs_.back().expected;
@@ -1792,6 +2154,8 @@ Harness* probe_harness = nullptr;
 void wt_tb_commit_applied() {
   if (probe_harness) probe_harness->commit_applied();
 }
+
+void wt_tb_probe_scope() { probe_scope = svGetScope(); }
 
 void wt_tb_arm_applied(unsigned long long word0, unsigned long long word1, unsigned long long word2,
                        unsigned long long word3) {

@@ -1,4 +1,5 @@
-// Harness probe that reports the line cycles in which commits and ARM writes are applied.
+// Harness probe that reports the line cycles in which commits and ARM writes are applied, and
+// deposits into line counters.
 module wt_tb_probe
   import wt_pkg::*;
 (
@@ -15,6 +16,28 @@ module wt_tb_probe
     input longint unsigned word2,
     input longint unsigned word3
   );
+
+  export "DPI-C" function wt_tb_deposit_counter;
+  import "DPI-C" context function void wt_tb_probe_scope();
+
+  initial wt_tb_probe_scope();
+
+  // The harness calls this between two clock edges, while the counter does not count, so the
+  // deposit acts as a register load. The reference count of the counter assertions takes the
+  // same low half.
+  function automatic void wt_tb_deposit_counter(input int index, input int unsigned low);
+    case (index)
+      0: begin
+        wt_csr_line.counter_low[0] = low;
+        wt_csr_line.g_counter_assert[0].count_reference[31:0] = low;
+      end
+      1: begin
+        wt_csr_line.counter_low[1] = low;
+        wt_csr_line.g_counter_assert[1].count_reference[31:0] = low;
+      end
+      default: ;
+    endcase
+  endfunction
 
   // The loader pops a commit record in the cycle commit_go is high, and the versions, settings
   // and rule enable are registered at its end. The arm pulse of the same register stage reaches
