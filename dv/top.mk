@@ -100,6 +100,14 @@ TOP_SEED_uc5_unaligned := 59
 TOP_SEED_uc5_ready_low := 60
 TOP_SEED_uc5_keep_error := 62
 
+# line ports under line resets with a MAC that sees tready late, a counter across its carry, and
+# every register after each reset
+TOP_TESTS += uc2_rx_ready uc2_counter_carry uc2_line_idle rst_values
+TOP_SEED_uc2_rx_ready := 22
+TOP_SEED_uc2_counter_carry := 23
+TOP_SEED_uc2_line_idle := 24
+TOP_SEED_rst_values := 73
+
 FORCE:
 
 .PHONY: top-build top-model top-dryrun top-cases $(addprefix top-,$(TOP_TESTS))

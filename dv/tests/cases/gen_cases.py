@@ -1619,6 +1619,134 @@ def case_uc4_apply_settings():
     return case
 
 
+# LINE PORTS AND REGISTERS
+
+def small_keyword_set(case, count=48):
+    """The first keywords of keyword_set only, with a plain rule each, so a reload is short."""
+    texts = keyword_set(case)
+    case.keywords = {kid: case.keywords[kid] for kid in range(count)}
+    for rid in range(count):
+        add_rule(case, rid, [rid], length=32)
+    return {kid: texts[kid] for kid in range(count)}
+
+
+def story_frame(case, texts, feed, length=None):
+    rng = case.rng
+    seq, sid = case.next_story(feed)
+    length = length or rng.randint(20, 200)
+    words = [texts[rng.randrange(len(texts))] for _ in range(rng.choice([0, 1, 1, 2, 3]))]
+    while sum(len(w) + 1 for w in words) < length:
+        words.append("".join(rng.choice(LETTERS + "  ") for _ in range(rng.randint(2, 9))))
+    rng.shuffle(words)
+    text = " ".join(words).encode()[:length]
+    return frame(message(feed, rng.randrange(63), seq, sid, text), GROUPS[feed])
+
+
+def line_traffic(case, texts, segment, start, until, starts=(0, 0)):
+    """Stories back to back at line rate on both lines from `start` until `until`."""
+    case.next_free = [start + starts[0], start + starts[1]]
+    for line in (0, 1):
+        while case.next_free[line] < until:
+            case.add(line, story_frame(case, texts, 2 * line), segment=segment)
+
+
+def case_rx_ready():
+    case = Case("uc2_rx_ready", 101, "Both lines at line rate with MACs that see tready a cycle late, and line "
+                "resets at random cycles inside frames and between them.")
+    standard_filters(case)
+    texts = small_keyword_set(case)
+    case.extra.append("mac late")
+    case.extra.append("counter_reads 300")
+    rng = case.rng
+    resets = 6
+    for segment in range(resets + 1):
+        line_traffic(case, texts, segment, 0, 2500, starts=(0, rng.randint(0, 7)))
+        if segment == resets:
+            break
+        length = rng.randint(1, 40)
+        if segment % 2 == 0:
+            # inside a frame of line 0, at a random beat
+            frames = [(start, raw) for seg, start, raw in case.lines[0] if seg == segment and start > 1500]
+            start, raw = rng.choice(frames[:-2])
+            at = start + rng.randint(1, max(1, (len(raw) - 4) // 8 - 1))
+        else:
+            # both lines between frames: line 0 starts a frame in the cycle the reset is asserted,
+            # line 1 in the first cycle after it
+            at = max(case.next_free) + rng.randint(0, 5)
+            case.add(0, story_frame(case, texts, 0), start=at, segment=segment)
+            case.add(1, story_frame(case, texts, 2), start=at + length + 2, segment=segment)
+        case.extra.append("reset line %d %d %d" % (segment, at, length))
+        # every line keeps a whole frame after the reset, whose tlast ends the discard
+        for line in (0, 1):
+            for _ in range(2):
+                case.add(line, story_frame(case, texts, 2 * line), segment=segment)
+    case.extra.append("drain 3000")
+    return case
+
+
+def case_counter_carry():
+    case = Case("uc2_counter_carry", 102, "RX_FRAMES0 deposited near its carry and counted across it by runt bursts, "
+                "read through BAR0 before, during and after.")
+    standard_filters(case)
+    texts = small_keyword_set(case)
+    line_traffic(case, texts, 0, 0, 1500)
+    trials = 32
+    first = 2500
+    period = 1000
+    runt = frame(b"\x00" * 40, GROUPS[0])[:8]
+    for k in range(trials):
+        at = first + k * period
+        # a runt a cycle, so the count moves every cycle across the carry
+        burst = at + 150 + k
+        for i in range(40):
+            case.add(0, runt, start=burst + i, bad_fcs=i % 4 == 3)
+        # a story between bursts, so line 0 is never idle for half the stamp range
+        case.add(0, story_frame(case, texts, 0), start=at + 400)
+        case.extra.append("deposit 0 0 %d ffffffec 100 260" % at)
+    # line 1 carries stories throughout
+    case.next_free[1] = 1500
+    while case.next_free[1] < first + trials * period:
+        case.add(1, story_frame(case, texts, 2), gap=case.rng.randint(0, 200))
+    line_traffic(case, texts, 0, first + trials * period, first + trials * period + 1000)
+    case.extra.append("drain 3000")
+    return case
+
+
+def case_line_idle():
+    case = Case("uc2_line_idle", 104, "Line 0 idle for 32,800 cycles, more than half the range of the line cycle "
+                "counter, while line 1 carries stories, then stories on line 0 again.")
+    standard_filters(case)
+    texts = small_keyword_set(case)
+    line_traffic(case, texts, 0, 0, 1500)
+    last = case.lines[0][-1][1]
+    case.next_free[1] = 1500
+    while case.next_free[1] < last + 32800:
+        case.add(1, story_frame(case, texts, 2), gap=case.rng.randint(0, 200))
+    line_traffic(case, texts, 0, last + 32800, last + 34000)
+    case.extra.append("drain 3000")
+    return case
+
+
+def case_reset_values():
+    case = Case("rst_values", 103, "Every register read after power-up and after a line reset and a host reset "
+                "alone, with other values written before each.")
+    standard_filters(case)
+    texts = small_keyword_set(case)
+    case.extra.append("reset_values 1500")
+    # little traffic and long quiet, so the harness has read every event record before each reset
+    line_traffic(case, texts, 0, 0, 400)
+    at = max(case.next_free) + 6000
+    # a frame of line 0 that the reset cuts
+    case.add(0, story_frame(case, texts, 0, length=150), start=at - 5)
+    case.extra.append("reset line 0 %d 30" % at)
+    line_traffic(case, texts, 1, 0, 400)
+    at = max(case.next_free) + 6000
+    case.extra.append("reset host 1 %d 40" % at)
+    # the end waits for the reads after the host reset
+    case.extra.append("drain 6000")
+    return case
+
+
 def main():
     parser = argparse.ArgumentParser(description="Writes the pcap and case files of the top-level tests.")
     parser.add_argument("cases", nargs="*", help="case names, all when empty")
@@ -1651,6 +1779,10 @@ def main():
         "uc4_apply_settings": case_uc4_apply_settings,
         "uc5_image": lambda: case_uc4_image("uc5_image", 95, "tables events reorder split jitter 200"),
         "uc5_template": lambda: case_uc4_template("uc5_template", 87, "tables events reorder split jitter 200"),
+        "uc2_rx_ready": case_rx_ready,
+        "uc2_counter_carry": case_counter_carry,
+        "rst_values": case_reset_values,
+        "uc2_line_idle": case_line_idle,
     }
     for name in args.cases or makers:
         makers[name]().write()
