@@ -287,18 +287,27 @@ module wt_eq
   end
 
   // ASSERTIONS
+  // Stamps wrap at 16 bits, so the order check only compares with a push made less than a
+  // quarter of the range ago. A line can be idle for any time between two headlines.
+  localparam wt_stamp_t RECENT_LIMIT = 16'h4000;
+
   wt_stamp_t [WT_LANES-1:0] pushed_stamp;
+  wt_stamp_t [WT_LANES-1:0] pushed_age;
   logic [WT_LANES-1:0] pushed_any;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pushed_stamp <= '0;
+      pushed_age   <= '0;
       pushed_any   <= '0;
     end else begin
       for (int unsigned lane = 0; lane < WT_LANES; lane++) begin
         if (beat_map[lane].valid) begin
           pushed_stamp[lane] <= beat_map[lane].stamp;
+          pushed_age[lane]   <= '0;
           pushed_any[lane]   <= 1'b1;
+        end else if (pushed_age[lane] != RECENT_LIMIT) begin
+          pushed_age[lane] <= pushed_age[lane] + 1'b1;
         end
       end
     end
@@ -311,7 +320,7 @@ module wt_eq
 
     a_stamp_order :
     assert property (@(posedge clk) disable iff (!rst_n)
-        beat_map[lane].valid && pushed_any[lane] |->
+        beat_map[lane].valid && pushed_any[lane] && (pushed_age[lane] != RECENT_LIMIT) |->
         (wt_stamp_t'(beat_map[lane].stamp - pushed_stamp[lane]) - 1'b1) < (HALF_RANGE - 1'b1))
     else $error("wt_eq: beat map entries out of stamp order");
 
