@@ -24,6 +24,10 @@ ASAP7_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 TOOL_ELAB = set -o pipefail; $(GATESYN) lint --top wt_top --rules chip --no-latches -f $(RTL_F) 2>&1 \
   | awk '{ print } /\[SV-276\]/ { refused = 1 } END { exit refused }'
 
+# elab: combinational paths from the input ports to the output ports of the top $(1), as the text
+# builds them. The run prints each path and the line "port paths of TOP: N", and exits 1 on any.
+TOOL_PORT_PATHS = $(GATESYN) tools/port_paths.tcl $(1) $(RTL_F)
+
 # synth: one top at the slow corner, reports in the build folder. The run record keeps the
 # closing note on the layout estimate (field native).
 # TOP names a unit to synthesize alone, into $(BUILD)/synth/$(TOP): its files are the packages,
