@@ -28,11 +28,28 @@ lint-slang:
 	$(SLANG) --top wt_top -Werror -f $(RTL_F)
 
 # ELAB
+# The chip rules on the whole design, then no combinational path from an input port to an output
+# port in the design, in any unit and in the two scan parts that are laid out alone.
+PORT_PATH_TOPS := wt_top wt_time wt_rx wt_arb wt_norm wt_disp wt_scan wt_scan_slice wt_scan_result \
+  wt_eq wt_rule wt_ord wt_csr wt_dma
+
 .PHONY: elab
 elab:
 	mkdir -p $(BUILD)/elab
 	$(TOOL_ELAB) > $(BUILD)/elab/elab.log 2>&1 || { cat $(BUILD)/elab/elab.log; exit 1; }
 	cat $(BUILD)/elab/elab.log
+	fail=0
+	for top in $(PORT_PATH_TOPS); do
+	  log=$(BUILD)/elab/port_paths_$$top.log
+	  $(call TOOL_PORT_PATHS,$$top) > $$log 2>&1
+	  if grep -q "^port paths of $$top: 0 " $$log; then
+	    grep "^port paths of" $$log
+	  else
+	    grep "^port path" $$log || cat $$log
+	    fail=1
+	  fi
+	done
+	exit $$fail
 
 # SYNTH
 .PHONY: synth
