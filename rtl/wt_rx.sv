@@ -8,7 +8,7 @@ module wt_rx
     parameter type filter_t = wt_filter_t
 ) (
     input  logic                             clk,
-    // Assertions and the tready gate also use rst_n.
+    // The assertions also sample rst_n.
     /* verilator lint_off SYNCASYNCNET */
     input  logic                             rst_n,
     /* verilator lint_on SYNCASYNCNET */
@@ -65,17 +65,17 @@ module wt_rx
     return {be16(word, lane), be16(word, lane + 2)};
   endfunction
 
-  // INPUT
-  logic                ready;
-  logic                resync;  // discarding through the next tlast
-  logic                accept;
-  logic                frame_beat;
-  logic                frame_first;
-  logic                capture;  // fields are taken only from beats before tlast
-  beat_index_t         index;  // index of the beat at the port
-  logic        [63:16] last_data;  // lanes 0 and 1 are never shifted in
-  logic        [ 63:0] shift_two;
-  logic        [ 63:0] shift_six;
+  // PORT REGISTER
+  // Every port bit is registered before any logic. The beat keeps the stamp of its cycle at the
+  // port, and the parser takes every beat the register holds, so no transfer needs a skid place.
+  logic             ready;
+  logic             accept;  // transfer at the port
+  logic             p1_valid;
+  logic      [63:0] p1_data;
+  logic      [ 7:0] p1_keep;
+  logic             p1_last;
+  logic             p1_user;
+  wt_stamp_t        p1_stamp;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -85,22 +85,51 @@ module wt_rx
     end
   end
 
-  // Gated by the reset as well, so that tready is low from the first instant of a reset whatever
-  // state the ready flop powered up in.
-  assign rx_tready = ready && rst_n;
+  assign rx_tready = ready;
   assign accept = rx_tvalid && ready;
-  assign frame_beat = accept && !resync;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p1_valid <= 1'b0;
+      p1_last  <= 1'b0;
+      p1_user  <= 1'b0;
+      p1_stamp <= '0;
+      p1_keep  <= '0;
+    end else begin
+      p1_valid <= accept;
+      p1_last  <= rx_tlast;
+      p1_user  <= rx_tuser;
+      p1_stamp <= cycle;
+      p1_keep  <= rx_tkeep;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    p1_data <= rx_tdata;
+  end
+
+  // FRAME POSITION
+  logic                resync;  // discarding through the next tlast
+  logic                frame_beat;
+  logic                frame_first;
+  logic                capture;  // fields are taken only from beats before tlast
+  beat_index_t         index;  // index of the beat in the port register
+  logic        [63:16] last_data;  // lanes 0 and 1 are never shifted in
+  logic        [ 63:0] shift_two;
+  logic        [ 63:0] shift_six;
+
+  assign frame_beat = p1_valid && !resync;
   assign frame_first = frame_beat && (index == '0);
-  assign capture = frame_beat && !rx_tlast;
-  assign shift_two = {rx_tdata[15:0], last_data[63:16]};
-  assign shift_six = {rx_tdata[47:0], last_data[63:48]};
+  assign capture = frame_beat && !p1_last;
+  assign shift_two = {p1_data[15:0], last_data[63:16]};
+  assign shift_six = {p1_data[47:0], last_data[63:48]};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       resync <= 1'b1;
       index  <= '0;
-    end else if (accept) begin
-      if (rx_tlast) begin
+    end else if (p1_valid) begin
+      if (p1_last) begin
         resync <= 1'b0;
         index  <= '0;
       end else if (!resync && (index != '1)) begin
@@ -110,8 +139,8 @@ module wt_rx
   end
 
   always_ff @(posedge clk) begin
-    if (accept) begin
-      last_data <= rx_tdata[63:16];
+    if (p1_valid) begin
+      last_data <= p1_data[63:16];
     end
   end
 
@@ -135,14 +164,16 @@ module wt_rx
   logic        [15:0] inner_type;
   logic               ip0_good;  // IPv4 header that locates the UDP header
   logic               vlan_now;
+  logic               ip2_here;
 
-  assign outer_type = be16(rx_tdata, 4);
-  assign inner_type = be16(rx_tdata, 0);
+  assign outer_type = be16(p1_data, 4);
+  assign inner_type = be16(p1_data, 0);
   assign l2_bytes = vlan ? L2_TAGGED : L2_PLAIN;
   assign ip_word = vlan ? shift_two : shift_six;
   assign ip_base = vlan ? beat_index_t'(3) : beat_index_t'(2);
   assign udp_start = l2_bytes + {1'b0, ihl, 2'b00};
   assign ip0_good = ip0_known && (ip_version == IP_VERSION) && (ihl >= IHL_MIN) && !fragment;
+  assign ip2_here = capture && (index == ip_base + beat_index_t'(2));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -186,7 +217,7 @@ module wt_rx
         ip1_known <= 1'b1;
         protocol_udp <= (byte_of(ip_word, 1) == PROTOCOL_UDP);
       end
-      if (index == ip_base + beat_index_t'(2)) begin
+      if (ip2_here) begin
         ip2_known <= 1'b1;
         group <= be32(ip_word, 0);
       end
@@ -200,6 +231,8 @@ module wt_rx
   beat_index_t transport_base;
   beat_index_t hdr_index;
   logic [2:0] hdr_lane;
+  logic udp_here;
+  logic msg2_here;
   logic udp_known;
   logic msg0_known;
   logic msg1_known;
@@ -220,6 +253,8 @@ module wt_rx
   assign transport_base = beat_index_t'(udp_start[6:3]) + 1'b1;
   assign hdr_index = transport_base + beat_index_t'(HDR_WORD);
   assign hdr_lane = udp_start[2:0] - 3'd1;
+  assign udp_here = capture && ip0_good && (index == transport_base + beat_index_t'(UDP_WORD));
+  assign msg2_here = capture && ip0_good && (index == transport_base + beat_index_t'(MSG_WORD2));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -244,7 +279,7 @@ module wt_rx
       msg1_known <= 1'b0;
       msg2_known <= 1'b0;
     end else if (capture && ip0_good) begin
-      if (index == transport_base + beat_index_t'(UDP_WORD)) begin
+      if (udp_here) begin
         udp_known  <= 1'b1;
         udp_port   <= be16(transport_word, 2);
         udp_length <= be16(transport_word, 4);
@@ -261,7 +296,7 @@ module wt_rx
         seq_low <= be32(transport_word, WT_MH_SEQ + 4 - 8);
         story_high <= be32(transport_word, WT_MH_STORY_ID - 8);
       end
-      if (index == transport_base + beat_index_t'(MSG_WORD2)) begin
+      if (msg2_here) begin
         msg2_known <= 1'b1;
         story_low  <= be32(transport_word, WT_MH_STORY_ID + 4 - 16);
         hl_offset  <= be16(transport_word, WT_MH_HL_OFFSET - 16);
@@ -285,50 +320,34 @@ module wt_rx
       pos_t position;
       position = {index, 3'(2 * pair)};
       if ((position >= ip_start) && (!ip0_known || (position < ip_end))) begin
-        checksum_part = checksum_part + 18'(be16(rx_tdata, 2 * pair));
+        checksum_part = checksum_part + 18'(be16(p1_data, 2 * pair));
       end
     end
   end
 
-  // STAGE 1 BEAT
-  logic p1_valid;
-  logic p1_first;
-  logic [63:0] p1_data;
-  logic [7:0] p1_keep;
-  logic p1_last;
-  logic p1_user;
-  beat_index_t p1_index;
-  wt_stamp_t p1_stamp;
-  logic [17:0] p1_checksum_part;
+  // The partial sum of a beat is registered before it is added up. The header checksum ends at
+  // least five beats before the beat that decides the header, so the sum is complete in time.
+  logic part_valid;
+  logic part_first;
+  logic [17:0] part_sum;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      p1_valid <= 1'b0;
-      p1_first <= 1'b0;
-      p1_last <= 1'b0;
-      p1_user <= 1'b0;
-      p1_index <= '0;
-      p1_stamp <= '0;
-      p1_keep <= '0;
-      p1_checksum_part <= '0;
+      part_valid <= 1'b0;
+      part_first <= 1'b0;
+      part_sum   <= '0;
     end else begin
-      p1_valid <= frame_beat;
-      p1_first <= frame_first;
-      p1_last <= rx_tlast;
-      p1_user <= rx_tuser;
-      p1_index <= index;
-      p1_stamp <= cycle;
-      p1_keep <= rx_tkeep;
-      p1_checksum_part <= checksum_part;
+      part_valid <= frame_beat;
+      part_first <= frame_first;
+      part_sum   <= checksum_part;
     end
   end
 
-  always_ff @(posedge clk) begin
-    p1_data <= rx_tdata;
-  end
-
   // DERIVED CHECKS
-  // Registered one cycle after their fields, cleared with the fields at a frame's first beat.
+  // Each is registered from the fields with the beat in the port register taken in, so in the
+  // cycle of a beat it covers every earlier beat of the frame. The filter step therefore uses the
+  // filter of the cycle after the beat with the UDP header's last byte was accepted.
+  logic match_ready;
   logic match_known;
   logic match_found;
   wt_feed_t match_feed;
@@ -342,27 +361,37 @@ module wt_rx
   logic checksum_ok;
   logic found_next;
   wt_feed_t feed_next;
+  logic [31:0] group_now;
+  logic [15:0] udp_port_now;
+  logic [15:0] hl_offset_now;
+  logic [15:0] hl_length_now;
   pos_t hl_first_pos;
   pos_t hl_last_pos;
   logic [16:0] hl_message_end;
   logic [16:0] checksum_fold;
   logic [15:0] checksum_total;
 
+  assign group_now = ip2_here ? be32(ip_word, 0) : group;
+  assign udp_port_now = udp_here ? be16(transport_word, 2) : udp_port;
+  assign hl_offset_now = msg2_here ? be16(transport_word, WT_MH_HL_OFFSET - 16) : hl_offset;
+  assign hl_length_now = msg2_here ? be16(transport_word, WT_MH_HL_LENGTH - 16) : hl_length;
+  assign match_ready = !frame_first && (udp_known || udp_here) && (ip2_known || ip2_here);
+
   always_comb begin
     found_next = 1'b0;
     feed_next  = '0;
     for (int entry = FILTERS - 1; entry >= 0; entry--) begin
-      if (filter[entry].valid && filter[entry].lines[LINE] && (filter[entry].group == group)
-          && (filter[entry].udp_port == udp_port)) begin
+      if (filter[entry].valid && filter[entry].lines[LINE] && (filter[entry].group == group_now)
+          && (filter[entry].udp_port == udp_port_now)) begin
         found_next = 1'b1;
         feed_next  = filter[entry].feed;
       end
     end
   end
 
-  assign hl_first_pos = pos_t'(udp_start) + pos_t'(UDP_HDR_BYTES) + pos_t'(hl_offset);
-  assign hl_last_pos = hl_first_pos + pos_t'(hl_length) - 1'b1;
-  assign hl_message_end = 17'(hl_offset) + 17'(hl_length) + 17'(UDP_HDR_BYTES);
+  assign hl_first_pos = pos_t'(udp_start) + pos_t'(UDP_HDR_BYTES) + pos_t'(hl_offset_now);
+  assign hl_last_pos = hl_first_pos + pos_t'(hl_length_now) - 1'b1;
+  assign hl_message_end = 17'(hl_offset_now) + 17'(hl_length_now) + 17'(UDP_HDR_BYTES);
   assign checksum_fold = 17'(checksum_sum[15:0]) + 17'(checksum_sum[20:16]);
   assign checksum_total = checksum_fold[15:0] + 16'(checksum_fold[16]);
 
@@ -380,26 +409,28 @@ module wt_rx
       checksum_sum <= '0;
       checksum_ok <= 1'b0;
     end else begin
-      match_known <= udp_known && ip2_known && !frame_first;
-      // The match is taken once, in the cycle after the UDP header word, so a settings commit
-      // later in the frame cannot change it.
-      if (udp_known && ip2_known && !frame_first && !match_known) begin
+      match_known <= match_ready;
+      // The match is taken once, in the cycle the UDP header word is in the port register, so a
+      // settings commit later in the frame cannot change it.
+      if (match_ready && !match_known) begin
         match_found <= found_next;
         match_feed  <= feed_next;
       end
-      hl_known <= msg2_known && !frame_first;
-      hl_ok <= (hl_offset >= HL_OFFSET_MIN) && (hl_length != '0) && (hl_length <= HL_LENGTH_MAX)
-          && (hl_message_end <= 17'(udp_length));
+      hl_known <= !frame_first && (msg2_known || msg2_here);
+      hl_ok <= (hl_offset_now >= HL_OFFSET_MIN) && (hl_length_now != '0)
+          && (hl_length_now <= HL_LENGTH_MAX) && (hl_message_end <= 17'(udp_length));
       {hl_first_beat, hl_first_lane} <= hl_first_pos;
       {hl_last_beat, hl_last_lane} <= hl_last_pos;
-      if (p1_valid) begin
-        checksum_sum <= (p1_first ? '0 : checksum_sum) + 21'(p1_checksum_part);
+      if (part_valid) begin
+        checksum_sum <= (part_first ? '0 : checksum_sum) + 21'(part_sum);
       end
       checksum_ok <= (checksum_total == 16'hffff);
     end
   end
 
   // HEADER DECISION
+  // The fields of a frame are cleared at its first beat, which still sees those of the frame
+  // before, so both drop terms are held low there.
   logic undecided;
   logic undecided_next;
   logic in_story;
@@ -418,16 +449,17 @@ module wt_rx
   wt_tod_t frame_tod;
 
   assign index_known = type_known && type_ok && ip0_good;
-  assign undecided_next = p1_first || undecided;
-  assign at_hdr = p1_valid && undecided_next && index_known && (p1_index == hdr_index);
-  assign end_early = p1_valid && undecided_next && p1_last && !at_hdr;
+  assign undecided_next = frame_first || undecided;
+  assign at_hdr = frame_beat && undecided_next && index_known && (index == hdr_index);
+  assign end_early = frame_beat && undecided_next && p1_last && !at_hdr;
   assign runt_here = p1_last && !p1_keep[hdr_lane];
 
-  assign filter_drop = (type_known && !type_ok) || (ip1_known && !protocol_udp)
-      || (match_known && !match_found);
-  assign header_drop_early = (ip0_known && ((ip_version != IP_VERSION) || (ihl < IHL_MIN) || fragment))
+  assign filter_drop = !frame_first && ((type_known && !type_ok) || (ip1_known && !protocol_udp)
+      || (match_known && !match_found));
+  assign header_drop_early = !frame_first
+      && ((ip0_known && ((ip_version != IP_VERSION) || (ihl < IHL_MIN) || fragment))
       || (msg0_known && (msg_version != 8'(WT_MSG_VERSION)))
-      || (msg0_known && match_known && (msg_feed != FEED_FIELD_W'(match_feed)));
+      || (msg0_known && match_known && (msg_feed != FEED_FIELD_W'(match_feed))));
   assign header_drop = header_drop_early || !checksum_ok || !hl_ok;
 
   assign pass = at_hdr && !filter_drop && !header_drop && !runt_here;
@@ -435,17 +467,17 @@ module wt_rx
   assign drop_header = !filter_drop && ((at_hdr && header_drop) || (end_early && header_drop_early));
   assign drop_runt = !filter_drop && ((at_hdr && !header_drop && runt_here)
       || (end_early && !header_drop_early));
-  assign story = pass || (p1_valid && in_story && !p1_first);
+  assign story = pass || (frame_beat && in_story && !frame_first);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       undecided <= 1'b0;
       in_story  <= 1'b0;
       frame_tod <= '0;
-    end else if (p1_valid) begin
+    end else if (frame_beat) begin
       undecided <= undecided_next && !at_hdr && !end_early;
       in_story  <= story && !p1_last;
-      if (p1_first) begin
+      if (frame_first) begin
         frame_tod <= tod_sampled;
       end
     end
@@ -459,16 +491,16 @@ module wt_rx
   logic headline_done;
 
   always_comb begin
-    if (p1_index > hl_first_beat) begin
+    if (index > hl_first_beat) begin
       after_first = 8'hff;
-    end else if (p1_index == hl_first_beat) begin
+    end else if (index == hl_first_beat) begin
       after_first = 8'hff << hl_first_lane;
     end else begin
       after_first = 8'h00;
     end
-    if (p1_index < hl_last_beat) begin
+    if (index < hl_last_beat) begin
       before_last = 8'hff;
-    end else if (p1_index == hl_last_beat) begin
+    end else if (index == hl_last_beat) begin
       before_last = 8'hff >> (3'd7 - hl_last_lane);
     end else begin
       before_last = 8'h00;
@@ -476,8 +508,8 @@ module wt_rx
   end
 
   assign headline_keep  = story ? (after_first & before_last & p1_keep) : 8'h00;
-  assign last_byte_here = (p1_index == hl_last_beat) && p1_keep[hl_last_lane];
-  assign headline_done  = (p1_index > hl_last_beat) || last_byte_here;
+  assign last_byte_here = (index == hl_last_beat) && p1_keep[hl_last_lane];
+  assign headline_done  = (index > hl_last_beat) || last_byte_here;
 
   // OUTPUT
   always_ff @(posedge clk or negedge rst_n) begin
@@ -489,9 +521,9 @@ module wt_rx
       beat.data <= p1_data;
       beat.keep <= headline_keep;
       beat.hl_end <= story && last_byte_here;
-      beat.eof <= story && p1_valid && p1_last;
-      beat.fcs_bad <= story && p1_valid && p1_last && p1_user;
-      beat.trunc <= story && p1_valid && p1_last && !headline_done;
+      beat.eof <= story && frame_beat && p1_last;
+      beat.fcs_bad <= story && frame_beat && p1_last && p1_user;
+      beat.trunc <= story && frame_beat && p1_last && !headline_done;
       beat.stamp <= p1_stamp;
       if (pass) begin
         beat.fields.version <= msg_version;
@@ -512,8 +544,8 @@ module wt_rx
       count <= '0;
     end else begin
       count <= '0;
-      count[CNT_FRAMES] <= 2'(p1_valid && p1_last);
-      count[CNT_FCS] <= 2'(p1_valid && p1_last && p1_user);
+      count[CNT_FRAMES] <= 2'(frame_beat && p1_last);
+      count[CNT_FCS] <= 2'(frame_beat && p1_last && p1_user);
       count[CNT_FILTER] <= 2'(drop_filter);
       count[CNT_HEADER] <= 2'(drop_header);
       count[CNT_RUNT] <= 2'(drop_runt);
@@ -525,6 +557,21 @@ module wt_rx
   assert property (@(posedge clk) LINE < CFG.lines)
   else $error("wt_rx: LINE out of range");
 
+  // source rules at the port
+  logic [73:0] port_word;
+
+  assign port_word = {rx_tdata, rx_tkeep, rx_tlast, rx_tuser};
+
+  a_valid_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(rx_tvalid))
+  else $error("wt_rx: tvalid unknown");
+
+  a_valid_held :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_tvalid && !rx_tready |=> $stable(
+      port_word
+  ) && rx_tvalid)
+  else $error("wt_rx: beat changed or withdrawn before tready");
+
   a_full_beats :
   assert property (@(posedge clk) disable iff (!rst_n) accept && !rx_tlast |-> rx_tkeep == 8'hff)
   else $error("wt_rx: partial beat before tlast");
@@ -534,10 +581,37 @@ module wt_rx
       accept && rx_tlast |-> (rx_tkeep != '0) && ((rx_tkeep & (rx_tkeep + 1'b1)) == '0))
   else $error("wt_rx: tkeep of the last beat is not contiguous from lane 0");
 
+  // tready
   a_ready_in_reset :
   assert property (@(posedge clk) !rst_n |-> !rx_tready)
   else $error("wt_rx: tready high in reset");
 
+  a_ready_first_cycle :
+  assert property (@(posedge clk) rst_n && !$past(rst_n) |-> !rx_tready)
+  else $error("wt_rx: tready high in the first cycle after reset");
+
+  a_ready_register :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_tready == $past(rst_n))
+  else $error("wt_rx: tready is not the registered reset state");
+
+  // port register to parser
+  a_port_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) accept |=> ($past(
+      port_word
+  ) == {p1_data, p1_keep, p1_last, p1_user}) && ($past(
+      cycle
+  ) == p1_stamp) && p1_valid)
+  else $error("wt_rx: accepted beat not in the port register");
+
+  a_port_only_accepted :
+  assert property (@(posedge clk) disable iff (!rst_n) !accept |=> !p1_valid)
+  else $error("wt_rx: port register holds a beat that was not accepted");
+
+  a_parser_takes :
+  assert property (@(posedge clk) disable iff (!rst_n) p1_valid |-> frame_beat || resync)
+  else $error("wt_rx: beat in the port register not taken by the parser");
+
+  // output
   a_keep_with_hl :
   assert property (@(posedge clk) disable iff (!rst_n) (beat.keep != '0) == beat.hl)
   else $error("wt_rx: keep without hl");

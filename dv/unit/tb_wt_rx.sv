@@ -74,6 +74,7 @@ module tb_wt_rx;
   wt_stamp_t cycle;
   wt_tod_t tod_sampled;
   wt_filter_t [WT_FILTERS-1:0] filter;
+  wt_filter_t [WT_FILTERS-1:0] model_filter;  // the copy the frame under way is expected to use
   wt_rx_beat_t beat[LINES];
   count_t count[LINES];
 
@@ -265,6 +266,7 @@ module tb_wt_rx;
     filter[14].group    = groups[0];  // duplicate of entry 0 with another feed, never wins
     filter[14].udp_port = ports[0];
     filter[14].feed     = 2'd3;
+    model_filter        = filter;
   endfunction
 
   // FRAME BUILDER
@@ -421,9 +423,10 @@ module tb_wt_rx;
     match = 1'b0;
     match_feed = 0;
     for (int e = WT_FILTERS - 1; e >= 0; e--) begin
-      if (filter[e].valid && filter[e].lines[line] && filter[e].group == 32'(group) && filter[e].udp_port == 16'(port)) begin
+      if (model_filter[e].valid && model_filter[e].lines[line] && model_filter[e].group == 32'(group)
+          && model_filter[e].udp_port == 16'(port)) begin
         match = 1'b1;
-        match_feed = int'(filter[e].feed);
+        match_feed = int'(model_filter[e].feed);
       end
     end
     sum = 0;
@@ -463,6 +466,18 @@ module tb_wt_rx;
     r.fields.hl_length = WT_HL_LEN_W'(hl_length);
     return r;
   endfunction
+
+  // FILTER CLEARED IN MID-FRAME
+  // With clear_after set, every entry turns invalid in that many cycles after a frame's first beat
+  // is accepted.
+  int unsigned clear_after = 0;
+  longint clear_cycle = -1;
+
+  always @(negedge clk) begin
+    if (longint'(tb_cycle) == clear_cycle) begin
+      for (int i = 0; i < WT_FILTERS; i++) filter[i].valid = 1'b0;
+    end
+  end
 
   // DRIVER
   task automatic idle(input int cycles);
@@ -521,6 +536,7 @@ module tb_wt_rx;
       while (rx_tready[0] !== 1'b1) @(negedge clk);
       accept_cycle = tb_cycle;
       if (k == 0) first_cycle = accept_cycle;
+      if (k == 0 && clear_after != 0) clear_cycle = longint'(accept_cycle + clear_after);
       if (!discard) begin
         for (int line = 0; line < LINES; line++) begin
           exp_beat_t e;
@@ -797,6 +813,34 @@ module tb_wt_rx;
     f = good_frame(0);
     f.feed_field = int'(filter[0].feed);
     send_frame(f, 0, -1);
+
+    // The filter step uses the filter of the cycle after the beat with the UDP header's last
+    // byte. Cleared from that cycle the frame is dropped, cleared one cycle later it passes.
+    for (int late = 0; late < 2; late++) begin
+      wt_filter_t [WT_FILTERS-1:0] kept;
+      int udp_last_beat;
+      int passed_before;
+      int filtered_before;
+      kept = filter;
+      f = good_frame(0);
+      f.vlan = 0;
+      f.ihl = 5;
+      udp_last_beat = (14 + 4 * f.ihl + 7) / 8;
+      if (late == 0) for (int i = 0; i < WT_FILTERS; i++) model_filter[i].valid = 1'b0;
+      clear_after = udp_last_beat + 1 + late;
+      passed_before = passed[0] + passed[1];
+      filtered_before = dropped[0][D_FILTER] + dropped[1][D_FILTER];
+      send_frame(f, 0, -1);
+      if (late == 0 && dropped[0][D_FILTER] + dropped[1][D_FILTER] != filtered_before + 2)
+        fail("frame not expected to drop on a filter cleared in the cycle after its UDP header");
+      if (late == 1 && passed[0] + passed[1] != passed_before + 2)
+        fail("frame not expected to pass on a filter cleared two cycles after its UDP header");
+      idle(4);
+      clear_after = 0;
+      clear_cycle = -1;
+      filter = kept;
+      model_filter = kept;
+    end
 
     // Reset in mid-frame at several beats; the next frame must parse
     for (int k = 0; k < 12; k++) begin
