@@ -66,8 +66,9 @@ module wt_rx
   endfunction
 
   // PORT REGISTER
-  // Every port bit is registered before any logic. The beat keeps the stamp of its cycle at the
-  // port, and the parser takes every beat the register holds, so no transfer needs a skid place.
+  // Every port bit is registered before any logic, and tready is a register, so no port reaches
+  // another through logic. The parser takes every beat the register holds, so the port needs no
+  // skid buffer. A beat keeps the stamp of its cycle at the port.
   logic             ready;
   logic             accept;  // transfer at the port
   logic             p1_valid;
@@ -237,7 +238,6 @@ module wt_rx
   logic msg0_known;
   logic msg1_known;
   logic msg2_known;
-  logic [15:0] udp_port;
   logic [15:0] udp_length;
   logic [7:0] msg_version;
   logic [FEED_FIELD_W-1:0] msg_feed;
@@ -262,7 +262,6 @@ module wt_rx
       msg0_known <= 1'b0;
       msg1_known <= 1'b0;
       msg2_known <= 1'b0;
-      udp_port <= '0;
       udp_length <= '0;
       msg_version <= '0;
       msg_feed <= '0;
@@ -281,7 +280,6 @@ module wt_rx
     end else if (capture && ip0_good) begin
       if (udp_here) begin
         udp_known  <= 1'b1;
-        udp_port   <= be16(transport_word, 2);
         udp_length <= be16(transport_word, 4);
       end
       if (index == transport_base + beat_index_t'(MSG_WORD0)) begin
@@ -359,10 +357,12 @@ module wt_rx
   logic [2:0] hl_last_lane;
   logic [20:0] checksum_sum;
   logic checksum_ok;
+  logic [FILTERS-1:0] hits;
+  logic [FILTERS-1:0] first_hit;  // the lowest entry that matches wins
   logic found_next;
   wt_feed_t feed_next;
   logic [31:0] group_now;
-  logic [15:0] udp_port_now;
+  logic [15:0] udp_port;
   logic [15:0] hl_offset_now;
   logic [15:0] hl_length_now;
   pos_t hl_first_pos;
@@ -371,21 +371,31 @@ module wt_rx
   logic [16:0] checksum_fold;
   logic [15:0] checksum_total;
 
-  assign group_now = ip2_here ? be32(ip_word, 0) : group;
-  assign udp_port_now = udp_here ? be16(transport_word, 2) : udp_port;
-  assign hl_offset_now = msg2_here ? be16(transport_word, WT_MH_HL_OFFSET - 16) : hl_offset;
-  assign hl_length_now = msg2_here ? be16(transport_word, WT_MH_HL_LENGTH - 16) : hl_length;
+  // The values in use are picked by the known flags, which are registers, rather than by the
+  // compares of the beat index. The group is complete no later than the UDP header, so the match
+  // is always taken with the UDP header word in the port register (a_match_at_udp) and reads the
+  // port number from that word alone. Until the message header is known the headline bounds come
+  // from the port register, which holds its last word in the cycle before it is known.
+  assign group_now = ip2_known ? group : be32(ip_word, 0);
+  assign udp_port = be16(transport_word, 2);
+  assign hl_offset_now = msg2_known ? hl_offset : be16(transport_word, WT_MH_HL_OFFSET - 16);
+  assign hl_length_now = msg2_known ? hl_length : be16(transport_word, WT_MH_HL_LENGTH - 16);
   assign match_ready = !frame_first && (udp_known || udp_here) && (ip2_known || ip2_here);
 
   always_comb begin
-    found_next = 1'b0;
-    feed_next  = '0;
-    for (int entry = FILTERS - 1; entry >= 0; entry--) begin
-      if (filter[entry].valid && filter[entry].lines[LINE] && (filter[entry].group == group_now)
-          && (filter[entry].udp_port == udp_port_now)) begin
-        found_next = 1'b1;
-        feed_next  = filter[entry].feed;
-      end
+    for (int entry = 0; entry < FILTERS; entry++) begin
+      hits[entry] = filter[entry].valid && filter[entry].lines[LINE]
+          && (filter[entry].group == group_now) && (filter[entry].udp_port == udp_port);
+    end
+  end
+
+  assign first_hit  = hits & ~(hits - 1'b1);
+  assign found_next = (hits != '0);
+
+  always_comb begin
+    feed_next = '0;
+    for (int entry = 0; entry < FILTERS; entry++) begin
+      feed_next = feed_next | (first_hit[entry] ? filter[entry].feed : '0);
     end
   end
 
@@ -630,6 +640,10 @@ module wt_rx
       {pass, drop_filter, drop_header, drop_runt}
   ))
   else $error("wt_rx: two decisions for one frame");
+
+  a_match_at_udp :
+  assert property (@(posedge clk) disable iff (!rst_n) match_ready && !match_known |-> udp_here)
+  else $error("wt_rx: filter match taken without the UDP header word");
 
   a_checks_ready :
   assert property (@(posedge clk) disable iff (!rst_n) at_hdr |-> match_known && hl_known && msg1_known)
