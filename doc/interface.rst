@@ -114,7 +114,8 @@ Widths of struct ports are the packed widths of the ``wt_pkg`` types.
      - out
      - 1
      - line
-     - Low in reset and in the first cycle after it, high otherwise.
+     - Register output. Low in reset and in the first cycle after it, high
+       otherwise.
    * - ``ord_tdata``
      - out
      - 64
@@ -253,6 +254,13 @@ cycles, and we rely on it: ``tvalid`` stays high from a frame's first beat to
 its last. The fixed latency holds only under this rule, because a symbol that
 ends a beat waits for the next beat to show whether continuation bytes
 follow. Gaps between frames are free.
+
+Every input of an rx port goes into a register before any logic, and
+``tready`` is the output of a register that the reset clears. A beat is
+accepted in the cycle its ``tvalid`` and ``tready`` are both high. The
+receiver takes every beat the port register holds, so it never refuses an
+accepted beat and has no backpressure. Its stamp is the cycle in which it was
+accepted at the port.
 
 A frame carries one message in one UDP datagram:
 
@@ -1446,6 +1454,11 @@ Timing summary
      - ``t + 3``
    * - revert or close seen by headers
      - stamp ``t + 4`` and later
+
+The receiver parses and decides on its port register, so a beat leaves it
+two cycles after it was accepted at the port and the port register takes no
+cycle of the budget. The steps from the port to the release total 78 of the
+80 cycles (design review, row DR-10).
 
 Time and stamps
 ---------------
