@@ -568,19 +568,21 @@ module wt_rx
   else $error("wt_rx: LINE out of range");
 
   // source rules at the port
+  // The MAC cannot hold a beat, so one presented while tready is low is lost rather than held,
+  // and no rule asks tvalid to stay up until tready.
   logic [73:0] port_word;
+  logic [ 9:0] port_control;  // known whenever a beat is presented
 
   assign port_word = {rx_tdata, rx_tkeep, rx_tlast, rx_tuser};
+  assign port_control = rx_tvalid ? {rx_tkeep, rx_tlast, rx_tlast && rx_tuser} : '0;
 
   a_valid_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(rx_tvalid))
   else $error("wt_rx: tvalid unknown");
 
-  a_valid_held :
-  assert property (@(posedge clk) disable iff (!rst_n) rx_tvalid && !rx_tready |=> $stable(
-      port_word
-  ) && rx_tvalid)
-  else $error("wt_rx: beat changed or withdrawn before tready");
+  a_beat_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(port_control))
+  else $error("wt_rx: tkeep, tlast or tuser of a beat unknown");
 
   a_full_beats :
   assert property (@(posedge clk) disable iff (!rst_n) accept && !rx_tlast |-> rx_tkeep == 8'hff)
@@ -606,11 +608,10 @@ module wt_rx
 
   // port register to parser
   a_port_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) accept |=> ($past(
-      port_word
-  ) == {p1_data, p1_keep, p1_last, p1_user}) && ($past(
-      cycle
-  ) == p1_stamp) && p1_valid)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accept |=> p1_valid && ({p1_data, p1_keep, p1_last, p1_user, p1_stamp} == $past(
+      {port_word, cycle}
+  )))
   else $error("wt_rx: accepted beat not in the port register");
 
   a_port_only_accepted :
