@@ -594,17 +594,20 @@ module wt_rx
   else $error("wt_rx: tkeep of the last beat is not contiguous from lane 0");
 
   // tready
+  // Each is checked against the reset at the edge before, because a simulation can start with the
+  // reset low and no edge on it, and the ready register then keeps its start value until the
+  // first clock edge.
   a_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !rx_tready)
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !rx_tready)
   else $error("wt_rx: tready high in reset");
 
   a_ready_first_cycle :
-  assert property (@(posedge clk) rst_n && !$past(rst_n) |-> !rx_tready)
+  assert property (@(posedge clk) !rst_n ##1 rst_n |-> !rx_tready)
   else $error("wt_rx: tready high in the first cycle after reset");
 
-  a_ready_register :
-  assert property (@(posedge clk) disable iff (!rst_n) rx_tready == $past(rst_n))
-  else $error("wt_rx: tready is not the registered reset state");
+  a_ready_out_of_reset :
+  assert property (@(posedge clk) rst_n ##1 rst_n |-> rx_tready)
+  else $error("wt_rx: tready low out of reset");
 
   // port register to parser
   a_port_taken :
