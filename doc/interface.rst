@@ -1459,8 +1459,8 @@ Timing summary
 
 The receiver parses and decides on its port register, so a beat leaves it
 two cycles after it was accepted at the port and the port register takes no
-cycle of the budget. The steps from the port to the release total 78 of the
-80 cycles (design review, row DR-10).
+cycle of the budget. The latency budget totals 78 of the 80 cycles (design
+review, row DR-10).
 
 Time and stamps
 ---------------
