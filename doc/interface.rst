@@ -260,9 +260,10 @@ Every input of an rx port goes into a register before any logic, and
 accepted in the cycle its ``tvalid`` and ``tready`` are both high. The
 receiver takes every beat the port register holds, so it never refuses an
 accepted beat and has no backpressure. Its stamp is the cycle in which it was
-accepted at the port. The MAC cannot hold a beat, so a beat it presents while
-``tready`` is low (in reset or in the first cycle after it) is lost. The
-receiver discards through the next ``tlast`` after a reset in any case.
+accepted at the port. A beat presented while ``tready`` is low (in reset or
+in the first cycle after it) is not accepted, and the MAC holds it as
+AXI4-Stream requires. The receiver discards through the next ``tlast`` after
+a reset in any case.
 
 A frame carries one message in one UDP datagram:
 
