@@ -10,7 +10,7 @@ ARGS_unit_wt_dispeq := +seed=1
 
 TESTS += unit_wt_rule
 TOP_unit_wt_rule := tb_wt_rule
-SRC_unit_wt_rule := $(PKG) rtl/wt_rule.sv dv/unit/tb_wt_rule.sv
+SRC_unit_wt_rule := $(PKG) rtl/wt_rule_group.sv rtl/wt_rule_fire.sv rtl/wt_rule.sv dv/unit/tb_wt_rule.sv
 ARGS_unit_wt_rule := +seed=1
 
 TESTS += unit_wt_ord

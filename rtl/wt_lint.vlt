@@ -6,11 +6,9 @@ lint_off -rule UNUSEDSIGNAL -file "*/wt_arb_place.sv" -match "*'half'*"
 lint_off -rule UNUSEDSIGNAL -file "*/wt_disp_map.sv" -match "*'group*'*"
 
 // The rule unit reads the rule version alone.
-lint_off -rule UNUSEDSIGNAL -file "*/wt_rule.sv" -match "*'ver'*"
-// The match test takes a rule without its re-arm flag and template, and a stage-one record
-// whose valid, known, story, start, stamp and bank fields are used around the call.
-lint_off -rule UNUSEDSIGNAL -file "*/wt_rule.sv" -match "*'rule'*"
-lint_off -rule UNUSEDSIGNAL -file "*/wt_rule.sv" -match "*'beat'*"
+lint_off -rule UNUSEDSIGNAL -file "*/wt_rule_fire.sv" -match "*'ver'*"
+// The match test takes a rule without its re-arm flag and template.
+lint_off -rule UNUSEDSIGNAL -file "*/wt_rule_group.sv" -match "*'rule'*"
 // H2C0 records are whole 8-byte words, so keep is not read, and the channel's user flag is zero.
 lint_off -rule UNUSEDSIGNAL -file "*/wt_csr_loader.sv" -match "*'h2c'*"
 // Capture takes neither a story's table versions nor a beat's stamp. A record opens on the story

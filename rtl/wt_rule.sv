@@ -28,306 +28,103 @@ module wt_rule
 );
 
   localparam int unsigned Rules = CFG.rules;
-  localparam int unsigned Slots = 1 << WT_SLOT_W;
-  localparam int unsigned RuleWordW = 64;
-  localparam int unsigned RuleBits = $bits(wt_rule_t);
-  localparam int unsigned RuleWords = (RuleBits + RuleWordW - 1) / RuleWordW;
-  localparam int unsigned TopWordW = RuleBits - (RuleWords - 1) * RuleWordW;
+  localparam int unsigned GroupSize = 16;
+  localparam int unsigned GroupRules = (Rules < GroupSize) ? Rules : GroupSize;
+  localparam int unsigned Groups = Rules / GroupRules;
+  localparam int unsigned WordW = 64;
 
-  typedef logic [WT_SLOT_W-1:0] slot_t;
+  logic write_valid;
+  logic write_bank;
+  logic [WT_RULE_W-1:0] write_rule;
+  logic [1:0] write_word;
+  logic [WordW-1:0] write_data;
 
-  typedef struct packed {
-    logic valid;
-    wt_story_t story;
-    logic bank;
-    logic [WT_CAT_W-1:0] category;
-  } slot_rec_t;
+  logic [WT_LANES-1:0] beat_valid;
+  logic [WT_LANES-1:0] beat_bank;
+  logic [WT_LANES-1:0][WT_CAT_W-1:0] beat_category;
+  logic [WT_LANES-1:0] beat_complete;
+  wt_kw_set_t [WT_LANES-1:0] beat_released;
+  wt_kw_set_t [WT_LANES-1:0] beat_seen;
 
-  typedef struct packed {
-    logic                valid;
-    logic                known;     // story found in its slot
-    wt_story_t           story;
-    logic                start;
-    logic                last;
-    logic                trunc;
-    wt_stamp_t           stamp;
-    wt_kw_set_t          released;
-    wt_kw_set_t          seen;
-    logic                bank;
-    logic [WT_CAT_W-1:0] category;
-  } stage_one_t;
-
-  typedef struct packed {
-    logic         valid;
-    wt_story_t    story;
-    logic         start;
-    logic         ends;       // last release of the story
-    wt_stamp_t    stamp;
-    logic         bank;
-    wt_rule_set_t candidate;
-    wt_rule_set_t oneshot;
-  } stage_two_t;
-
-  // RULE BANKS
-  wt_rule_t [1:0][Rules-1:0] bank_rules;
-
-  twr_t twr_q;
-  logic twr_bank_q;
-  logic twr_rule_hit;
-  logic [WT_RULE_W-1:0] twr_rule;
-  logic [1:0] twr_word;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      twr_q <= '0;
-      twr_bank_q <= 1'b0;
-    end else begin
-      twr_q <= twr;
-      twr_bank_q <= ~ver.rules;
-    end
-  end
-
-  assign twr_rule = twr_q.addr[WT_RULE_W+1:2];
-  assign twr_word = twr_q.addr[1:0];
-  assign twr_rule_hit = twr_q.valid && (twr_q.table_id == WT_TBL_RULE) &&
-      (twr_q.addr[15:WT_RULE_W+2] == '0) && (32'(twr_rule) < Rules) &&
-      (32'(twr_word) < RuleWords);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int unsigned b = 0; b < 2; b++) begin
-        for (int unsigned r = 0; r < Rules; r++) begin
-          bank_rules[b][r] <= '0;
-        end
-      end
-    end else if (twr_rule_hit) begin
-      for (int unsigned w = 0; w < RuleWords; w++) begin
-        if (32'(twr_word) == w) begin
-          if (w == RuleWords - 1) begin
-            bank_rules[twr_bank_q][twr_rule][w*RuleWordW+:TopWordW] <= twr_q.data[TopWordW-1:0];
-          end else begin
-            bank_rules[twr_bank_q][twr_rule][w*RuleWordW+:RuleWordW] <= twr_q.data;
-          end
-        end
-      end
-    end
-  end
-
-  // STORY SLOTS
-  slot_rec_t [Slots-1:0] slots;
-  stage_one_t [WT_LANES-1:0] one_q;
-  stage_two_t [WT_LANES-1:0] two_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slots <= '0;
-    end else begin
-      for (int unsigned lane = 0; lane < WT_LANES; lane++) begin
-        if (two_q[lane].valid && two_q[lane].ends) begin
-          if (slots[slot_t'(two_q[lane].story)].story == two_q[lane].story) begin
-            slots[slot_t'(two_q[lane].story)].valid <= 1'b0;
-          end
-        end
-      end
-      for (int unsigned lane = 0; lane < WT_LANES; lane++) begin
-        if (story[lane].valid) begin
-          slots[slot_t'(story[lane].story)] <= '{
-              valid: 1'b1,
-              story: story[lane].story,
-              bank: story[lane].ver.rules,
-              category: story[lane].category
-          };
-        end
-      end
-    end
-  end
-
-  // STAGE ONE
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      one_q <= '0;
-    end else begin
-      for (int unsigned lane = 0; lane < WT_LANES; lane++) begin
-        slot_rec_t entry;
-        entry = slots[slot_t'(release_beat[lane].story)];
-        one_q[lane].valid <= release_beat[lane].valid;
-        one_q[lane].known <= entry.valid && (entry.story == release_beat[lane].story);
-        one_q[lane].story <= release_beat[lane].story;
-        one_q[lane].start <= release_beat[lane].start;
-        one_q[lane].last <= release_beat[lane].last;
-        one_q[lane].trunc <= release_beat[lane].trunc;
-        one_q[lane].stamp <= release_beat[lane].stamp;
-        one_q[lane].released <= release_beat[lane].released;
-        one_q[lane].seen <= release_beat[lane].seen;
-        one_q[lane].bank <= entry.bank;
-        one_q[lane].category <= entry.category;
-      end
-    end
-  end
-
-  // STAGE TWO
-  function automatic logic rule_matches(input wt_rule_t rule, input stage_one_t beat);
-    logic all_seen;
-    logic any_released;
-    logic any_required;
-    logic none_excluded;
-    logic common;
-    all_seen = 1'b1;
-    any_released = 1'b0;
-    any_required = 1'b0;
-    none_excluded = 1'b1;
-    for (int unsigned i = 0; i < 4; i++) begin
-      if (rule.required[i].valid) begin
-        any_required = 1'b1;
-        all_seen = all_seen & beat.seen[rule.required[i].id];
-        any_released = any_released | beat.released[rule.required[i].id];
-      end
-    end
-    for (int unsigned i = 0; i < 2; i++) begin
-      if (rule.excluded[i].valid) begin
-        none_excluded = none_excluded & ~beat.seen[rule.excluded[i].id];
-      end
-    end
-    common = rule.enable && rule.category_mask[beat.category] && all_seen && none_excluded;
-    if (rule.at_end) begin
-      return common && beat.last && !beat.trunc;
-    end
-    return common && any_required && any_released;
-  endfunction
-
+  logic [Groups-1:0][WT_LANES-1:0][GroupRules-1:0] group_candidate;
+  logic [Groups-1:0][WT_LANES-1:0][GroupRules-1:0] group_oneshot;
   wt_rule_set_t [WT_LANES-1:0] candidate;
   wt_rule_set_t [WT_LANES-1:0] oneshot;
+
+  // SLOTS, STAGES AND FIRE
+  wt_rule_fire #(
+      .CFG(CFG),
+      .release_t(release_t),
+      .story_t(story_t),
+      .fire_t(fire_t),
+      .twr_t(twr_t)
+  ) u_fire (
+      .clk(clk),
+      .rst_n(rst_n),
+      .release_beat(release_beat),
+      .story(story),
+      .twr(twr),
+      .ver(ver),
+      .arm(arm),
+      .rearm(rearm),
+      .enable(enable),
+      .write_valid(write_valid),
+      .write_bank(write_bank),
+      .write_rule(write_rule),
+      .write_word(write_word),
+      .write_data(write_data),
+      .beat_valid(beat_valid),
+      .beat_bank(beat_bank),
+      .beat_category(beat_category),
+      .beat_complete(beat_complete),
+      .beat_released(beat_released),
+      .beat_seen(beat_seen),
+      .candidate(candidate),
+      .oneshot(oneshot),
+      .fire(fire),
+      .armed(armed),
+      .busy(busy),
+      .count(count)
+  );
+
+  // RULE GROUPS
+  for (genvar g = 0; g < Groups; g++) begin : g_group
+    wt_rule_group #(
+        .INDEX(g),
+        .RULES(GroupRules)
+    ) u_group (
+        .clk(clk),
+        .rst_n(rst_n),
+        .write_valid(write_valid),
+        .write_bank(write_bank),
+        .write_rule(write_rule),
+        .write_word(write_word),
+        .write_data(write_data),
+        .beat_valid(beat_valid),
+        .beat_bank(beat_bank),
+        .beat_category(beat_category),
+        .beat_complete(beat_complete),
+        .beat_released(beat_released),
+        .beat_seen(beat_seen),
+        .candidate(group_candidate[g]),
+        .oneshot(group_oneshot[g])
+    );
+  end
 
   always_comb begin
     candidate = '0;
     oneshot   = '0;
     for (int unsigned lane = 0; lane < WT_LANES; lane++) begin
-      for (int unsigned r = 0; r < Rules; r++) begin
-        wt_rule_t rule;
-        rule = bank_rules[one_q[lane].bank][r];
-        candidate[lane][r] = one_q[lane].valid && one_q[lane].known &&
-            rule_matches(rule, one_q[lane]);
-        oneshot[lane][r] = ~rule.rearm;
+      for (int unsigned g = 0; g < Groups; g++) begin
+        candidate[lane][g*GroupRules+:GroupRules] = group_candidate[g][lane];
+        oneshot[lane][g*GroupRules+:GroupRules]   = group_oneshot[g][lane];
       end
     end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      two_q <= '0;
-    end else begin
-      for (int unsigned lane = 0; lane < WT_LANES; lane++) begin
-        two_q[lane].valid <= one_q[lane].valid;
-        two_q[lane].story <= one_q[lane].story;
-        two_q[lane].start <= one_q[lane].start;
-        two_q[lane].ends <= one_q[lane].last || one_q[lane].trunc;
-        two_q[lane].stamp <= one_q[lane].stamp;
-        two_q[lane].bank <= one_q[lane].bank;
-        two_q[lane].candidate <= candidate[lane];
-        two_q[lane].oneshot <= oneshot[lane];
-      end
-    end
-  end
-
-  // ARM AND FIRE
-  // Both lanes read and clear the armed flags here, lane A first, so a one-shot rule
-  // can never fire on both lanes.
-  logic [WT_RULES-1:0] armed_q;
-  wt_rule_set_t [WT_LANES-1:0] fired_q;
-  wt_story_t [WT_LANES-1:0] fired_story_q;
-  wt_rule_set_t [WT_LANES-1:0] fired_base;
-  wt_rule_set_t [WT_LANES-1:0] fires;
-  wt_rule_set_t [WT_LANES-1:0] clears;
-  logic [WT_RULES-1:0] armed_next;
-
-  always_comb begin
-    for (int unsigned lane = 0; lane < WT_LANES; lane++) begin
-      fired_base[lane] = (two_q[lane].start || (two_q[lane].story != fired_story_q[lane])) ?
-          '0 : fired_q[lane];
-    end
-    // A re-arming rule passes without its armed flag.
-    fires[0] = (two_q[0].valid && enable) ?
-        (two_q[0].candidate & ~fired_base[0] & (armed_q | ~two_q[0].oneshot)) : '0;
-    clears[0] = fires[0] & two_q[0].oneshot;
-    fires[1] = (two_q[1].valid && enable) ?
-        (two_q[1].candidate & ~fired_base[1] & (armed_q | ~two_q[1].oneshot) & ~clears[0]) : '0;
-    clears[1] = fires[1] & two_q[1].oneshot;
-    // An arm pulse in the cycle of a fire leaves the rule armed, because the host's
-    // write is the later intent.
-    armed_next = (armed_q & ~(clears[0] | clears[1])) | arm | rearm;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      armed_q <= '0;
-      fired_q <= '0;
-      fired_story_q <= '0;
-      fire <= '0;
-    end else begin
-      armed_q <= armed_next;
-      for (int unsigned lane = 0; lane < WT_LANES; lane++) begin
-        if (two_q[lane].valid) begin
-          fired_q[lane] <= fired_base[lane] | fires[lane];
-          fired_story_q[lane] <= two_q[lane].story;
-        end
-        fire[lane].valid <= |fires[lane];
-        fire[lane].lane  <= 1'(lane);
-        fire[lane].story <= two_q[lane].story;
-        fire[lane].stamp <= two_q[lane].stamp;
-        fire[lane].rules <= fires[lane];
-      end
-    end
-  end
-
-  assign armed = armed_q;
-
-  // BUSY AND COUNT
-  always_comb begin
-    busy = '0;
-    for (int unsigned s = 0; s < Slots; s++) begin
-      if (slots[s].valid) begin
-        busy.rules[slots[s].bank] = 1'b1;
-      end
-    end
-    for (int unsigned lane = 0; lane < WT_LANES; lane++) begin
-      if (one_q[lane].valid) begin
-        busy.rules[one_q[lane].bank] = 1'b1;
-      end
-      if (two_q[lane].valid) begin
-        busy.rules[two_q[lane].bank] = 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
-    count = '0;
-    count[WT_CNT_FIRES] = 2'(fire[0].valid) + 2'(fire[1].valid);
   end
 
   // ASSERTIONS
   a_config :
-  assert property (@(posedge clk) Rules <= WT_RULES && Rules > 0)
-  else $error("wt_rule: rule count out of range");
-
-  a_oneshot_once :
-  assert property (@(posedge clk) disable iff (!rst_n) (fires[0] & fires[1] & two_q[0].oneshot) == '0)
-  else $error("wt_rule: one-shot rule fired on both lanes");
-
-  a_fire_armed :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (((fires[0] & two_q[0].oneshot) | (fires[1] & two_q[1].oneshot)) & ~armed_q) == '0)
-  else $error("wt_rule: fire of a one-shot rule that is not armed");
-
-  a_fire_enable :
-  assert property (@(posedge clk) disable iff (!rst_n) !enable |-> ((fires[0] | fires[1]) == '0))
-  else $error("wt_rule: fire while disabled");
-
-  a_fire_once :
-  assert property (@(posedge clk) disable iff (!rst_n) ((fires[0] & fired_base[0]) | (fires[1] & fired_base[1])) == '0)
-  else $error("wt_rule: rule fired twice for one story");
-
-  a_fire_nonempty :
-  assert property (@(posedge clk) disable iff (!rst_n) fire[0].valid |-> (fire[0].rules != '0))
-  else $error("wt_rule: empty fire");
+  assert property (@(posedge clk) Rules == Groups * GroupRules)
+  else $error("wt_rule: rule count not a whole number of groups");
 
 endmodule

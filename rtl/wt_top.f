@@ -29,6 +29,8 @@ rtl/wt_scan_result.sv
 rtl/wt_scan_slice.sv
 rtl/wt_scan.sv
 rtl/wt_eq.sv
+rtl/wt_rule_group.sv
+rtl/wt_rule_fire.sv
 rtl/wt_rule.sv
 rtl/wt_ord_map.sv
 rtl/wt_ord_intake.sv

@@ -63,21 +63,21 @@ module wt_rule_taps
   );
 
   for (genvar lane = 0; lane < WT_LANES; lane++) begin : g_lane
-    assign stage_valid[lane] = u_rule.two_q[lane].valid;
-    assign stage_start[lane] = u_rule.two_q[lane].start;
-    assign stage_ends[lane] = u_rule.two_q[lane].ends;
-    assign stage_story[lane] = u_rule.two_q[lane].story;
-    assign stage_oneshot[lane] = u_rule.two_q[lane].oneshot;
-    assign stage_candidate[lane] = u_rule.two_q[lane].candidate;
-    assign early_valid[lane] = u_rule.one_q[lane].valid;
-    assign early_start[lane] = u_rule.one_q[lane].start;
-    assign early_ends[lane] = u_rule.one_q[lane].last || u_rule.one_q[lane].trunc;
-    assign early_story[lane] = u_rule.one_q[lane].story;
+    assign stage_valid[lane] = u_rule.u_fire.two_q[lane].valid;
+    assign stage_start[lane] = u_rule.u_fire.two_q[lane].start;
+    assign stage_ends[lane] = u_rule.u_fire.two_q[lane].ends;
+    assign stage_story[lane] = u_rule.u_fire.two_q[lane].story;
+    assign stage_oneshot[lane] = u_rule.u_fire.two_q[lane].oneshot;
+    assign stage_candidate[lane] = u_rule.u_fire.two_q[lane].candidate;
+    assign early_valid[lane] = u_rule.u_fire.one_q[lane].valid;
+    assign early_start[lane] = u_rule.u_fire.one_q[lane].start;
+    assign early_ends[lane] = u_rule.u_fire.one_q[lane].last || u_rule.u_fire.one_q[lane].trunc;
+    assign early_story[lane] = u_rule.u_fire.one_q[lane].story;
   end
 
-  assign fires = u_rule.fires;
-  assign fired_q = u_rule.fired_q;
-  assign fired_story_q = u_rule.fired_story_q;
+  assign fires = u_rule.u_fire.fires;
+  assign fired_q = u_rule.u_fire.fired_q;
+  assign fired_story_q = u_rule.u_fire.fired_story_q;
 
 endmodule
 
@@ -354,7 +354,7 @@ endmodule
 `else
 
 // SIMULATION BINDING
-bind wt_rule wt_rule_props #(
+bind wt_rule_fire wt_rule_props #(
     .RULES(Rules)
 ) u_props (
     .clk(clk),
