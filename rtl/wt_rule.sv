@@ -31,11 +31,12 @@ module wt_rule
   localparam int unsigned GroupSize = 16;
   localparam int unsigned GroupRules = (Rules < GroupSize) ? Rules : GroupSize;
   localparam int unsigned Groups = Rules / GroupRules;
+  localparam int unsigned RuleIndexW = $clog2(GroupRules);
   localparam int unsigned WordW = 64;
 
-  logic write_valid;
+  logic [Groups-1:0] write_valid;
   logic write_bank;
-  logic [WT_RULE_W-1:0] write_rule;
+  logic [RuleIndexW-1:0] write_rule;
   logic [1:0] write_word;
   logic [WordW-1:0] write_data;
 
@@ -57,7 +58,8 @@ module wt_rule
       .release_t(release_t),
       .story_t(story_t),
       .fire_t(fire_t),
-      .twr_t(twr_t)
+      .twr_t(twr_t),
+      .GROUPS(Groups)
   ) u_fire (
       .clk(clk),
       .rst_n(rst_n),
@@ -90,12 +92,11 @@ module wt_rule
   // RULE GROUPS
   for (genvar g = 0; g < Groups; g++) begin : g_group
     wt_rule_group #(
-        .INDEX(g),
         .RULES(GroupRules)
     ) u_group (
         .clk(clk),
         .rst_n(rst_n),
-        .write_valid(write_valid),
+        .write_valid(write_valid[g]),
         .write_bank(write_bank),
         .write_rule(write_rule),
         .write_word(write_word),

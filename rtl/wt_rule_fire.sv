@@ -7,6 +7,9 @@ module wt_rule_fire
     parameter type story_t = wt_story_rec_t,
     parameter type fire_t = wt_fire_t,
     parameter type twr_t = wt_twr_t,
+    parameter int unsigned GROUPS = 16,
+    localparam int unsigned GROUP_RULES = CFG.rules / GROUPS,
+    localparam int unsigned RULE_INDEX_W = $clog2(GROUP_RULES),
     localparam int unsigned WORD_W = 64
 ) (
     input logic clk,
@@ -26,11 +29,11 @@ module wt_rule_fire
     input logic                enable, // low until the host commits after a line reset
 
     // rule bank writes to the groups
-    output logic                 write_valid,
-    output logic                 write_bank,
-    output logic [WT_RULE_W-1:0] write_rule,
-    output logic [          1:0] write_word,
-    output logic [   WORD_W-1:0] write_data,
+    output logic [      GROUPS-1:0] write_valid,  // by group
+    output logic                    write_bank,
+    output logic [RULE_INDEX_W-1:0] write_rule,
+    output logic [             1:0] write_word,
+    output logic [      WORD_W-1:0] write_data,
 
     // stage one to the groups
     output logic       [WT_LANES-1:0]               beat_valid,     // release of a known story
@@ -122,9 +125,12 @@ module wt_rule_fire
       (twr_q.addr[15:WT_RULE_W+2] == '0) && (32'(twr_rule) < Rules) &&
       (32'(twr_word) < RuleWords);
 
-  assign write_valid = twr_rule_hit;
+  for (genvar g = 0; g < GROUPS; g++) begin : g_write
+    assign write_valid[g] = twr_rule_hit && ((twr_rule >> RULE_INDEX_W) == WT_RULE_W'(g));
+  end
+
   assign write_bank = twr_bank_q;
-  assign write_rule = twr_rule;
+  assign write_rule = twr_rule[RULE_INDEX_W-1:0];
   assign write_word = twr_word;
   assign write_data = twr_q.data;
 
@@ -301,8 +307,8 @@ module wt_rule_fire
 
   // ASSERTIONS
   a_config :
-  assert property (@(posedge clk) Rules <= WT_RULES && Rules > 0)
-  else $error("wt_rule_fire: rule count out of range");
+  assert property (@(posedge clk) Rules <= WT_RULES && Rules > 0 && Rules == GROUPS * GROUP_RULES)
+  else $error("wt_rule_fire: rule count out of range or not a whole number of groups");
 
   a_oneshot_once :
   assert property (@(posedge clk) disable iff (!rst_n) (fires[0] & fires[1] & two_q[0].oneshot) == '0)

@@ -2,7 +2,6 @@
 module wt_rule_group
   import wt_pkg::*;
 #(
-    parameter int unsigned INDEX = 0,  // group number, rules RULES * INDEX and up
     parameter int unsigned RULES = 16,
     localparam int unsigned RULE_INDEX_W = $clog2(RULES),
     localparam int unsigned WORD_W = 64
@@ -14,11 +13,11 @@ module wt_rule_group
     /* verilator lint_on SYNCASYNCNET */
 
     // rule bank writes
-    input logic                 write_valid,
-    input logic                 write_bank,
-    input logic [WT_RULE_W-1:0] write_rule,
-    input logic [          1:0] write_word,
-    input logic [   WORD_W-1:0] write_data,
+    input logic                    write_valid,  // to this group
+    input logic                    write_bank,
+    input logic [RULE_INDEX_W-1:0] write_rule,
+    input logic [             1:0] write_word,
+    input logic [      WORD_W-1:0] write_data,
 
     // stage one
     input logic       [WT_LANES-1:0]               beat_valid,     // release of a known story
@@ -36,15 +35,9 @@ module wt_rule_group
   localparam int unsigned RuleBits = $bits(wt_rule_t);
   localparam int unsigned RuleWords = (RuleBits + WORD_W - 1) / WORD_W;
   localparam int unsigned TopWordW = RuleBits - (RuleWords - 1) * WORD_W;
-  localparam int unsigned GroupW = WT_RULE_W - RULE_INDEX_W;
 
   // RULE BANKS
   wt_rule_t [1:0][RULES-1:0] bank_rules;
-  logic write_hit;
-  logic [RULE_INDEX_W-1:0] write_index;
-
-  assign write_hit   = write_valid && (write_rule[WT_RULE_W-1:RULE_INDEX_W] == GroupW'(INDEX));
-  assign write_index = write_rule[RULE_INDEX_W-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -53,13 +46,13 @@ module wt_rule_group
           bank_rules[b][r] <= '0;
         end
       end
-    end else if (write_hit) begin
+    end else if (write_valid) begin
       for (int unsigned w = 0; w < RuleWords; w++) begin
         if (32'(write_word) == w) begin
           if (w == RuleWords - 1) begin
-            bank_rules[write_bank][write_index][w*WORD_W+:TopWordW] <= write_data[TopWordW-1:0];
+            bank_rules[write_bank][write_rule][w*WORD_W+:TopWordW] <= write_data[TopWordW-1:0];
           end else begin
-            bank_rules[write_bank][write_index][w*WORD_W+:WORD_W] <= write_data;
+            bank_rules[write_bank][write_rule][w*WORD_W+:WORD_W] <= write_data;
           end
         end
       end
@@ -125,8 +118,8 @@ module wt_rule_group
 
   // ASSERTIONS
   a_config :
-  assert property (@(posedge clk) RULES >= 2 && (RULES & (RULES - 1)) == 0 && INDEX < (WT_RULES / RULES))
-  else $error("wt_rule_group: group size or number out of range");
+  assert property (@(posedge clk) RULES >= 2 && (RULES & (RULES - 1)) == 0 && RULES <= WT_RULES)
+  else $error("wt_rule_group: group size out of range");
 
   a_candidate_valid :
   assert property (@(posedge clk) disable iff (!rst_n)
