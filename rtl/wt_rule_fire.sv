@@ -1,4 +1,4 @@
-// Story slots, stage registers, armed flags and fire records of the rule unit, around its rule groups.
+// Story slots, stage registers, armed flags and fire records around the rule groups.
 module wt_rule_fire
   import wt_pkg::*;
 #(

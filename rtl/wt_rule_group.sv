@@ -1,4 +1,4 @@
-// A group of rules with both banks and the match test of both lanes, the repeated part of the rule unit.
+// A group of rules: both banks of its rules and their match test on both lanes.
 module wt_rule_group
   import wt_pkg::*;
 #(
