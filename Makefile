@@ -45,7 +45,7 @@ synth:
 # it through the stock flow with syn/config.mk to GDS, in $(BUILD)/pnr/unit. A second call only
 # redoes the stages whose inputs changed. make pnr-report reads the reports of every unit laid out.
 PNR_UNITS := wt_time wt_rx wt_arb wt_norm wt_rule wt_csr wt_eq wt_dma wt_disp wt_ord wt_scan_slice \
-  wt_scan_result
+  wt_scan_result wt_rule_group wt_rule_fire
 PNR_CORES ?= 3
 PNR_ROOT = $(abspath $(BUILD))/pnr
 PNR_DIR = $(PNR_ROOT)/$(TOP)
@@ -185,7 +185,8 @@ mutants:
 # Each unit's netlist against its RTL, outside CI. make eqcheck checks every unit and fails
 # unless all pass; make eqcheck TOP=unit checks one. A unit whose run is missing or older than
 # its sources is synthesized first. EQ_BUDGET is the wall budget of one unit in seconds.
-EQ_UNITS := wt_rx wt_arb wt_norm wt_disp wt_eq wt_rule wt_ord wt_time wt_csr wt_dma wt_scan
+EQ_UNITS := wt_rx wt_arb wt_norm wt_disp wt_eq wt_rule wt_ord wt_time wt_csr wt_dma wt_scan wt_rule_group \
+  wt_rule_fire
 EQ_BUDGET ?= 1800
 EQ_BUDGET_wt_scan ?= 5400
 EQ_BUDGET_wt_rule ?= 3600
