@@ -371,9 +371,9 @@ xstart: $(addprefix xstart-,$(XSTART_TESTS))
 	done
 	exit $$fail
 
-$(XSTART_DIR)/obj/Vwt_top.mk: $(TOP_RTL) $(RTL_F) $(XSTART_RECORDER)
+$(XSTART_DIR)/obj/Vwt_top.mk: $(TOP_RTL) $(RTL_F) $(TOP_PROBE_SRC) $(XSTART_RECORDER)
 	mkdir -p $(XSTART_DIR)
-	$(VERILATOR) $(TOP_VFLAGS) -Mdir $(XSTART_DIR)/obj -f $(RTL_F) $(XSTART_RECORDER) \
+	$(VERILATOR) $(TOP_VFLAGS) -Mdir $(XSTART_DIR)/obj -f $(RTL_F) $(TOP_PROBE_SRC) $(XSTART_RECORDER) \
 	  $(abspath $(TOP_MODEL_SRC) $(TOP_TB_SRC)) > $(XSTART_DIR)/verilate.log 2>&1 \
 	  || { tail -40 $(XSTART_DIR)/verilate.log; exit 1; }
 

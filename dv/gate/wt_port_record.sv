@@ -37,15 +37,15 @@ module wt_port_record
     input logic         rc_ready,
     input wt_credit_t   credit,
     input wt_link_t     link,
-    input wt_stream_t   h2c1,
+    input wt_fifo_t     h2c1,
     input logic         h2c1_ready,
-    input wt_stream_t   h2c2,
+    input wt_fifo_t     h2c2,
     input logic         h2c2_ready,
-    input wt_stream_t   h2c3,
+    input wt_fifo_t     h2c3,
     input logic         h2c3_ready,
-    input wt_stream_t   c2h2,
+    input wt_fifo_t     c2h2,
     input logic         c2h2_ready,
-    input wt_stream_t   c2h3,
+    input wt_fifo_t     c2h3,
     input logic         c2h3_ready
 );
   timeunit 1ps; timeprecision 1ps;

@@ -31,8 +31,8 @@ package wt_replay_pkg;
     logic h2c1_ready;
     logic h2c2_ready;
     logic h2c3_ready;
-    wt_stream_t c2h2;
-    wt_stream_t c2h3;
+    wt_fifo_t c2h2;
+    wt_fifo_t c2h3;
   } inputs_t;
 
   typedef struct packed {
@@ -47,9 +47,9 @@ package wt_replay_pkg;
     wt_cpl_beat_t cc;
     wt_req_beat_t rq;
     logic rc_ready;
-    wt_stream_t h2c1;
-    wt_stream_t h2c2;
-    wt_stream_t h2c3;
+    wt_fifo_t h2c1;
+    wt_fifo_t h2c2;
+    wt_fifo_t h2c3;
     logic c2h2_ready;
     logic c2h3_ready;
   } outputs_t;
