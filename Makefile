@@ -353,11 +353,12 @@ endef
 $(foreach u,$(GATE_UNITS),$(eval $(call GATE_TEST,$(u),unit_$(u))))
 
 # X START
-# uc1_directed and uc5_dma run from X on the RTL. The two-state run of the harness, built with
-# a recorder bound into wt_top, writes the ports at every rising clock edge and must pass. The
+# uc1_directed, uc5_dma and uc5_unaligned (which drives every FIFO port) run from X on the RTL.
+# The two-state run of the harness, built with a recorder bound into wt_top, writes the ports at
+# every rising clock edge and must pass. The
 # replay bench drives those inputs into wt_top under the four-state simulator from X, with only
 # the resets applied, and checks every output against the record and against X.
-XSTART_TESTS := uc1_directed uc5_dma
+XSTART_TESTS := uc1_directed uc5_dma uc5_unaligned
 XSTART_DIR := $(BUILD)/xstart
 XSTART_BIN := $(XSTART_DIR)/obj/Vwt_top
 XSTART_RECORDER := dv/gate/wt_replay_pkg.sv dv/gate/wt_port_record.sv
