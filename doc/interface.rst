@@ -202,12 +202,14 @@ Widths of struct ports are the packed widths of the ``wt_pkg`` types.
      - in
      - ``wt_credit_t`` (28)
      - host
-     - Flow-control credits available at the controller.
+     - Flow-control credits available at the controller, registered on
+       entry (see "Credits and link").
    * - ``link``
      - in
      - ``wt_link_t`` (26)
      - host
-     - Link and configuration sideband.
+     - Link and configuration sideband, registered on entry, so a change
+       acts one host cycle later.
    * - ``h2c1``, ``h2c2``, ``h2c3``
      - out
      - ``wt_fifo_t`` (291)
@@ -2455,9 +2457,22 @@ Credits and link
      - non-posted header credits available
 
 The credit counts are the controller's current levels. The controller
-lowers them in the cycle after it accepts a TLP on RQ. The requester sends a
-TLP only if the levels, less what it sent in the previous cycle, cover it
-(one header credit, and ``ceil(bytes/16)`` data credits for a write).
+lowers them in the cycle after it accepts a TLP on RQ, so a TLP must be
+covered by the levels less what was sent in the previous cycle (one
+header credit, and ``ceil(bytes/16)`` data credits for a write).
+
+The requester works from levels two cycles old. ``credit`` is registered
+on entry, and the requester registers it once more less the TLPs sent in
+the three cycles before, which those levels may not show yet. A TLP is
+picked only while at most one TLP waits on RQ, and only if what is left
+covers it and twice the waiting TLP. The rule above then holds whether
+the controller's levels fall one or two cycles after a TLP.
+
+Every field of ``link`` is registered on entry as well, so a change acts
+one host cycle after it reaches the port. A request picked before a fall
+of ``link_up`` or ``bus_master`` took effect is still presented on RQ, up
+to two cycles after the fall, and a change of ``max_read`` or
+``max_payload`` applies to reads and writes formed after it took effect.
 
 .. list-table:: ``wt_link_t`` (26 bits)
    :header-rows: 1

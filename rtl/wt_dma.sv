@@ -43,6 +43,22 @@ module wt_dma
   localparam int unsigned ENTRY_W = $clog2(VECTORS);
   localparam int unsigned ERR_VECTOR = VECTORS - 1;
 
+  // HOST SIDEBAND
+  // Credits and link settings are registered here, so no input port reaches the tag entries or
+  // the request load. The requester allows for the cycle this adds to the credit levels.
+  wt_credit_t credit_q;
+  wt_link_t   link_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit_q <= '0;
+      link_q   <= '0;
+    end else begin
+      credit_q <= credit;
+      link_q   <= link;
+    end
+  end
+
   // REGISTERS
   logic [CHANS-1:0][63:0] ring_base;
   logic [CHANS-1:0][3:0] ring_size;
@@ -139,7 +155,7 @@ module wt_dma
       ) u_h2c (
           .clk(clk),
           .rst_n(rst_n),
-          .link(link),
+          .link(link_q),
           .ring_base(ring_base[0]),
           .ring_size(ring_size[0]),
           .tail(tail[0]),
@@ -175,7 +191,7 @@ module wt_dma
       ) u_h2c (
           .clk(clk),
           .rst_n(rst_n),
-          .link(link),
+          .link(link_q),
           .ring_base(ring_base[c]),
           .ring_size(ring_size[c]),
           .tail(tail[c]),
@@ -214,7 +230,7 @@ module wt_dma
       ) u_c2h (
           .clk(clk),
           .rst_n(rst_n),
-          .link(link),
+          .link(link_q),
           .ring_base(ring_base[DIR_CHANS+c]),
           .ring_size(ring_size[DIR_CHANS+c]),
           .tail(tail[DIR_CHANS+c]),
@@ -251,7 +267,7 @@ module wt_dma
       ) u_c2h (
           .clk(clk),
           .rst_n(rst_n),
-          .link(link),
+          .link(link_q),
           .ring_base(ring_base[DIR_CHANS+c]),
           .ring_size(ring_size[DIR_CHANS+c]),
           .tail(tail[DIR_CHANS+c]),
@@ -288,7 +304,7 @@ module wt_dma
       ) u_c2h (
           .clk(clk),
           .rst_n(rst_n),
-          .link(link),
+          .link(link_q),
           .ring_base(ring_base[DIR_CHANS+c]),
           .ring_size(ring_size[DIR_CHANS+c]),
           .tail(tail[DIR_CHANS+c]),
@@ -343,7 +359,7 @@ module wt_dma
   wt_dma_msix u_msix (
       .clk(clk),
       .rst_n(rst_n),
-      .link(link),
+      .link(link_q),
       .tick_cycles(cfg.tick),
       .tick(tick),
       .events(vector_events),
@@ -374,8 +390,8 @@ module wt_dma
       .rq_ready(rq_ready),
       .rc(rc),
       .rc_ready(rc_ready),
-      .credit(credit),
-      .link(link),
+      .credit(credit_q),
+      .link(link_q),
       .cfg(cfg),
       .stat(stat),
       .rd_req(rd_req),
@@ -403,6 +419,40 @@ module wt_dma
       wr_asked[s] = wr_req[s].valid;
     end
   end
+
+  // The credit rule on the port levels: each TLP is covered by the levels less what was sent in
+  // the previous cycle.
+  logic [7:0] tlp_nph;
+  logic [7:0] tlp_ph;
+  logic [11:0] tlp_pd;
+  logic [7:0] sent_nph_q;
+  logic [7:0] sent_ph_q;
+  logic [11:0] sent_pd_q;
+  logic tlp_sent;
+
+  assign tlp_sent = rq.valid && rq_ready && rq.sop;
+  assign tlp_nph = 8'(tlp_sent && (rq.hdr.kind == WT_TLP_MRD));
+  assign tlp_ph = 8'(tlp_sent && (rq.hdr.kind == WT_TLP_MWR));
+  assign tlp_pd = (tlp_sent && (rq.hdr.kind == WT_TLP_MWR)) ? 12'((13'(rq.hdr.dwords) + 13'd3) >> 2) : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sent_nph_q <= '0;
+      sent_ph_q  <= '0;
+      sent_pd_q  <= '0;
+    end else begin
+      sent_nph_q <= tlp_nph;
+      sent_ph_q  <= tlp_ph;
+      sent_pd_q  <= tlp_pd;
+    end
+  end
+
+  a_credit_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tlp_sent |-> ((tlp_nph == '0) || (32'(credit.nonposted_hdr) >= 32'(sent_nph_q) + 32'(tlp_nph))) &&
+      ((tlp_ph == '0) || (32'(credit.posted_hdr) >= 32'(sent_ph_q) + 32'(tlp_ph))) &&
+      ((tlp_pd == '0) || (32'(credit.posted_data) >= 32'(sent_pd_q) + 32'(tlp_pd))))
+  else $error("wt_dma: TLP sent without the credits it needs");
 
   a_rd_granted :
   assert property (@(posedge clk) disable iff (!rst_n) (rd_grant & ~rd_asked) == '0)

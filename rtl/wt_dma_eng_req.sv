@@ -42,45 +42,80 @@ module wt_dma_eng_req
     logic nonposted_hdr;
   } cost_t;
 
-  req_beat_t rq_q;
   req_beat_t rq_d;
-  cost_t cost_q;
   cost_t cost_d;
-  cost_t sent_q;
-  logic rq_free;
+  cost_t sent_q;  // sent in the previous cycle
+  cost_t sent2_q;  // sent two cycles before
 
   logic wr_active_q;
   logic [$clog2(WT_DMA_SOURCES)-1:0] wr_src_q;
   logic [WT_DMA_BEAT_W-1:0] wr_left_q;
 
-  assign rq_free = !rq_q.valid || rq_ready;
+  // RQ SKID
+  // A head register that drives RQ and one spare place, so RQ's ready reaches only these and
+  // not the pick. A beat can be loaded whenever the spare is free at the start of the cycle,
+  // which keeps RQ busy in every cycle.
+  req_beat_t rq_head;
+  req_beat_t rq_spare;
+  cost_t cost_head;
+  cost_t cost_spare;
+  logic rq_room;
+  logic rq_pop;
+
+  assign rq_room = !rq_spare.valid;
+  assign rq_pop  = rq_head.valid && rq_ready;
 
   // CREDITS
-  // A TLP loaded now is sent next cycle at the earliest. By then the level may already show the
-  // TLP waiting on RQ, and the rule still takes it off as sent in the previous cycle, so the
-  // waiting TLP counts twice. The TLP sent in the previous cycle is taken off as well.
+  // The levels come through the boundary register and are registered once more here, less the
+  // TLPs they may not show yet: those sent in the three cycles before the load, the last of them
+  // while it is accepted. A level that the sends take below zero reads as zero. A TLP is picked
+  // only while a skid place is free, so at most one TLP waits ahead of it. By the time it is sent
+  // the level may already show the waiting TLP, and the rule still takes that off as sent in
+  // the previous cycle, so the waiting TLP counts twice.
   cost_t pend;
+  cost_t sent_now;
   logic link_ok;
   logic nonposted_ok;
   logic posted_ok;
-  logic [HdrSumW-1:0] nonposted_used;
-  logic [HdrSumW-1:0] posted_used;
-  logic [DataSumW-1:0] data_used;
+  logic [HdrSumW:0] nonposted_diff;  // with a borrow bit
+  logic [HdrSumW:0] posted_diff;
+  logic [DataSumW:0] data_diff;
+  logic [HdrSumW-1:0] nonposted_left_q;
+  logic [HdrSumW-1:0] posted_left_q;
+  logic [DataSumW-1:0] data_left_q;
   logic [WT_DMA_SOURCES-1:0][DataCreditW-1:0] wr_cost;
   logic [WT_DMA_SOURCES-1:0] data_ok;
 
-  assign pend = (rq_q.valid && rq_q.sop) ? cost_q : '0;
+  assign pend = (rq_head.valid && rq_head.sop) ? cost_head : '0;
+  assign sent_now = (rq_pop && rq_head.sop) ? cost_head : '0;
   assign link_ok = link.link_up && link.bus_master;
-  assign nonposted_used = HdrSumW'(sent_q.nonposted_hdr) + HdrSumW'({pend.nonposted_hdr, 1'b0});
-  assign posted_used = HdrSumW'(sent_q.posted_hdr) + HdrSumW'({pend.posted_hdr, 1'b0});
-  assign nonposted_ok = HdrSumW'(credit.nonposted_hdr) >= nonposted_used + HdrSumW'(1);
-  assign posted_ok = HdrSumW'(credit.posted_hdr) >= posted_used + HdrSumW'(1);
-  assign data_used = DataSumW'(sent_q.posted_data) + DataSumW'({pend.posted_data, 1'b0});
+
+  assign nonposted_diff = (HdrSumW + 1)'(credit.nonposted_hdr) - (HdrSumW + 1)'(sent_now.nonposted_hdr)
+      - (HdrSumW + 1)'(sent_q.nonposted_hdr) - (HdrSumW + 1)'(sent2_q.nonposted_hdr);
+  assign posted_diff = (HdrSumW + 1)'(credit.posted_hdr) - (HdrSumW + 1)'(sent_now.posted_hdr)
+      - (HdrSumW + 1)'(sent_q.posted_hdr) - (HdrSumW + 1)'(sent2_q.posted_hdr);
+  assign data_diff = (DataSumW + 1)'(credit.posted_data) - (DataSumW + 1)'(sent_now.posted_data)
+      - (DataSumW + 1)'(sent_q.posted_data) - (DataSumW + 1)'(sent2_q.posted_data);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nonposted_left_q <= '0;
+      posted_left_q    <= '0;
+      data_left_q      <= '0;
+    end else begin
+      nonposted_left_q <= nonposted_diff[HdrSumW] ? '0 : nonposted_diff[HdrSumW-1:0];
+      posted_left_q    <= posted_diff[HdrSumW] ? '0 : posted_diff[HdrSumW-1:0];
+      data_left_q      <= data_diff[DataSumW] ? '0 : data_diff[DataSumW-1:0];
+    end
+  end
+
+  assign nonposted_ok = nonposted_left_q >= HdrSumW'({pend.nonposted_hdr, 1'b0}) + HdrSumW'(1);
+  assign posted_ok = posted_left_q >= HdrSumW'({pend.posted_hdr, 1'b0}) + HdrSumW'(1);
 
   always_comb begin
     for (int unsigned s = 0; s < WT_DMA_SOURCES; s++) begin
       wr_cost[s] = DataCreditW'((DwordW'(wr_req[s].dwords) + DwordW'(3)) >> 2);
-      data_ok[s] = DataSumW'(credit.posted_data) >= data_used + DataSumW'(wr_cost[s]);
+      data_ok[s] = data_left_q >= DataSumW'({pend.posted_data, 1'b0}) + DataSumW'(wr_cost[s]);
     end
   end
 
@@ -88,7 +123,7 @@ module wt_dma_eng_req
   logic [WT_DMA_SRC_ALL-1:0] eligible;
   logic can_start;
 
-  assign can_start = rq_free && !wr_active_q;
+  assign can_start = rq_room && !wr_active_q;
 
   always_comb begin
     for (int unsigned c = 0; c < WT_DMA_CHANS; c++) begin
@@ -235,7 +270,7 @@ module wt_dma_eng_req
     wr_grant = '0;
     wr_pop   = '0;
     issue    = '0;
-    if (rq_free && wr_active_q) begin
+    if (rq_room && wr_active_q) begin
       rq_d.valid = 1'b1;
       rq_d.eop = wr_left_q == WT_DMA_BEAT_W'(1);
       rq_d.dw_keep = stream_beat.dw_keep;
@@ -284,12 +319,32 @@ module wt_dma_eng_req
     end
   end
 
-  // RQ REGISTER
+  // REQUEST STATE
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rq_q         <= '0;
-      cost_q       <= '0;
+      rq_head <= '0;
+      rq_spare <= '0;
+      cost_head <= '0;
+      cost_spare <= '0;
+    end else if (!rq_head.valid || rq_pop) begin
+      if (rq_spare.valid) begin
+        rq_head <= rq_spare;
+        cost_head <= cost_spare;
+        rq_spare.valid <= 1'b0;
+      end else begin
+        rq_head   <= rq_d;
+        cost_head <= cost_d;
+      end
+    end else if (rq_d.valid) begin
+      rq_spare   <= rq_d;
+      cost_spare <= cost_d;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       sent_q       <= '0;
+      sent2_q      <= '0;
       wr_active_q  <= 1'b0;
       wr_src_q     <= '0;
       wr_left_q    <= '0;
@@ -297,12 +352,9 @@ module wt_dma_eng_req
       rr_write_q   <= '0;
       last_write_q <= 1'b0;
     end else begin
-      sent_q <= (rq_q.valid && rq_ready && rq_q.sop) ? cost_q : '0;
-      if (rq_free) begin
-        rq_q   <= rq_d;
-        cost_q <= cost_d;
-      end
-      if (rq_free && wr_active_q) begin
+      sent_q  <= sent_now;
+      sent2_q <= sent_q;
+      if (rq_room && wr_active_q) begin
         wr_left_q   <= wr_left_q - 1'b1;
         wr_active_q <= wr_left_q != WT_DMA_BEAT_W'(1);
       end else if (pick_write) begin
@@ -320,12 +372,16 @@ module wt_dma_eng_req
     end
   end
 
-  assign rq = rq_q;
+  assign rq = rq_head;
 
   // ASSERTIONS
   a_rq_stable :
   assert property (@(posedge clk) disable iff (!rst_n) rq.valid && !rq_ready |=> $stable(rq))
   else $error("wt_dma_eng_req: RQ beat changed before it was accepted");
+
+  a_rq_room :
+  assert property (@(posedge clk) disable iff (!rst_n) rq_d.valid |-> rq_room)
+  else $error("wt_dma_eng_req: RQ beat loaded into a full skid");
 
   a_one_grant :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0({rd_grant, wr_grant}))
@@ -334,16 +390,6 @@ module wt_dma_eng_req
   a_pop_granted :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(wr_pop))
   else $error("wt_dma_eng_req: two write sources popped in one cycle");
-
-  // The credit rule at the cycle a TLP is sent, for the credit types it takes
-  a_credit_rule :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rq.valid && rq_ready && rq.sop |->
-      (!cost_q.nonposted_hdr || (32'(credit.nonposted_hdr) >= 32'(sent_q.nonposted_hdr) + 32'd1)) &&
-      (!cost_q.posted_hdr || (32'(credit.posted_hdr) >= 32'(sent_q.posted_hdr) + 32'd1)) &&
-      (32'(credit.posted_data) >= 32'(sent_q.posted_data) + 32'(cost_q.posted_data) ||
-       cost_q.posted_data == '0))
-  else $error("wt_dma_eng_req: TLP sent without the credits it needs");
 
   a_issue_link :
   assert property (@(posedge clk) disable iff (!rst_n) (rd_grant != '0) || (wr_grant != '0) |-> link_ok)

@@ -1831,6 +1831,25 @@ module tb_wt_dma;
       wait_cycles(2000);
       credit_freeze = 1'b0;
       wait_done(8'b0100_0010, 100000);
+
+      // One header credit of each kind, returned within a few cycles, so every TLP meets a level
+      // that the registered copy shows late.
+      ph_max = 1;
+      pd_max = 16;
+      nph_max = 1;
+      credit_delay = 2;
+      credit_levels();
+      for (int i = 0; i < 4; i++) begin
+        post(2, 1500, 1'b0, 1'b1, $urandom_range(63));
+      end
+      for (int i = 0; i < 6; i++) begin
+        post(6, 512, 1'b0, 1'b0);
+      end
+      c2h_budget[2] = 4;
+      doorbell(2);
+      doorbell(6);
+      wait_done(8'b0100_0100, 100000);
+
       ph_max = 32;
       pd_max = 512;
       nph_max = 32;

@@ -79,7 +79,8 @@ module tb_wt_dma_engine;
 
   // CREDITS
   // The controller's own level drops at the acceptance, and the level on the port follows two
-  // edges later, which is the latest the credit rule allows.
+  // edges later, which is the latest the credit rule allows. The DMA unit registers the port
+  // once more before the engine, so the engine sees the level three edges late.
   int level_ph = 64;
   int level_pd = 1024;
   int level_nph = 32;
@@ -89,10 +90,13 @@ module tb_wt_dma_engine;
   int late_ph = 64;
   int late_pd = 1024;
   int late_nph = 32;
+  int seen_ph = 64;
+  int seen_pd = 1024;
+  int seen_nph = 32;
 
-  assign credit.posted_hdr = 8'(late_ph);
-  assign credit.posted_data = 12'(late_pd);
-  assign credit.nonposted_hdr = 8'(late_nph);
+  assign credit.posted_hdr = 8'(seen_ph);
+  assign credit.posted_data = 12'(seen_pd);
+  assign credit.nonposted_hdr = 8'(seen_nph);
 
   task automatic give_back(input int ph, input int pd, input int nph);
     /*verilator no_inline_task*/
@@ -109,6 +113,9 @@ module tb_wt_dma_engine;
     late_ph   <= shown_ph;
     late_pd   <= shown_pd;
     late_nph  <= shown_nph;
+    seen_ph   <= late_ph;
+    seen_pd   <= late_pd;
+    seen_nph  <= late_nph;
   end
 
   // RQ MONITOR
