@@ -181,7 +181,11 @@ module wt_dma_ring
   end
 
   assign settled = (stop_age == 2'(STOP_SETTLE));
-  assign to_idle = (state_q == ST_DRAINING) && !stopping && !fail && quiet;
+  // Quiet rules out the other errors: a descriptor or port error needs a descriptor or beat in
+  // hand, and an engine error a read still outstanding, since a failed read never delivers its
+  // last beat. Only ABORT, a register, then holds off the return to idle, which keeps the
+  // completion checks and the data side off the flush.
+  assign to_idle = (state_q == ST_DRAINING) && !stopping && !abort_cmd && quiet;
   assign to_halted = (state_q == ST_DRAINING) && stopping && settled && engine_drained && !busy_write;
   assign flush = to_idle || to_halted;
   assign halt_event = to_halted;
@@ -309,6 +313,10 @@ module wt_dma_ring
   assert property (@(posedge clk) disable iff (!rst_n)
       fetch_valid |-> (fetch_count != '0) && (32'(fetch_count) <= FETCH_MAX))
   else $error("wt_dma_ring: fetch size out of range");
+
+  a_idle_clean :
+  assert property (@(posedge clk) disable iff (!rst_n) to_idle |-> !fail)
+  else $error("wt_dma_ring: return to idle in the cycle of an error");
 
   a_stop_held :
   assert property (@(posedge clk) disable iff (!rst_n) state_q == ST_HALTED |-> stopping)
