@@ -215,7 +215,9 @@ Widths of struct ports are the packed widths of the ``wt_pkg`` types.
      - ``wt_fifo_t`` (291)
      - host
      - Host-to-card FIFO data ports of channels H2C1 to H2C3, 32 bytes a
-       beat. ``valid`` is low in host reset.
+       beat. ``valid`` is low in host reset. A beat holds until it is
+       taken, also when the channel halts, and a halt inside a packet
+       ends it with a closing beat (see "Port hold rule").
    * - ``h2c1_ready``, ``h2c2_ready``, ``h2c3_ready``
      - in
      - 1
@@ -226,12 +228,14 @@ Widths of struct ports are the packed widths of the ``wt_pkg`` types.
      - ``wt_fifo_t`` (291)
      - host
      - Card-to-host FIFO data ports of channels C2H2 and C2H3, 32 bytes a
-       beat.
+       beat. The source must hold a beat until it is taken, whatever the
+       channel's state.
    * - ``c2h2_ready``, ``c2h3_ready``
      - out
      - 1
      - host
-     - Ready of the C2H ports, low in host reset.
+     - Ready of the C2H ports, low in host reset. High while the channel
+       runs and its input has room.
 
 Line 0 is lane A and line 1 is lane B throughout. A handshake on a struct
 port uses the struct's ``valid`` field with the matching ``_ready`` port,
@@ -2682,6 +2686,45 @@ channel report its state in STATUS and raise its interrupt. Other channels
 run on. A completion of an aborting channel's live tag retires the tag as
 usual and its data is discarded.
 
+Port hold rule
+~~~~~~~~~~~~~~
+
+Every H2C port keeps the AXI4-Stream rule in every state: a beat presented
+with ``valid`` high holds, with ``data``, ``keep``, ``last`` and ``user``
+unchanged, until the port takes it. Only a host reset withdraws it. The
+rule covers H2C1 to H2C3 and the 8-byte record stream of H2C0 to the table
+loader.
+
+A channel stops in the cycle after an error or ABORT is seen (causes 1 to
+7), while it still drains its tags. From then on:
+
+- the beat on the port holds until it is taken, across the drain, the
+  halt, CLEAR and a cleared RUN;
+- the data the channel holds that was not yet presented is discarded, and
+  no byte of a read that failed reaches the port, because the realigner
+  only sees the data of tags that retired without error;
+- if the packet on the port is then open (the latest beat taken had no
+  ``last``), the port presents one closing beat, in the cycle after the
+  held beat is taken, or in the cycle after the stop when no beat was
+  held. It has ``data`` zero, ``keep`` all ones, and ``last`` and ``user``
+  set, the same error mark as the order port's error beat, and holds
+  until it is taken;
+- nothing else follows on the port until the channel is cleared and runs
+  again. Its next beat is then the first beat of a descriptor.
+
+``user`` is set on no other H2C beat. The table loader drops the closing
+beat of H2C0: its ``last`` ends its pair, which is then either the beat
+alone or a padding record. A channel whose RUN is cleared does not stop.
+It sends its descriptor to the end and goes idle once the port has given
+its last beat.
+
+The C2H ports are sinks, and their sources must keep the same rule: a
+beat presented holds until ``c2h2_ready`` or ``c2h3_ready`` takes it,
+whatever the channel's state. The record streams of C2H0 and C2H1 keep it
+inside the block. A running C2H2 or C2H3 channel keeps its ready high
+while its two-beat input has room, and the input passes one beat a cycle
+on while the open buffer and the FIFO behind it have room.
+
 DMA registers
 ~~~~~~~~~~~~~
 
@@ -2749,10 +2792,11 @@ reading. A C2H channel takes no further beat once the current record has
 ended (C2H0, C2H1), or at once (C2H2, C2H3), and writes back a buffer that
 holds data as done without EOP. Tags in flight complete as usual and the
 channel goes idle when drained. ABORT discards (above) and ends in halted
-with cause 1, also from idle. When a channel enters halted, the data it
-holds is discarded and a beat presented on its H2C port is withdrawn. A C2H0
-or C2H1 record that was taken in part is dropped up to its ``last`` beat
-when the channel runs again.
+with cause 1, also from idle. When a channel stops for an error or ABORT,
+the data it holds is discarded, and its H2C port keeps the beat it
+presents and closes an open packet (see "Port hold rule"). A C2H0 or C2H1
+record that was taken in part is dropped up to its ``last`` beat when the
+channel runs again.
 CLEAR returns a halted channel to idle with cause 0, and the channel runs
 again at once if RUN is still set. STATUS keeps the first cause. The causes
 are 0 none, 1 abort, 2 timeout, 3 poisoned, 4 UR, 5 CA, 6 malformed

@@ -787,6 +787,32 @@ module wt_dma_c2h
   assert property (@(posedge clk) disable iff (!rst_n) !(accept && close))
   else $error("wt_dma_c2h: beat taken and buffer closed in one cycle");
 
+  // The source holds a beat until it is taken, in every state of the channel.
+  a_source_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      c2h.valid && !c2h_ready |=> c2h.valid && $stable(
+      c2h
+  ))
+  else $error("wt_dma_c2h: source beat changed or withdrawn before it was taken");
+
+  // A running port takes beats while its skid has room, and the skid drains into a buffer
+  // with room in one cycle, also at a buffer end when the next descriptor is fetched.
+  if (!RECORDS) begin : g_assert_port
+    a_ready_room :
+    assert property (@(posedge clk) disable iff (!rst_n) active && (in_count != 2'd2) |-> c2h_ready)
+    else $error("wt_dma_c2h: port ready low while its skid has room");
+
+    a_skid_flow :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        active && buf_valid && room && (in_count != '0) && !beat.bad |-> accept)
+    else $error("wt_dma_c2h: beat held back while its buffer and FIFO have room");
+
+    a_buffer_flow :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        active && accept && buffer_end && desc_valid && !buffer_bad |=> buf_valid)
+    else $error("wt_dma_c2h: gap between buffers with the next descriptor fetched");
+  end
+
   a_buffer_bound :
   assert property (@(posedge clk) disable iff (!rst_n) buf_valid |-> buf_fill <= buf_len)
   else $error("wt_dma_c2h: buffer overfilled");

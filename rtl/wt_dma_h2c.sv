@@ -409,8 +409,22 @@ module wt_dma_h2c
   logic beat_out_ready;
   logic port_busy;
 
+  // HALT SEQUENCE
+  // Once the channel stops, the port keeps the beat it presents until it is taken, closes an
+  // open packet with one error beat and then stays idle. The sequence outlasts the stop when
+  // CLEAR comes first, so a held beat is never withdrawn.
+  logic halting;  // stopped, or the held or closing beat not yet taken
+  logic port_stop;
+  logic held;  // the presented beat stays on the port
+  logic open;  // the latest beat taken had no last
+  logic open_next;
+  logic close_load;
+  logic [1:0] skid_next;
+  logic skid_rptr_next;
+  fifo_t close_beat;
+
   assign pack_last = (pack_left <= 25'(WORD_BYTES));
-  assign emit = pack_active && !chan_stop && (head_count != '0) && (skid_count != 2'd2);
+  assign emit = pack_active && !port_stop && (head_count != '0) && (skid_count != 2'd2);
   assign fifo_pop = 2'(emit);
   assign beat_keep = pack_last ? 32'((33'd1 << pack_left[5:0]) - 33'd1) : '1;
 
@@ -446,6 +460,41 @@ module wt_dma_h2c
   end
 
   assign skid_pop = beat_out.valid && beat_out_ready;
+  assign skid_rptr_next = skid_rptr ^ skid_pop;
+
+  // H2C0 runs its halt sequence at the narrow port, so its skid, which the port does not show,
+  // is emptied at once.
+  if (CHAN == 0) begin : g_skid_table
+    assign port_stop  = chan_stop;
+    assign held       = 1'b0;
+    assign open       = 1'b0;
+    assign open_next  = 1'b0;
+    assign close_load = 1'b0;
+    assign halting    = 1'b0;
+  end else begin : g_skid_port
+    assign port_stop  = chan_stop || halting;
+    assign held       = (skid_count != '0) && !skid_pop;
+    assign open_next  = skid_pop ? !beat_out.last : open;
+    assign close_load = port_stop && open_next && !held;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        open    <= 1'b0;
+        halting <= 1'b0;
+      end else begin
+        open    <= open_next;
+        halting <= chan_stop || (halting && (held || close_load));
+      end
+    end
+  end
+
+  always_comb begin
+    close_beat = '0;
+    close_beat.valid = 1'b1;
+    close_beat.keep = '1;
+    close_beat.last = 1'b1;
+    close_beat.user = 1'b1;
+  end
 
   always_ff @(posedge clk) begin
     if (emit) begin
@@ -454,22 +503,23 @@ module wt_dma_h2c
       skid[skid_wptr].keep  <= beat_keep;
       skid[skid_wptr].last  <= pack_last && info_eop[info_rptr];
       skid[skid_wptr].user  <= 1'b0;
+    end else if (close_load) begin
+      skid[skid_rptr_next] <= close_beat;
     end
   end
+
+  // A stopped port keeps only the beat it presents, or the closing beat.
+  assign skid_next = port_stop ? (2'(held) + 2'(close_load)) : (skid_count + 2'(emit) - 2'(skid_pop));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       skid_count <= '0;
       skid_wptr  <= 1'b0;
       skid_rptr  <= 1'b0;
-    end else if (flush) begin
-      skid_count <= '0;
-      skid_wptr  <= 1'b0;
-      skid_rptr  <= 1'b0;
     end else begin
-      skid_count <= skid_count + 2'(emit) - 2'(skid_pop);
-      skid_wptr  <= skid_wptr ^ emit;
-      skid_rptr  <= skid_rptr ^ skid_pop;
+      skid_count <= skid_next;
+      skid_rptr  <= skid_rptr_next;
+      skid_wptr  <= port_stop ? (skid_rptr_next ^ (skid_next != '0)) : (skid_wptr ^ emit);
     end
   end
 
@@ -487,6 +537,7 @@ module wt_dma_h2c
         .clk(clk),
         .rst_n(rst_n),
         .flush(flush),
+        .stop(chan_stop),
         .wide(beat_out),
         .wide_ready(beat_out_ready),
         .narrow(h2c),
@@ -607,10 +658,46 @@ module wt_dma_h2c
 
   a_stream_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      beat_out.valid && !beat_out_ready && !flush |=> beat_out.valid && $stable(
+      beat_out.valid && !beat_out_ready && !port_stop |=> beat_out.valid && $stable(
       beat_out
   ))
   else $error("wt_dma_h2c: stream beat changed before it was taken");
+
+  // Every H2C port, in every state: a beat holds until it is taken.
+  a_port_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      h2c.valid && !h2c_ready |=> h2c.valid && $stable(
+      h2c
+  ))
+  else $error("wt_dma_h2c: port beat changed or withdrawn before it was taken");
+
+  // A port with ready high shows no idle cycle while the FIFO head holds a beat.
+  a_beat_flow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (head_count != '0) && !port_stop && !flush |=> beat_out.valid)
+  else $error("wt_dma_h2c: port idle while its FIFO holds a beat");
+
+  a_pack_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (head_count != '0) && !chan_stop && !flush |-> pack_active)
+  else $error("wt_dma_h2c: FIFO holds a beat that no descriptor sends");
+
+  if (CHAN != 0) begin : g_assert_port
+    a_halt_quiet :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        port_stop && !held |=> !h2c.valid || h2c.user)
+    else $error("wt_dma_h2c: beat other than the closing beat after the channel stopped");
+
+    a_halt_close :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        port_stop && open && !h2c.valid |=> h2c.valid && h2c.user && h2c.last)
+    else $error("wt_dma_h2c: open packet not closed after the channel stopped");
+
+    a_close_beat :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        h2c.valid && h2c.user |-> h2c.last && (h2c.keep == '1) && (h2c.data == '0))
+    else $error("wt_dma_h2c: user set on a beat other than the closing beat");
+  end
 
   a_skid_count :
   assert property (@(posedge clk) disable iff (!rst_n) skid_count <= 2'd2)

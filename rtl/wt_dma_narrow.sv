@@ -8,6 +8,7 @@ module wt_dma_narrow
     input  logic    clk,
     input  logic    rst_n,
     input  logic    flush,
+    input  logic    stop,          // the channel stopped
     input  wide_t   wide,
     output logic    wide_ready,
     output stream_t narrow,
@@ -29,11 +30,36 @@ module wt_dma_narrow
   logic advance;
   logic [3:0] piece_bytes;
 
+  // HALT SEQUENCE
+  // Once the channel stops, the pieces not yet shown are dropped, the beat on the port stays
+  // until it is taken and an open packet is closed with one error beat, as on the wide ports.
+  logic halting;  // stopped, or the held or closing beat not yet taken
+  logic port_stop;
+  logic shown;  // the presented beat stays on the port
+  logic open;  // the latest beat taken had no last
+  logic open_next;
+  logic close_load;
+
+  assign port_stop = stop || halting;
+  assign shown = narrow.valid && !narrow_ready;
+  assign open_next = (narrow.valid && narrow_ready) ? !narrow.last : open;
+  assign close_load = port_stop && open_next && !shown;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open    <= 1'b0;
+      halting <= 1'b0;
+    end else begin
+      open    <= open_next;
+      halting <= stop || (halting && (shown || close_load));
+    end
+  end
+
   assign piece_end = {piece, 3'b000} + 6'd8;
   assign final_piece = (piece_end >= bytes);
   assign piece_bytes = final_piece ? 4'(bytes - {piece, 3'b000}) : 4'd8;
-  assign advance = held && (!narrow.valid || narrow_ready);
-  assign wide_ready = !held || (advance && final_piece);
+  assign advance = held && (!narrow.valid || narrow_ready) && !port_stop;
+  assign wide_ready = (!held || (advance && final_piece)) && !port_stop;
 
   always_comb begin
     bytes = 6'd0;
@@ -48,7 +74,7 @@ module wt_dma_narrow
     if (!rst_n) begin
       held  <= 1'b0;
       piece <= '0;
-    end else if (flush) begin
+    end else if (flush || port_stop) begin
       held <= 1'b0;
     end else begin
       if (wide.valid && wide_ready) begin
@@ -74,14 +100,18 @@ module wt_dma_narrow
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       narrow <= '0;
-    end else if (flush) begin
-      narrow.valid <= 1'b0;
     end else if (advance) begin
       narrow.valid <= 1'b1;
       narrow.data  <= hold_data[{piece, 6'd0}+:64];
       narrow.keep  <= 8'((9'd1 << piece_bytes) - 9'd1);
       narrow.last  <= final_piece && hold_last;
       narrow.user  <= hold_user;
+    end else if (close_load) begin
+      narrow.valid <= 1'b1;
+      narrow.data  <= '0;
+      narrow.keep  <= '1;
+      narrow.last  <= 1'b1;
+      narrow.user  <= 1'b1;
     end else if (narrow_ready) begin
       narrow.valid <= 1'b0;
     end
@@ -92,10 +122,25 @@ module wt_dma_narrow
   // ASSERTIONS
   a_narrow_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      narrow.valid && !narrow_ready && !flush |=> narrow.valid && $stable(
+      narrow.valid && !narrow_ready |=> narrow.valid && $stable(
       narrow
   ))
-  else $error("wt_dma_narrow: beat changed before it was taken");
+  else $error("wt_dma_narrow: beat changed or withdrawn before it was taken");
+
+  a_narrow_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      port_stop && !shown |=> !narrow.valid || narrow.user)
+  else $error("wt_dma_narrow: beat other than the closing beat after the channel stopped");
+
+  a_narrow_close :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      port_stop && open && !narrow.valid |=> narrow.valid && narrow.user && narrow.last)
+  else $error("wt_dma_narrow: open packet not closed after the channel stopped");
+
+  a_narrow_close_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      narrow.valid && narrow.user |-> narrow.last && (narrow.keep == '1) && (narrow.data == '0))
+  else $error("wt_dma_narrow: user set on a beat other than the closing beat");
 
   a_wide_keep :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -282,6 +282,8 @@ module tb_wt_dma;
   int done_idx[CHANS];  // next descriptor to be written back
   wt_fifo_t h2c_prev[4];
   bit [3:0] h2c_prev_stall = '0;
+  bit [3:0] h2c_open = '0;  // the latest beat taken had no last
+  int h2c_closes[4];  // closing beats taken after a halt
 
   // C2H stream model: bytes accepted on each port, with packet ends and record sizes
   byte unsigned c2h_data[4][$];
@@ -1189,6 +1191,23 @@ module tb_wt_dma;
       int width = (k == 0) ? 8 : 32;
       logic [31:0] keep;
       bit last;
+      // A stopped channel closes an open packet with one beat of zeros, keep all ones, last and
+      // user.
+      if (b.user) begin
+        checks++;
+        if (b.data != '0 || b.keep != ((k == 0) ? 32'hff : '1) || !b.last) begin
+          fail($sformatf("H2C%0d closing beat keep %h last %0d data %h", k, b.keep, b.last, b.data));
+        end
+        // a timeout is known to the model only at its latest cycle, so a channel with faults
+        // planned may close first
+        if (!(broken[k] || err_chans[k]) || !h2c_open[k]) begin
+          fail($sformatf("H2C%0d closing beat on a %s", k, h2c_open[k] ? "running channel" : "closed packet"));
+        end
+        h2c_open[k] = 1'b0;
+        h2c_closes[k]++;
+        return;
+      end
+      h2c_open[k] = !b.last;
       if (h2c_exp[k].size() == 0) begin
         fail($sformatf("H2C%0d beat %h with no descriptor data expected", k, b.data));
         return;
@@ -1310,6 +1329,7 @@ module tb_wt_dma;
       rq_in_tlp = 1'b0;
       rq_prev_stall = 1'b0;
       h2c_prev_stall = '0;
+      h2c_open = '0;
       for (int i = 0; i < TAGS; i++) begin
         idx_read[i] = -1;
         idx_issues[i] = 0;
@@ -1516,6 +1536,9 @@ module tb_wt_dma;
         if (h2c[k].valid) begin
           quiet_since = cycle;
         end
+      end
+      if (broken[k] && h2c_open[k]) begin
+        fail($sformatf("H2C%0d packet left open after the halt", k));
       end
       h2c_exp[k].delete();
       h2c_pos[k] = 0;
@@ -2146,8 +2169,8 @@ module tb_wt_dma;
         resplit(b, '{0});
         release_read(b, rd[a].issue + 20 + d, 0);
         if (d % 3 == 0) begin
-          wr(creg(1, R_CONTROL), CTL_ABORT);
           fault(1, 1'b1);
+          wr(creg(1, R_CONTROL), CTL_ABORT);
         end
         wait_state(1, ST_HALTED, 600, cause);
         drop_held(1);
@@ -2179,8 +2202,8 @@ module tb_wt_dma;
       wait_cycles(600);
       check(live_reads(1) > 1, $sformatf("abort: %0d reads in flight", live_reads(1)));
       check(msix_msgs[1] == msgs, "abort: message on vector 1 before the abort");
-      wr(creg(1, R_CONTROL), CTL_ABORT | CTL_RUN | CTL_IRQ_EN);
       fault(1, 1'b1);
+      wr(creg(1, R_CONTROL), CTL_ABORT | CTL_RUN | CTL_IRQ_EN);
       wait_state(1, ST_HALTED, 20000, cause);
       check(cause == 1, $sformatf("abort: cause %0d", cause));
       wait_cycles(200);
@@ -2272,18 +2295,18 @@ module tb_wt_dma;
       enter("descriptor error");
       post(2, 0, 1'b0, 1'b1);
       void'(h2c_exp[2].pop_back());
+      broken[2] = 1'b1;
       doorbell(2);
       wait_state(2, ST_HALTED, 20000, cause);
       check(cause == 7, $sformatf("H2C2 descriptor of length 0: cause %0d", cause));
-      broken[2] = 1'b1;
       restart(2);
       post(3, 1, 1'b0, 1'b1);
       void'(h2c_exp[3].pop_back());
       mem_wr64(ring_addr(3) + 16 * posted[3][posted[3].size()-1].idx + 8, 64'h0000_0002_0100_0001);
+      broken[3] = 1'b1;
       doorbell(3);
       wait_state(3, ST_HALTED, 20000, cause);
       check(cause == 7, $sformatf("H2C3 descriptor above 2^24 bytes: cause %0d", cause));
-      broken[3] = 1'b1;
       restart(3);
       post(2, 1000, 1'b0, 1'b1);
       doorbell(2);
@@ -2317,7 +2340,7 @@ module tb_wt_dma;
       c2h_on[2] = 1'b0;
       c2h_budget[2] = 0;
       c2h_bad_in[2] = 0;
-      c2h_prev[2] = '0;
+      c2h_bad_taken[2] = 1'b0;
       pkt_min = 1;
       wait_cycles(50);
       src_rec[2].delete();
@@ -2657,9 +2680,9 @@ module tb_wt_dma;
 
       // H2C SINKS
       for (int k = 0; k < 4; k++) begin
-        // a channel entering halted may withdraw its beat
-        if (h2c_prev_stall[k] && h2c[k] != h2c_prev[k] && !broken[k]) begin
-          Tb::fail($sformatf("H2C%0d beat changed before it was accepted", k));
+        // a beat holds until it is taken, also on a channel that halts
+        if (h2c_prev_stall[k] && h2c[k] != h2c_prev[k]) begin
+          Tb::fail($sformatf("H2C%0d beat changed or withdrawn before it was accepted", k));
         end
         h2c_prev_stall[k] = h2c[k].valid && !h2c_ready[k];
         h2c_prev[k] = h2c[k];
@@ -2677,8 +2700,10 @@ module tb_wt_dma;
           Tb::c2h_taken(j, c2h[j]);
           c2h_prev[j] = '0;
         end
+        // the source stops after a bad beat, so it never presents a beat the halted channel
+        // would leave on the port
         if (!c2h_prev[j].valid) begin
-          if (c2h_on[j] && $urandom_range(99) < c2h_valid_pct) begin
+          if (c2h_on[j] && !c2h_bad_taken[j] && $urandom_range(99) < c2h_valid_pct) begin
             c2h_prev[j] = Tb::c2h_next(j);
           end
         end
@@ -2896,6 +2921,9 @@ module tb_wt_dma;
       Tb::test_host_reset();
       Tb::setup_after_reset();
       Tb::test_basic();
+      // The fault cases halt H2C1 and H2C2 inside packets, so closing beats must have been seen.
+      $display("closing beats: H2C1 %0d, H2C2 %0d, H2C3 %0d", h2c_closes[1], h2c_closes[2], h2c_closes[3]);
+      Tb::check(h2c_closes[1] + h2c_closes[2] + h2c_closes[3] != 0, "no closing beat after any halt");
     end
 
     Tb::enter("end");

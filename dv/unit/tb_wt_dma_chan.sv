@@ -214,16 +214,46 @@ module tb_wt_dma_chan;
   beat_t h2c_expect[DIR][$];
   int h2c_ready_pct[DIR];
   longint h2c_bytes[DIR];
+  logic h2c_open[DIR];  // the latest beat taken had no last
+  int h2c_closes[DIR];  // closing beats taken
+  logic h2c_stall[DIR];
+  wt_fifo_t h2c_held[DIR];
 
+  // A beat not taken holds in every state, and a stopped channel closes an open packet with one
+  // beat of zeros, keep all ones, last and user.
   always @(negedge clk) begin
     for (int c = 0; c < DIR; c++) begin
-      if (rst_n && h2c[c].valid && h2c_ready[c]) begin
+      if (!rst_n) begin
+        h2c_stall[c] = 1'b0;
+        h2c_open[c]  = 1'b0;
+        continue;
+      end
+      if (h2c_stall[c] && h2c[c] !== h2c_held[c]) begin
+        fail($sformatf("H2C%0d: beat changed or withdrawn before it was taken", c));
+      end
+      h2c_stall[c] = h2c[c].valid && !h2c_ready[c];
+      h2c_held[c]  = h2c[c];
+      if (h2c[c].valid && h2c_ready[c]) begin
         beat_t e;
-        if (h2c_expect[c].size() == 0) begin
+        if (h2c[c].user) begin
+          if (h2c[c].data !== '0 || h2c[c].keep !== ((c == 0) ? 32'hff : '1) || !h2c[c].last) begin
+            fail($sformatf(
+                 "H2C%0d: closing beat keep %h last %b data %h",
+                 c,
+                 h2c[c].keep,
+                 h2c[c].last,
+                 h2c[c].data
+                 ));
+          end
+          if (!h2c_open[c]) begin
+            fail($sformatf("H2C%0d: closing beat with no packet open", c));
+          end
+          h2c_closes[c]++;
+        end else if (h2c_expect[c].size() == 0) begin
           fail($sformatf("H2C%0d: unexpected beat %h", c, h2c[c].data));
         end else begin
           e = h2c_expect[c].pop_front();
-          if (h2c[c].keep !== e.keep || h2c[c].last !== e.last || h2c[c].user !== 1'b0) begin
+          if (h2c[c].keep !== e.keep || h2c[c].last !== e.last) begin
             fail($sformatf(
                  "H2C%0d: keep %b last %b, expected keep %b last %b",
                  c,
@@ -241,8 +271,9 @@ module tb_wt_dma_chan;
               break;
             end
           end
+          h2c_bytes[c] += longint'($countones(h2c[c].keep));
         end
-        h2c_bytes[c] += longint'($countones(h2c[c].keep));
+        h2c_open[c] = !h2c[c].last;
       end
     end
   end
@@ -555,6 +586,24 @@ module tb_wt_dma_chan;
         return;
       end
     end
+  endtask
+
+  // After a halt: the port gives the beat it held and the closing beat, then stays idle. The
+  // beats of the halted stream that never came are forgotten.
+  task automatic h2c_settle(input int c);
+    int quiet;
+    quiet = 0;
+    for (int n = 0; n < WAIT_LIMIT && quiet < 100; n++) begin
+      @(posedge clk);
+      quiet = h2c[c].valid ? 0 : quiet + 1;
+    end
+    if (quiet < 100) begin
+      fail($sformatf("H2C%0d: port still busy after the halt", c));
+    end
+    if (h2c_open[c]) begin
+      fail($sformatf("H2C%0d: packet left open after the halt", c));
+    end
+    h2c_expect[c].delete();
   endtask
 
   task automatic wait_c2h_sent(input int c);
@@ -908,8 +957,8 @@ module tb_wt_dma_chan;
     end
     wait_state(1, ST_HALTED);
     expect_reg(chan_reg(1, R_STATUS), 64'h203, "H2C1 halted by completion error");
-    h2c_expect[2].delete();
-    h2c_expect[1].delete();
+    h2c_settle(2);
+    h2c_settle(1);
     wait_h2c_empty(3);
     wait_head(3, n3);
     repeat (100) @(posedge clk);
@@ -935,7 +984,7 @@ module tb_wt_dma_chan;
     reg_write(chan_reg(2, R_CONTROL), CTL_ABORT);
     wait_state(2, ST_HALTED);
     expect_reg(chan_reg(2, R_STATUS), 64'h103, "H2C2 aborted while draining");
-    h2c_expect[2].delete();
+    h2c_settle(2);
     read_latency = 250;
     reg_write(chan_reg(2, R_CONTROL), CTL_CLEAR);
 
@@ -1190,11 +1239,63 @@ module tb_wt_dma_chan;
     check_c2h(1, 1);
   endtask
 
+  // A beat held on the port of a stopped channel stays through the drain, the halt and CLEAR.
+  // Once taken, an open packet is closed, and the next run's data follows only then.
+  task automatic phase_hold();
+    $display("phase: hold rule");
+    reset_all();
+    for (int c = 0; c < 2; c++) begin
+      int n;
+      int closes;
+      wt_fifo_t seen;
+      n = build_h2c(c, 4, 2000, 4000, 1'b1);
+      start_ring(c, 5, n, CTL_RUN);
+      while (!(h2c[c].valid && h2c_ready[c])) begin
+        @(posedge clk);
+      end
+      repeat (20) @(posedge clk);
+      h2c_ready_pct[c] = 0;
+      repeat (5) @(posedge clk);
+      @(negedge clk);
+      seen = h2c[c];
+      if (!seen.valid) begin
+        fail($sformatf("H2C%0d: no beat held with ready low", c));
+      end
+      closes = h2c_closes[c];
+      reg_write(chan_reg(c, R_CONTROL), CTL_ABORT | CTL_RUN);
+      wait_state(c, ST_HALTED);
+      reg_write(chan_reg(c, R_CONTROL), CTL_CLEAR);
+      wait_state(c, ST_IDLE);
+      repeat (20) @(posedge clk);
+      @(negedge clk);
+      if (h2c[c] !== seen) begin
+        fail($sformatf("H2C%0d: held beat not kept through the halt and CLEAR", c));
+      end
+      h2c_ready_pct[c] = 100;
+      h2c_settle(c);
+      if (h2c_closes[c] != closes + ((seen.last || seen.user) ? 0 : 1)) begin
+        fail($sformatf(
+             "H2C%0d: %0d closing beats after a held beat with last %0d",
+             c,
+             h2c_closes[c] - closes,
+             seen.last
+             ));
+      end
+      reg_write(chan_reg(c, R_HEAD), 64'd0);
+      reg_write(chan_reg(c, R_TAIL), 64'd0);
+      n = build_h2c(c, 3, 16, 600, 1'b0);
+      start_ring(c, 5, n, CTL_RUN);
+      wait_h2c_empty(c);
+      wait_head(c, n);
+    end
+  endtask
+
   initial begin
     phase_registers();
     phase_traffic();
     phase_msix();
     phase_errors();
+    phase_hold();
     phase_throughput();
     phase_reset();
     phase_quiet_log();
