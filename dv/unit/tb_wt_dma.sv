@@ -284,6 +284,7 @@ module tb_wt_dma;
   bit [3:0] h2c_prev_stall = '0;
   bit [3:0] h2c_open = '0;  // the latest beat taken had no last
   int h2c_closes[4];  // closing beats taken after a halt
+  bit [3:0] h2c_hold_low = '0;  // ready held low
 
   // C2H stream model: bytes accepted on each port, with packet ends and record sizes
   byte unsigned c2h_data[4][$];
@@ -2185,6 +2186,7 @@ module tb_wt_dma;
     static task automatic test_abort();
       int cause;
       int msgs;
+      int closes;
       enter("abort");
       set_engine(20, 2, 250);
       stop_chan(1);
@@ -2216,6 +2218,31 @@ module tb_wt_dma;
       post(1, 3000, 1'b0, 1'b1);
       doorbell(1);
       wait_done(8'b0000_1110, 100000);
+
+      // A beat held with ready low stays through ABORT, the drain, the halt and CLEAR, and the
+      // open packet is closed once it is taken.
+      post(1, 3000, 1'b0, 1'b1);
+      doorbell(1);
+      while (!h2c[1].valid) begin
+        @(posedge clk);
+      end
+      h2c_hold_low[1] = 1'b1;
+      closes = h2c_closes[1];
+      wait_cycles(20);
+      fault(1, 1'b1);
+      wr(creg(1, R_CONTROL), CTL_ABORT | CTL_RUN | CTL_IRQ_EN);
+      wait_state(1, ST_HALTED, 20000, cause);
+      check(cause == 1, $sformatf("abort with ready low: cause %0d", cause));
+      check(h2c[1].valid, "abort with ready low: beat withdrawn at the halt");
+      clear_chan(1);
+      check(h2c[1].valid, "abort with ready low: beat withdrawn at CLEAR");
+      h2c_hold_low[1] = 1'b0;
+      restart(1);
+      check(h2c_closes[1] == closes + 1, $sformatf("abort with ready low: %0d closing beats",
+                                                   h2c_closes[1] - closes));
+      post(1, 1000, 1'b0, 1'b1);
+      doorbell(1);
+      wait_done(8'b0000_0010, 100000);
       set_engine(50, 4, 250);
     endtask
 
@@ -2691,7 +2718,7 @@ module tb_wt_dma;
         end
       end
       for (int k = 0; k < 4; k++) begin
-        h2c_ready[k] <= ($urandom_range(99) < h2c_ready_pct);
+        h2c_ready[k] <= ($urandom_range(99) < h2c_ready_pct) && !h2c_hold_low[k];
       end
 
       // C2H SOURCES
