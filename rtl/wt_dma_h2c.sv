@@ -413,11 +413,8 @@ module wt_dma_h2c
   // Once the channel stops, the port keeps the beat it presents until it is taken, closes an
   // open packet with one error beat and then stays idle. The sequence outlasts the stop when
   // CLEAR comes first, so a held beat is never withdrawn.
-  logic halting;  // stopped, or the held or closing beat not yet taken
   logic port_stop;
   logic held;  // the presented beat stays on the port
-  logic open;  // the latest beat taken had no last
-  logic open_next;
   logic close_load;
   logic [1:0] skid_next;
   logic skid_rptr_next;
@@ -467,11 +464,12 @@ module wt_dma_h2c
   if (CHAN == 0) begin : g_skid_table
     assign port_stop  = chan_stop;
     assign held       = 1'b0;
-    assign open       = 1'b0;
-    assign open_next  = 1'b0;
     assign close_load = 1'b0;
-    assign halting    = 1'b0;
   end else begin : g_skid_port
+    logic halting;  // stopped, or the held or closing beat not yet taken
+    logic open;  // the latest beat taken had no last
+    logic open_next;
+
     assign port_stop  = chan_stop || halting;
     assign held       = (skid_count != '0) && !skid_pop;
     assign open_next  = skid_pop ? !beat_out.last : open;
@@ -690,7 +688,7 @@ module wt_dma_h2c
 
     a_halt_close :
     assert property (@(posedge clk) disable iff (!rst_n)
-        port_stop && open && !h2c.valid |=> h2c.valid && h2c.user && h2c.last)
+        port_stop && g_skid_port.open && !h2c.valid |=> h2c.valid && h2c.user && h2c.last)
     else $error("wt_dma_h2c: open packet not closed after the channel stopped");
 
     a_close_beat :
