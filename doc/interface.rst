@@ -2695,8 +2695,8 @@ unchanged, until the port takes it. Only a host reset withdraws it. The
 rule covers H2C1 to H2C3 and the 8-byte record stream of H2C0 to the table
 loader.
 
-A channel stops in the cycle after an error or ABORT is seen (causes 1 to
-7), while it still drains its tags. From then on:
+A channel stops in the first cycle its STATUS shows a cause (1 to 7), as it
+enters draining and before its tags have drained. From then on:
 
 - the beat on the port holds until it is taken, across the drain, the
   halt, CLEAR and a cleared RUN;
