@@ -81,84 +81,245 @@ void PortCount::taken(int64_t cycle, int n) {
   last = cycle;
 }
 
+std::string HoldCheck::sample(bool valid, bool ready, const FifoBeat& beat) {
+  std::string broken;
+  if (held_ && !valid) {
+    broken = "beat withdrawn before it was taken";
+  } else if (held_ && !beat.same(beat_)) {
+    broken = "beat changed before it was taken";
+  }
+  fresh_ = valid && !held_;
+  held_ = valid && !ready;
+  if (held_) beat_ = beat;
+  return broken;
+}
+
+void IdleCount::idle(const std::string& text) {
+  cycles++;
+  if (first.size() < 3) first.push_back(text);
+}
+
 // H2C SINK
+
+namespace {
+
+constexpr int64_t kHaltReadyDelay = 100;   // host cycles ready stays low after the halt is read
+
+}  // namespace
 
 H2cSink::H2cSink(Pcie* pcie, int chan, const FifoLayout& layout, uint32_t seed)
     : pcie_(pcie), chan_(chan), layout_(layout), rng_(seed) {}
 
 bool H2cSink::drive(int64_t cycle, bool allowed) {
   bool low = pattern.in_stretch(cycle) || (pattern.low_percent > 0 && static_cast<int>(rng_() % 100) < pattern.low_percent);
+  if (low_until_halt && (halted_at_ < 0 || cycle < halted_at_ + kHaltReadyDelay)) low = true;
+  if (continuity_quiet > 0 && phase_ == Phase::kFill) low = true;
   ready_ = allowed && !low;
   return ready_;
 }
 
 void H2cSink::reset() {
   pos_ = 0;
-  held_ = false;
+  hold_.reset();
   ready_ = false;
+  packet_open_ = false;
+  closed_ = false;
+  past_fail_ = false;
+  halted_at_ = -1;
+  fault_noted_ = false;
+  presented_at_fault_ = -1;
+  stream_taken_ = 0;
+  phase_ = Phase::kFill;
+  need_ = 0;
+}
+
+void H2cSink::halted(int64_t cycle) {
+  if (halted_at_ < 0) halted_at_ = cycle;
 }
 
 void H2cSink::sample(const uint32_t* port, int64_t cycle) {
   FifoBeat b;
   bool valid = read_beat(port, layout_, &b);
-  std::string where = "H2C" + std::to_string(chan_);
-  if (held_ && !may_withdraw) {
-    if (!valid) {
-      fail(where + " beat withdrawn before it was taken, host cycle " + std::to_string(cycle));
-    } else if (!b.same(held_beat_)) {
-      fail(where + " beat changed before it was taken, host cycle " + std::to_string(cycle));
+  std::string broken = hold_.sample(valid, ready_, b);
+  if (!broken.empty()) fail(where() + " " + broken + ", host cycle " + std::to_string(cycle));
+  // a timeout can take effect from 1 us before the host model's deadline, when it holds the parts
+  if (!fault_noted_ && (pcie_->error_at(chan_) >= 0 || pcie_->held(chan_))) {
+    fault_noted_ = true;
+    presented_at_fault_ = valid ? 1 : 0;
+  }
+
+  // after the halt only the closing beat may be presented anew
+  if (valid && hold_.fresh() && halted_at_ >= 0 && !b.user) {
+    fail(where() + " beat presented at host cycle " + std::to_string(cycle) + ", after the channel was read as halted at " +
+         std::to_string(halted_at_));
+  }
+  bool taken = valid && ready_;
+  if (valid && !ready_) count.waits++;
+  ended_ = false;
+  crossed_ = false;
+  if (taken) {
+    count.taken(cycle, __builtin_popcountll(b.keep));
+    if (closed_) {
+      fail(where() + " beat taken at host cycle " + std::to_string(cycle) + " after the closing beat");
+    } else if (b.user) {
+      closing(b);
+    } else {
+      check(b, cycle);
     }
   }
-  held_ = false;
-  if (!valid) return;
-  if (!ready_) {
-    held_ = true;
-    held_beat_ = b;
-    count.waits++;
-    return;
-  }
-  count.taken(cycle, __builtin_popcountll(b.keep));
-  check(b);
+  if (continuity_quiet > 0) continuity(valid, cycle);
 }
 
 // Byte k of a descriptor is on beat k / bytes in lane k % bytes. Only the descriptor's last
 // beat may be short, its lanes outside keep are zero, and only the last beat of a descriptor
-// with EOP has last.
-void H2cSink::check(const FifoBeat& b) {
-  std::string where = "H2C" + std::to_string(chan_);
+// with EOP has last. No byte at or past the first failed read may come.
+void H2cSink::check(const FifoBeat& b, int64_t cycle) {
   if (pcie_->open(chan_).empty()) {
-    fail(where + " beat with no descriptor open");
+    fail(where() + " beat with no descriptor open");
     return;
   }
   const Descriptor& d = pcie_->open(chan_).front();
   uint32_t n = std::min<uint32_t>(static_cast<uint32_t>(layout_.bytes), d.len - pos_);
   bool want_last = d.eop && pos_ + n == d.len;
   if (b.keep != keep_ones(static_cast<int>(n)) || b.last != want_last || b.user) {
-    fail(where + " beat keep " + hex(b.keep) + " last " + std::to_string(b.last) + " user " +
+    fail(where() + " beat keep " + hex(b.keep) + " last " + std::to_string(b.last) + " user " +
          std::to_string(b.user) + " at offset " + std::to_string(pos_) + " of a descriptor of " +
          std::to_string(d.len) + " bytes at " + hex(d.addr) + ", expected keep " + hex(keep_ones(static_cast<int>(n))) +
          " last " + std::to_string(want_last));
   }
   for (uint32_t i = 0; i < n; i++) {
     if (b.data[i] != pcie_->read8(d.addr + pos_ + i)) {
-      fail(where + " data differs from host memory at " + hex(d.addr + pos_ + i) + " (lane " + std::to_string(i) +
+      fail(where() + " data differs from host memory at " + hex(d.addr + pos_ + i) + " (lane " + std::to_string(i) +
            "): " + hex(b.data[i]) + " for " + hex(pcie_->read8(d.addr + pos_ + i)));
       break;
     }
   }
   for (int i = static_cast<int>(n); i < layout_.bytes; i++) {
     if (b.data[i] != 0) {
-      fail(where + " lane " + std::to_string(i) + " outside keep is " + hex(b.data[i]) + " at offset " +
+      fail(where() + " lane " + std::to_string(i) + " outside keep is " + hex(b.data[i]) + " at offset " +
            std::to_string(pos_) + " of a descriptor of " + std::to_string(d.len) + " bytes");
       break;
     }
   }
+  uint64_t start = d.offset + pos_;
+  int64_t limit = fail_point();
+  if (limit >= 0 && start + n > static_cast<uint64_t>(limit) && !past_fail_) {
+    past_fail_ = true;
+    fail(where() + " beat of stream bytes " + std::to_string(start) + " to " + std::to_string(start + n - 1) +
+         " taken at host cycle " + std::to_string(cycle) + ", but the read of stream byte " + std::to_string(limit) +
+         " on failed");
+  }
+  crossed_ = ((d.addr + pos_) >> 12) != ((d.addr + pos_ + n - 1) >> 12);
+  packet_open_ = !b.last;
+  stream_taken_ = start + n;
   pos_ += n;
   pcie_->port_bytes[chan_] += n;
   if (pos_ == d.len) {
+    ended_ = true;
     pcie_->retire(chan_);
     pos_ = 0;
   }
+}
+
+// After a failed read the port may close an open packet with one beat of zeros, keep all ones,
+// last and user.
+void H2cSink::closing(const FifoBeat& b) {
+  bool zero = std::all_of(b.data.begin(), b.data.end(), [](uint8_t v) { return v == 0; });
+  if (!zero || b.keep != keep_ones(layout_.bytes) || !b.last) {
+    fail(where() + " beat with user set that is not a closing beat: keep " + hex(b.keep) + " last " +
+         std::to_string(b.last) + (zero ? "" : ", data not zero"));
+  } else if (fail_point() < 0) {
+    fail(where() + " closing beat, but none of the channel's reads failed");
+  } else if (!packet_open_) {
+    fail(where() + " closing beat, but no packet was open: " +
+         (count.beats == 1 ? std::string("no beat came before it") : std::string("the beat before it had last")));
+  }
+  closed_ = true;
+  packet_open_ = false;
+}
+
+// Beats from the port's position whose bytes all lie below stream byte end
+uint64_t H2cSink::beats_held(uint64_t end) const {
+  uint64_t n = 0;
+  uint32_t at = pos_;
+  for (const Descriptor& d : pcie_->open(chan_)) {
+    while (at < d.len) {
+      uint32_t k = std::min<uint32_t>(static_cast<uint32_t>(layout_.bytes), d.len - at);
+      if (d.offset + at + k > end) return n;
+      n++;
+      at += k;
+    }
+    at = 0;
+  }
+  return n;
+}
+
+void H2cSink::continuity(bool valid, int64_t cycle) {
+  if (phase_ == Phase::kWindow && ready_) {
+    if (valid) {
+      need_--;
+      idle.beats++;
+      if (ended_) idle.boundaries++;
+      if (crossed_) idle.crossings++;
+    } else {
+      std::string text = where() + " idle at host cycle " + std::to_string(cycle) + " with ready high, in the window from " +
+                         std::to_string(window_from_) + " with " + std::to_string(need_) + " beats held, at stream byte " +
+                         std::to_string(stream_taken_);
+      if (!pcie_->open(chan_).empty()) {
+        const Descriptor& d = pcie_->open(chan_).front();
+        text += " (offset " + std::to_string(pos_) + " of descriptor " + std::to_string(d.idx) + ", " +
+                std::to_string(d.len) + " bytes at " + hex(d.addr) + ")";
+      }
+      idle.idle(text);
+    }
+    if (need_ == 0) phase_ = Phase::kFill;
+  }
+  if (phase_ != Phase::kDone && pcie_->outstanding(chan_) == 0 && !pcie_->posted(chan_).empty()) {
+    phase_ = Phase::kDone;
+    return;
+  }
+
+  // ready rises once the channel has read nothing for the quiet time: every byte it read is then
+  // held in its FIFO, and none has been taken
+  if (phase_ != Phase::kFill || !valid || pcie_->open(chan_).empty()) return;
+  if (pcie_->open_data_reads(chan_) > 0 || cycle - pcie_->data_activity(chan_) < continuity_quiet) return;
+  uint64_t end = pcie_->read_end(chan_);
+  need_ = beats_held(end);
+  if (need_ == 0) return;
+  const Descriptor& d = pcie_->open(chan_).front();
+  uint64_t held = end - (d.offset + pos_);
+  if (end < pcie_->stream_end(chan_)) {
+    held_min = held_min == 0 ? held : std::min(held_min, held);
+    held_max = std::max(held_max, held);
+  }
+  phase_ = Phase::kWindow;
+  window_from_ = cycle + 1;
+  idle.windows++;
+}
+
+std::vector<std::string> H2cSink::final_check() const {
+  std::vector<std::string> out;
+  int64_t limit = fail_point();
+  if (limit >= 0 && packet_open_ && !closed_) {
+    out.push_back(where() + " reads failed from stream byte " + std::to_string(limit) +
+                  " while its packet was open (the latest beat taken, up to stream byte " + std::to_string(stream_taken_) +
+                  ", had no last), and no closing beat came");
+  }
+  if (low_until_halt && presented_at_fault_ != 1) {
+    out.push_back(where() + " kept ready low for its fault, but " +
+                  std::string(presented_at_fault_ < 0 ? "the fault never took effect"
+                                                      : "no beat was on the port when it took effect") +
+                  ", so the hold rule at the halt was not exercised");
+  }
+  if (continuity_quiet > 0) {
+    if (idle.windows == 0) out.push_back(where() + " continuity: ready never rose on a full FIFO");
+    if (idle.cycles > 0) {
+      std::string text = where() + " continuity: " + std::to_string(idle.cycles) + " idle cycles with ready high";
+      for (const std::string& t : idle.first) text += "; " + t;
+      out.push_back(text);
+    }
+  }
+  return out;
 }
 
 // C2H SOURCE
@@ -177,6 +338,11 @@ void C2hSource::reset() {
   stopped_ = false;
   bad_taken_ = false;
   taken_ = 0;
+  hold_.reset();
+  burst_sent_ = 0;
+  pause_until_ = -1;
+  bursts_ = 0;
+  owed_ = 0;
 }
 
 void C2hSource::plan_until(uint64_t at) {
@@ -205,10 +371,20 @@ bool C2hSource::drive(int64_t cycle, FifoBeat* beat) {
   if (stopped_) return false;
   bool low = pattern.in_stretch(cycle) || (pattern.low_percent > 0 && static_cast<int>(rng_() % 100) < pattern.low_percent);
   if (low) return false;
+  // the first burst also waits for the gap, so the channel has its buffers when it starts
+  if (burst_bytes > 0 && pause_until_ < 0) pause_until_ = cycle + gap;
+  if (burst_bytes > 0 && cycle < pause_until_) return false;
   bool packet_start = sent_ == 0 || std::binary_search(ends_.begin(), ends_.end(), sent_);
   if (packet_start && sent_ >= budget) {
     stopped_ = true;
     return false;
+  }
+  if (burst_bytes > 0 && burst_sent_ == 0 && owed_ == 0) {
+    // a new burst on an empty FIFO
+    bursts_++;
+    owed_ = fifo_bytes / static_cast<uint32_t>(layout_.bytes);
+    window_from_ = cycle;
+    idle.windows++;
   }
   uint64_t end = packet_end_after(sent_);
   int n = static_cast<int>(std::min<uint64_t>(static_cast<uint64_t>(layout_.bytes), end - sent_));
@@ -233,11 +409,27 @@ bool C2hSource::drive(int64_t cycle, FifoBeat* beat) {
   return true;
 }
 
-void C2hSource::sample(bool valid, bool ready, int64_t cycle) {
+void C2hSource::sample(const uint32_t* port, bool ready, int64_t cycle) {
+  FifoBeat seen;
+  bool valid = read_beat(port, layout_, &seen);
+  std::string where = "C2H" + std::to_string(chan_);
+  std::string broken = hold_.sample(valid, ready, seen);
+  if (!broken.empty()) fail(where + " source " + broken + ", host cycle " + std::to_string(cycle));
   if (!presenting_ || !valid) return;
+  bool window = owed_ > 0;
+  if (window && !ready) {
+    idle.idle(where + " idle at host cycle " + std::to_string(cycle) + " with a beat presented and ready low, burst " +
+              std::to_string(bursts_) + " from host cycle " + std::to_string(window_from_) + ", " +
+              std::to_string(owed_) + " beats of the empty FIFO left, at stream byte " + std::to_string(sent_));
+  }
   if (!ready) {
     count.waits++;
     return;
+  }
+  if (window) {
+    owed_--;
+    idle.beats++;
+    if (beat_.last) idle.boundaries++;
   }
   count.taken(cycle, __builtin_popcountll(beat_.keep));
   if (beat_bad_) {
@@ -249,6 +441,16 @@ void C2hSource::sample(bool valid, bool ready, int64_t cycle) {
   }
   sent_ += static_cast<uint64_t>(beat_bytes_);
   presenting_ = false;
+
+  // a burst ends at the first packet end past its length, then the FIFO drains for the gap
+  if (burst_bytes > 0) {
+    burst_sent_ += static_cast<uint64_t>(beat_bytes_);
+    if (beat_.last && burst_sent_ >= burst_bytes) {
+      burst_sent_ = 0;
+      owed_ = 0;
+      pause_until_ = cycle + gap;
+    }
+  }
 }
 
 }  // namespace wtb

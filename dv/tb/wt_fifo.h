@@ -55,24 +55,72 @@ struct PortCount {
   void taken(int64_t cycle, int n);
 };
 
+// AXI4-Stream hold rule on one port: a beat presented and not taken stays, unchanged, into the
+// next cycle. Only a host reset, which calls reset, may drop it.
+class HoldCheck {
+ public:
+  std::string sample(bool valid, bool ready, const FifoBeat& beat);   // the broken rule, or empty
+  void reset() { held_ = false; }
+  bool held() const { return held_; }
+  bool fresh() const { return fresh_; }   // the beat sampled last was not held from the cycle before
+
+ private:
+  bool held_ = false;
+  bool fresh_ = false;
+  FifoBeat beat_;
+};
+
+// Idle cycles a continuity check found on one port, with the first few described
+struct IdleCount {
+  uint64_t cycles = 0;
+  uint64_t windows = 0;         // stretches in which the port must move a beat every cycle
+  uint64_t beats = 0;           // beats taken inside them
+  uint64_t boundaries = 0;      // descriptor or packet ends crossed inside them
+  uint64_t crossings = 0;       // beats whose bytes span a 4 KB host boundary inside them
+  std::vector<std::string> first;
+  void idle(const std::string& text);
+};
+
 // H2C port sink: takes beats by its stall pattern and checks every byte against the channel's
-// open descriptors in host memory
+// open descriptors in host memory. Past a failed read only the closing beat may come.
 class H2cSink {
  public:
   H2cSink(Pcie* pcie, int chan, const FifoLayout& layout, uint32_t seed);
 
   StallPattern pattern;
-  bool may_withdraw = false;    // the channel is expected to halt, which withdraws its beat
+  bool low_until_halt = false;  // ready low until the channel is read as halted
   PortCount count;
   std::function<void(const std::string&)> fail = [](const std::string&) {};
+  // stream byte from which the channel's reads fail, -1 when none does
+  std::function<int64_t()> fail_point = [] { return int64_t(-1); };
 
   bool drive(int64_t cycle, bool allowed);   // ready for the coming cycle
   void sample(const uint32_t* port, int64_t cycle);
   void reset();
+  void halted(int64_t cycle);   // the host read STATUS as halted
   uint32_t position() const { return pos_; }
+  std::vector<std::string> final_check() const;
+
+  // halt figures
+  bool packet_open() const { return packet_open_; }
+  bool closed() const { return closed_; }
+  int presented_at_fault() const { return presented_at_fault_; }   // -1 no fault, else 0 or 1
+  uint64_t stream_taken() const { return stream_taken_; }
+
+  // Continuity: ready stays low until the channel has read nothing for quiet cycles, then the
+  // beats whose bytes all arrived must cross the port one a cycle, and ready goes low again.
+  int64_t continuity_quiet = 0; // host cycles, off when 0
+  IdleCount idle;
+  uint64_t held_min = 0;        // fewest bytes held when ready rose, with more of the stream to come
+  uint64_t held_max = 0;
 
  private:
-  void check(const FifoBeat& beat);
+  enum class Phase { kFill, kWindow, kDone };
+  void check(const FifoBeat& beat, int64_t cycle);
+  void closing(const FifoBeat& beat);
+  void continuity(bool valid, int64_t cycle);
+  uint64_t beats_held(uint64_t end) const;
+  std::string where() const { return "H2C" + std::to_string(chan_); }
 
   Pcie* pcie_;
   int chan_;
@@ -80,8 +128,19 @@ class H2cSink {
   std::mt19937 rng_;
   bool ready_ = false;
   uint32_t pos_ = 0;            // bytes of the front descriptor already seen
-  bool held_ = false;           // a beat was presented and not taken
-  FifoBeat held_beat_;
+  HoldCheck hold_;
+  bool packet_open_ = false;    // the latest beat taken had no last
+  bool closed_ = false;         // the closing beat was taken
+  bool past_fail_ = false;      // reported once
+  int64_t halted_at_ = -1;
+  bool fault_noted_ = false;
+  int presented_at_fault_ = -1;
+  uint64_t stream_taken_ = 0;   // stream bytes of the data beats taken
+  bool ended_ = false;          // the beat taken last ended its descriptor
+  bool crossed_ = false;        // or spanned a 4 KB host boundary
+  Phase phase_ = Phase::kFill;
+  uint64_t need_ = 0;           // beats still owed in the window
+  int64_t window_from_ = 0;
 };
 
 // C2H port source: packets of the channel's byte stream with legal keep, or one illegal keep
@@ -96,9 +155,18 @@ class C2hSource {
   uint64_t budget = 0;          // the source stops at the first packet end at or past it
   int64_t bad_packet = -1;      // packet whose first beat carries an illegal keep
   PortCount count;
+  std::function<void(const std::string&)> fail = [](const std::string&) {};
+
+  // Continuity: bursts of whole packets of at least burst_bytes, each after gap idle cycles, the
+  // first gap counted from the source's start. The channel's FIFO is then empty, so the first
+  // FIFO-size bytes of a burst must be taken one beat a cycle.
+  uint64_t burst_bytes = 0;     // off when 0
+  int64_t gap = 0;
+  uint32_t fifo_bytes = 2048;
+  IdleCount idle;
 
   bool drive(int64_t cycle, FifoBeat* beat);   // the beat to present, false for none
-  void sample(bool valid, bool ready, int64_t cycle);
+  void sample(const uint32_t* port, bool ready, int64_t cycle);   // the port as driven
   void reset();
 
   uint8_t stream(uint64_t i) const {
@@ -129,6 +197,12 @@ class C2hSource {
   bool bad_taken_ = false;
   uint64_t bad_at_ = 0;
   uint64_t taken_ = 0;
+  HoldCheck hold_;
+  uint64_t burst_sent_ = 0;
+  int64_t pause_until_ = -1;
+  uint64_t bursts_ = 0;
+  uint64_t owed_ = 0;           // beats of the burst's window still to be taken
+  int64_t window_from_ = 0;
 };
 
 }  // namespace wtb

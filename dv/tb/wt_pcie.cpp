@@ -95,6 +95,7 @@ void Pcie::ring_reset(int chan, int log_size) {
   open_[chan].clear();
   posted_[chan].clear();
   stream_end_[chan] = 0;
+  read_end_[chan] = 0;
 }
 
 uint64_t Pcie::alloc(int chan, uint32_t len) {
@@ -136,9 +137,13 @@ void Pcie::reset() {
   nph_ = settings.nonposted_hdr;
   sent_ph_ = sent_pd_ = sent_nph_ = 0;
   now_ph_ = now_pd_ = now_nph_ = 0;
+  // the streams start again from byte 0 after a host reset
   for (int k = 0; k < kChans; k++) {
     forget(k);
-    held_since_[k] = error_at_[k] = stop_at_[k] = -1;
+    held_since_[k] = error_at_[k] = stop_at_[k] = spoiled_[k] = -1;
+    open_data_[k] = 0;
+    data_activity_[k] = 0;
+    read_end_[k] = 0;
   }
   timeout_effects_.clear();
 }
@@ -343,6 +348,11 @@ void Pcie::on_read() {
   int id = next_read_++;
   reads_[id] = r;
   index_read_[index] = id;
+  if (!desc) {
+    open_data_[chan]++;
+    data_activity_[chan] = cycle_;
+    read_end_[chan] = std::max<uint64_t>(read_end_[chan], stream_offset(chan, start) + static_cast<uint64_t>(bytes));
+  }
 
   // late parts waiting for their index to be issued again go now
   for (Part& p : parts_) {
@@ -401,12 +411,19 @@ void Pcie::plan(int id) {
       it = (it->read == id && it->seq >= victim) ? parts_.erase(it) : it + 1;
     }
     dropped_reads++;
+    spoil(r.chan, r.addr);
   } else if (!r.desc && ((settings.poison_chans >> r.chan) & 1) && roll(1000) < settings.poison_permille) {
     int victim = roll(seq);
     for (Part& p : parts_) {
       if (p.read == id && p.seq == victim) p.poisoned = true;
     }
+    spoil(r.chan, r.addr);
   }
+}
+
+void Pcie::spoil(int chan, uint64_t addr) {
+  int64_t offset = static_cast<int64_t>(stream_offset(chan, addr));
+  if (spoiled_[chan] < 0 || offset < spoiled_[chan]) spoiled_[chan] = offset;
 }
 
 bool Pcie::pick() {
@@ -431,6 +448,7 @@ bool Pcie::pick() {
 void Pcie::delivered(const Part& p) {
   completions++;
   Read& r = reads_[p.read];
+  bool was_done = r.done;
   r.next++;
   bool dropped = p.stray || r.done;
   if (dropped) expect_dropped++;
@@ -445,6 +463,10 @@ void Pcie::delivered(const Part& p) {
   r.sent += p.len;
   if (!r.desc) read_bytes[r.chan] += p.len;
   if (r.sent >= r.bytes) r.done = true;
+  if (!r.desc) {
+    data_activity_[r.chan] = cycle_;
+    if (r.done && !was_done) open_data_[r.chan]--;
+  }
 }
 
 // FAULTS
@@ -453,10 +475,7 @@ void Pcie::apply_fault(int id, const FaultPlan& f) {
   Read& r = reads_[id];
   r.fault = static_cast<int>(f.kind);
   int victim = roll(r.parts);
-  uint64_t offset = stream_offset(r.chan, r.addr);
-  if (spoiled_[r.chan] < 0 || static_cast<int64_t>(offset) < spoiled_[r.chan]) {
-    spoiled_[r.chan] = static_cast<int64_t>(offset);
-  }
+  spoil(r.chan, r.addr);
   bool timeout = f.kind == Fault::kTimeout || f.kind == Fault::kLate || f.kind == Fault::kStale;
   bool ends = f.kind == Fault::kUr || f.kind == Fault::kCa;
   for (auto it = parts_.begin(); it != parts_.end();) {
@@ -767,6 +786,22 @@ DmaHost::DmaHost(const std::vector<std::string>& options, uint32_t seed, const F
       }
       int packet_index = number();
       if (bad_keep_chan >= 0) source(bad_keep_chan).bad_packet = packet_index;
+    } else if (o == "cross_4k") {
+      cross_percent = number();
+    } else if (o == "hold_to_halt") {
+      uint32_t mask = chans(0);
+      for (int k = 1; k < 4; k++) sink(k).low_until_halt = (mask >> k) & 1;
+    } else if (o == "continuity") {
+      continuity = true;
+      int64_t quiet = number();
+      int64_t gap = number();
+      uint64_t bytes = static_cast<uint64_t>(number());
+      for (int k = 1; k < 4; k++) sink(k).continuity_quiet = quiet;
+      for (int k = 6; k < 8; k++) {
+        source(k).gap = gap;
+        source(k).burst_bytes = bytes;
+      }
+      if (quiet < 1 || gap < 1 || bytes < 1) errors.push_back("bad dma continuity");
     } else if (o == "quota") {
       quota = number();
     } else if (o == "window") {
@@ -840,10 +875,11 @@ DmaHost::DmaHost(const std::vector<std::string>& options, uint32_t seed, const F
     source(k).short_percent = short_percent;
   }
   if (window_length > 0 && targets.empty()) targets = {"h2c", "c2h"};
-  for (int k : {drop_chan, poison_chan}) {
-    if (k >= 1 && k <= 3) sink(k).may_withdraw = true;
+  for (int k = 1; k < 4; k++) {
+    sink(k).fail = [this](const std::string& text) { errors.push_back("DMA host: " + text); };
+    sink(k).fail_point = [this, k] { return spoiled_from(k); };
   }
-  for (H2cSink& s : sinks_) s.fail = [this](const std::string& text) { errors.push_back("DMA host: " + text); };
+  for (C2hSource& s : sources_) s.fail = [this](const std::string& text) { errors.push_back("DMA host: " + text); };
   pcie.fail = [this](const std::string& text) { errors.push_back("DMA host: " + text); };
   pcie.on_done = [this](int chan, const Descriptor& d, uint32_t bytes, bool eop, bool user) {
     done(chan, d, bytes, eop, user);
@@ -925,7 +961,7 @@ std::vector<RegWrite> DmaHost::start() {
       if (unaligned) {
         bool tiny = short_percent > 0 && static_cast<int>(rng_() % 100) < short_percent;
         len = 1 + rng_() % (tiny ? 64 : fifo_len ? fifo_len : 4096);
-        addr = pcie.alloc(k, len + 512) + rng_() % 512;
+        addr = place(k, len);
         eop = (rng_() & 1) != 0;
       } else {
         len = fifo_len ? fifo_len : 64 + 8 * (rng_() % 500);
@@ -951,6 +987,16 @@ std::vector<RegWrite> DmaHost::start() {
   w.push_back({kRegControl, (events ? 1u : 0u) | (captures ? 2u : 0u)});
   started_ = true;
   return w;
+}
+
+// An unaligned buffer at any byte address, or for the share given across a 4 KB boundary
+uint64_t DmaHost::place(int chan, uint32_t len) {
+  if (cross_percent > 0 && len > 1 && static_cast<int>(rng_() % 100) < cross_percent) {
+    uint64_t base = pcie.alloc(chan, 2 * len + 4096);
+    uint64_t boundary = (base + len + 4095) & ~uint64_t(4095);
+    return boundary - 1 - rng_() % (len - 1);
+  }
+  return pcie.alloc(chan, len + 512) + rng_() % 512;
 }
 
 // Table records and a commit record in H2C0 buffers, then the doorbell.
@@ -991,7 +1037,7 @@ std::vector<RegWrite> DmaHost::refill() {
       if (unaligned) {
         uint32_t beat = static_cast<uint32_t>(layout.bytes);
         uint32_t len = beat * (1 + rng_() % std::max<uint32_t>(1, c2h_buffer / beat));
-        pcie.post(k, pcie.alloc(k, len + 512) + rng_() % 512, len, msix, false);
+        pcie.post(k, place(k, len), len, msix, false);
       } else {
         pcie.post(k, pcie.alloc(k, c2h_buffer), c2h_buffer, msix, false);
       }
@@ -1299,6 +1345,23 @@ std::vector<std::string> DmaHost::final_check() const {
   }
   if (tables && !load_done_) out.push_back("H2C0 load not written back as done");
 
+  // the H2C ports past a failed read, and the continuity of every FIFO port
+  for (int k = 1; k < 4; k++) {
+    if (!sink_on(k)) continue;
+    for (const std::string& e : sinks_[k - 1].final_check()) out.push_back(e);
+  }
+  for (int k = 6; k < 8; k++) {
+    const C2hSource& s = sources_[k - 6];
+    if (!continuity || !source_on(k)) continue;
+    std::string where = "C2H" + std::to_string(k - 4);
+    if (s.idle.windows == 0) out.push_back(where + " continuity: no burst was sent");
+    if (s.idle.cycles > 0) {
+      std::string text = where + " continuity: " + std::to_string(s.idle.cycles) + " cycles with ready low on an empty FIFO";
+      for (const std::string& t : s.idle.first) text += "; " + t;
+      out.push_back(text);
+    }
+  }
+
   // faulted channels: halted, and no data of a spoiled read or descriptor on the port
   if (checks_faults()) {
     for (int chan : fault_chans()) {
@@ -1396,6 +1459,7 @@ void DmaHost::status_seen(int chan, uint64_t value) {
     errors.push_back(where + ": still running after its fault");
   }
   if (state != 3) return;
+  if (chan >= 1 && chan <= 3) sink(chan).halted(t);
   if (!halted_seen_[chan] && draining_seen_[chan]) halted_after_drain++;
   halted_seen_[chan] = true;
   int open = pcie.open_reads(chan, t);
@@ -1658,6 +1722,67 @@ void DmaHost::msix_tick() {
       msix_after_function_unmask++;
     }
   }
+}
+
+std::vector<std::string> DmaHost::result_lines() const {
+  std::vector<std::string> out;
+  char text[400];
+  std::string halts;
+  for (int k = 1; k < 4; k++) {
+    const H2cSink& s = sinks_[k - 1];
+    int64_t limit = spoiled_from(k);
+    if (!sink_on(k) || limit < 0) continue;
+    snprintf(text, sizeof(text), "%sH2C%d failed from stream byte %lld, %llu taken, beat on the port at the fault %s, closing beat %s",
+             halts.empty() ? "" : "; ", k, static_cast<long long>(limit),
+             static_cast<unsigned long long>(s.stream_taken()),
+             s.presented_at_fault() < 0 ? "-" : s.presented_at_fault() ? "yes" : "no",
+             s.closed() ? "taken" : s.packet_open() ? "missing" : "none, no packet open");
+    halts += text;
+  }
+  if (!halts.empty()) out.push_back("h2c halts: " + halts);
+  if (!continuity) return out;
+  std::string idle;
+  uint64_t windows = 0, beats = 0, ends = 0, crossings = 0, held_min = 0, held_max = 0;
+  for (int k = 1; k < 4; k++) {
+    if (!sink_on(k)) continue;
+    const H2cSink& s = sinks_[k - 1];
+    idle += " H2C" + std::to_string(k) + " " + std::to_string(s.idle.cycles);
+    windows += s.idle.windows;
+    beats += s.idle.beats;
+    ends += s.idle.boundaries;
+    crossings += s.idle.crossings;
+    if (s.held_min > 0) held_min = held_min == 0 ? s.held_min : std::min(held_min, s.held_min);
+    held_max = std::max(held_max, s.held_max);
+  }
+  uint64_t bursts = 0, burst_beats = 0, packet_ends = 0;
+  for (int k = 6; k < 8; k++) {
+    if (!source_on(k)) continue;
+    const C2hSource& s = sources_[k - 6];
+    idle += " C2H" + std::to_string(k - 4) + " " + std::to_string(s.idle.cycles);
+    bursts += s.idle.windows;
+    burst_beats += s.idle.beats;
+    packet_ends += s.idle.boundaries;
+  }
+  out.push_back("continuity idle cycles" + idle + ", target 0");
+  int across = 0, posted = 0;
+  for (int k = 1; k < 8; k++) {
+    if (!(k < 4 ? sink_on(k) : source_on(k))) continue;
+    for (const Descriptor& d : pcie.posted(k)) {
+      posted++;
+      across += d.len > 0 && (d.addr >> 12) != ((d.addr + d.len - 1) >> 12);
+    }
+  }
+  snprintf(text, sizeof(text),
+           "continuity H2C %llu windows of %llu beats across %llu descriptor ends and %llu beats spanning 4 KB, "
+           "%llu to %llu bytes held when ready rose (FIFO 16384); C2H %llu bursts, %llu beats from an empty FIFO "
+           "across %llu packet ends; %d of %d FIFO buffers cross 4 KB",
+           static_cast<unsigned long long>(windows), static_cast<unsigned long long>(beats),
+           static_cast<unsigned long long>(ends), static_cast<unsigned long long>(crossings),
+           static_cast<unsigned long long>(held_min), static_cast<unsigned long long>(held_max),
+           static_cast<unsigned long long>(bursts), static_cast<unsigned long long>(burst_beats),
+           static_cast<unsigned long long>(packet_ends), across, posted);
+  out.push_back(text);
+  return out;
 }
 
 std::string DmaHost::stretch_figures() const {

@@ -112,8 +112,14 @@ class Pcie {
   bool waiting_reissue() const;
   // reads of the channel that may still be live in the DUT at cycle at
   int open_reads(int chan, int64_t at) const;
-  // stream offset of the first data read the faults spoil, -1 when none
+  // stream offset of the first data read the faults, drops or poisoned parts spoil, -1 when none
   int64_t spoiled_offset(int chan) const { return spoiled_[chan]; }
+  // data reads of the channel not yet complete, the cycle of its latest data read or completion,
+  // and the stream byte its data reads have reached
+  int open_data_reads(int chan) const { return open_data_[chan]; }
+  int64_t data_activity(int chan) const { return data_activity_[chan]; }
+  uint64_t read_end(int chan) const { return read_end_[chan]; }
+  uint64_t stream_end(int chan) const { return stream_end_[chan]; }
   uint64_t port_bytes[kChans] = {};      // bytes presented on each H2C port
   uint64_t stream_offset(int chan, uint64_t addr) const;
   std::vector<std::string> read_check() const;
@@ -203,6 +209,10 @@ class Pcie {
   int64_t error_at_[kChans] = {-1, -1, -1, -1, -1, -1, -1, -1};
   int64_t stop_at_[kChans] = {-1, -1, -1, -1, -1, -1, -1, -1};
   int64_t spoiled_[kChans] = {-1, -1, -1, -1, -1, -1, -1, -1};
+  void spoil(int chan, uint64_t addr);
+  int open_data_[kChans] = {};
+  int64_t data_activity_[kChans] = {};
+  uint64_t read_end_[kChans] = {};
   std::vector<std::pair<int64_t, int>> timeout_effects_;  // cycle, channel into error or -1 - channel held
   bool entry_masked_[kVectors] = {true, true, true, true, true, true, true, true, true};
   int masked_messages_ = 0;     // messages since msix_enable fell or msix_mask rose
@@ -287,6 +297,8 @@ class DmaHost {
   uint32_t c2h_buffer = 0;      // C2H2 and C2H3 buffer length, a multiple of a beat, the longest packet when 0
   bool unaligned = false;       // buffers at any byte address, lengths at random
   int bad_keep_chan = -1;       // C2H channel that is sent an illegal keep
+  int cross_percent = 0;        // share of unaligned buffers placed across a 4 KB boundary
+  bool continuity = false;      // FIFO ports checked for idle cycles
   int quota = 0;                // QUOTA register, left at its reset value when 0
   int64_t window_ramp = 0;      // throughput window from the first FIFO port beat, none when 0
   int64_t window_length = 0;
@@ -320,6 +332,7 @@ class DmaHost {
   std::vector<std::string> final_check() const;
   std::string stretch_figures() const;   // what the other H2C ports carried while one was held low
   std::string port_times() const;
+  std::vector<std::string> result_lines() const;   // halt and continuity figures
 
   // FAULTS AND MSI-X
   int bad_desc_chan = -1;       // H2C channel with a descriptor error
@@ -383,6 +396,7 @@ class DmaHost {
   int pba_state_ = 0;           // 0 waiting, 1 running, 2 done
 
   void check_packets(int chan, const Descriptor& d, uint32_t bytes, bool eop, bool user);
+  uint64_t place(int chan, uint32_t len);
   void watch_stretches(int64_t cycle);
 
   bool started_ = false;

@@ -675,7 +675,7 @@ void Harness::dma_sample() {
   for (int k = 1; k < 4; k++) dma_->sink(k).sample(sinks[k - 1], cycle);
   const uint32_t* sources[2] = {top_->c2h2.data(), top_->c2h3.data()};
   bool ready[2] = {top_->c2h2_ready != 0, top_->c2h3_ready != 0};
-  for (int j = 0; j < 2; j++) dma_->source(6 + j).sample(fifo_valid(sources[j]), ready[j], cycle);
+  for (int j = 0; j < 2; j++) dma_->source(6 + j).sample(sources[j], ready[j], cycle);
   dma_->tick();
   for (const std::string& e : dma_->errors) report_.fail(e);
   dma_->errors.clear();
@@ -1559,6 +1559,7 @@ void Harness::finish() {
            static_cast<unsigned long long>(dma_->pcie.late_parts), dma_->events_seen, dma_->captures_seen.size(),
            dma_->loads);
     printf("RESULT %s fifo ports first to last beat in host cycles:%s\n", case_.name.c_str(), dma_->port_times().c_str());
+    for (const std::string& line : dma_->result_lines()) printf("RESULT %s %s\n", case_.name.c_str(), line.c_str());
     if (!dma_->stretch_figures().empty()) {
       printf("RESULT %s while held low: %s\n", case_.name.c_str(), dma_->stretch_figures().c_str());
     }
