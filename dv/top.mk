@@ -99,6 +99,10 @@ TOP_SEED_uc5_unaligned := 59
 TOP_SEED_uc5_ready_low := 60
 TOP_SEED_uc5_keep_error := 62
 
+# use case 5 FIFO ports without an idle cycle across descriptor, buffer and 4 KB boundaries
+TOP_TESTS += uc5_continuity
+TOP_SEED_uc5_continuity := 64
+
 FORCE:
 
 .PHONY: top-build top-model top-dryrun top-cases $(addprefix top-,$(TOP_TESTS))
