@@ -96,7 +96,21 @@ std::string HoldCheck::sample(bool valid, bool ready, const FifoBeat& beat) {
 
 void IdleCount::idle(const std::string& text) {
   cycles++;
-  if (first.size() < 3) first.push_back(text);
+  if (!counts.empty() && last_window == windows) {
+    counts.back()++;
+  } else if (first.size() < 4) {
+    first.push_back(text);
+    counts.push_back(1);
+  }
+  last_window = windows;
+}
+
+std::string IdleCount::report() const {
+  std::string text;
+  for (size_t i = 0; i < first.size(); i++) {
+    text += "; " + first[i] + ", " + std::to_string(counts[i]) + " idle cycles in that window";
+  }
+  return text;
 }
 
 // H2C SINK
@@ -314,9 +328,8 @@ std::vector<std::string> H2cSink::final_check() const {
   if (continuity_quiet > 0) {
     if (idle.windows == 0) out.push_back(where() + " continuity: ready never rose on a full FIFO");
     if (idle.cycles > 0) {
-      std::string text = where() + " continuity: " + std::to_string(idle.cycles) + " idle cycles with ready high";
-      for (const std::string& t : idle.first) text += "; " + t;
-      out.push_back(text);
+      out.push_back(where() + " continuity: " + std::to_string(idle.cycles) + " idle cycles with ready high" +
+                    idle.report());
     }
   }
   return out;

@@ -77,8 +77,11 @@ struct IdleCount {
   uint64_t beats = 0;           // beats taken inside them
   uint64_t boundaries = 0;      // descriptor or packet ends crossed inside them
   uint64_t crossings = 0;       // beats whose bytes span a 4 KB host boundary inside them
-  std::vector<std::string> first;
+  std::vector<std::string> first;   // the first idle cycle of each of the first windows with one
+  std::vector<uint64_t> counts;     // and the idle cycles of those windows
+  uint64_t last_window = 0;
   void idle(const std::string& text);
+  std::string report() const;
 };
 
 // H2C port sink: takes beats by its stall pattern and checks every byte against the channel's

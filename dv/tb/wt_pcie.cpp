@@ -1356,9 +1356,8 @@ std::vector<std::string> DmaHost::final_check() const {
     std::string where = "C2H" + std::to_string(k - 4);
     if (s.idle.windows == 0) out.push_back(where + " continuity: no burst was sent");
     if (s.idle.cycles > 0) {
-      std::string text = where + " continuity: " + std::to_string(s.idle.cycles) + " cycles with ready low on an empty FIFO";
-      for (const std::string& t : s.idle.first) text += "; " + t;
-      out.push_back(text);
+      out.push_back(where + " continuity: " + std::to_string(s.idle.cycles) + " cycles with ready low on an empty FIFO" +
+                    s.idle.report());
     }
   }
 
