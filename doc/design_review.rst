@@ -7,7 +7,9 @@ mid-operation, and recomputed budgets. Each row below is a fault that was
 shown with a failing case, and the plan and the interface specification
 carry every fix. Rows DR-1 to DR-13 come from the first pass over the plan,
 rows RC-1 to RC-6 from a second pass over the plan and the requirements,
-and row PT-1 from the top-level throughput test.
+row PT-1 from the top-level throughput test, and rows TC-1 to TC-5 from
+the timing reports of synthesis and layout and a review of the FIFO ports
+against AXI4-Stream.
 The last column names the test or run that shows the case.
 
 .. list-table::
@@ -227,3 +229,52 @@ The last column names the test or run that shows the case.
        deeper FIFOs cannot starve another ring (interface specification,
        DMA channels).
      - DMA unit test, all channels and H2C1 or C2H2 alone with unaligned buffers (unit_wt_dma_perf, unit_wt_dma_perf_h2c1, unit_wt_dma_perf_c2h2); top level, every channel, one port alone, unaligned buffers and odd lengths (top-uc5_throughput, top-uc5_throughput_h2c1, top-uc5_throughput_c2h2, top-uc5_unaligned)
+   * - TC-1
+     - The receivers added checksum bytes straight from ``rx0_tdata`` and
+       ``rx1_tdata`` after the port's input delay. The full-size synthesis
+       missed the line clock by 180 ps on that part.
+     - high
+     - Every input of an rx port goes into a register before any logic.
+       The receiver parses and decides on that register, so a beat still
+       leaves it two cycles after the port and no cycle of the latency
+       budget is used (interface specification, Frames).
+     - receive test, port register and filter copy cycle (unit_wt_rx); every top-level test with its RESULT lines unchanged (make test); make synth
+   * - TC-2
+     - ``rx_tready`` was ``ready && rst_n``, a combinational path from the
+       reset port to an output port. The layout missed setup and hold on
+       it, and no layout setting can close such a path.
+     - high
+     - ``rx_tready`` is the output of a register that the reset clears.
+       ``make elab`` fails on any combinational path from an input port to
+       an output port of the design or of a unit.
+     - make elab (port-path check); top level, MACs that see ``tready`` a cycle late under random line resets (top-uc2_rx_ready)
+   * - TC-3
+     - The ``link`` sideband reached the DMA tag entries and the
+       ``credit`` input the C2H write-request load in one host cycle
+       (full-size synthesis -187 ps).
+     - high
+     - ``link`` and ``credit`` enter registers at the DMA unit's
+       boundary. The requester subtracts the requests of the cycles that
+       the registered credits cannot show yet, so it never overruns the
+       controller's credits (interface specification, Credits and link).
+     - DMA unit and engine tests, credits seen late and returned one at a time (unit_wt_dma, unit_wt_dma_engine); make synth TOP=wt_dma
+   * - TC-4
+     - The order unit took verdicts, fire vectors and queue heads through
+       its order pick to the order records in one cycle, over nets of high
+       fan-out, and missed the line clock by 222 ps alone.
+     - high
+     - The fire vectors and queue heads are registered before the pick,
+       each candidate's outcome is worked out a cycle ahead, heads of high
+       fan-out are kept in copies, and the late verdicts act only on the
+       final select. Every output keeps its cycle.
+     - order unit test (unit_wt_ord); top level, every use-case test with its RESULT lines unchanged (make test); make synth TOP=wt_ord
+   * - TC-5
+     - A halting channel withdrew the beat presented on its H2C port,
+       which AXI4-Stream forbids, and a packet cut by the halt stayed open
+       downstream.
+     - high
+     - A presented beat holds until it is taken in every state. An open
+       packet is closed by one beat with ``last`` and ``user`` set, and no
+       byte of a failed read reaches the port (interface specification,
+       Port hold rule).
+     - the top-level H2C sink in every test, with ready held low across the halt in top-uc5_fault_poison; planted fault M49; DMA unit tests (unit_wt_dma, unit_wt_dma_chan)
