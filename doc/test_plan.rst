@@ -121,6 +121,18 @@ started cuts it on the stream with ``tuser``, and a bad FCS after an order is
 complete logs it as unretractable. Frames that fail a check are counted and
 dropped.
 
+The harness checks the AXI4-Stream rule at both rx ports in every test: a
+beat transfers only with ``tvalid`` and ``tready`` high, and the MAC holds a
+refused beat unchanged. uc2_rx_ready drives both lines at line rate with
+MACs that see ``tready`` a cycle late and resets each line at random cycles,
+in mid-frame and between frames, so beats wait at the port while ``tready``
+is low. It checks RX_FRAMES and FCS_BAD against the frames transferred
+before each reset. uc2_line_idle leaves line 0 idle for 32,800 line cycles,
+more than half the range of the 16-bit stamp, while line 1 carries stories.
+uc2_counter_carry loads a value just below 2^32 into the low half of
+RX_FRAMES0 from the testbench 32 times and reads the counter through BAR0,
+whole and in halves, across the carry.
+
 .. list-table::
    :header-rows: 1
    :widths: 28 40 18 14
@@ -373,6 +385,21 @@ test checks that:
 - the first orders equal the model's figures for the same traffic without
   host faults (``fault_free`` of the case).
 
+The H2C sink of every test checks the port hold rule on H2C1 to H2C3: a
+presented beat stays unchanged until it is taken, no byte at or past the
+failed read is taken, and an open packet of a stopped channel is closed by
+exactly one beat with ``data`` zero, ``keep`` all ones, ``last`` and
+``user``, after which nothing is taken. uc5_fault_poison holds ready low on
+both spoiled ports until the channels read as halted, so a beat is always
+on the port when the fault acts. The C2H sources of the harness are held to
+the same rule.
+
+uc5_continuity counts idle port cycles that the FIFO sizes rule out. An H2C
+port's ready is held low until its FIFO must be full, and then the port must
+give a beat in every cycle for the bytes it holds, across descriptor, buffer
+and 4 KB boundaries with descriptors back to back. A C2H port must keep
+ready high for the first FIFO-size bytes of a burst into an empty FIFO.
+
 uc5_msix programs the MSI-X table over BAR0 and checks every message's
 address and data against it. Each message must follow on RQ the head
 write-backs of at least its count threshold of events since the earlier
@@ -545,7 +572,10 @@ Resets
 ------
 
 Each domain is reset alone in mid-traffic, and the first access after each
-reset is checked. A line reset cuts what is on the order port, which then
+reset is checked. rst_values reads every register of the register header
+after power-up, after a line reset alone and after a host reset alone,
+with every writable register set to another value before each reset, and
+compares each with its reset value in the header. A line reset cuts what is on the order port, which then
 shows the error beat before any order. A host reset leaves the line path
 firing.
 
