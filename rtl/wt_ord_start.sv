@@ -75,14 +75,6 @@ module wt_ord_start
     return found;
   endfunction
 
-  // Due at stamp + N with the first beat two cycles after the start decision. The
-  // threshold comes from registers, so only the subtraction waits for the cycle input.
-  function automatic logic due_reached(input wt_stamp_t threshold, input wt_stamp_t now);
-    wt_stamp_t slack;
-    slack = now - threshold;
-    return !slack[WT_STAMP_W-1];
-  endfunction
-
   // Kind of the check that drops an order, or WT_EV_ORDER if it may start
   function automatic wt_event_e check_kind(input logic retracted, input logic stale,
                                            input logic killed, input logic story_capped,
@@ -136,11 +128,21 @@ module wt_ord_start
   // apart for the same reason.
   localparam int unsigned Sources = 1 + WT_LANES;
 
+  // Outcome of one candidate. The kind leaves out the verdicts of this cycle, which arrive
+  // late and act only on the final select through hit.
+  typedef struct packed {
+    wt_event_e kind;
+    logic stale;
+    logic hit;  // bad verdict for its story in this cycle
+    logic due;
+    logic [15:0] delay;  // of its start record
+    wt_stamp_t due_cycle;
+  } outcome_t;
+
   wt_ord_entry_t [Sources-1:0] source_entry;
   wt_ord_shape_t [Sources-1:0] source_shape;
-  logic [Sources-1:0] source_due;
   logic [Sources-1:0][7:0] source_story_count;
-  wt_event_e [Sources-1:0] source_kind;
+  outcome_t [Sources-1:0] source_outcome;
   logic [(1 << WT_STORY_W)-1:0][7:0] story_count;  // orders started, by story number
   logic count_pending;  // a start of the last cycle, not yet in story_count
   wt_story_t count_story;
@@ -152,22 +154,19 @@ module wt_ord_start
   logic [1:0] first_index;
   wt_ord_take_e first_source;
   wt_ord_shape_t first_shape;
-  logic first_due;
   logic [7:0] first_story_count;
-  wt_event_e first_kind;
+  outcome_t first_outcome;
   wt_ord_entry_t [Sources-1:0] further_entry;
-  logic [Sources-1:0] further_source_due;
   wt_ord_shape_t [Sources-1:0] further_source_shape;
   logic [Sources-1:0][7:0] further_source_count;
-  wt_event_e [Sources-1:0] further_source_kind;
+  outcome_t [Sources-1:0] further_source_outcome;
   logic [1:0] further_index;
   logic further_valid;
   wt_ord_entry_t further_candidate;
-  logic further_due;
   wt_ord_shape_t further_shape;
   logic [7:0] further_story_count;
-  wt_event_e replay_kind;
-  wt_event_e further_kind;
+  outcome_t further_outcome;
+  outcome_t replay_outcome;
 
   // Descriptors of the intake candidates, also kept with them in the queue. A version in
   // use is never written, so a descriptor read at the held stage, or kept with a replay,
@@ -213,21 +212,35 @@ module wt_ord_start
     return capped[number];
   endfunction
 
-  // Verdicts do not act on stale orders, whose story number may already be reused.
-  function automatic wt_event_e candidate_kind(input wt_ord_entry_t entry, input logic replay,
-                                               input logic story_capped_now,
-                                               input verdict_t [WT_LANES-1:0] v,
-                                               input wt_story_t newest_now, input logic killed,
-                                               input logic second_capped);
-    logic stale;
-    stale = wt_ord_stale(entry.story.story, newest_now);
-    return check_kind(
-      !stale && (entry.retracted || story_hit(entry.story.story, v)),
-      stale,
+  // Verdicts do not act on stale orders, whose story number may already be reused. The
+  // start record's delay is the due slack itself, because the record is stamped two cycles
+  // after the pick and the due cycle lies two cycles after the due pick.
+  function automatic outcome_t candidate_outcome(input wt_ord_entry_t entry, input logic replay,
+                                                 input logic story_capped_now,
+                                                 input verdict_t [WT_LANES-1:0] v,
+                                                 input wt_story_t newest_now, input logic killed,
+                                                 input logic second_capped,
+                                                 input wt_stamp_t now);
+    outcome_t outcome;
+    wt_stamp_t slack;
+    outcome.stale = wt_ord_stale(entry.story.story, newest_now);
+    outcome.hit = story_hit(entry.story.story, v);
+    outcome.kind = check_kind(
+      !outcome.stale && entry.retracted,
+      outcome.stale,
       killed,
       !replay && story_capped_now,
       !replay && second_capped
     );
+    slack = now - entry.stamp - wt_stamp_t'(WT_N - 2);
+    outcome.due = !slack[WT_STAMP_W-1];
+    outcome.delay = outcome.due ? 16'(slack) : '0;
+    outcome.due_cycle = entry.stamp + wt_stamp_t'(WT_N);
+    return outcome;
+  endfunction
+
+  function automatic wt_event_e final_kind(input outcome_t outcome);
+    return (outcome.hit && !outcome.stale) ? WT_EV_RETRACTED : outcome.kind;
   endfunction
 
   always_comb begin
@@ -237,11 +250,10 @@ module wt_ord_start
     source_entry = {first_bypass[1], first_bypass[0], first_head};
     source_shape = {first_bypass_shape[1], first_bypass_shape[0], first_head_shape};
     for (int unsigned i = 0; i < Sources; i++) begin
-      source_due[i] = due_reached(source_entry[i].stamp + wt_stamp_t'(WT_N - 2), cycle);
       source_story_count[i] = started_count(
         source_entry[i].story.story, story_count, count_pending, count_story, count_value
       );
-      source_kind[i] = candidate_kind(
+      source_outcome[i] = candidate_outcome(
         source_entry[i],
         1'b0,
         capped_story(
@@ -250,7 +262,8 @@ module wt_ord_start
         verdict,
         newest,
         kill,
-        second_full
+        second_full,
+        cycle
       );
     end
 
@@ -267,22 +280,20 @@ module wt_ord_start
     end
     first_candidate = source_entry[first_index];
     first_shape = source_shape[first_index];
-    first_due = source_due[first_index];
     first_story_count = source_story_count[first_index];
-    first_kind = source_kind[first_index];
+    first_outcome = source_outcome[first_index];
 
     // The queue head, or while the queue is empty an order that an expander creates now.
     // The lane of a new order depends on the verdicts of this cycle, so the head and both
     // lanes are checked apart, as the first-order sources are.
     further_entry = {further_lane_new[1], further_lane_new[0], further_head};
     for (int unsigned i = 0; i < Sources; i++) begin
-      further_source_due[i] = due_reached(further_entry[i].stamp + wt_stamp_t'(WT_N - 2), cycle);
       further_source_shape[i] = wt_ord_shape(
           descriptors[further_entry[i].story.tver][further_entry[i].tmpl[TmplW-1:0]]);
       further_source_count[i] = started_count(
         further_entry[i].story.story, story_count, count_pending, count_story, count_value
       );
-      further_source_kind[i] = candidate_kind(
+      further_source_outcome[i] = candidate_outcome(
         further_entry[i],
         1'b0,
         capped_story(
@@ -291,7 +302,8 @@ module wt_ord_start
         verdict,
         newest,
         kill,
-        second_full
+        second_full,
+        cycle
       );
     end
 
@@ -302,56 +314,65 @@ module wt_ord_start
       further_index = further_new_lane ? 2'd2 : 2'd1;
     end
     further_candidate = further_entry[further_index];
-    further_due = further_source_due[further_index];
     further_shape = further_source_shape[further_index];
     further_story_count = further_source_count[further_index];
-    further_kind = further_source_kind[further_index];
-    replay_kind = candidate_kind(replay_entry, 1'b1, 1'b0, verdict, newest, kill, 1'b0);
+    further_outcome = further_source_outcome[further_index];
+    replay_outcome = candidate_outcome(
+      replay_entry, 1'b1, 1'b0, verdict, newest, kill, 1'b0, cycle
+    );
   end
 
   // PICK
   // First orders, then the replay, then further orders. The replay and further orders
   // give way to a first order due one slot later, so that it finds the stream free.
+  // The data of the start follow the pick made without that rule, because first_soon comes
+  // late from the fire intake; it only withholds the start.
   wt_ord_id_t order_id_now;
   logic stream_free;
-  wt_event_e drop_kind;
+  logic first_wins;
+  wt_ord_winner_e pick;  // winner before first_soon
+  outcome_t win_outcome;
+  logic win_ok;  // passes every check but the verdicts of this cycle
   wt_ord_entry_t win_entry;
 
   always_comb begin
-    if (first_valid && first_due) begin
-      winner = WT_WIN_FIRST;
+    first_wins = first_valid && first_outcome.due;
+    if (first_wins) begin
+      pick = WT_WIN_FIRST;
       win_entry = first_candidate;
-      drop_kind = first_kind;
-    end else if (replay_valid && !first_soon) begin
-      winner = WT_WIN_REPLAY;
+      win_outcome = first_outcome;
+    end else if (replay_valid) begin
+      pick = WT_WIN_REPLAY;
       win_entry = replay_entry;
-      drop_kind = replay_kind;
-    end else if (further_valid && further_due && !first_soon) begin
-      winner = WT_WIN_FURTHER;
+      win_outcome = replay_outcome;
+    end else if (further_valid && further_outcome.due) begin
+      pick = WT_WIN_FURTHER;
       win_entry = further_candidate;
-      drop_kind = further_kind;
+      win_outcome = further_outcome;
     end else begin
-      winner = WT_WIN_NONE;
+      pick = WT_WIN_NONE;
       win_entry = further_candidate;
-      drop_kind = further_kind;
+      win_outcome = further_outcome;
     end
+    winner = (first_soon && !first_wins) ? WT_WIN_NONE : pick;
 
-    stream_free = (winner == WT_WIN_FIRST) ? !(issuing && (current_first || current_replay)) :
-        !issuing;
+    stream_free = first_wins ? !(issuing && (current_first || current_replay)) : !issuing;
     can_start = (winner != WT_WIN_NONE) && stream_free && credit && record_free;
-    go = can_start && (drop_kind == WT_EV_ORDER);
+    win_ok = (win_outcome.kind == WT_EV_ORDER);
+    go = can_start && win_ok && !win_outcome.hit;
 
     first_take = ((winner == WT_WIN_FIRST) && can_start) ? first_source : WT_TAKE_NONE;
     further_pop = (winner == WT_WIN_FURTHER) && can_start && further_head_valid;
     further_take_new = (winner == WT_WIN_FURTHER) && can_start && !further_head_valid;
-    start_event_valid = can_start && (drop_kind != WT_EV_ORDER);
-    start_event = wt_ord_event(drop_kind, win_entry, cycle + wt_stamp_t'(2), '0);
+    start_event_valid = can_start && !(win_ok && !win_outcome.hit);
+    start_event = wt_ord_event(final_kind(win_outcome), win_entry, cycle + wt_stamp_t'(2), '0);
+    start_event.delay = win_outcome.delay;
 
     start.entry = win_entry;
-    start.first = (winner == WT_WIN_FIRST);
-    start.replay = (winner == WT_WIN_REPLAY);
-    start.due_cycle = win_entry.stamp + wt_stamp_t'(WT_N);
-    case (winner)
+    start.first = (pick == WT_WIN_FIRST);
+    start.replay = (pick == WT_WIN_REPLAY);
+    start.due_cycle = win_outcome.due_cycle;
+    case (pick)
       WT_WIN_FIRST: begin
         start.order_id = order_id_now;
         start.shape = first_shape;
@@ -471,6 +492,22 @@ module wt_ord_start
   assert property (@(posedge clk) disable iff (!rst_n) count_first |=>
       count_pending || (story_count[$past(first_candidate.story.story)] == '0))
   else $error("wt_ord_start: story count of a first order neither pending nor cleared");
+
+  a_pick_soon :
+  assert property (@(posedge clk) disable iff (!rst_n) can_start |-> (winner == pick))
+  else $error("wt_ord_start: start data picked for another candidate than the one started");
+
+  a_outcome_due :
+  assert property (@(posedge clk) disable iff (!rst_n) can_start |->
+      (start.due_cycle == start.entry.stamp + wt_stamp_t'(WT_N)) &&
+      (start_event.delay == wt_ord_delay(cycle + wt_stamp_t'(2), start.entry.stamp)))
+  else $error("wt_ord_start: due cycle or delay of the start differs from its entry");
+
+  a_outcome_verdict :
+  assert property (@(posedge clk) disable iff (!rst_n) go |->
+      wt_ord_stale(start.entry.story.story, newest) ||
+      !(start.entry.retracted || story_hit(start.entry.story.story, verdict)))
+  else $error("wt_ord_start: order started for a story with a bad verdict");
 
   a_go_checked :
   assert property (@(posedge clk) disable iff (!rst_n) go |-> can_start && !start_event_valid)
