@@ -136,6 +136,23 @@ module wt_ord_queue
     return value;
   endfunction
 
+  // Trigger ToD and verdict of this cycle, as every waiting entry takes them
+  function automatic wt_ord_entry_t entry_update(input wt_ord_entry_t entry,
+                                                 input wt_tod_t [WT_LANES-1:0] tod,
+                                                 input verdict_t [WT_LANES-1:0] v,
+                                                 input wt_story_t newest_now);
+    wt_ord_entry_t updated;
+    updated = entry;
+    if (entry.tod_pending) begin
+      updated.tod_trigger = tod[entry.story.lane];
+      updated.tod_pending = 1'b0;
+    end
+    if (!wt_ord_stale(entry.story.story, newest_now) && story_hit(entry.story.story, v)) begin
+      updated.retracted = 1'b1;
+    end
+    return updated;
+  endfunction
+
   // BLOCKS
   logic [1:0][WT_RULES-1:0][WT_TMPL_W-1:0] map_tmpl;
   logic [1:0][WT_RULES-1:0] map_oneshot;
@@ -229,6 +246,14 @@ module wt_ord_queue
   logic [FirstShare-1:0] first_used;
   logic [FirstW-1:0] first_read;
   logic [FirstShare-1:0] first_head_select;  // one-hot copy of first_read
+  wt_ord_entry_t first_head_q;  // entry at first_read
+  wt_ord_shape_t first_head_shape_q;
+  wt_ord_entry_t first_written;  // entry written at the write index now
+  wt_ord_shape_t first_written_shape;
+  wt_ord_entry_t first_stay;  // head of the next cycle if the head stays
+  wt_ord_shape_t first_stay_shape;
+  wt_ord_entry_t first_advance;  // and if it leaves
+  wt_ord_shape_t first_advance_shape;
   logic [FirstW-1:0] first_write_index;
   logic [FirstW-1:0] first_write_second;  // entry after the write index, for lane B
   logic [WT_LANES-1:0] first_write;
@@ -246,8 +271,8 @@ module wt_ord_queue
   assign first_bypass_valid = held_first_valid;
   assign first_bypass = fresh_first;
   assign first_head_valid = (first_count != '0);
-  assign first_head = wt_ord_resolve(first_pick(first_entries, first_head_select), hist_tod);
-  assign first_head_shape = shape_pick(first_shapes, first_head_select);
+  assign first_head = wt_ord_resolve(first_head_q, hist_tod);
+  assign first_head_shape = first_head_shape_q;
 
   // A stale head leaves in a cycle in which the pick does not take it.
   assign first_stale_pop = first_head_valid && (first_take != WT_TAKE_HEAD) &&
@@ -269,6 +294,45 @@ module wt_ord_queue
           )) begin
         first_rearm[first_entries[i].rule] = 1'b1;
       end
+    end
+  end
+
+  // NEXT FIRST HEAD
+  // The head is a register of its own, loaded with the entry that the read index will
+  // point at in the next cycle, so that the pick starts from a register and not from an
+  // indexed read. Both possible heads are read from the entries, and the late leave and
+  // take only select between them. An empty queue, or one whose only entry leaves, gets
+  // the entry written now.
+  always_comb begin
+    logic [FirstShare-1:0] after_head;  // one-hot copy of first_read + 1
+    after_head = {first_head_select[FirstShare-2:0], first_head_select[FirstShare-1]};
+    first_written = first_write[0] ? fresh_first[0] : fresh_first[1];
+    first_written_shape = first_write[0] ? first_bypass_shape[0] : first_bypass_shape[1];
+    if (first_count != '0) begin
+      first_stay = entry_update(first_pick(first_entries, first_head_select), hist_tod, verdict,
+                                newest);
+      first_stay_shape = shape_pick(first_shapes, first_head_select);
+    end else begin
+      first_stay = first_written;
+      first_stay_shape = first_written_shape;
+    end
+    if ((first_used & after_head) != '0) begin
+      first_advance = entry_update(first_pick(first_entries, after_head), hist_tod, verdict,
+                                   newest);
+      first_advance_shape = shape_pick(first_shapes, after_head);
+    end else begin
+      first_advance = first_written;
+      first_advance_shape = first_written_shape;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_head_q <= '0;
+      first_head_shape_q <= '0;
+    end else begin
+      first_head_q <= first_leave ? first_advance : first_stay;
+      first_head_shape_q <= first_leave ? first_advance_shape : first_stay_shape;
     end
   end
 
@@ -327,6 +391,10 @@ module wt_ord_queue
   logic [FurtherSlots-1:0] further_used;
   logic [FurtherW-1:0] further_read;
   logic [FurtherShare-1:0] further_head_select;  // one-hot copy of further_read
+  wt_ord_entry_t further_head_q;  // entry at further_read
+  wt_ord_entry_t further_written;
+  wt_ord_entry_t further_stay;
+  wt_ord_entry_t further_advance;
   logic [FurtherW-1:0] further_write_index;
   logic [WT_LANES-1:0] further_write;
   logic further_stale_pop;
@@ -334,7 +402,7 @@ module wt_ord_queue
   wt_rule_set_t further_rearm;
 
   assign further_head_valid = (further_count != '0);
-  assign further_head = wt_ord_resolve(further_pick(further_entries, further_head_select), hist_tod);
+  assign further_head = wt_ord_resolve(further_head_q, hist_tod);
 
   // The oldest order created now, offered to the start decision while the queue is empty
   assign further_new_valid = !further_head_valid && (enqueue != '0);
@@ -359,6 +427,34 @@ module wt_ord_queue
           )) begin
         further_rearm[further_entries[i].rule] = 1'b1;
       end
+    end
+  end
+
+  // NEXT FURTHER HEAD
+  // Loaded as the first-order head is
+  always_comb begin
+    logic [FurtherShare-1:0] after_head;
+    after_head = {further_head_select[FurtherShare-2:0], further_head_select[FurtherShare-1]};
+    further_written = further_write[0] ? enqueue_entry[0] : enqueue_entry[1];
+    if (further_count != '0) begin
+      further_stay = entry_update(further_pick(further_entries, further_head_select), hist_tod,
+                                  verdict, newest);
+    end else begin
+      further_stay = further_written;
+    end
+    if ((further_used[FurtherShare-1:0] & after_head) != '0) begin
+      further_advance = entry_update(further_pick(further_entries, after_head), hist_tod,
+                                     verdict, newest);
+    end else begin
+      further_advance = further_written;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      further_head_q <= '0;
+    end else begin
+      further_head_q <= further_leave ? further_advance : further_stay;
     end
   end
 
@@ -478,6 +574,16 @@ module wt_ord_queue
       (first_head_select == (FirstShare)'(1) << first_read) &&
       (further_head_select == (FurtherShare)'(1) << further_read))
   else $error("wt_ord_queue: one-hot head select and read index disagree");
+
+  a_first_head_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) first_head_valid |->
+      (first_head_q == first_entries[first_read]) && (first_head_shape_q == first_shapes[first_read]))
+  else $error("wt_ord_queue: first order head register differs from the entry at the read index");
+
+  a_further_head_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) further_head_valid |->
+      further_head_q == further_entries[further_read])
+  else $error("wt_ord_queue: further order head register differs from the entry at the read index");
 
   a_take_head :
   assert property (@(posedge clk) disable iff (!rst_n) (first_take == WT_TAKE_HEAD) |-> first_head_valid)
