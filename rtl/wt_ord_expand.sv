@@ -20,6 +20,8 @@ module wt_ord_expand
     // held stage of the intake
     input logic        [WT_LANES-1:0] held_vec_valid,
     input wt_ord_vec_t [WT_LANES-1:0] fresh_vec,
+    input logic        [WT_LANES-1:0] next_vec_valid,  // held stage of the next cycle
+    input wt_ord_vec_t [WT_LANES-1:0] next_vec,
 
     // further order queue
     input  logic          [$clog2(CFG.order_queue-WT_ORD_FIRST_SHARE):0] further_count,
@@ -57,18 +59,6 @@ module wt_ord_expand
     return found;
   endfunction
 
-  // The waiting vector is read through a one-hot copy of the read index, as an AND-OR,
-  // because it starts the longest path to the order pick.
-  function automatic wt_ord_vec_t vector_pick(input wt_ord_vec_t [Vectors-1:0] entries,
-                                              input logic [Vectors-1:0] onehot);
-    wt_ord_vec_t value;
-    value = '0;
-    for (int unsigned v = 0; v < Vectors; v++) begin
-      value = value | (entries[v] & {$bits(wt_ord_vec_t){onehot[v]}});
-    end
-    return value;
-  endfunction
-
   // EXPANDERS
   // Each lane turns one rule a cycle into a further-order entry or a log record, so the
   // line path never waits for the order stream.
@@ -94,22 +84,27 @@ module wt_ord_expand
   logic [WT_LANES-1:0] vector_pop;
   wt_rule_set_t vector_rearm;
 
+  // WORK REGISTER
+  // The vector that each expander works on is chosen a cycle ahead and held in work_q, so
+  // that the rule split and the order pick start from a register. A vector from the intake
+  // takes the verdicts of its own cycle as the held stage does, and its trigger ToD is not
+  // back yet. The others take the ToD now and the verdicts through work_mode below.
+  source_e [WT_LANES-1:0] source_q;
+  wt_ord_vec_t [WT_LANES-1:0] work_q;
+
   always_comb begin
     vector_rearm = '0;
     for (int unsigned l = 0; l < WT_LANES; l++) begin
       wt_rule_set_t first_rule;  // one-hot
-      if (current_valid[l]) begin
-        source[l] = SRC_CURRENT;
-        work[l]   = wt_ord_resolve_vec(current[l], hist_tod);
-      end else if (vector_count[l] != '0) begin
-        source[l] = SRC_VECTOR;
-        work[l]   = wt_ord_resolve_vec(vector_pick(vectors[l], vector_select[l]), hist_tod);
-      end else if (held_vec_valid[l]) begin
-        source[l] = SRC_INTAKE;
-        work[l]   = fresh_vec[l];
+      source[l] = source_q[l];
+      if (source_q[l] == SRC_INTAKE) begin
+        work[l] = work_q[l];
+        if ((work_q[l].mode == WT_VEC_ENQUEUE) && story_hit(work_q[l].story.story, verdict)) begin
+          work[l].mode = WT_VEC_RETRACT;
+          work[l].at   = cycle;
+        end
       end else begin
-        source[l] = SRC_NONE;
-        work[l]   = fresh_vec[l];
+        work[l] = wt_ord_resolve_vec(work_q[l], hist_tod);
       end
       work_stale[l] = wt_ord_stale(work[l].story.story, newest);
       work_mode[l] = work[l].mode;
@@ -169,9 +164,11 @@ module wt_ord_expand
       log_valid[l] = (source[l] != SRC_NONE) && !enqueue[l];
       log_pending[l] = work[l].tod_pending;
       // A record retracted before keeps its cycle, and one that a verdict retracts now
-      // differs from a dropped one only in its kind, so the verdict selects no cycle.
-      if (!work_stale[l] && (work[l].mode == WT_VEC_RETRACT)) begin
-        log_event[l] = wt_ord_event(WT_EV_RETRACTED, work_entry[l], work[l].at, '0);
+      // differs from a dropped one only in its kind, so the verdict selects no cycle. The
+      // choice is made on work_q, because a held vector takes the verdicts of this cycle
+      // into its own mode.
+      if (!work_stale[l] && (work_q[l].mode == WT_VEC_RETRACT)) begin
+        log_event[l] = wt_ord_event(WT_EV_RETRACTED, work_entry[l], work_q[l].at, '0);
       end else begin
         log_event[l] = wt_ord_event(WT_EV_QUEUE_FULL, work_entry[l], cycle, '0);
         if (!work_stale[l] && (work_mode[l] == WT_VEC_RETRACT)) begin
@@ -199,6 +196,68 @@ module wt_ord_expand
         cycle,
         '0
       );
+    end
+  end
+
+  // NEXT WORK
+  // The state of the next cycle, as the registers below will hold it, picks the next vector
+  // in the order of the sources above.
+  source_e [WT_LANES-1:0] source_next;
+  wt_ord_vec_t [WT_LANES-1:0] work_next;
+
+  always_comb begin
+    for (int unsigned l = 0; l < WT_LANES; l++) begin
+      logic [Vectors-1:0] read_next;  // one-hot
+      logic [VectorW:0] count_next;
+      wt_ord_vec_t vector_next;
+      read_next = vector_pop[l] ? {vector_select[l][Vectors-2:0], vector_select[l][Vectors-1]} :
+          vector_select[l];
+      count_next = vector_count[l] + (VectorW + 1)'(vector_push[l]) -
+          (VectorW + 1)'(vector_pop[l]);
+      vector_next = '0;
+      for (int unsigned v = 0; v < Vectors; v++) begin
+        wt_ord_vec_t entry;
+        if (vector_push[l] && (32'(vector_write[l]) == v)) begin
+          entry = fresh_vec[l];
+        end else begin
+          entry = wt_ord_resolve_vec(vectors[l][v], hist_tod);
+          if ((entry.mode == WT_VEC_ENQUEUE) && !wt_ord_stale(entry.story.story, newest) &&
+              story_hit(entry.story.story, verdict)) begin
+            entry.mode = WT_VEC_RETRACT;
+            entry.at   = cycle;
+          end
+        end
+        vector_next = vector_next | (entry & {$bits(wt_ord_vec_t){read_next[v]}});
+      end
+      if ((source[l] != SRC_NONE) && work_more[l]) begin
+        source_next[l] = SRC_CURRENT;
+        work_next[l] = work[l];
+        work_next[l].rules = work_rest[l];
+        work_next[l].mode = work_mode[l];
+        work_next[l].at = work_at[l];
+      end else if ((source[l] == SRC_NONE) && current_valid[l]) begin
+        source_next[l] = SRC_CURRENT;
+        work_next[l] = current[l];
+      end else if (count_next != '0) begin
+        source_next[l] = SRC_VECTOR;
+        work_next[l] = vector_next;
+      end else if (next_vec_valid[l]) begin
+        source_next[l] = SRC_INTAKE;
+        work_next[l] = next_vec[l];
+      end else begin
+        source_next[l] = SRC_NONE;
+        work_next[l] = next_vec[l];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      source_q <= {WT_LANES{SRC_NONE}};
+      work_q <= '0;
+    end else begin
+      source_q <= source_next;
+      work_q <= work_next;
     end
   end
 
@@ -272,6 +331,36 @@ module wt_ord_expand
   end
 
   // ASSERTIONS
+  // One implication each, because Verilator does not apply disable iff to implications joined
+  // by and, which then fire on the power-up state while reset is held.
+  a_work_source :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |->
+      (source_q[0] == (current_valid[0] ? SRC_CURRENT : (vector_count[0] != '0) ? SRC_VECTOR :
+                       held_vec_valid[0] ? SRC_INTAKE : SRC_NONE)) &&
+      (source_q[1] == (current_valid[1] ? SRC_CURRENT : (vector_count[1] != '0) ? SRC_VECTOR :
+                       held_vec_valid[1] ? SRC_INTAKE : SRC_NONE)))
+  else $error("wt_ord_expand: work register source differs from the expander state");
+
+  a_work_current :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |->
+      (!current_valid[0] || (work_q[0] == current[0])) &&
+      (!current_valid[1] || (work_q[1] == current[1])))
+  else $error("wt_ord_expand: work register differs from the rules in progress");
+
+  a_work_vector :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |->
+      (source_q[0] != SRC_VECTOR || (work_q[0] == vectors[0][vector_read[0]])) &&
+      (source_q[1] != SRC_VECTOR || (work_q[1] == vectors[1][vector_read[1]])))
+  else $error("wt_ord_expand: work register differs from the waiting vector");
+
+  a_work_intake :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |->
+      (source_q[0] != SRC_INTAKE || (work_q[0].rules == fresh_vec[0].rules) &&
+       (work_q[0].story == fresh_vec[0].story) && (work_q[0].stamp == fresh_vec[0].stamp)) &&
+      (source_q[1] != SRC_INTAKE || (work_q[1].rules == fresh_vec[1].rules) &&
+       (work_q[1].story == fresh_vec[1].story) && (work_q[1].stamp == fresh_vec[1].stamp)))
+  else $error("wt_ord_expand: work register differs from the held vector");
+
   a_vector_select :
   assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |->
       (vector_select[0] == (Vectors)'(1) << vector_read[0]) &&

@@ -30,6 +30,8 @@ module wt_ord_intake
     output wt_ord_entry_t [WT_LANES-1:0] fresh_first,
     output logic          [WT_LANES-1:0] held_vec_valid,
     output wt_ord_vec_t   [WT_LANES-1:0] fresh_vec,
+    output logic          [WT_LANES-1:0] next_vec_valid,  // held stage of the next cycle
+    output wt_ord_vec_t   [WT_LANES-1:0] next_vec,
 
     // first orders not created, logged in the cycle of the fire
     output logic      [WT_LANES-1:0] full_valid,
@@ -250,6 +252,8 @@ module wt_ord_intake
   end
 
   assign rearm = intake_rearm | held_rearm;
+  assign next_vec_valid = intake_vec_valid;
+  assign next_vec = intake_vec;
 
   // BUSY
   always_comb begin

@@ -75,27 +75,17 @@ module wt_ord_queue
   endfunction
 
   // New level of a queue, as a select among levels worked out from the register, so the
-  // late write and pop decisions do not ripple through an adder.
-  function automatic logic [FirstW:0] first_step(
-      input logic [FirstW:0] level, input logic [WT_LANES-1:0] written, input logic popped);
+  // late write and pop decisions do not ripple through an adder. The levels are nets with
+  // keep, because synthesis otherwise moves the adder behind the select.
+  function automatic logic [FurtherW:0] level_step(
+      input logic [FurtherW:0] level, input logic [FurtherW:0] up, input logic [FurtherW:0] up2,
+      input logic [FurtherW:0] down, input logic [WT_LANES-1:0] written, input logic popped);
     case ({
       popped, written
     })
-      3'b001, 3'b010, 3'b111: return level + 1'b1;
-      3'b011: return level + (FirstW + 1)'(2'd2);
-      3'b100: return level - 1'b1;
-      default: return level;
-    endcase
-  endfunction
-
-  function automatic logic [FurtherW:0] further_step(
-      input logic [FurtherW:0] level, input logic [WT_LANES-1:0] written, input logic popped);
-    case ({
-      popped, written
-    })
-      3'b001, 3'b010, 3'b111: return level + 1'b1;
-      3'b011: return level + (FurtherW + 1)'(2'd2);
-      3'b100: return level - 1'b1;
+      3'b001, 3'b010, 3'b111: return up;
+      3'b011: return up2;
+      3'b100: return down;
       default: return level;
     endcase
   endfunction
@@ -138,13 +128,13 @@ module wt_ord_queue
 
   // Trigger ToD and verdict of this cycle, as every waiting entry takes them
   function automatic wt_ord_entry_t entry_update(input wt_ord_entry_t entry,
-                                                 input wt_tod_t [WT_LANES-1:0] tod,
+                                                 input wt_tod_t [WT_LANES-1:0] history,
                                                  input verdict_t [WT_LANES-1:0] v,
                                                  input wt_story_t newest_now);
     wt_ord_entry_t updated;
     updated = entry;
     if (entry.tod_pending) begin
-      updated.tod_trigger = tod[entry.story.lane];
+      updated.tod_trigger = history[entry.story.lane];
       updated.tod_pending = 1'b0;
     end
     if (!wt_ord_stale(entry.story.story, newest_now) && story_hit(entry.story.story, v)) begin
@@ -160,6 +150,8 @@ module wt_ord_queue
   wt_ord_entry_t [WT_LANES-1:0] fresh_first;
   logic [WT_LANES-1:0] held_vec_valid;
   wt_ord_vec_t [WT_LANES-1:0] fresh_vec;
+  logic [WT_LANES-1:0] next_vec_valid;
+  wt_ord_vec_t [WT_LANES-1:0] next_vec;
   logic [FirstW:0] first_count;
   logic [FurtherW:0] further_count;
   logic [WT_LANES-1:0] enqueue;
@@ -202,6 +194,8 @@ module wt_ord_queue
       .fresh_first(fresh_first),
       .held_vec_valid(held_vec_valid),
       .fresh_vec(fresh_vec),
+      .next_vec_valid(next_vec_valid),
+      .next_vec(next_vec),
       .full_valid(full_valid),
       .full_event(full_event),
       .rearm(intake_rearm),
@@ -222,6 +216,8 @@ module wt_ord_queue
       .map_oneshot(map_oneshot),
       .held_vec_valid(held_vec_valid),
       .fresh_vec(fresh_vec),
+      .next_vec_valid(next_vec_valid),
+      .next_vec(next_vec),
       .further_count(further_count),
       .enqueue(enqueue),
       .enqueue_entry(enqueue_entry),
@@ -261,6 +257,9 @@ module wt_ord_queue
   logic first_stale_pop;
   logic first_leave;
   wt_rule_set_t first_rearm;
+  (* keep *) logic [FirstW:0] first_up;
+  (* keep *) logic [FirstW:0] first_up2;
+  (* keep *) logic [FirstW:0] first_down;
 
   always_comb begin
     first_write[0] = held_first_valid[0] && (first_take != WT_TAKE_BYPASS_A);
@@ -268,6 +267,9 @@ module wt_ord_queue
   end
 
   assign first_write_second = first_write_index + 1'b1;
+  assign first_up = first_count + 1'b1;
+  assign first_up2 = first_count + (FirstW + 1)'(2'd2);
+  assign first_down = first_count - 1'b1;
   assign first_bypass_valid = held_first_valid;
   assign first_bypass = fresh_first;
   assign first_head_valid = (first_count != '0);
@@ -380,7 +382,14 @@ module wt_ord_queue
         end
       end
       first_write_index <= index;
-      first_count <= first_step(first_count, first_write, first_leave);
+      first_count <= (FirstW + 1)'(level_step(
+          (FurtherW + 1)'(first_count),
+          (FurtherW + 1)'(first_up),
+          (FurtherW + 1)'(first_up2),
+          (FurtherW + 1)'(first_down),
+          first_write,
+          first_leave
+      ));
     end
   end
 
@@ -400,8 +409,14 @@ module wt_ord_queue
   logic further_stale_pop;
   logic further_leave;
   wt_rule_set_t further_rearm;
+  (* keep *) logic [FurtherW:0] further_up;
+  (* keep *) logic [FurtherW:0] further_up2;
+  (* keep *) logic [FurtherW:0] further_down;
 
   assign further_head_valid = (further_count != '0);
+  assign further_up = further_count + 1'b1;
+  assign further_up2 = further_count + (FurtherW + 1)'(2'd2);
+  assign further_down = further_count - 1'b1;
   assign further_head = wt_ord_resolve(further_head_q, hist_tod);
 
   // The oldest order created now, offered to the start decision while the queue is empty
@@ -503,7 +518,9 @@ module wt_ord_queue
         end
       end
       further_write_index <= index;
-      further_count <= further_step(further_count, further_write, further_leave);
+      further_count <= level_step(
+          further_count, further_up, further_up2, further_down, further_write, further_leave
+      );
     end
   end
 

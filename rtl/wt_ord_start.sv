@@ -239,8 +239,9 @@ module wt_ord_start
     return outcome;
   endfunction
 
-  function automatic wt_event_e final_kind(input outcome_t outcome);
-    return (outcome.hit && !outcome.stale) ? WT_EV_RETRACTED : outcome.kind;
+  function automatic wt_event_e final_kind(input logic hit, input logic stale,
+                                          input wt_event_e kind);
+    return (hit && !stale) ? WT_EV_RETRACTED : kind;
   endfunction
 
   always_comb begin
@@ -365,7 +366,12 @@ module wt_ord_start
     further_pop = (winner == WT_WIN_FURTHER) && can_start && further_head_valid;
     further_take_new = (winner == WT_WIN_FURTHER) && can_start && !further_head_valid;
     start_event_valid = can_start && !(win_ok && !win_outcome.hit);
-    start_event = wt_ord_event(final_kind(win_outcome), win_entry, cycle + wt_stamp_t'(2), '0);
+    start_event = wt_ord_event(
+      final_kind(win_outcome.hit, win_outcome.stale, win_outcome.kind),
+      win_entry,
+      cycle + wt_stamp_t'(2),
+      '0
+    );
     start_event.delay = win_outcome.delay;
 
     start.entry = win_entry;
@@ -496,6 +502,11 @@ module wt_ord_start
   a_pick_soon :
   assert property (@(posedge clk) disable iff (!rst_n) can_start |-> (winner == pick))
   else $error("wt_ord_start: start data picked for another candidate than the one started");
+
+  a_pick_due :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (pick == WT_WIN_FIRST) || (pick == WT_WIN_FURTHER) |-> win_outcome.due)
+  else $error("wt_ord_start: first or further order picked before it is due");
 
   a_outcome_due :
   assert property (@(posedge clk) disable iff (!rst_n) can_start |->

@@ -77,6 +77,28 @@ module wt_ord_unret
     end
   end
 
+  // Records lost to a second bad verdict, with and without the order that completes now,
+  // worked out from the registers so that the late completion only selects. A completion
+  // adds one to the list or to its saturating count of extra orders.
+  logic [WT_LANES-1:0] open_complete;
+  logic [WT_LANES-1:0][7:0] lost_open;
+  logic [WT_LANES-1:0][7:0] lost_complete;
+
+  always_comb begin
+    for (int unsigned l = 0; l < WT_LANES; l++) begin
+      logic [7:0] kept;
+      logic [8:0] waiting;
+      kept = drain[l].extra - 8'(lost[l]);
+      waiting = 9'(open[l].count) + 9'(open[l].extra);
+      open_complete[l] = complete_valid && open[l].valid &&
+          (complete_entry.story.lane == 1'(l)) &&
+          (complete_entry.story.story == open[l].story.story) &&
+          ((32'(open[l].count) < Done) || (open[l].extra != '1));
+      lost_open[l] = add_saturated(kept, waiting);
+      lost_complete[l] = add_saturated(kept, waiting + 9'd1);
+    end
+  end
+
   // RECORDS
   // The drain gives one record a cycle, stamped with the verdict cycle, and then counts the
   // orders past the list one a cycle as lost.
@@ -144,8 +166,7 @@ module wt_ord_unret
             };
           end else begin
             // a second bad verdict while the first still drains: its records are lost
-            drain[l].extra <= add_saturated(
-                drain[l].extra - 8'(lost[l]), 9'(open_now[l].count) + 9'(open_now[l].extra));
+            drain[l].extra <= open_complete[l] ? lost_complete[l] : lost_open[l];
           end
         end
       end
@@ -168,6 +189,14 @@ module wt_ord_unret
   assert property (@(posedge clk) disable iff (!rst_n)
       decide[0].valid && decide[1].valid |-> decide[0].story != decide[1].story)
   else $error("wt_ord_unret: two verdicts for one story in one cycle");
+
+  a_lost_select :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |->
+      ((open_complete[0] ? lost_complete[0] : lost_open[0]) == add_saturated(
+          drain[0].extra - 8'(lost[0]), 9'(open_now[0].count) + 9'(open_now[0].extra))) &&
+      ((open_complete[1] ? lost_complete[1] : lost_open[1]) == add_saturated(
+          drain[1].extra - 8'(lost[1]), 9'(open_now[1].count) + 9'(open_now[1].extra))))
+  else $error("wt_ord_unret: lost record count differs from the list it stands for");
 
   a_complete_story :
   assert property (@(posedge clk) disable iff (!rst_n)
