@@ -304,7 +304,6 @@ module wt_ord
   logic [EventW-1:0] event_read;
   logic [EventW-1:0] event_write;
   logic [EventW:0] event_count;
-  logic [Sources-1:0] source_write;
   logic [Sources-1:0][EventW:0] source_rank;  // valid records ahead of this one
   logic [EventW:0] staged_count;
   logic [4:0] events_lost;
@@ -371,13 +370,20 @@ module wt_ord
   // A record goes to the place of its rank among the valid records of the cycle. The
   // ranks come from the staged registers alone, so every buffer entry picks its record by
   // comparing ranks with its own distance from the write index, with no running count.
+  // Whether an entry is free comes from the buffer registers alone, beside the ranks.
+  logic [Events-1:0] entry_free;
+
   always_comb begin
     logic [EventW:0] space;
     space = (EventW + 1)'(Events) - event_count;
     staged_count = (EventW + 1)'($countones(staged_valid));
     for (int unsigned s = 0; s < Sources; s++) begin
       source_rank[s] = (EventW + 1)'($countones(staged_valid & (((Sources)'(1) << s) - 1'b1)));
-      source_write[s] = staged_valid[s] && (source_rank[s] < space);
+    end
+    for (int unsigned e = 0; e < Events; e++) begin
+      logic [EventW-1:0] distance;
+      distance = EventW'(e) - event_write;
+      entry_free[e] = {1'b0, distance} < space;
     end
     events_written = (staged_count < space) ? staged_count : space;
     events_lost = 5'(staged_lost[0]) + 5'(staged_lost[1]) + 5'(staged_count - events_written);
@@ -396,7 +402,7 @@ module wt_ord
         logic [EventW-1:0] distance;
         distance = EventW'(e) - event_write;
         for (int unsigned s = 0; s < Sources; s++) begin
-          if (source_write[s] && (source_rank[s] == {1'b0, distance})) begin
+          if (staged_valid[s] && entry_free[e] && (source_rank[s] == {1'b0, distance})) begin
             event_buffer[e] <= staged_event[s];
             if (staged_pending[s]) begin
               event_buffer[e].tod_trigger <= hist_tod[staged_event[s].lane];
@@ -486,6 +492,11 @@ module wt_ord
   assert property (@(posedge clk) disable iff (!rst_n)
       32'(event_count) + 32'(events_written) <= Events)
   else $error("wt_ord: event buffer written past its size");
+
+  a_entry_free :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |->
+      32'($countones(entry_free)) + 32'(event_count) == Events)
+  else $error("wt_ord: free event entries and buffer level disagree");
 
   a_kill_order :
   assert property (@(posedge clk) disable iff (!rst_n) kill_q |-> kill_now)

@@ -89,13 +89,35 @@ module wt_ord_expand
   // that the rule split and the order pick start from a register. A vector from the intake
   // takes the verdicts of its own cycle as the held stage does, and its trigger ToD is not
   // back yet. The others take the ToD now and the verdicts through work_mode below.
+  // The split of the vector's lowest rule is worked out with it, from the map of the cycle
+  // before. A bank in use is never written, so the map entry is the one read now.
+  typedef struct packed {
+    logic [WT_RULE_W-1:0] rule;
+    logic [WT_TMPL_W-1:0] tmpl;
+    logic oneshot;
+    wt_rule_set_t rest;  // rules after this one
+  } split_t;
+
+  function automatic split_t rule_split(input wt_rule_set_t rules, input logic bank,
+                                        input logic [1:0][WT_RULES-1:0][WT_TMPL_W-1:0] tmpl_map,
+                                        input logic [1:0][WT_RULES-1:0] oneshot_map);
+    split_t split;
+    wt_rule_set_t first_rule;  // one-hot
+    first_rule = wt_ord_first(rules);
+    split.rule = wt_ord_index(first_rule);
+    split.tmpl = wt_ord_pick_tmpl(first_rule, tmpl_map[bank]);
+    split.oneshot = (first_rule & oneshot_map[bank]) != '0;
+    split.rest = rules & ~first_rule;
+    return split;
+  endfunction
+
   source_e [WT_LANES-1:0] source_q;
   wt_ord_vec_t [WT_LANES-1:0] work_q;
+  split_t [WT_LANES-1:0] split_q;
 
   always_comb begin
     vector_rearm = '0;
     for (int unsigned l = 0; l < WT_LANES; l++) begin
-      wt_rule_set_t first_rule;  // one-hot
       source[l] = source_q[l];
       if (source_q[l] == SRC_INTAKE) begin
         work[l] = work_q[l];
@@ -114,19 +136,18 @@ module wt_ord_expand
         work_mode[l] = WT_VEC_RETRACT;
         work_at[l]   = cycle;
       end
-      first_rule = wt_ord_first(work[l].rules);
       work_entry[l] = '{
           story: work[l].story,
           tod_trigger: work[l].tod_trigger,
           tod_pending: work[l].tod_pending,
           stamp: work[l].stamp,
-          rule: wt_ord_index(first_rule),
-          tmpl: wt_ord_pick_tmpl(first_rule, map_tmpl[work[l].story.bank]),
-          oneshot: (first_rule & map_oneshot[work[l].story.bank]) != '0,
+          rule: split_q[l].rule,
+          tmpl: split_q[l].tmpl,
+          oneshot: split_q[l].oneshot,
           first: 1'b0,
           retracted: 1'b0
       };
-      work_rest[l] = work[l].rules & ~first_rule;
+      work_rest[l] = split_q[l].rest;
       work_more[l] = (work_rest[l] != '0) && !work_stale[l];
       enqueue_request[l] = (source[l] != SRC_NONE) && !work_stale[l] &&
           (work_mode[l] == WT_VEC_ENQUEUE);
@@ -204,12 +225,16 @@ module wt_ord_expand
   // in the order of the sources above.
   source_e [WT_LANES-1:0] source_next;
   wt_ord_vec_t [WT_LANES-1:0] work_next;
+  split_t [WT_LANES-1:0] split_next;
 
   always_comb begin
     for (int unsigned l = 0; l < WT_LANES; l++) begin
       logic [Vectors-1:0] read_next;  // one-hot
       logic [VectorW:0] count_next;
       wt_ord_vec_t vector_next;
+      split_t current_split;
+      split_t vector_split;
+      split_t intake_split;
       read_next = vector_pop[l] ? {vector_select[l][Vectors-2:0], vector_select[l][Vectors-1]} :
           vector_select[l];
       count_next = vector_count[l] + (VectorW + 1)'(vector_push[l]) -
@@ -229,23 +254,28 @@ module wt_ord_expand
         end
         vector_next = vector_next | (entry & {$bits(wt_ord_vec_t){read_next[v]}});
       end
+      // the three splits side by side, and the source only selects
+      current_split = rule_split(work_rest[l], work[l].story.bank, map_tmpl, map_oneshot);
+      vector_split = rule_split(vector_next.rules, vector_next.story.bank, map_tmpl, map_oneshot);
+      intake_split = rule_split(next_vec[l].rules, next_vec[l].story.bank, map_tmpl, map_oneshot);
       if ((source[l] != SRC_NONE) && work_more[l]) begin
         source_next[l] = SRC_CURRENT;
+        split_next[l] = current_split;
         work_next[l] = work[l];
         work_next[l].rules = work_rest[l];
         work_next[l].mode = work_mode[l];
         work_next[l].at = work_at[l];
-      end else if ((source[l] == SRC_NONE) && current_valid[l]) begin
-        source_next[l] = SRC_CURRENT;
-        work_next[l] = current[l];
       end else if (count_next != '0) begin
         source_next[l] = SRC_VECTOR;
+        split_next[l] = vector_split;
         work_next[l] = vector_next;
       end else if (next_vec_valid[l]) begin
         source_next[l] = SRC_INTAKE;
+        split_next[l] = intake_split;
         work_next[l] = next_vec[l];
       end else begin
         source_next[l] = SRC_NONE;
+        split_next[l] = intake_split;
         work_next[l] = next_vec[l];
       end
     end
@@ -255,9 +285,11 @@ module wt_ord_expand
     if (!rst_n) begin
       source_q <= {WT_LANES{SRC_NONE}};
       work_q <= '0;
+      split_q <= '0;
     end else begin
       source_q <= source_next;
       work_q <= work_next;
+      split_q <= split_next;
     end
   end
 
@@ -360,6 +392,14 @@ module wt_ord_expand
       (source_q[1] != SRC_INTAKE || (work_q[1].rules == fresh_vec[1].rules) &&
        (work_q[1].story == fresh_vec[1].story) && (work_q[1].stamp == fresh_vec[1].stamp)))
   else $error("wt_ord_expand: work register differs from the held vector");
+
+  a_work_split :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |->
+      ((source_q[0] == SRC_NONE) ||
+       (split_q[0] == rule_split(work_q[0].rules, work_q[0].story.bank, map_tmpl, map_oneshot))) &&
+      ((source_q[1] == SRC_NONE) ||
+       (split_q[1] == rule_split(work_q[1].rules, work_q[1].story.bank, map_tmpl, map_oneshot))))
+  else $error("wt_ord_expand: rule split of the work register differs from the map of this cycle");
 
   a_vector_select :
   assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |->

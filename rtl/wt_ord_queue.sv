@@ -244,7 +244,7 @@ module wt_ord_queue
   logic [FirstShare-1:0] first_head_select;  // one-hot copy of first_read
   wt_ord_entry_t first_head_q;  // entry at first_read
   wt_ord_shape_t first_head_shape_q;
-  wt_ord_entry_t first_written;  // entry written at the write index now
+  wt_ord_entry_t first_written;  // entry written at the write index now, one select for all
   wt_ord_shape_t first_written_shape;
   wt_ord_entry_t first_stay;  // head of the next cycle if the head stays
   wt_ord_shape_t first_stay_shape;
@@ -366,8 +366,8 @@ module wt_ord_queue
       end
       for (int unsigned i = 0; i < FirstShare; i++) begin
         if (!first_used[i] && (32'(first_write_index) == i)) begin
-          first_entries[i] <= first_write[0] ? fresh_first[0] : fresh_first[1];
-          first_shapes[i]  <= first_write[0] ? first_bypass_shape[0] : first_bypass_shape[1];
+          first_entries[i] <= first_written;
+          first_shapes[i]  <= first_written_shape;
         end
         if (!first_used[i] && (32'(first_write_second) == i)) begin
           first_entries[i] <= fresh_first[1];
@@ -504,7 +504,7 @@ module wt_ord_queue
       end
       for (int unsigned i = 0; i < FurtherShare; i++) begin
         if (!further_used[i] && (32'(further_write_index) == i)) begin
-          further_entries[i] <= further_write[0] ? enqueue_entry[0] : enqueue_entry[1];
+          further_entries[i] <= further_written;
         end
         if (!further_used[i] && (32'(further_next(further_write_index)) == i)) begin
           further_entries[i] <= enqueue_entry[1];
