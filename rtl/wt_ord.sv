@@ -112,6 +112,8 @@ module wt_ord
   logic first_head_valid;
   wt_ord_entry_t first_head;
   wt_ord_shape_t first_head_shape;
+  wt_story_t [1:0] first_head_story;
+  wt_story_t [1:0] further_head_story;
   wt_ord_shape_t [WT_LANES-1:0] first_bypass_shape;
   logic [WT_LANES-1:0] first_bypass_valid;
   wt_ord_entry_t [WT_LANES-1:0] first_bypass;
@@ -176,12 +178,14 @@ module wt_ord
       .first_head_valid(first_head_valid),
       .first_head(first_head),
       .first_head_shape(first_head_shape),
+      .first_head_story(first_head_story),
       .first_bypass_valid(first_bypass_valid),
       .first_bypass(first_bypass),
       .first_bypass_shape(first_bypass_shape),
       .first_take(first_take),
       .further_head_valid(further_head_valid),
       .further_head(further_head),
+      .further_head_story(further_head_story),
       .further_pop(further_pop),
       .further_new_valid(further_new_valid),
       .further_new_lane(further_new_lane),
@@ -227,12 +231,14 @@ module wt_ord
       .first_head_valid(first_head_valid),
       .first_head(first_head),
       .first_head_shape(first_head_shape),
+      .first_head_story(first_head_story),
       .first_bypass_valid(first_bypass_valid),
       .first_bypass(first_bypass),
       .first_bypass_shape(first_bypass_shape),
       .first_take(first_take),
       .further_head_valid(further_head_valid),
       .further_head(further_head),
+      .further_head_story(further_head_story),
       .further_pop(further_pop),
       .further_new_valid(further_new_valid),
       .further_new_lane(further_new_lane),

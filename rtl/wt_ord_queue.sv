@@ -28,6 +28,7 @@ module wt_ord_queue
     output logic                         first_head_valid,
     output wt_ord_entry_t                first_head,
     output wt_ord_shape_t                first_head_shape,
+    output wt_story_t     [         1:0] first_head_story,  // copies for the pick's lookups
     output logic          [WT_LANES-1:0] first_bypass_valid,
     output wt_ord_entry_t [WT_LANES-1:0] first_bypass,
     input  wt_ord_shape_t [WT_LANES-1:0] first_bypass_shape,
@@ -36,6 +37,7 @@ module wt_ord_queue
     // further orders; an order created now is offered while the queue is empty
     output logic          further_head_valid,
     output wt_ord_entry_t further_head,
+    output wt_story_t     [1:0] further_head_story,
     input  logic          further_pop,
     output logic          further_new_valid,
     output logic          further_new_lane,  // lane B made the new order
@@ -243,6 +245,9 @@ module wt_ord_queue
   logic [FirstW-1:0] first_read;
   logic [FirstShare-1:0] first_head_select;  // one-hot copy of first_read
   wt_ord_entry_t first_head_q;  // entry at first_read
+  // The story number of each head drives the count and cap lookups of the pick, so each
+  // lookup has a copy of its own. They carry keep, because synthesis joins equal registers.
+  (* keep *) wt_story_t [1:0] first_story_copy;
   wt_ord_shape_t first_head_shape_q;
   wt_ord_entry_t first_written;  // entry written at the write index now, one select for all
   wt_ord_shape_t first_written_shape;
@@ -275,6 +280,7 @@ module wt_ord_queue
   assign first_head_valid = (first_count != '0);
   assign first_head = wt_ord_resolve(first_head_q, hist_tod);
   assign first_head_shape = first_head_shape_q;
+  assign first_head_story = first_story_copy;
 
   // A stale head leaves in a cycle in which the pick does not take it.
   assign first_stale_pop = first_head_valid && (first_take != WT_TAKE_HEAD) &&
@@ -332,8 +338,12 @@ module wt_ord_queue
     if (!rst_n) begin
       first_head_q <= '0;
       first_head_shape_q <= '0;
+      first_story_copy <= '0;
     end else begin
       first_head_q <= first_leave ? first_advance : first_stay;
+      for (int unsigned c = 0; c < 2; c++) begin
+        first_story_copy[c] <= first_leave ? first_advance.story.story : first_stay.story.story;
+      end
       first_head_shape_q <= first_leave ? first_advance_shape : first_stay_shape;
     end
   end
@@ -401,6 +411,7 @@ module wt_ord_queue
   logic [FurtherW-1:0] further_read;
   logic [FurtherShare-1:0] further_head_select;  // one-hot copy of further_read
   wt_ord_entry_t further_head_q;  // entry at further_read
+  (* keep *) wt_story_t [1:0] further_story_copy;
   wt_ord_entry_t further_written;
   wt_ord_entry_t further_stay;
   wt_ord_entry_t further_advance;
@@ -418,6 +429,7 @@ module wt_ord_queue
   assign further_up2 = further_count + (FurtherW + 1)'(2'd2);
   assign further_down = further_count - 1'b1;
   assign further_head = wt_ord_resolve(further_head_q, hist_tod);
+  assign further_head_story = further_story_copy;
 
   // The oldest order created now, offered to the start decision while the queue is empty
   assign further_new_valid = !further_head_valid && (enqueue != '0);
@@ -468,8 +480,13 @@ module wt_ord_queue
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       further_head_q <= '0;
+      further_story_copy <= '0;
     end else begin
       further_head_q <= further_leave ? further_advance : further_stay;
+      for (int unsigned c = 0; c < 2; c++) begin
+        further_story_copy[c] <= further_leave ? further_advance.story.story :
+            further_stay.story.story;
+      end
     end
   end
 
@@ -596,6 +613,14 @@ module wt_ord_queue
   assert property (@(posedge clk) disable iff (!rst_n) first_head_valid |->
       (first_head_q == first_entries[first_read]) && (first_head_shape_q == first_shapes[first_read]))
   else $error("wt_ord_queue: first order head register differs from the entry at the read index");
+
+  a_story_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |->
+      (first_story_copy[0] == first_head_q.story.story) &&
+      (first_story_copy[1] == first_head_q.story.story) &&
+      (further_story_copy[0] == further_head_q.story.story) &&
+      (further_story_copy[1] == further_head_q.story.story))
+  else $error("wt_ord_queue: copy of a head story number differs from its head");
 
   a_further_head_copy :
   assert property (@(posedge clk) disable iff (!rst_n) further_head_valid |->

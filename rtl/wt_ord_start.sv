@@ -27,12 +27,14 @@ module wt_ord_start
     input  logic                         first_head_valid,
     input  wt_ord_entry_t                first_head,
     input  wt_ord_shape_t                first_head_shape,
+    input  wt_story_t     [         1:0] first_head_story,  // copies: count and cap lookups
     input  logic          [WT_LANES-1:0] first_bypass_valid,
     input  wt_ord_entry_t [WT_LANES-1:0] first_bypass,
     output wt_ord_shape_t [WT_LANES-1:0] first_bypass_shape,
     output wt_ord_take_e                 first_take,
     input  logic                         further_head_valid,
     input  wt_ord_entry_t                further_head,
+    input  wt_story_t     [         1:0] further_head_story,
     output logic                         further_pop,
     input  logic                         further_new_valid,
     input  logic                         further_new_lane,  // the new order is lane B's
@@ -140,6 +142,10 @@ module wt_ord_start
   } outcome_t;
 
   wt_ord_entry_t [Sources-1:0] source_entry;
+  wt_story_t [Sources-1:0] count_index;  // story numbers for the count lookup
+  wt_story_t [Sources-1:0] cap_index;  // and for the cap lookup
+  wt_story_t [Sources-1:0] further_count_index;
+  wt_story_t [Sources-1:0] further_cap_index;
   wt_ord_shape_t [Sources-1:0] source_shape;
   logic [Sources-1:0][7:0] source_story_count;
   outcome_t [Sources-1:0] source_outcome;
@@ -250,16 +256,16 @@ module wt_ord_start
 
     source_entry = {first_bypass[1], first_bypass[0], first_head};
     source_shape = {first_bypass_shape[1], first_bypass_shape[0], first_head_shape};
+    count_index = {first_bypass[1].story.story, first_bypass[0].story.story, first_head_story[0]};
+    cap_index = {first_bypass[1].story.story, first_bypass[0].story.story, first_head_story[1]};
     for (int unsigned i = 0; i < Sources; i++) begin
       source_story_count[i] = started_count(
-        source_entry[i].story.story, story_count, count_pending, count_story, count_value
+        count_index[i], story_count, count_pending, count_story, count_value
       );
       source_outcome[i] = candidate_outcome(
         source_entry[i],
         1'b0,
-        capped_story(
-          source_entry[i].story.story, story_capped, count_pending, count_story, pending_capped
-        ),
+        capped_story(cap_index[i], story_capped, count_pending, count_story, pending_capped),
         verdict,
         newest,
         kill,
@@ -288,17 +294,23 @@ module wt_ord_start
     // The lane of a new order depends on the verdicts of this cycle, so the head and both
     // lanes are checked apart, as the first-order sources are.
     further_entry = {further_lane_new[1], further_lane_new[0], further_head};
+    further_count_index = {
+      further_lane_new[1].story.story, further_lane_new[0].story.story, further_head_story[0]
+    };
+    further_cap_index = {
+      further_lane_new[1].story.story, further_lane_new[0].story.story, further_head_story[1]
+    };
     for (int unsigned i = 0; i < Sources; i++) begin
       further_source_shape[i] = wt_ord_shape(
           descriptors[further_entry[i].story.tver][further_entry[i].tmpl[TmplW-1:0]]);
       further_source_count[i] = started_count(
-        further_entry[i].story.story, story_count, count_pending, count_story, count_value
+        further_count_index[i], story_count, count_pending, count_story, count_value
       );
       further_source_outcome[i] = candidate_outcome(
         further_entry[i],
         1'b0,
         capped_story(
-          further_entry[i].story.story, story_capped, count_pending, count_story, pending_capped
+          further_cap_index[i], story_capped, count_pending, count_story, pending_capped
         ),
         verdict,
         newest,
