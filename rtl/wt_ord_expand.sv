@@ -22,6 +22,7 @@ module wt_ord_expand
     input wt_ord_vec_t [WT_LANES-1:0] fresh_vec,
     input logic        [WT_LANES-1:0] next_vec_valid,  // held stage of the next cycle
     input wt_ord_vec_t [WT_LANES-1:0] next_vec,
+    input wt_ord_split_t [WT_LANES-1:0] next_split,  // of the rules of next_vec
 
     // further order queue
     input  logic          [$clog2(CFG.order_queue-WT_ORD_FIRST_SHARE):0] further_count,
@@ -91,29 +92,9 @@ module wt_ord_expand
   // back yet. The others take the ToD now and the verdicts through work_mode below.
   // The split of the vector's lowest rule is worked out with it, from the map of the cycle
   // before. A bank in use is never written, so the map entry is the one read now.
-  typedef struct packed {
-    logic [WT_RULE_W-1:0] rule;
-    logic [WT_TMPL_W-1:0] tmpl;
-    logic oneshot;
-    wt_rule_set_t rest;  // rules after this one
-  } split_t;
-
-  function automatic split_t rule_split(input wt_rule_set_t rules, input logic bank,
-                                        input logic [1:0][WT_RULES-1:0][WT_TMPL_W-1:0] tmpl_map,
-                                        input logic [1:0][WT_RULES-1:0] oneshot_map);
-    split_t split;
-    wt_rule_set_t first_rule;  // one-hot
-    first_rule = wt_ord_first(rules);
-    split.rule = wt_ord_index(first_rule);
-    split.tmpl = wt_ord_pick_tmpl(first_rule, tmpl_map[bank]);
-    split.oneshot = (first_rule & oneshot_map[bank]) != '0;
-    split.rest = rules & ~first_rule;
-    return split;
-  endfunction
-
   source_e [WT_LANES-1:0] source_q;
   wt_ord_vec_t [WT_LANES-1:0] work_q;
-  split_t [WT_LANES-1:0] split_q;
+  wt_ord_split_t [WT_LANES-1:0] split_q;
 
   always_comb begin
     vector_rearm = '0;
@@ -225,16 +206,15 @@ module wt_ord_expand
   // in the order of the sources above.
   source_e [WT_LANES-1:0] source_next;
   wt_ord_vec_t [WT_LANES-1:0] work_next;
-  split_t [WT_LANES-1:0] split_next;
+  wt_ord_split_t [WT_LANES-1:0] split_next;
 
   always_comb begin
     for (int unsigned l = 0; l < WT_LANES; l++) begin
       logic [Vectors-1:0] read_next;  // one-hot
       logic [VectorW:0] count_next;
       wt_ord_vec_t vector_next;
-      split_t current_split;
-      split_t vector_split;
-      split_t intake_split;
+      wt_ord_split_t current_split;
+      wt_ord_split_t vector_split;
       read_next = vector_pop[l] ? {vector_select[l][Vectors-2:0], vector_select[l][Vectors-1]} :
           vector_select[l];
       count_next = vector_count[l] + (VectorW + 1)'(vector_push[l]) -
@@ -255,9 +235,8 @@ module wt_ord_expand
         vector_next = vector_next | (entry & {$bits(wt_ord_vec_t){read_next[v]}});
       end
       // the three splits side by side, and the source only selects
-      current_split = rule_split(work_rest[l], work[l].story.bank, map_tmpl, map_oneshot);
-      vector_split = rule_split(vector_next.rules, vector_next.story.bank, map_tmpl, map_oneshot);
-      intake_split = rule_split(next_vec[l].rules, next_vec[l].story.bank, map_tmpl, map_oneshot);
+      current_split = wt_ord_split(work_rest[l], work[l].story.bank, map_tmpl, map_oneshot);
+      vector_split = wt_ord_split(vector_next.rules, vector_next.story.bank, map_tmpl, map_oneshot);
       if ((source[l] != SRC_NONE) && work_more[l]) begin
         source_next[l] = SRC_CURRENT;
         split_next[l] = current_split;
@@ -271,11 +250,11 @@ module wt_ord_expand
         work_next[l] = vector_next;
       end else if (next_vec_valid[l]) begin
         source_next[l] = SRC_INTAKE;
-        split_next[l] = intake_split;
+        split_next[l] = next_split[l];
         work_next[l] = next_vec[l];
       end else begin
         source_next[l] = SRC_NONE;
-        split_next[l] = intake_split;
+        split_next[l] = next_split[l];
         work_next[l] = next_vec[l];
       end
     end
@@ -396,9 +375,9 @@ module wt_ord_expand
   a_work_split :
   assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |->
       ((source_q[0] == SRC_NONE) ||
-       (split_q[0] == rule_split(work_q[0].rules, work_q[0].story.bank, map_tmpl, map_oneshot))) &&
+       (split_q[0] == wt_ord_split(work_q[0].rules, work_q[0].story.bank, map_tmpl, map_oneshot))) &&
       ((source_q[1] == SRC_NONE) ||
-       (split_q[1] == rule_split(work_q[1].rules, work_q[1].story.bank, map_tmpl, map_oneshot))))
+       (split_q[1] == wt_ord_split(work_q[1].rules, work_q[1].story.bank, map_tmpl, map_oneshot))))
   else $error("wt_ord_expand: rule split of the work register differs from the map of this cycle");
 
   a_vector_select :

@@ -32,6 +32,7 @@ module wt_ord_intake
     output wt_ord_vec_t   [WT_LANES-1:0] fresh_vec,
     output logic          [WT_LANES-1:0] next_vec_valid,  // held stage of the next cycle
     output wt_ord_vec_t   [WT_LANES-1:0] next_vec,
+    output wt_ord_split_t [WT_LANES-1:0] next_split,
 
     // first orders not created, logged in the cycle of the fire
     output logic      [WT_LANES-1:0] full_valid,
@@ -131,6 +132,7 @@ module wt_ord_intake
   wt_ord_entry_t [WT_LANES-1:0] intake_first;
   logic [WT_LANES-1:0] intake_vec_valid;
   wt_ord_vec_t [WT_LANES-1:0] intake_vec;
+  wt_ord_split_t [WT_LANES-1:0] intake_split;  // of the rules left to the expander
   wt_rule_set_t intake_rearm;
   logic [$clog2(FirstShare)+1:0] waiting;
 
@@ -170,6 +172,12 @@ module wt_ord_intake
           retracted: 1'b0
       };
       rest = intake_candidate[l] ? (fire[l].rules & ~first_rule) : fire[l].rules;
+
+      // The split of the rules left to the expander is worked out for both outcomes of the
+      // first-order test, which only selects.
+      intake_split[l] = intake_candidate[l] ?
+          wt_ord_split(fire[l].rules & ~first_rule, slot.story.bank, map_tmpl, map_oneshot) :
+          wt_ord_split(fire[l].rules, slot.story.bank, map_tmpl, map_oneshot);
 
       // whether rules remain, worked out beside the first-order test and not after it
       intake_vec_valid[l] = fire[l].valid && (intake_candidate[l] ?
@@ -254,6 +262,7 @@ module wt_ord_intake
   assign rearm = intake_rearm | held_rearm;
   assign next_vec_valid = intake_vec_valid;
   assign next_vec = intake_vec;
+  assign next_split = intake_split;
 
   // BUSY
   always_comb begin

@@ -118,6 +118,14 @@ package wt_ord_pkg;
     logic newest;  // latest issued beat of its order
   } wt_ord_beat_t;
 
+  // Lowest rule of a set with its template and one-shot mode, and the rules after it
+  typedef struct packed {
+    logic [WT_RULE_W-1:0] rule;
+    logic [WT_TMPL_W-1:0] tmpl;
+    logic oneshot;
+    wt_rule_set_t rest;
+  } wt_ord_split_t;
+
   // HELPERS
   // Lowest set rule as a one-hot vector, from a prefix OR of log depth
   function automatic wt_rule_set_t wt_ord_first(input wt_rule_set_t rules);
@@ -152,6 +160,28 @@ package wt_ord_pkg;
   endfunction
 
   // The halves are added apart, with the wrap of the lower half found by a compare.
+  // Both banks are looked up and the bank only selects, because it comes late from the story
+  // slot of a fire.
+  function automatic wt_ord_split_t wt_ord_split(
+      input wt_rule_set_t rules, input logic bank,
+      input logic [1:0][WT_RULES-1:0][WT_TMPL_W-1:0] tmpl_map,
+      input logic [1:0][WT_RULES-1:0] oneshot_map);
+    wt_ord_split_t split;
+    wt_rule_set_t first_rule;  // one-hot
+    logic [1:0][WT_TMPL_W-1:0] tmpl;
+    logic [1:0] oneshot;
+    first_rule = wt_ord_first(rules);
+    for (int unsigned b = 0; b < 2; b++) begin
+      tmpl[b] = wt_ord_pick_tmpl(first_rule, tmpl_map[b]);
+      oneshot[b] = (first_rule & oneshot_map[b]) != '0;
+    end
+    split.rule = wt_ord_index(first_rule);
+    split.tmpl = tmpl[bank];
+    split.oneshot = oneshot[bank];
+    split.rest = rules & ~first_rule;
+    return split;
+  endfunction
+
   function automatic logic [63:0] wt_ord_id_value(input wt_ord_id_t id);
     logic wrap;
     wrap = id.step && (id.value[31:0] == '1);

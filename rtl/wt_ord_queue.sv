@@ -154,6 +154,7 @@ module wt_ord_queue
   wt_ord_vec_t [WT_LANES-1:0] fresh_vec;
   logic [WT_LANES-1:0] next_vec_valid;
   wt_ord_vec_t [WT_LANES-1:0] next_vec;
+  wt_ord_split_t [WT_LANES-1:0] next_split;
   logic [FirstW:0] first_count;
   logic [FurtherW:0] further_count;
   logic [WT_LANES-1:0] enqueue;
@@ -198,6 +199,7 @@ module wt_ord_queue
       .fresh_vec(fresh_vec),
       .next_vec_valid(next_vec_valid),
       .next_vec(next_vec),
+      .next_split(next_split),
       .full_valid(full_valid),
       .full_event(full_event),
       .rearm(intake_rearm),
@@ -220,6 +222,7 @@ module wt_ord_queue
       .fresh_vec(fresh_vec),
       .next_vec_valid(next_vec_valid),
       .next_vec(next_vec),
+      .next_split(next_split),
       .further_count(further_count),
       .enqueue(enqueue),
       .enqueue_entry(enqueue_entry),
