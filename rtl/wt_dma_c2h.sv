@@ -5,6 +5,7 @@ module wt_dma_c2h
     parameter type         in_t       = wt_fifo_t,  // wt_stream_t for the record channels
     parameter int unsigned CHAN       = 0,          // C2H index, 0 event log, 1 capture
     parameter int unsigned FIFO_WORDS = 64,         // 32-byte words awaiting their write
+    parameter int unsigned PORT_WORDS = 64,         // port beats awaiting a buffer, C2H2 and C2H3
     parameter int unsigned JOB_DEPTH  = 8,          // queued writes
     parameter int unsigned DESC_DEPTH = 8
 ) (
@@ -59,6 +60,7 @@ module wt_dma_c2h
   localparam int unsigned JOB_CNT_W = JOB_PTR_W + 1;
   localparam int unsigned OUTSTANDING_W = 4;
   localparam int unsigned SEG_W = 10;  // write length, up to 512 bytes
+  localparam logic [1:0] STATE_RUNNING = 2'd1;  // STATUS state field
 
   // Write kinds
   typedef enum logic [1:0] {
@@ -169,7 +171,8 @@ module wt_dma_c2h
 
   // INPUT
   // A beat in the skid carries its byte count and a keep check, so no wide compare follows the
-  // port. C2H0 and C2H1 gather 8-byte record beats into 32-byte beats first.
+  // port. C2H0 and C2H1 gather 8-byte record beats into 32-byte beats first. C2H2 and C2H3 hold
+  // their beats in a FIFO ahead of the skid, so the port takes beats while no buffer is open.
   typedef struct packed {
     logic [255:0] data;
     logic [5:0] bytes;  // 1 to 32
@@ -187,6 +190,9 @@ module wt_dma_c2h
   logic in_pop;
   logic mid_record;
   logic wide_busy;
+  logic in_empty;  // nothing held ahead of the buffer step
+  logic input_flush;
+  logic refused;  // a beat with a bad keep was taken
   in_beat_t beat;
 
   assign beat = in_beat[in_rptr];
@@ -213,28 +219,110 @@ module wt_dma_c2h
     );
 
     assign in_next.bad = 1'b0;
+    assign in_empty = (in_count == '0);
+    assign input_flush = flush;
+    assign refused = 1'b0;
   end else begin : g_port
-    logic contiguous;
+    localparam int unsigned PORT_CNT_W = $clog2(PORT_WORDS) + 1;
 
-    assign c2h_ready = (in_count != 2'd2) && active;
-    assign in_push = c2h.valid && c2h_ready;
-    assign mid_record = 1'b0;
-    assign wide_busy = 1'b0;
+    in_beat_t port_beat;
+    logic contiguous;
+    logic port_take;
+    logic [2:0] port_head_count;
+    logic [2:0] port_head_next;
+    logic unused_head_next;
+    logic [PORT_CNT_W-1:0] port_count;
+    in_beat_t [0:0] port_head;
+    logic [1:0][$bits(in_beat_t)-1:0] port_push_data;
+
+    // Port
     assign contiguous = ((c2h.keep & (c2h.keep + 32'd1)) == '0);
 
     always_comb begin
-      in_next.bytes = 6'd0;
+      port_beat.bytes = 6'd0;
       for (int i = 0; i < 32; i++) begin
         if (c2h.keep[i]) begin
-          in_next.bytes = 6'(i + 1);
+          port_beat.bytes = 6'(i + 1);
         end
       end
     end
 
-    assign in_next.data = c2h.data;
-    assign in_next.last = c2h.last;
-    assign in_next.user = c2h.user;
-    assign in_next.bad  = (c2h.keep == '0) || !contiguous || (!c2h.last && (c2h.keep != '1));
+    assign port_beat.data = c2h.data;
+    assign port_beat.last = c2h.last;
+    assign port_beat.user = c2h.user;
+    assign port_beat.bad = (c2h.keep == '0) || !contiguous || (!c2h.last && (c2h.keep != '1));
+
+    assign c2h_ready = active && !refused && (port_count != PORT_CNT_W'(PORT_WORDS));
+    assign port_take = c2h.valid && c2h_ready;
+
+    // The held beats survive a return to idle and go to the buffers of the next run. Only a halt
+    // discards them.
+    assign input_flush = halt_event;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        refused <= 1'b0;
+      end else if (input_flush) begin
+        refused <= 1'b0;
+      end else if (port_take && port_beat.bad) begin
+        refused <= 1'b1;
+      end
+    end
+
+    // Port FIFO
+    assign port_push_data[0] = port_beat;
+    assign port_push_data[1] = '0;
+
+    wt_dma_fifo #(
+        .DEPTH(PORT_WORDS),
+        .WIDTH($bits(in_beat_t)),
+        .HEAD_OUT(1)
+    ) u_port_fifo (
+        .clk(clk),
+        .rst_n(rst_n),
+        .flush(input_flush),
+        .push({1'b0, port_take}),
+        .push_data(port_push_data),
+        .pop({1'b0, in_push}),
+        .head(port_head),
+        .head_count(port_head_count),
+        .head_next(port_head_next),
+        .count(port_count)
+    );
+
+    assign in_push = (port_head_count != '0) && (in_count != 2'd2);
+    assign unused_head_next = ^port_head_next;
+    assign in_next = port_head[0];
+    assign in_empty = (in_count == '0) && (port_count == '0);
+    assign mid_record = 1'b0;
+    assign wide_busy = 1'b0;
+
+    // ASSERTIONS
+    a_port_room :
+    assert property (@(posedge clk) disable iff (!rst_n) c2h_ready |-> port_count < PORT_CNT_W'(PORT_WORDS))
+    else $error("wt_dma_c2h: port ready with a full FIFO");
+
+    // A running port takes every beat while its FIFO has room, whatever the descriptors.
+    a_ready_room :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (state == STATE_RUNNING) && run && !refused && (port_count < PORT_CNT_W'(PORT_WORDS))
+        |-> c2h_ready)
+    else $error("wt_dma_c2h: port ready low while its FIFO has room");
+
+    a_ready_stopped :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (state != STATE_RUNNING) || !run |-> !c2h_ready)
+    else $error("wt_dma_c2h: port ready outside a run");
+
+    a_keep_refused :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        port_take && port_beat.bad && !input_flush |=> refused && !c2h_ready)
+    else $error("wt_dma_c2h: port took a beat after a bad keep");
+
+    a_skid_fill :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (port_head_count != '0) && (in_count == '0) |=> (in_count != '0) || $past(input_flush))
+    else $error("wt_dma_c2h: skid left empty with a beat in the port FIFO");
   end
 
   always_ff @(posedge clk) begin
@@ -248,7 +336,7 @@ module wt_dma_c2h
       in_count <= '0;
       in_wptr  <= 1'b0;
       in_rptr  <= 1'b0;
-    end else if (flush) begin
+    end else if (input_flush) begin
       in_count <= '0;
       in_wptr  <= 1'b0;
       in_rptr  <= 1'b0;
@@ -307,7 +395,7 @@ module wt_dma_c2h
 
   // C2H2 and C2H3 buffers hold whole 32-byte beats, so no beat spans two buffers.
   assign room = (32'(fifo_count) + 2 <= FIFO_WORDS) && (32'(job_count) + 2 <= JOB_DEPTH);
-  assign want_buffer = !buf_valid && desc_valid && (active || (graceful && in_count != '0));
+  assign want_buffer = !buf_valid && desc_valid && (active || (graceful && !in_empty));
   assign buffer_bad = desc_bad || (desc_len[2:0] != 3'd0) || (!RECORDS && (desc_len[4:3] != 2'd0));
   // The next buffer is taken in the cycle that ends the last one, so beats flow on unbroken.
   assign desc_pop = (want_buffer || (accept && buffer_end && desc_valid && active)) && !chan_stop;
@@ -359,7 +447,7 @@ module wt_dma_c2h
       && !chan_stop;
   assign close = buf_valid && room && !chan_stop && (buf_fill != '0) && (
       ((in_count != '0) && record_start && !fits)
-      || (graceful && (in_count == '0) && (!RECORDS || !mid_record))
+      || (graceful && in_empty && (!RECORDS || !mid_record))
       || (RECORDS && idle_expired && (in_count == '0) && !mid_record));
   assign in_pop = accept || port_error;
   assign desc_error = (desc_pop && buffer_bad) || too_big;
@@ -706,9 +794,10 @@ module wt_dma_c2h
   // Registers only, because the flush that follows fans out widely.
   assign busy_write = granted || wr_req.valid;
 
-  assign quiet = (in_count == '0) && !wide_busy && (!buf_valid || (buf_fill == '0)) && (job_count == '0)
-      && !wr_req.valid && (beats_left == '0) && !wb_pending && (outstanding == '0)
-      && !rd_req.valid;
+  // Beats of C2H2 or C2H3 that no fetched buffer can take stay held for the next run.
+  assign quiet = (in_empty || (!RECORDS && !buf_valid && !desc_valid && !refused)) && !wide_busy
+      && (!buf_valid || (buf_fill == '0)) && (job_count == '0) && !wr_req.valid && (beats_left == '0)
+      && !wb_pending && (outstanding == '0) && !rd_req.valid;
 
   // INTERRUPT EVENTS
   wt_dma_irq u_irq (
@@ -795,13 +884,9 @@ module wt_dma_c2h
   ))
   else $error("wt_dma_c2h: source beat changed or withdrawn before it was taken");
 
-  // A running port takes beats while its skid has room, and the skid drains into a buffer
-  // with room in one cycle, also at a buffer end when the next descriptor is fetched.
+  // The skid drains into a buffer with room in one cycle, also at a buffer end when the next
+  // descriptor is fetched.
   if (!RECORDS) begin : g_assert_port
-    a_ready_room :
-    assert property (@(posedge clk) disable iff (!rst_n) active && (in_count != 2'd2) |-> c2h_ready)
-    else $error("wt_dma_c2h: port ready low while its skid has room");
-
     a_skid_flow :
     assert property (@(posedge clk) disable iff (!rst_n)
         active && buf_valid && room && (in_count != '0) && !beat.bad |-> accept)
