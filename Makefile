@@ -128,7 +128,7 @@ TOP_PASSING += uc2_lines uc3_rules uc3_kill_reg uc4_reload uc4_image uc4_templat
   uc6_stamps uc6_exact rst_line_order rst_host_traffic
 TOP_PASSING += uc5_dma uc5_host_reset uc5_host_reset2 uc5_throughput uc5_image uc5_template uc5_capture
 TOP_PASSING += uc5_fault_ur uc5_fault_malformed uc5_fault_poison uc5_fault_late uc5_fault_abort uc5_msix
-TOP_PASSING += uc5_throughput_h2c1 uc5_throughput_c2h2 uc5_unaligned uc5_ready_low uc5_keep_error
+TOP_PASSING += uc5_throughput_h2c1 uc5_throughput_c2h2 uc5_unaligned uc5_ready_low uc5_keep_error uc5_continuity
 TOP_PASSING += uc2_rx_ready uc2_counter_carry uc2_line_idle rst_values
 TOP_KNOWN_FAIL := $(filter-out $(TOP_PASSING),$(TOP_TESTS))
 

@@ -236,7 +236,8 @@ Widths of struct ports are the packed widths of the ``wt_pkg`` types.
      - 1
      - host
      - Ready of the C2H ports, low in host reset. High while the channel
-       runs and its input has room.
+       runs and its port FIFO has room, whether or not a buffer is open,
+       and low from a beat with a bad keep until the halt.
 
 Line 0 is lane A and line 1 is lane B throughout. A handshake on a struct
 port uses the struct's ``valid`` field with the matching ``_ready`` port,
@@ -2626,9 +2627,11 @@ keeps one descriptor unused.
   bit 0. A beat without ``last`` has all 32 bits set, and a beat with
   ``last`` has 1 to 32. A beat with any other ``keep`` (zero, a hole, or
   fewer than 32 bytes without ``last``) is a port keep error. It is taken
-  and discarded, and the channel takes no further beat and halts with
-  cause 8 as for a descriptor error: its tags drain first, then STATUS and
-  the interrupt report it. The data of the open buffer is discarded. Writes
+  and discarded, and the port takes no further beat. The beats taken
+  before it fill buffers as usual. When the bad beat reaches the buffer
+  step, the channel halts with cause 8 as for a descriptor error. Its tags
+  drain first, then STATUS and the interrupt report it. The data of the
+  open buffer and the beats still held are discarded. Writes
   of that buffer already issued may have reached host memory, but its
   status is never written back and HEAD does not pass it. Packets (by
   ``last``) may have any byte length. The 8-byte record beats of C2H0 and
@@ -2661,8 +2664,10 @@ Requests
   write in the cycle of the last beat of the one before, so writes of one
   channel follow each other on RQ without an idle cycle.
 - H2C1 to H2C3 reserve up to 16 KB of read data and H2C0 4 KB, and C2H
-  channels hold 2 KB of port data. One H2C channel alone is then limited
-  by its tag quota, 8 KB in flight at the reset value of QUOTA.
+  channels hold 2 KB of data packed for their writes. C2H2 and C2H3 also
+  hold 64 port beats (2 KB) that wait for a buffer. One H2C channel alone
+  is then limited by its tag quota, 8 KB in flight at the reset value of
+  QUOTA.
 - A read is at most the smaller of 512 bytes and ``128 << max_read``. A
   write is at most ``128 << max_payload``. Neither crosses a 4 KB boundary.
   Channels split buffer reads at aligned blocks of the read size and C2H
@@ -2737,9 +2742,16 @@ its last beat.
 The C2H ports are sinks, and their sources must keep the same rule: a
 beat presented holds until ``c2h2_ready`` or ``c2h3_ready`` takes it,
 whatever the channel's state. The record streams of C2H0 and C2H1 keep it
-inside the block. A running C2H2 or C2H3 channel keeps its ready high
-while its two-beat input has room, and the input passes one beat a cycle
-on while the open buffer and the FIFO behind it have room.
+inside the block.
+
+A running C2H2 or C2H3 channel keeps its ready high in every cycle in
+which its port FIFO of 64 beats has room, whatever its descriptors. The
+FIFO holds the beats until buffers are open, so a burst that starts on an
+empty FIFO is taken at one beat a cycle for at least 2 KB even when no
+descriptor has been fetched. The FIFO passes one beat a cycle on to the
+buffer step while the open buffer and the data held for the writes have
+room. Ready is low in host reset, outside the running state, while RUN is
+cleared, and from a beat with a bad keep until the halt.
 
 DMA registers
 ~~~~~~~~~~~~~
@@ -2806,8 +2818,10 @@ RUN stops fetching descriptors, and descriptors fetched but not started are
 fetched again at the next run. An H2C channel finishes the descriptor it is
 reading. A C2H channel takes no further beat once the current record has
 ended (C2H0, C2H1), or at once (C2H2, C2H3), and writes back a buffer that
-holds data as done without EOP. Tags in flight complete as usual and the
-channel goes idle when drained. ABORT discards (above) and ends in halted
+holds data as done without EOP. The beats held in the port FIFO of C2H2 or
+C2H3 go on into the buffers already fetched. Beats that none of them can
+take stay in the FIFO and fill the first buffers of the next run. Tags in
+flight complete as usual and the channel goes idle when drained. ABORT discards (above) and ends in halted
 with cause 1, also from idle. When a channel stops for an error or ABORT,
 the data it holds is discarded, and its H2C port keeps the beat it
 presents and closes an open packet (see "Port hold rule"). A C2H0 or C2H1

@@ -2398,6 +2398,43 @@ module tb_wt_dma;
       chan_start(6, 8, 1'b0, 1'b1);
     endtask
 
+    // C2H2 takes a packet into its port FIFO with no buffer posted, one beat a cycle until the
+    // FIFO is full, then fills the buffers posted afterwards.
+    static task automatic test_port_fifo();
+      int taken = 0;
+      int waits = 0;
+      int low_at = -1;
+      longint deadline = cycle + 2000;
+      enter("port FIFO");
+      pkt_min = 4096;
+      pkt_max = 4096;
+      c2h_budget[2] = 1;
+      c2h_on[2] = 1'b1;
+      while (waits < 100 && cycle < deadline) begin
+        @(posedge clk);
+        #1;
+        if (c2h[2].valid && c2h_ready[2]) begin
+          taken++;
+          check(waits == 0, $sformatf("C2H2 ready rose again after %0d beats with no buffer", taken));
+        end else if (c2h[2].valid) begin
+          if (waits == 0) begin
+            low_at = taken;
+          end
+          waits++;
+        end
+      end
+      check(low_at >= 0, "C2H2 took a whole packet of 128 beats with no buffer");
+      check(low_at >= 64, $sformatf("C2H2 ready fell after %0d beats with no buffer and an empty FIFO",
+                                    low_at));
+      for (int i = 0; i < 4; i++) begin
+        post(6, 1024, 1'b0, 1'b0, $urandom_range(63));
+      end
+      doorbell(6);
+      wait_done(8'b0100_0000, 20000);
+      pkt_min = 1;
+      pkt_max = 600;
+    endtask
+
     static task automatic c2h_events(input int count);
       for (int i = 0; i < count; i++) begin
         post(6, 2048, 1'b1, 1'b0);
@@ -2932,6 +2969,7 @@ module tb_wt_dma;
       Tb::test_credits();
       Tb::test_desc_error();
       Tb::test_keep_error();
+      Tb::test_port_fifo();
       Tb::test_m1();
       Tb::test_m2();
       Tb::test_p1();
