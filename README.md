@@ -83,7 +83,7 @@ FCS, committed with their generator.
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the shipped build |
-| `make elab` | synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets and out-of-range reads |
+| `make elab` | synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets and out-of-range reads, and fails on any combinational path from an input port to an output port of the design or of a unit |
 | `make test` | unit tests, scan-core tests and top-level tests, fixed seeds, random initial state, assertions on |
 | `make coverage` | `make test` with line and branch coverage, merged and reported per file and unit; fails under 90 % or on a failing test |
 | `make top-cover` | the cover points of `doc/test_plan.rst` against the COVER lines of the top-level test logs; fails when a planned point is hit by no passing test |
@@ -95,7 +95,7 @@ FCS, committed with their generator.
 | `make synth`, `make synth TOP=unit` | full-size or per-unit synthesis at the ASAP7 slow corner with a timing report |
 | `make eqcheck`, `make eqcheck TOP=unit` | each unit's netlist proved equal to its RTL by the equivalence checker (outside CI) |
 | `make gate-sim`, `make gate-sim TOP=unit` | each unit testbench on its unit's netlist, from X, with the flip-flops that hold x after reset listed (outside CI) |
-| `make xstart` | uc1_directed and uc5_dma replayed into the RTL from X, every output checked against the two-state run and against X (outside CI) |
+| `make xstart` | uc1_directed, uc5_dma and uc5_unaligned replayed into the RTL from X, every output checked against the two-state run and against X (outside CI) |
 | `make pnr TOP=unit`, `make pnr-report` | synthesis of one unit under the layout constraints, placement and routing by the stock OpenROAD flow through detailed route and GDS, and the table of every unit's layout (outside CI) |
 | `make model` | Murphi models of the DMA tag protocol (outside CI) |
 
@@ -118,6 +118,10 @@ counts the two apart.
 | use case 1, ten top-level tests (directed, two random, errors, line reset, host reset, `ord_tready` low 8 % of cycles, replays, story-number wrap, truncation) | all pass; 3,222 first orders, 2,387 exact, 835 flagged late (687 by collisions, 148 by a low `ord_tready`); latency 80 to 97 cycles, and up to 467 only behind a 5,000-cycle `ord_tready` stall | every first order exact or flagged | `make test` (top-uc1_*) |
 | use case 1 with concurrent DMA | the traffic of uc1_random with every DMA path running: the same 711 exact and 109 flagged first orders as without DMA | no variation | `make test` (top-uc5_dma) |
 | use case 2, both lines at line rate with copies, gaps, a gap fill, FCS errors and truncation | passes: 65 stated targets met, 64 first orders all exact, no headline late, no sequence fired twice | no headline dropped or late | `make test` (top-uc2_lines) |
+| rx ports under random line resets, both lines at line rate, MACs that see `tready` a cycle late and hold a refused beat | passes: 15,916 and 15,964 beats transferred, 6 and 2 beats held over a low `tready`, 6 line resets (3 in mid-frame), RX_FRAMES and FCS_BAD exact at every read before a reset; 908 first orders, 803 exact, 105 flagged by collisions | no beat lost, AXI4-Stream handshake at both ports in every test | `make test` (top-uc2_rx_ready) |
+| line 0 idle for 32,800 line cycles, over half the range of the 16-bit stamp, while line 1 carries stories | passes: 374 first orders, 348 exact, 26 flagged by collisions | every first order exact or flagged as the model gives | `make test` (top-uc2_line_idle) |
+| RX_FRAMES0 taken across 2^32 by 32 testbench deposits of 2^32 - 20 into its low half, read through BAR0 whole and in halves before, during and after each carry | passes: 631 reads (404 of them exact, the rest within the values held during the read), 3 whole reads in the carry cycle, final count 137,438,953,531 equal to the model plus the deposits | exact on both halves across the carry | `make test` (top-uc2_counter_carry) |
+| every register of `sw/wt_regs.h` after power-up, after a line reset alone and after a host reset alone, every writable register set to another value before each reset | passes: 214 registers, 600 reads compared, none differs from its reset value in the header, the other domain's registers keep their written values | reset values as specified | `make test` (top-rst_values) |
 | use case 3, rules, caps and kill pin | passes: 23 stated targets met; last order beat 4 cycles after the kill cycle | within a fixed number of cycles (k + 4) | `make test` (top-uc3_rules) |
 | use case 3, kill by the KILL register | passes: 5 stated targets met, every order cut or dropped | as specified | `make test` (top-uc3_kill_reg) |
 | use case 4, the same tables reloaded and committed twice during traffic, a line reset in a third load | passes: 225 first orders all exact, 2 commits | every story under one image | `make test` (top-uc4_reload) |
@@ -127,15 +131,15 @@ counts the two apart.
 | use case 4, headers decided in the cycle before, of and after the apply cycle of an image, a map, a rule-bank and a template commit on both lines, and an ARM write among releases of the one-shot rule it arms | passes: headers before, at and after an apply cycle 4, 2 and 2 (4 on each line); releases of the armed rule in the fire cycle before, of and after the first one that sees the ARM write 1, 1 and 2; commits applied 7 line cycles after their issue; stream identical to the model | every story under the tables active in its header's decision cycle | `make test` (top-uc4_apply) |
 | use case 4, settings commits of a new ORDER_ID with a first order picked in the cycle before, of and after the apply cycle | passes: 3 stated targets met, the order picked before the apply cycle carries the old base and the others the new one; 3 first orders all exact | the client order ID restarts at the commit's apply cycle | `make test` (top-uc4_apply_settings) |
 | use case 4, frames whose filter step (the cycle after the beat that ends the UDP header) falls in the cycle before, of and after the apply cycle of settings commits that turn a filter entry off and on | passes: DROP_FILTER 0 and 2 on lines 0 and 1, as the model gives | every frame filtered with the settings active in its filter step | `make test` (top-uc4_apply_filter) |
-| use case 5, tables over H2C0, events over C2H0, captures over C2H1, H2C1 timing out, H2C2 poisoned, H2C3 whole, completions split, reordered and delayed | passes: 324 reads, 1,081 completions, 4 reads dropped to time out, channels halted with causes 2 and 3, the others uncorrupted | every tag retired once, no completion in another channel's buffer | `make test` (top-uc5_dma) |
+| use case 5, tables over H2C0, events over C2H0, captures over C2H1, H2C1 timing out, H2C2 poisoned, H2C3 whole, completions split, reordered and delayed | passes: 343 reads, 1,154 completions, 5 reads dropped to time out, channels halted with causes 2 and 3, the others uncorrupted | every tag retired once, no completion in another channel's buffer | `make test` (top-uc5_dma) |
 | use case 5, host reset in mid-traffic from two random initial states | passes | first access after the reset served | `make test` (top-uc5_host_reset, top-uc5_host_reset2) |
 | use cases 4 and 5, the loads and commits of uc4_image and uc4_template over H2C0 with completions reordered, split and delayed | both pass: 120 and 46 stated targets met, commits applied 1,025 to 1,999 and 1,463 to 1,765 line cycles after their issue | as over BAR0 | `make test` (top-uc5_image, top-uc5_template) |
 | use case 5, captures of truncated headlines and bad FCS verdicts over C2H1 | passes | capture records carry the truncated and FCS bad bits | `make test` (top-uc5_capture) |
-| use case 5, UR on a read of H2C1 and CA on one of H2C2, on the traffic of uc1_directed with every DMA path running | passes: halted with causes 4 and 5, each read as draining with tags in flight first and halted only once none of its reads could be live; POISONED 2, CPL_DROPPED 0, TIMEOUTS 0 as the host model counts; one halt message per channel; every other channel byte-exact; 31 exact and 2 flagged first orders, the model's figures for the same traffic without faults | halted only after the channel's own tags drained, every tag retired once, no completion in another channel's buffer | `make test` (top-uc5_fault_ur) |
-| use case 5, a completion with a wrong byte count on H2C1 and one with a wrong lower address on H2C2, the rest of each read still sent | passes: both halted with cause 6 after draining; the 5 parts sent after the faults dropped and counted in CPL_DROPPED; 31 exact and 2 flagged first orders | as above | `make test` (top-uc5_fault_malformed) |
-| use case 5, a poisoned part on H2C1 and a read of H2C2 timing out | passes: halted with causes 3 and 2; POISONED 1, TIMEOUTS 1; 31 exact and 2 flagged first orders | as above | `make test` (top-uc5_fault_poison) |
-| use case 5, late completions: H2C1's missing parts 10 us after the timeout, H2C2's once the tag index was issued again | passes: both halted with cause 2; 1 part inside the quarantine and 3 after the reissue, all dropped and counted in CPL_DROPPED (4), TIMEOUTS 2; no late byte on any port; 31 exact and 2 flagged first orders | late completions dropped and counted | `make test` (top-uc5_fault_late) |
-| use case 5, CONTROL.ABORT on H2C1 while its reads are held, and a descriptor of length 0 on H2C2 | passes: H2C1 read as draining until the held reads completed, then halted with cause 1; H2C2 halted with cause 7; no byte of the held reads or of the bad descriptor on either port; 31 exact and 2 flagged first orders | as above | `make test` (top-uc5_fault_abort) |
+| use case 5, UR on a read of H2C1 and CA on one of H2C2, on the traffic of uc1_directed with every DMA path running | passes: halted with causes 4 and 5, each read as draining with tags in flight first and halted only once none of its reads could be live; POISONED 2, CPL_DROPPED 0, TIMEOUTS 0 as the host model counts; one halt message per channel; 512 bytes taken on each port before the failed read, then the closing beat; every other channel byte-exact; 31 exact and 2 flagged first orders, the model's figures for the same traffic without faults | halted only after the channel's own tags drained, every tag retired once, no completion in another channel's buffer, no byte of a failed read on a port | `make test` (top-uc5_fault_ur) |
+| use case 5, a completion with a wrong byte count on H2C1 and one with a wrong lower address on H2C2, the rest of each read still sent | passes: both halted with cause 6 after draining; 224 and 512 bytes taken, then the closing beat; the parts sent after the faults dropped; 31 exact and 2 flagged first orders | as above | `make test` (top-uc5_fault_malformed) |
+| use case 5, a poisoned part on H2C1 and a read of H2C2 timing out, both ports holding ready low from the start until 100 cycles after the halt | passes: halted with causes 3 and 2; POISONED 1, TIMEOUTS 1; a beat on each port at the fault, held unchanged through the halt and taken, then the closing beat; 31 exact and 2 flagged first orders | a presented beat held until taken | `make test` (top-uc5_fault_poison) |
+| use case 5, late completions: H2C1's missing parts 10 us after the timeout, H2C2's once the tag index was issued again | passes: both halted with cause 2; 4 parts inside the quarantine and 2 after the reissue, all dropped and counted in CPL_DROPPED (6), TIMEOUTS 2; 584 and 4,016 bytes taken, then the closing beat, no late byte on any port; 31 exact and 2 flagged first orders | late completions dropped and counted | `make test` (top-uc5_fault_late) |
+| use case 5, CONTROL.ABORT on H2C1 while its reads are held, and a descriptor of length 0 on H2C2 | passes: H2C1 read as draining until the held reads completed, then halted with cause 1, with no packet open and no closing beat; H2C2 halted with cause 7 after 2,048 bytes and its closing beat; no byte of the held reads or of the bad descriptor on either port; 31 exact and 2 flagged first orders | as above | `make test` (top-uc5_fault_abort) |
 | use case 5, MSI-X with count thresholds of 1 to 4, a 20-tick time threshold at TICK 100, an entry mask and the function mask | passes: 69 messages (0, 1, 5, 3, 15, 31, 3, 8 and 3 on vectors 0 to 8), each on RQ after the head write-backs of its count threshold of events; 24 of thresholds above 1; 3 by the time threshold, none early or late; the masked vector pending in the PBA and sent on unmask; C2H3 held by the function mask and sent when it cleared, at most one message after the mask rose; 3 messages on vector 8 for 5 error and gap records; PBA clear at the end | every message after the writes it signals, none while masked | `make test` (top-uc5_msix) |
 | DMA throughput at the transaction interface, 1 us read latency, 512-byte reads, MPS 256, completions split at 256 bytes, both directions at once | H2C 8.00 GB/s, C2H 7.46 GB/s | 6.80 GB/s each | `make test` (unit_wt_dma_perf) |
 | DMA throughput at the top-level ports, every channel of each direction at once with the traffic of uc1_random, over 20,000 host cycles from 2,000 after the first FIFO port beat | H2C 7.94 GB/s (H2C0 0.67, H2C1 2.51, H2C2 2.42, H2C3 2.33), C2H 7.26 GB/s (C2H0 1.22, C2H1 0.63, C2H2 2.71, C2H3 2.71), RQ busy in every cycle | 6.80 GB/s each, each FIFO port at least 90 % of the mean of its direction | `make test` (top-uc5_throughput) |
@@ -143,6 +147,7 @@ counts the two apart.
 | DMA throughput while each H2C port in turn holds ready low for 8,000 host cycles | the other two H2C ports carry 6.74 to 7.81 GB/s during the stretches, no channel halts | other channels unaffected | `make test` (top-uc5_ready_low) |
 | FIFO ports at unaligned host addresses with odd lengths, on the traffic of uc1_random with completions reordered, split and delayed: H2C1 to H2C3 48 buffers each of 1 to 3,000 bytes at any byte address, C2H2 and C2H3 packets of 1 to 5,000 bytes into buffers at any byte address of up to 2 KB, 30 % of buffers and packets 1 to 64 bytes, ready and valid held low at random | passes: every H2C byte and every C2H buffer written back byte-exact against the host model, every channel running with cause 0 at the end | byte-exact at any length and alignment | `make test` (top-uc5_unaligned) |
 | a C2H2 beat with an illegal keep | passes: C2H2 halted with cause 8 (port keep error) after its tags drained, C2H3 and the H2C ports byte-exact and running | stated outcome, no corruption | `make test` (top-uc5_keep_error) |
+| FIFO ports idle while their FIFO must hold a beat or have room: H2C ports released after their FIFO filled, across 288 descriptor ends and 174 beats over a 4 KB boundary with descriptors back to back; C2H ports in 59 bursts into an empty FIFO, buffers of 32 to 2,048 bytes at any address | passes: idle cycles H2C1 0, H2C2 0, H2C3 0, C2H2 0, C2H3 0 | none | `make test` (top-uc5_continuity) |
 | use case 6, random traffic across a forward ToD step of 1.5 s, per-second cap | passes: 299 first orders, 256 exact and 43 flagged by collisions | stamps exact to the line cycle | `make test` (top-uc6_stamps) |
 | use case 6, stamps across a second boundary and a ToD step | passes: 162 first orders all exact, 181 event records with every stamp exact | stamps exact to the line cycle | `make test` (top-uc6_exact) |
 | resets in mid-traffic | line reset 6 beats into an order and host reset: all targets met, 92 first orders all exact | every first order exact | `make test` (top-rst_line_order, top-rst_host_traffic) |
