@@ -82,14 +82,32 @@ module wt_ord
 
   assign kill_active = kill_q;
 
+  // PORT REGISTERS
+  // The fire is registered at the port, because its story drives the story-slot and bad-story
+  // lookups over wide fan-out, and the unit's latency counts this cycle. The queue takes the
+  // cycle count from a register loaded with cycle + 1, which equals cycle on the free-running
+  // count and arrives early.
+  fire_t [WT_LANES-1:0] fire_q;
+  wt_stamp_t cycle_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fire_q  <= '0;
+      cycle_q <= '0;
+    end else begin
+      fire_q  <= fire;
+      cycle_q <= cycle + 1'b1;
+    end
+  end
+
   // The stamp leaves through a register, so no path runs from a port to a port, and the
-  // trigger ToD comes back two cycles after the fire.
+  // trigger ToD comes back two cycles after the registered fire.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hist_stamp <= '0;
     end else begin
       for (int unsigned l = 0; l < WT_LANES; l++) begin
-        hist_stamp[l] <= fire[l].stamp;
+        hist_stamp[l] <= fire_q[l].stamp;
       end
     end
   end
@@ -166,12 +184,12 @@ module wt_ord
   ) u_queue (
       .clk(clk),
       .rst_n(rst_n),
-      .fire(fire),
+      .fire(fire_q),
       .story(story),
       .verdict(verdict),
       .twr(twr),
       .ver(ver),
-      .cycle(cycle),
+      .cycle(cycle_q),
       .newest(newest),
       .hist_tod(hist_tod),
       .first_soon(first_soon),
@@ -503,6 +521,10 @@ module wt_ord
   assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |->
       32'($countones(entry_free)) + 32'(event_count) == Events)
   else $error("wt_ord: free event entries and buffer level disagree");
+
+  a_cycle_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> cycle_q == cycle)
+  else $error("wt_ord: registered cycle count differs from cycle");
 
   a_kill_order :
   assert property (@(posedge clk) disable iff (!rst_n) kill_q |-> kill_now)

@@ -106,7 +106,7 @@ package wt_pkg;
   localparam int unsigned WT_LAT_ARB = 1;
   localparam int unsigned WT_LAT_NORM = 3;
   localparam int unsigned WT_LAT_RULE = 3;
-  localparam int unsigned WT_LAT_ORD = 3;
+  localparam int unsigned WT_LAT_ORD = 4;
   // wt_eq presents the release of the beat stamped s at cycle s + WT_REL_AT
   localparam int unsigned WT_REL_AT = WT_N - WT_LAT_ORD - WT_LAT_RULE;
 

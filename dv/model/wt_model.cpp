@@ -1412,7 +1412,7 @@ ModelOutput Model::run() {
 
   for (int64_t c = 0; c < in_.end_cycle; c++) {
     // the enable is seen by fires after its apply cycle, as a set of an armed flag is
-    rules_enabled_ = c + (kFireAt - kReleaseAt) > in_.config_applied;
+    rules_enabled_ = c + (kRuleOutAt - kReleaseAt) > in_.config_applied;
 
     // a settings commit restarts the client order ID when ORDER_ID changes
     for (const ConfigChange& change : in_.changes) {
@@ -1447,13 +1447,13 @@ ModelOutput Model::run() {
     }
 
     // releases of both lanes, lane A first
-    auto sets = arm_sets_.find(c + (kFireAt - kReleaseAt));
+    auto sets = arm_sets_.find(c + (kRuleOutAt - kReleaseAt));
     if (sets != arm_sets_.end()) {
       for (int j : sets->second) armed_[j] = true;
     }
     for (size_t k = 0; k < in_.arm_writes.size(); k++) {
       const ArmWrite& write = in_.arm_writes[k];
-      if (arm_applied_[k] || write.applied < 0 || c + (kFireAt - kReleaseAt) <= write.applied) continue;
+      if (arm_applied_[k] || write.applied < 0 || c + (kRuleOutAt - kReleaseAt) <= write.applied) continue;
       arm_applied_[k] = true;
       for (int j = 0; j < kRules; j++) armed_[j] = armed_[j] || ((write.words[j / 64] >> (j % 64)) & 1);
     }

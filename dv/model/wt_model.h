@@ -11,8 +11,9 @@
 namespace wtm {
 
 constexpr int kN = 80;
-constexpr int kReleaseAt = 74;
-constexpr int kFireAt = 77;
+constexpr int kReleaseAt = 73;
+constexpr int kRuleOutAt = 76;  // fire record at the order unit's port
+constexpr int kFireAt = 77;     // fire taken from the order unit's port register
 constexpr int kVerdictAt = 3;
 constexpr int kRules = 256;
 constexpr int kTemplates = 256;

@@ -4,6 +4,7 @@ module tb_wt_ord;
 
   localparam int unsigned MaxCycles = 400000;
   localparam int N = 80;
+  localparam int FireLead = N - int'(WT_LAT_ORD);  // trigger stamp to the fire at the port
 
   logic clk;
   logic rst_n;
@@ -91,6 +92,11 @@ module tb_wt_ord;
       $fatal(1);
     end
   end
+
+  // The unit registers the fire at its port, so the model takes it a cycle later.
+  wt_fire_t [1:0] fire_seen;
+
+  always @(posedge clk) fire_seen <= rst_n ? fire : '0;
 
   int test_errors = 0;  // errors of the current test
 
@@ -499,13 +505,13 @@ module tb_wt_ord;
       held_first_next_valid[l] = 0;
       held_full_next[l] = 0;
       held_vec_next_valid[l] = 0;
-      if (fire[l].valid) begin
+      if (fire_seen[l].valid) begin
         int n;
         bit bad_now;
         bit candidate;
         m_order_t base;
         bit [255:0] rest;
-        n = fire[l].story;
+        n = fire_seen[l].story;
         bad_now = m_bad[n] || m_hit(n);
         candidate = !m_story[n].fired && !bad_now;
         m_story[n].fired = 1;
@@ -518,9 +524,9 @@ module tb_wt_ord;
         base.tod_frame = m_story[n].tod_frame;
         base.bank = m_story[n].bank;
         base.tver = m_story[n].tver;
-        base.stamp = fire[l].stamp;
-        base.tod_trigger = tod_value(fire[l].stamp);
-        rest = fire[l].rules;
+        base.stamp = fire_seen[l].stamp;
+        base.tod_trigger = tod_value(fire_seen[l].stamp);
+        rest = fire_seen[l].rules;
         if (candidate) begin
           int r0;
           r0 = lowest(rest);
@@ -532,7 +538,7 @@ module tb_wt_ord;
           if (!m_stale(n) && first_waiting < 8) begin
             held_first_next_valid[l] = 1;
             first_waiting++;
-            if (due_next(fire[l].stamp, c)) first_soon = 1;
+            if (due_next(fire_seen[l].stamp, c)) first_soon = 1;
           end else begin
             held_full_next[l] = 1;
           end
@@ -545,7 +551,7 @@ module tb_wt_ord;
           held_vec_next[l].rules = rest;
           held_vec_next[l].base = base;
         end
-        if (bad_now) rearm_next |= fire[l].rules & oneshot_mask(base.bank);
+        if (bad_now) rearm_next |= fire_seen[l].rules & oneshot_mask(base.bank);
       end
     end
 
@@ -1162,18 +1168,19 @@ module tb_wt_ord;
     story[lane].tod_frame = {$urandom, $urandom};
   endtask
 
-  // Fire presented now for a trigger beat stamped now - 77 + early, due in 3 - early cycles.
+  // Fire presented now for a trigger beat stamped now - (N - WT_LAT_ORD) - lateness, due in
+  // WT_LAT_ORD + lateness cycles.
   task automatic put_fire(input int lane, input int number, input bit [255:0] rules,
                           input int lateness);
     /*verilator no_inline_task*/
     fire[lane].valid = 1;
     fire[lane].lane  = 1'(lane);
     fire[lane].story = 8'(number);
-    fire[lane].stamp = 16'(now - 77 - lateness);
+    fire[lane].stamp = 16'(now - FireLead - lateness);
     fire[lane].rules = rules;
     for (int r = 0; r < 256; r++) begin
       if (rules[r] && current_story_id.exists(number))
-        fired_stamp[stamp_key(current_story_id[number], r)] = (now - 77 - lateness) & 16'hffff;
+        fired_stamp[stamp_key(current_story_id[number], r)] = (now - FireLead - lateness) & 16'hffff;
     end
   endtask
 
@@ -1261,7 +1268,7 @@ module tb_wt_ord;
     put_fire(0, n, 256'(1) << 3, 0);
     begin
       int due;
-      due = now + 3;
+      due = now + int'(WT_LAT_ORD);
       first_beat_cycle.delete("3");
       tick();
       repeat (10) tick();
@@ -1300,7 +1307,7 @@ module tb_wt_ord;
     first_beat_cycle.delete("2");
     begin
       int due;
-      due = now + 8;
+      due = now + int'(WT_LAT_ORD) + 5;
       tick();
       drain(100);
       if (!first_beat_cycle.exists("2") || first_beat_cycle["2"] != due)
@@ -1449,7 +1456,7 @@ module tb_wt_ord;
       tick();
       put_fire(1, s3, 256'h1, 0);
       tick();
-      repeat (2 + 7) tick();
+      repeat (int'(WT_LAT_ORD) - 1 + 7) tick();
       put_verdict(1, s3, 1);
       tick();
       repeat (30) tick();
@@ -1775,7 +1782,7 @@ module tb_wt_ord;
       start_story(k % 2, n);
       tick();
       put_fire(k % 2, n, rules, 0);
-      stall_due[n] = now + 3;
+      stall_due[n] = now + int'(WT_LAT_ORD);
       stall_first_rule[n] = lowest(rules);
       stall_orders_fired += $countones(rules);
       tick();
@@ -1885,7 +1892,7 @@ module tb_wt_ord;
     repeat (20) tick();
     first_beat_cycle.delete();
     put_fire(0, n, 256'h1c, 0);  // further orders 2, 3 and 4
-    due = now + 3;
+    due = now + int'(WT_LAT_ORD);
     tick();
     drain(100);
     for (int r = 2; r <= 4; r++) begin
@@ -1932,7 +1939,7 @@ module tb_wt_ord;
     repeat (3) tick();
     // a later fire of b: RETRACTED in its arrival cycle
     put_fire(1, b, 256'h8, 0);
-    r = now;
+    r = now + 1;  // taken from the port register
     tick();
     // bad verdict for a: its queued orders are dropped when picked
     repeat (20) tick();
@@ -1978,7 +1985,7 @@ module tb_wt_ord;
     tick();
     put_fire(0, a, 256'h1 << 24 | 256'h1 << 25, 0);
     put_fire(1, b, 256'h1 << 24 | 256'h1 << 25, 0);
-    created = now + 1;
+    created = now + 2;
     tick();
     repeat (5) tick();
     ord_tready = 1;
