@@ -122,10 +122,11 @@ The last column names the test or run that shows the case.
        past its budget. The scan row is 59 cycles, not 58.
      - high
      - One window starts per lane per cycle, window 1 before window 0,
-       which has about 28 cycles of slack. The budget totals 78 of 80.
-       The rx port register takes none of the two spare cycles, because
-       the receiver decides on that register and a beat leaves it two
-       cycles after the port.
+       which has about 28 cycles of slack. The budget totals 79 of 80.
+       The order unit's fire port register takes one of the two spare
+       cycles, so the release moves to stamp + 73. The rx port register
+       takes none, because the receiver decides on that register and a
+       beat leaves it two cycles after the port.
      - dispatcher and equalizer test, both lanes starting headlines in one cycle (unit_wt_dispeq); receive test, every beat two cycles after the port (unit_wt_rx)
    * - DR-11
      - A keyword ending in a two-byte character split across beats was

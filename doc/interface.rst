@@ -995,7 +995,7 @@ Release and seen vector
 
 Results are released per lane at a fixed time. For every headline beat with
 stamp ``s`` that is the stamp of at least one symbol, or that is the
-headline's last beat, there is one release in cycle ``s + 74``. It carries:
+headline's last beat, there is one release in cycle ``s + 73``. It carries:
 
 - the released set, the union of the valid IDs in the results of the
   positions whose symbol stamp is ``s``;
@@ -1005,7 +1005,7 @@ headline's last beat, there is one release in cycle ``s + 74``. It carries:
 - whether the beat is the headline's last beat, and whether the headline
   was truncated.
 
-The results of beat ``s`` are read in cycle ``s + 72``. A position whose
+The results of beat ``s`` are read in cycle ``s + 71``. A position whose
 result has not been written by then is a late hit. It adds nothing to the
 released set and produces a ``LATE_HIT`` event and counter.
 
@@ -1096,7 +1096,7 @@ Each rule number has one armed flag, shared by both lanes and both banks.
 - When lane A and lane B could fire the same one-shot rule in the same
   cycle, lane A fires and lane B does not. A fire in cycle ``f`` is seen as
   a clear by every fire from cycle ``f+1`` on. The cycle of a fire here is
-  the cycle its fire record reaches the order unit (``T + 77``).
+  the cycle its fire record reaches the order unit's port (``T + 76``).
 - A set (ARM write or automatic re-arm) that meets a clear in the same
   cycle leaves the flag set. The fire of that cycle still fires.
 
@@ -1189,7 +1189,8 @@ Order scheduling
 Orders and due cycles
 ~~~~~~~~~~~~~~~~~~~~~
 
-A fire record with trigger beat stamp ``T`` reaches the order unit in cycle
+A fire record with trigger beat stamp ``T`` reaches the order unit's port in
+cycle ``T + 76`` and is registered there, so the order unit takes it in cycle
 ``r = T + 77``. Each of its orders is due in cycle ``d = T + 80``. The first
 order of a story is the order of the lowest-numbered rule in the story's
 first fire record. Every other order is a further order, and a cut order
@@ -1454,8 +1455,10 @@ Timing summary
    * - header decided (for the header beat)
      - stamp + 2
    * - release of the beat
-     - ``T + 74``
-   * - fire record at the order unit
+     - ``T + 73``
+   * - fire record at the order unit's port
+     - ``T + 76``
+   * - fire record taken from the port register
      - ``T + 77``
    * - first beat of the order, stream free
      - ``T + 80``
@@ -1466,8 +1469,10 @@ Timing summary
 
 The receiver parses and decides on its port register, so a beat leaves it
 two cycles after it was accepted at the port and the port register takes no
-cycle of the budget. The latency budget totals 78 of the 80 cycles (design
-review, row DR-10).
+cycle of the budget. The order unit registers the fire at its port and takes
+4 cycles from the fire record to the first beat, one of them for that
+register. The latency budget totals 79 of the 80 cycles (design review, row
+DR-10).
 
 Time and stamps
 ---------------
