@@ -18,6 +18,10 @@ class ReportError(Exception):
     pass
 
 
+class Unfinished(Exception):
+    pass
+
+
 def read_lines(path):
     if not path.is_file():
         raise ReportError(f"missing report {path}")
@@ -94,10 +98,29 @@ def read_worst_path(path):
     return worst[1], worst[2]
 
 
+def unfinished_stage(logs):
+    # A stage that is running or was stopped keeps its log under a temporary name, and a final
+    # report older than the floorplan belongs to an earlier run.
+    names = sorted(path.name.removesuffix(".log") for path in logs.glob("*.log"))
+    if not names:
+        return "not laid out"
+    running = [name.removesuffix(".tmp") for name in names if name.endswith(".tmp")]
+    if running:
+        return f"not finished, stopped in {running[-1]}"
+    final = logs / "6_report.log"
+    floorplan = logs / "2_1_floorplan.log"
+    if not final.is_file() or final.stat().st_mtime < floorplan.stat().st_mtime:
+        return f"not finished, last stage {names[-1]}"
+    return None
+
+
 def read_unit(root, unit):
     reports = root / unit / "reports" / "asap7" / unit / "base"
-    timing, area, count = read_corners(reports / "6_corners.rpt")
     logs = root / unit / "logs" / "asap7" / unit / "base"
+    stage = unfinished_stage(logs)
+    if stage:
+        raise Unfinished(stage)
+    timing, area, count = read_corners(reports / "6_corners.rpt")
     drc, antennas = read_route_log(logs / "5_2_route.log")
     listed = read_drc(reports / "5_route_drc.rpt")
     if (listed == 0) != (drc == 0):
@@ -127,6 +150,10 @@ def main():
         except ReportError as error:
             print(f"FAIL pnr-report {unit}: {error}", file=sys.stderr)
             failed = True
+            continue
+        except Unfinished as stage:
+            rows.append([unit] + [""] * (len(header) - 2) + [f"missed ({stage})"])
+            missed = True
             continue
         row = [unit]
         for corner in CORNERS:
