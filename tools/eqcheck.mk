@@ -25,3 +25,25 @@ TOOL_EQCHECK = dir=$$(realpath $(1)); unit=$$(basename $$dir); \
 
 # gate-level runs: the netlist from X with the cell models and no timing
 TOOL_GATE_SIM = $(POPPY) sim -nospecify -f $(1) --top $(2) --seed $(3)
+
+# $(1) run folder of the unit's layout synthesis, $(2) the routed netlist, $(3) wall budget in
+# seconds, $(4) result file. The job is the synthesis run's own with the routed netlist, copied
+# into eq/, as the second design. The flow writes that netlist without its physical-only cells
+# (tap, fill and decap cells, which have no Liberty view), and every other cell must be in the
+# job's Liberty files, or eqcheck refuses the netlist. Verdicts as for TOOL_EQCHECK.
+TOOL_EQCHECK_ROUTED = dir=$$(realpath $(1)); unit=$$(basename $$dir); \
+  cp $(2) $$dir/eq/routed.v; \
+  { sed -e "s|'eq/$$unit.v'|'eq/routed.v'|" -e "s|'eq/report.json'|'eq/routed_report.json'|" $$dir/eq.yaml; \
+    echo "budget_wall_s: $(3)"; echo "threads: $(EQ_THREADS)"; echo "budget_rss_gb: $(EQ_RSS_GB)"; \
+    echo "log_file: 'eq/routed_eqcheck.log'"; } > $$dir/eq_routed.yaml; \
+  grep -q "'eq/routed.v'" $$dir/eq_routed.yaml || { echo "$$unit: job without the routed netlist" | tee $(4); exit 1; }; \
+  start=$$(date +%s); \
+  ( cd $$dir && timeout $$(( $(3) + 300 )) $(EQCHECK) --config eq_routed.yaml > eq/routed_run.log 2>&1 ); code=$$?; \
+  case $$code in \
+    0) verdict=pass ;; 1) verdict="not equivalent" ;; 2) verdict="no answer" ;; \
+    3) verdict="netlist refused" ;; 4) verdict="job, library or reference refused" ;; \
+    124) verdict="no answer, stopped at the budget" ;; *) verdict="eqcheck could not run" ;; \
+  esac; \
+  echo "$$unit routed: $$verdict (exit $$code, $$(( $$(date +%s) - start )) s)" | tee $(4); \
+  grep -h 'Verdict' $$dir/eq/routed_run.log | tail -1 | sed 's/^.*Verdict/  Verdict/'; \
+  [ $$code -eq 0 ]
