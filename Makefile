@@ -73,6 +73,21 @@ pnr: $(PNR_NETLIST)
 pnr-report:
 	python3 syn/pnr_report.py $(PNR_ROOT) $(PNR_UNITS)
 
+# make eqcheck-routed TOP=unit proves the routed netlist of a finished layout equal to the unit's
+# RTL, on the reference and job that the layout's own synthesis left beside its netlist. A routed
+# netlist older than that synthesis belongs to another netlist and fails.
+PNR_SYNTH_DIR = $(patsubst %/,%,$(dir $(PNR_NETLIST)))
+
+.PHONY: eqcheck-routed
+eqcheck-routed:
+	mkdir -p $(BUILD)/eqcheck
+	rm -f $(BUILD)/eqcheck/$(TOP)_routed.txt
+	if ! [ -f $(PNR_RESULTS)/6_final.v ] || [ $(PNR_RESULTS)/6_final.v -ot $(PNR_NETLIST) ]; then
+	  echo "$(TOP) routed: no routed netlist of the current synthesis" | tee $(BUILD)/eqcheck/$(TOP)_routed.txt
+	  exit 1
+	fi
+	$(call TOOL_EQCHECK_ROUTED,$(PNR_SYNTH_DIR),$(PNR_RESULTS)/6_final.v,$(or $(EQ_BUDGET_$(TOP)),$(EQ_BUDGET)),$(BUILD)/eqcheck/$(TOP)_routed.txt)
+
 # TESTS
 # Each test is a self-checking testbench that ends with a PASS or FAIL line.
 TB_FLAGS := --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique \
