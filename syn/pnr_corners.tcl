@@ -48,6 +48,13 @@ foreach inst [$block getInsts] {
 puts $summary [format "area die %.1f core %.1f cells %.1f utilization %.1f" $die_area $core_area \
   $cell_area [expr {100.0 * $cell_area / $core_area}]]
 puts $summary "count cells $cells macros $macros physical $physical"
+
+# POWER GRID
+# Every supply pin, the macros' among them, must be joined to the grid of its net.
+foreach net {VDD VSS} {
+  set state [expr {[catch {check_power_grid -net $net}] ? "cut off" : "connected"}]
+  puts $summary "power $net $state"
+}
 close $summary
 
 # worst path of each corner, for the unit's timing notes

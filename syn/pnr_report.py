@@ -11,6 +11,7 @@ AREA = re.compile(rf"area die {NUMBER} core {NUMBER} cells {NUMBER} utilization 
 COUNT = re.compile(r"count cells ([0-9]+) macros ([0-9]+) physical ([0-9]+)$")
 ANTENNA = re.compile(r"\[INFO ANT-000[12]\] Found ([0-9]+) (net|pin) violations\.$")
 SLACK = re.compile(rf"\s*{NUMBER}\s+slack \((MET|VIOLATED)\)$")
+POWER = re.compile(r"power (\w+) (connected|cut off)$")
 DRC_COUNT = re.compile(r"\[INFO DRT-0199\] +Number of violations = ([0-9]+)\.$")
 
 
@@ -32,6 +33,7 @@ def read_corners(path):
     timing = {}
     area = None
     count = None
+    power = {}
     for line in read_lines(path):
         if match := TIMING.match(line):
             corner, check = match.group(1), match.group(2)
@@ -41,6 +43,8 @@ def read_corners(path):
             area = tuple(float(value) for value in match.groups())
         elif match := COUNT.match(line):
             count = tuple(int(value) for value in match.groups())
+        elif match := POWER.match(line):
+            power[match.group(1)] = match.group(2) == "connected"
         else:
             raise ReportError(f"{path}: cannot parse '{line}'")
     for corner in CORNERS:
@@ -49,7 +53,9 @@ def read_corners(path):
                 raise ReportError(f"{path}: no {check} timing at corner {corner}")
     if area is None or count is None:
         raise ReportError(f"{path}: no area or count section")
-    return timing, area, count
+    if set(power) != {"VDD", "VSS"}:
+        raise ReportError(f"{path}: no power grid check of VDD and VSS")
+    return timing, area, count, all(power.values())
 
 
 def read_route_log(path):
@@ -120,15 +126,16 @@ def read_unit(root, unit):
     stage = unfinished_stage(logs)
     if stage:
         raise Unfinished(stage)
-    timing, area, count = read_corners(reports / "6_corners.rpt")
+    timing, area, count, powered = read_corners(reports / "6_corners.rpt")
     drc, antennas = read_route_log(logs / "5_2_route.log")
     listed = read_drc(reports / "5_route_drc.rpt")
     if (listed == 0) != (drc == 0):
         raise ReportError(f"{unit}: the router counts {drc} violations and lists {listed}")
     read_lines(reports / "drt_antennas.log")
     worst = read_worst_path(reports / "6_worst_setup_WC.rpt")
-    met = drc == 0 and antennas == 0 and all(slack >= 0 for slack, _, _ in timing.values())
-    return timing, area, count, drc, antennas, worst, met
+    met = drc == 0 and antennas == 0 and powered and all(
+        slack >= 0 for slack, _, _ in timing.values())
+    return timing, area, count, drc, antennas, powered, worst, met
 
 
 def main():
@@ -139,14 +146,15 @@ def main():
     for corner in CORNERS:
         for check in CHECKS:
             header.append(f"{corner} {check} WNS / TNS (ps)")
-    header += ["core (um2)", "utilization", "cells", "macros", "DRC", "antenna", "targets"]
+    header += ["core (um2)", "utilization", "cells", "macros", "DRC", "antenna", "power grid",
+               "targets"]
     rows = []
     paths = []
     failed = False
     missed = False
     for unit in sys.argv[2:]:
         try:
-            timing, area, count, drc, antennas, worst, met = read_unit(root, unit)
+            timing, area, count, drc, antennas, powered, worst, met = read_unit(root, unit)
         except ReportError as error:
             print(f"FAIL pnr-report {unit}: {error}", file=sys.stderr)
             failed = True
@@ -161,7 +169,8 @@ def main():
                 slack, total, _ = timing[corner, check]
                 row.append(f"{slack:+.1f} / {total:.1f}")
         row += [f"{area[1]:,.0f}", f"{area[3]:.1f} %", f"{count[0]:,}", str(count[1]), str(drc),
-                str(antennas), "met" if met else "missed"]
+                str(antennas), "connected" if powered else "cut off",
+                "met" if met else "missed"]
         rows.append(row)
         paths.append([unit, f"{timing['WC', 'setup'][0]:+.1f}", worst[0], worst[1]])
         missed |= not met
