@@ -43,14 +43,23 @@ export CORE_UTILIZATION = $(or $(WT_UTILIZATION_$(DESIGN_NAME)),$(WT_UTILIZATION
 export PLACE_DENSITY = $(or $(WT_DENSITY_$(DESIGN_NAME)),$(WT_DENSITY))
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
-# With a halo of 2 um the register unit, the DMA unit and the scan slice each left over a
-# thousand spacing faults on M4 beside the supply pins of their macros, so their macros get the
-# platform's halo of 10 um. The time unit routes clean with 2 um and not with 10.
+# MACRO PINS
+# The M4 spacing faults at the macros came from the register-file macro fakeregfile_128x64. Its
+# LEF leaves the first 100 nm of M4 at the pin edge without obstruction, and its VDD and VSS
+# stripes, 96 nm wide, begin 24 nm behind its 24 nm pins, where the wide-metal rule of M4 asks
+# 72 nm. The router dropped vias from M5 onto those pins, and the M4 enclosure of the via (46 nm)
+# and its area patch reach past the pin toward the stripes, or run between pin and stripe. The
+# faults of wt_csr and wt_scan_slice all lay at these macros and none at their fakeram7_256x32
+# and fakeregfile_32x46, whose obstruction covers the pins or whose stripes keep 72 nm.
+# pnr_macros.tcl blocks V4 over every macro pin after the power grid, so a pin is entered by a
+# straight M4 wire, as on the macros whose obstruction covers their pins. The halos of 10 um
+# stay from the attempts before the cause was known.
 WT_HALO_wt_csr = 10 10
 WT_HALO_wt_dma = 10 10
 WT_HALO_wt_scan_slice = 10 10
 WT_HALO_wt_ord = 10 10
 export MACRO_PLACE_HALO = $(or $(WT_HALO_$(DESIGN_NAME)),2 2)
+export POST_PDN_TCL = $(WT_SYN_DIR)/pnr_macros.tcl
 
 # The million cells of the rule unit ran out of memory in timing-driven global placement (11.3 GB
 # at its second repair) on a machine shared by other jobs, so they are placed without the timing
