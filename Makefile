@@ -28,11 +28,28 @@ lint-slang:
 	$(SLANG) --top wt_top -Werror -f $(RTL_F)
 
 # ELAB
+# The chip rules on the whole design, then no combinational path from an input port to an output
+# port in the design, in any unit and in the two scan parts that are laid out alone.
+PORT_PATH_TOPS := wt_top wt_time wt_rx wt_arb wt_norm wt_disp wt_scan wt_scan_slice wt_scan_result \
+  wt_eq wt_rule wt_ord wt_csr wt_dma
+
 .PHONY: elab
 elab:
 	mkdir -p $(BUILD)/elab
 	$(TOOL_ELAB) > $(BUILD)/elab/elab.log 2>&1 || { cat $(BUILD)/elab/elab.log; exit 1; }
 	cat $(BUILD)/elab/elab.log
+	fail=0
+	for top in $(PORT_PATH_TOPS); do
+	  log=$(BUILD)/elab/port_paths_$$top.log
+	  $(call TOOL_PORT_PATHS,$$top) > $$log 2>&1
+	  if grep -q "^port paths of $$top: 0 " $$log; then
+	    grep "^port paths of" $$log
+	  else
+	    grep "^port path" $$log || cat $$log
+	    fail=1
+	  fi
+	done
+	exit $$fail
 
 # SYNTH
 .PHONY: synth
@@ -127,6 +144,7 @@ TOP_PASSING += uc2_lines uc3_rules uc3_kill_reg uc4_reload uc4_image uc4_templat
 TOP_PASSING += uc5_dma uc5_host_reset uc5_host_reset2 uc5_throughput uc5_image uc5_template uc5_capture
 TOP_PASSING += uc5_fault_ur uc5_fault_malformed uc5_fault_poison uc5_fault_late uc5_fault_abort uc5_msix
 TOP_PASSING += uc5_throughput_h2c1 uc5_throughput_c2h2 uc5_unaligned uc5_ready_low uc5_keep_error
+TOP_PASSING += uc2_rx_ready uc2_counter_carry uc2_line_idle rst_values
 TOP_KNOWN_FAIL := $(filter-out $(TOP_PASSING),$(TOP_TESTS))
 
 # The top-level tests share one harness build and run side by side under make -j.
