@@ -39,6 +39,14 @@ WT_DENSITY = 0.60
 
 WT_UTILIZATION_wt_csr = 40
 WT_UTILIZATION_wt_dma = 40
+# The rule fire module has 5,175 ports, which on M4 and M5 alone need a die perimeter of about
+# 500 um. At 10 % utilization the clock tree of that die spread by some 100 ps, and hold repair
+# reached its buffer limit on the inputs that go straight to registers. Its ports also take M6
+# and M7, which halves the perimeter they need.
+WT_UTILIZATION_wt_rule_fire = 30
+WT_PIN_LAYERS_wt_rule_fire = 1
+export IO_PLACER_H = M4 $(if $(WT_PIN_LAYERS_$(DESIGN_NAME)),M6)
+export IO_PLACER_V = M5 $(if $(WT_PIN_LAYERS_$(DESIGN_NAME)),M7)
 export CORE_UTILIZATION = $(or $(WT_UTILIZATION_$(DESIGN_NAME)),$(WT_UTILIZATION))
 export PLACE_DENSITY = $(or $(WT_DENSITY_$(DESIGN_NAME)),$(WT_DENSITY))
 export CORE_ASPECT_RATIO = 1
