@@ -82,6 +82,11 @@ endif
 # estimates of the repair and the extraction after route.
 export HOLD_SLACK_MARGIN = 10
 export TNS_END_PERCENT = 100
+# The rule fire module's inputs feed 4,466 registers directly, which need more hold buffers than
+# the default share of 20 % of the cells that hold repair may add.
+WT_HOLD_BUFFERS_wt_rule_fire = 60
+export WT_HOLD_BUFFER_PERCENT = $(WT_HOLD_BUFFERS_$(DESIGN_NAME))
+export POST_CTS_TCL = $(if $(WT_HOLD_BUFFER_PERCENT),$(WT_SYN_DIR)/pnr_hold.tcl)
 
 # REPORTS
 # The per-corner timing table of the report script is written after the final report.
