@@ -108,6 +108,10 @@ TOP_SEED_uc2_counter_carry := 23
 TOP_SEED_uc2_line_idle := 24
 TOP_SEED_rst_values := 73
 
+# use case 5 FIFO ports without an idle cycle across descriptor, buffer and 4 KB boundaries
+TOP_TESTS += uc5_continuity
+TOP_SEED_uc5_continuity := 64
+
 FORCE:
 
 .PHONY: top-build top-model top-dryrun top-cases $(addprefix top-,$(TOP_TESTS))
