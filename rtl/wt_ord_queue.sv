@@ -28,6 +28,7 @@ module wt_ord_queue
     output logic                         first_head_valid,
     output wt_ord_entry_t                first_head,
     output wt_ord_shape_t                first_head_shape,
+    output wt_story_t     [         1:0] first_head_story,  // copies for the pick's lookups
     output logic          [WT_LANES-1:0] first_bypass_valid,
     output wt_ord_entry_t [WT_LANES-1:0] first_bypass,
     input  wt_ord_shape_t [WT_LANES-1:0] first_bypass_shape,
@@ -36,6 +37,7 @@ module wt_ord_queue
     // further orders; an order created now is offered while the queue is empty
     output logic          further_head_valid,
     output wt_ord_entry_t further_head,
+    output wt_story_t     [1:0] further_head_story,
     input  logic          further_pop,
     output logic          further_new_valid,
     output logic          further_new_lane,  // lane B made the new order
@@ -75,27 +77,17 @@ module wt_ord_queue
   endfunction
 
   // New level of a queue, as a select among levels worked out from the register, so the
-  // late write and pop decisions do not ripple through an adder.
-  function automatic logic [FirstW:0] first_step(
-      input logic [FirstW:0] level, input logic [WT_LANES-1:0] written, input logic popped);
+  // late write and pop decisions do not ripple through an adder. The levels are nets with
+  // keep, because synthesis otherwise moves the adder behind the select.
+  function automatic logic [FurtherW:0] level_step(
+      input logic [FurtherW:0] level, input logic [FurtherW:0] up, input logic [FurtherW:0] up2,
+      input logic [FurtherW:0] down, input logic [WT_LANES-1:0] written, input logic popped);
     case ({
       popped, written
     })
-      3'b001, 3'b010, 3'b111: return level + 1'b1;
-      3'b011: return level + (FirstW + 1)'(2'd2);
-      3'b100: return level - 1'b1;
-      default: return level;
-    endcase
-  endfunction
-
-  function automatic logic [FurtherW:0] further_step(
-      input logic [FurtherW:0] level, input logic [WT_LANES-1:0] written, input logic popped);
-    case ({
-      popped, written
-    })
-      3'b001, 3'b010, 3'b111: return level + 1'b1;
-      3'b011: return level + (FurtherW + 1)'(2'd2);
-      3'b100: return level - 1'b1;
+      3'b001, 3'b010, 3'b111: return up;
+      3'b011: return up2;
+      3'b100: return down;
       default: return level;
     endcase
   endfunction
@@ -136,6 +128,23 @@ module wt_ord_queue
     return value;
   endfunction
 
+  // Trigger ToD and verdict of this cycle, as every waiting entry takes them
+  function automatic wt_ord_entry_t entry_update(input wt_ord_entry_t entry,
+                                                 input wt_tod_t [WT_LANES-1:0] history,
+                                                 input verdict_t [WT_LANES-1:0] v,
+                                                 input wt_story_t newest_now);
+    wt_ord_entry_t updated;
+    updated = entry;
+    if (entry.tod_pending) begin
+      updated.tod_trigger = history[entry.story.lane];
+      updated.tod_pending = 1'b0;
+    end
+    if (!wt_ord_stale(entry.story.story, newest_now) && story_hit(entry.story.story, v)) begin
+      updated.retracted = 1'b1;
+    end
+    return updated;
+  endfunction
+
   // BLOCKS
   logic [1:0][WT_RULES-1:0][WT_TMPL_W-1:0] map_tmpl;
   logic [1:0][WT_RULES-1:0] map_oneshot;
@@ -143,6 +152,9 @@ module wt_ord_queue
   wt_ord_entry_t [WT_LANES-1:0] fresh_first;
   logic [WT_LANES-1:0] held_vec_valid;
   wt_ord_vec_t [WT_LANES-1:0] fresh_vec;
+  logic [WT_LANES-1:0] next_vec_valid;
+  wt_ord_vec_t [WT_LANES-1:0] next_vec;
+  wt_ord_split_t [WT_LANES-1:0] next_split;
   logic [FirstW:0] first_count;
   logic [FurtherW:0] further_count;
   logic [WT_LANES-1:0] enqueue;
@@ -185,6 +197,9 @@ module wt_ord_queue
       .fresh_first(fresh_first),
       .held_vec_valid(held_vec_valid),
       .fresh_vec(fresh_vec),
+      .next_vec_valid(next_vec_valid),
+      .next_vec(next_vec),
+      .next_split(next_split),
       .full_valid(full_valid),
       .full_event(full_event),
       .rearm(intake_rearm),
@@ -205,6 +220,9 @@ module wt_ord_queue
       .map_oneshot(map_oneshot),
       .held_vec_valid(held_vec_valid),
       .fresh_vec(fresh_vec),
+      .next_vec_valid(next_vec_valid),
+      .next_vec(next_vec),
+      .next_split(next_split),
       .further_count(further_count),
       .enqueue(enqueue),
       .enqueue_entry(enqueue_entry),
@@ -229,6 +247,17 @@ module wt_ord_queue
   logic [FirstShare-1:0] first_used;
   logic [FirstW-1:0] first_read;
   logic [FirstShare-1:0] first_head_select;  // one-hot copy of first_read
+  wt_ord_entry_t first_head_q;  // entry at first_read
+  // The story number of each head drives the count and cap lookups of the pick, so each
+  // lookup has a copy of its own. They carry keep, because synthesis joins equal registers.
+  (* keep *) wt_story_t [1:0] first_story_copy;
+  wt_ord_shape_t first_head_shape_q;
+  wt_ord_entry_t first_written;  // entry written at the write index now, one select for all
+  wt_ord_shape_t first_written_shape;
+  wt_ord_entry_t first_stay;  // head of the next cycle if the head stays
+  wt_ord_shape_t first_stay_shape;
+  wt_ord_entry_t first_advance;  // and if it leaves
+  wt_ord_shape_t first_advance_shape;
   logic [FirstW-1:0] first_write_index;
   logic [FirstW-1:0] first_write_second;  // entry after the write index, for lane B
   logic [WT_LANES-1:0] first_write;
@@ -236,6 +265,9 @@ module wt_ord_queue
   logic first_stale_pop;
   logic first_leave;
   wt_rule_set_t first_rearm;
+  (* keep *) logic [FirstW:0] first_up;
+  (* keep *) logic [FirstW:0] first_up2;
+  (* keep *) logic [FirstW:0] first_down;
 
   always_comb begin
     first_write[0] = held_first_valid[0] && (first_take != WT_TAKE_BYPASS_A);
@@ -243,11 +275,15 @@ module wt_ord_queue
   end
 
   assign first_write_second = first_write_index + 1'b1;
+  assign first_up = first_count + 1'b1;
+  assign first_up2 = first_count + (FirstW + 1)'(2'd2);
+  assign first_down = first_count - 1'b1;
   assign first_bypass_valid = held_first_valid;
   assign first_bypass = fresh_first;
   assign first_head_valid = (first_count != '0);
-  assign first_head = wt_ord_resolve(first_pick(first_entries, first_head_select), hist_tod);
-  assign first_head_shape = shape_pick(first_shapes, first_head_select);
+  assign first_head = wt_ord_resolve(first_head_q, hist_tod);
+  assign first_head_shape = first_head_shape_q;
+  assign first_head_story = first_story_copy;
 
   // A stale head leaves in a cycle in which the pick does not take it.
   assign first_stale_pop = first_head_valid && (first_take != WT_TAKE_HEAD) &&
@@ -269,6 +305,49 @@ module wt_ord_queue
           )) begin
         first_rearm[first_entries[i].rule] = 1'b1;
       end
+    end
+  end
+
+  // NEXT FIRST HEAD
+  // The head is a register of its own, loaded with the entry that the read index will
+  // point at in the next cycle, so that the pick starts from a register and not from an
+  // indexed read. Both possible heads are read from the entries, and the late leave and
+  // take only select between them. An empty queue, or one whose only entry leaves, gets
+  // the entry written now.
+  always_comb begin
+    logic [FirstShare-1:0] after_head;  // one-hot copy of first_read + 1
+    after_head = {first_head_select[FirstShare-2:0], first_head_select[FirstShare-1]};
+    first_written = first_write[0] ? fresh_first[0] : fresh_first[1];
+    first_written_shape = first_write[0] ? first_bypass_shape[0] : first_bypass_shape[1];
+    if (first_count != '0) begin
+      first_stay = entry_update(first_pick(first_entries, first_head_select), hist_tod, verdict,
+                                newest);
+      first_stay_shape = shape_pick(first_shapes, first_head_select);
+    end else begin
+      first_stay = first_written;
+      first_stay_shape = first_written_shape;
+    end
+    if ((first_used & after_head) != '0) begin
+      first_advance = entry_update(first_pick(first_entries, after_head), hist_tod, verdict,
+                                   newest);
+      first_advance_shape = shape_pick(first_shapes, after_head);
+    end else begin
+      first_advance = first_written;
+      first_advance_shape = first_written_shape;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_head_q <= '0;
+      first_head_shape_q <= '0;
+      first_story_copy <= '0;
+    end else begin
+      first_head_q <= first_leave ? first_advance : first_stay;
+      for (int unsigned c = 0; c < 2; c++) begin
+        first_story_copy[c] <= first_leave ? first_advance.story.story : first_stay.story.story;
+      end
+      first_head_shape_q <= first_leave ? first_advance_shape : first_stay_shape;
     end
   end
 
@@ -300,8 +379,8 @@ module wt_ord_queue
       end
       for (int unsigned i = 0; i < FirstShare; i++) begin
         if (!first_used[i] && (32'(first_write_index) == i)) begin
-          first_entries[i] <= first_write[0] ? fresh_first[0] : fresh_first[1];
-          first_shapes[i]  <= first_write[0] ? first_bypass_shape[0] : first_bypass_shape[1];
+          first_entries[i] <= first_written;
+          first_shapes[i]  <= first_written_shape;
         end
         if (!first_used[i] && (32'(first_write_second) == i)) begin
           first_entries[i] <= fresh_first[1];
@@ -316,7 +395,14 @@ module wt_ord_queue
         end
       end
       first_write_index <= index;
-      first_count <= first_step(first_count, first_write, first_leave);
+      first_count <= (FirstW + 1)'(level_step(
+          (FurtherW + 1)'(first_count),
+          (FurtherW + 1)'(first_up),
+          (FurtherW + 1)'(first_up2),
+          (FurtherW + 1)'(first_down),
+          first_write,
+          first_leave
+      ));
     end
   end
 
@@ -327,14 +413,26 @@ module wt_ord_queue
   logic [FurtherSlots-1:0] further_used;
   logic [FurtherW-1:0] further_read;
   logic [FurtherShare-1:0] further_head_select;  // one-hot copy of further_read
+  wt_ord_entry_t further_head_q;  // entry at further_read
+  (* keep *) wt_story_t [1:0] further_story_copy;
+  wt_ord_entry_t further_written;
+  wt_ord_entry_t further_stay;
+  wt_ord_entry_t further_advance;
   logic [FurtherW-1:0] further_write_index;
   logic [WT_LANES-1:0] further_write;
   logic further_stale_pop;
   logic further_leave;
   wt_rule_set_t further_rearm;
+  (* keep *) logic [FurtherW:0] further_up;
+  (* keep *) logic [FurtherW:0] further_up2;
+  (* keep *) logic [FurtherW:0] further_down;
 
   assign further_head_valid = (further_count != '0);
-  assign further_head = wt_ord_resolve(further_pick(further_entries, further_head_select), hist_tod);
+  assign further_up = further_count + 1'b1;
+  assign further_up2 = further_count + (FurtherW + 1)'(2'd2);
+  assign further_down = further_count - 1'b1;
+  assign further_head = wt_ord_resolve(further_head_q, hist_tod);
+  assign further_head_story = further_story_copy;
 
   // The oldest order created now, offered to the start decision while the queue is empty
   assign further_new_valid = !further_head_valid && (enqueue != '0);
@@ -358,6 +456,39 @@ module wt_ord_queue
               further_entries[i].story.story, verdict
           )) begin
         further_rearm[further_entries[i].rule] = 1'b1;
+      end
+    end
+  end
+
+  // NEXT FURTHER HEAD
+  // Loaded as the first-order head is
+  always_comb begin
+    logic [FurtherShare-1:0] after_head;
+    after_head = {further_head_select[FurtherShare-2:0], further_head_select[FurtherShare-1]};
+    further_written = further_write[0] ? enqueue_entry[0] : enqueue_entry[1];
+    if (further_count != '0) begin
+      further_stay = entry_update(further_pick(further_entries, further_head_select), hist_tod,
+                                  verdict, newest);
+    end else begin
+      further_stay = further_written;
+    end
+    if ((further_used[FurtherShare-1:0] & after_head) != '0) begin
+      further_advance = entry_update(further_pick(further_entries, after_head), hist_tod,
+                                     verdict, newest);
+    end else begin
+      further_advance = further_written;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      further_head_q <= '0;
+      further_story_copy <= '0;
+    end else begin
+      further_head_q <= further_leave ? further_advance : further_stay;
+      for (int unsigned c = 0; c < 2; c++) begin
+        further_story_copy[c] <= further_leave ? further_advance.story.story :
+            further_stay.story.story;
       end
     end
   end
@@ -393,7 +524,7 @@ module wt_ord_queue
       end
       for (int unsigned i = 0; i < FurtherShare; i++) begin
         if (!further_used[i] && (32'(further_write_index) == i)) begin
-          further_entries[i] <= further_write[0] ? enqueue_entry[0] : enqueue_entry[1];
+          further_entries[i] <= further_written;
         end
         if (!further_used[i] && (32'(further_next(further_write_index)) == i)) begin
           further_entries[i] <= enqueue_entry[1];
@@ -407,7 +538,9 @@ module wt_ord_queue
         end
       end
       further_write_index <= index;
-      further_count <= further_step(further_count, further_write, further_leave);
+      further_count <= level_step(
+          further_count, further_up, further_up2, further_down, further_write, further_leave
+      );
     end
   end
 
@@ -478,6 +611,24 @@ module wt_ord_queue
       (first_head_select == (FirstShare)'(1) << first_read) &&
       (further_head_select == (FurtherShare)'(1) << further_read))
   else $error("wt_ord_queue: one-hot head select and read index disagree");
+
+  a_first_head_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) first_head_valid |->
+      (first_head_q == first_entries[first_read]) && (first_head_shape_q == first_shapes[first_read]))
+  else $error("wt_ord_queue: first order head register differs from the entry at the read index");
+
+  a_story_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |->
+      (first_story_copy[0] == first_head_q.story.story) &&
+      (first_story_copy[1] == first_head_q.story.story) &&
+      (further_story_copy[0] == further_head_q.story.story) &&
+      (further_story_copy[1] == further_head_q.story.story))
+  else $error("wt_ord_queue: copy of a head story number differs from its head");
+
+  a_further_head_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) further_head_valid |->
+      further_head_q == further_entries[further_read])
+  else $error("wt_ord_queue: further order head register differs from the entry at the read index");
 
   a_take_head :
   assert property (@(posedge clk) disable iff (!rst_n) (first_take == WT_TAKE_HEAD) |-> first_head_valid)
