@@ -39,18 +39,35 @@ WT_DENSITY = 0.60
 
 WT_UTILIZATION_wt_csr = 40
 WT_UTILIZATION_wt_dma = 40
+# The rule fire module has 5,175 ports, which on M4 and M5 alone need a die perimeter of about
+# 500 um. At 10 % utilization the clock tree of that die spread by some 100 ps, and hold repair
+# reached its buffer limit on the inputs that go straight to registers. Its ports also take M6
+# and M7, which halves the perimeter they need.
+WT_UTILIZATION_wt_rule_fire = 30
+WT_PIN_LAYERS_wt_rule_fire = 1
+export IO_PLACER_H = M4 $(if $(WT_PIN_LAYERS_$(DESIGN_NAME)),M6)
+export IO_PLACER_V = M5 $(if $(WT_PIN_LAYERS_$(DESIGN_NAME)),M7)
 export CORE_UTILIZATION = $(or $(WT_UTILIZATION_$(DESIGN_NAME)),$(WT_UTILIZATION))
 export PLACE_DENSITY = $(or $(WT_DENSITY_$(DESIGN_NAME)),$(WT_DENSITY))
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
-# With a halo of 2 um the register unit, the DMA unit and the scan slice each left over a
-# thousand spacing faults on M4 beside the supply pins of their macros, so their macros get the
-# platform's halo of 10 um. The time unit routes clean with 2 um and not with 10.
+# MACRO PINS
+# The M4 spacing faults at the macros came from the register-file macro fakeregfile_128x64. Its
+# LEF leaves the first 100 nm of M4 at the pin edge without obstruction, and its VDD and VSS
+# stripes, 96 nm wide, begin 24 nm behind its 24 nm pins, where the wide-metal rule of M4 asks
+# 72 nm. The router dropped vias from M5 onto those pins, and the M4 enclosure of the via (46 nm)
+# and its area patch reach past the pin toward the stripes, or run between pin and stripe. The
+# faults of wt_csr and wt_scan_slice all lay at these macros and none at their fakeram7_256x32
+# and fakeregfile_32x46, whose obstruction covers the pins or whose stripes keep 72 nm.
+# pnr_macros.tcl blocks V4 over every macro pin after the power grid, so a pin is entered by a
+# straight M4 wire, as on the macros whose obstruction covers their pins. The halos of 10 um
+# stay from the attempts before the cause was known.
 WT_HALO_wt_csr = 10 10
 WT_HALO_wt_dma = 10 10
 WT_HALO_wt_scan_slice = 10 10
 WT_HALO_wt_ord = 10 10
 export MACRO_PLACE_HALO = $(or $(WT_HALO_$(DESIGN_NAME)),2 2)
+export POST_PDN_TCL = $(WT_SYN_DIR)/pnr_macros.tcl
 
 # The million cells of the rule unit ran out of memory in timing-driven global placement (11.3 GB
 # at its second repair) on a machine shared by other jobs, so they are placed without the timing
@@ -65,6 +82,11 @@ endif
 # estimates of the repair and the extraction after route.
 export HOLD_SLACK_MARGIN = 10
 export TNS_END_PERCENT = 100
+# The rule fire module's inputs feed 4,466 registers directly, which need more hold buffers than
+# the default share of 20 % of the cells that hold repair may add.
+WT_HOLD_BUFFERS_wt_rule_fire = 60
+export WT_HOLD_BUFFER_PERCENT = $(WT_HOLD_BUFFERS_$(DESIGN_NAME))
+export POST_CTS_TCL = $(if $(WT_HOLD_BUFFER_PERCENT),$(WT_SYN_DIR)/pnr_hold.tcl)
 
 # REPORTS
 # The per-corner timing table of the report script is written after the final report.
