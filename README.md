@@ -242,13 +242,11 @@ stands.
   `make synth TOP=wt_disp` (+26 ps on ideal clocks, +4 ps in the layout estimate) with a small
   margin. At 2.3 ns wt_arb, wt_eq and wt_disp miss on ideal clocks by 42, 30 and 49 ps while
   meeting the estimate.
-- The equivalence checks of wt_ord and wt_rule give no answer (exit 2) and are not counted as
-  passes. wt_ord spent its wall budget of 1,800 s, after the checker had left the stages of the
-  synthesis run out of its search when they passed their share of time and memory (6 GB budget).
-  The netlist of wt_rule has 1,076,355 cells, most of them from the keyword lookups of the rules
-  (reads of one of 256 seen or released bits by a keyword number), and its check spent a memory
-  budget of 9 GB after 2,237 s. Both are to be run again with larger budgets on a machine with the
-  memory free.
+- The equivalence check of wt_ord gives no answer (exit 2) and is not counted as a pass. After the
+  two-stage order pick it spent a wall budget of 3,000 s with 10 GB of memory. wt_rule is now
+  checked as its rule group (one synthesis and one check stand for all 16 groups, which are the
+  same circuit) and its fire module, both equivalent; `wt_rule.sv` only wires them, and the
+  whole-unit check has not been run again.
 - The equivalence check of wt_csr runs with the control rule off, because the unit has two clocks,
   so glitches on clocks and clears and the crossings between them are not checked by it. Units
   whose RTL holds x (reads that can pass an array's end, constant x, and the read data of the RAM
@@ -265,19 +263,25 @@ stands.
   the gate level only, per unit, at one moment eight clock cycles after the first reset release, and
   not on wt_scan or on the whole design. The data fields of `cc` are not reset and stay unknown
   until the first completion.
-- No equivalence check or gate-level run of a routed netlist has been made; `make eqcheck` and
-  `make gate-sim` take the synthesized netlists.
-- The DMA unit meets the host clock with little margin in `make synth TOP=wt_dma` since the FIFO
-  ports were widened (+99 ps on ideal clocks, +21 ps in the layout estimate). Its worst path runs
-  from the `credit` input through the engine's write grant into the C2H write-request load. The
-  H2C1 to H2C3 FIFOs grew from 4 KB to 16 KB each, so that one channel alone can keep 1 us of reads
-  in flight.
-- The FIFO port tests measure rates and byte-exact data. No test measures directly that a port
-  carries a beat in every cycle across a descriptor, buffer or 4 KB boundary. On the channels that
-  a case makes time out or poison, the H2C sink accepts any change or withdrawal of a held beat.
-- The line counters of the register unit are split into 32-bit halves with a registered carry. No
-  committed test takes a counter past 2^32. The carry was checked with runs outside the suite and
-  is covered by the assertions `a_counter_split` and `a_counter_read` in every run.
+- The routed netlist of every unit laid out to the end except wt_dma is proved equal to its RTL
+  (`make eqcheck-routed`). No gate-level run of a routed netlist has been made.
+- The DMA unit meets the host clock in `make synth TOP=wt_dma` by 56 ps on ideal clocks and 210 ps
+  in the layout estimate. Its worst path runs inside the unit, from the engine's completion stage
+  through its error mask and the request pick into C2H0's output FIFO. No path runs from `link` or
+  `credit` past their boundary registers.
+- The C2H2 and C2H3 ports keep ready high while their 64-beat port FIFO has room, which
+  uc5_continuity checks for the first 2 KB of every burst. Descriptors are still fetched four at a
+  time into an 8-entry ring, so a long stream into small buffers (about 1 KB) can fill the port
+  FIFO while the next descriptors are in flight and then drop ready (uc5_continuity counts 1,376 and
+  871 such cycles outside its checked windows). A deeper ring has not been tried.
+- If RUN is cleared while a C2H2 or C2H3 beat with an illegal keep waits in the port FIFO behind
+  beats that have no fetched buffer, the channel stays draining until ABORT. No test covers it.
+- The H2C continuity check counts idle cycles only while a port drains data already read into its
+  FIFO, not while the FIFO refills in steady streaming. The H2C channels read ahead at most 16
+  descriptors, so with short descriptors the FIFO holds well under its 16 KB.
+- No test clears a halted H2C channel and checks its first beat after CLEAR and RUN.
+- The counter carry test (uc2_counter_carry) assumes a frame is counted within 64 line cycles of
+  its `tlast`, which the specification does not state.
 - The use-case-4 cases other than uc4_apply, uc4_apply_settings and uc4_apply_filter keep gaps
   without headers around their commits. The three apply cases aim their headers with fixed delays
   from a commit's due cycle to its apply cycle over BAR0 (21 line cycles, 51 for a settings
