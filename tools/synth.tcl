@@ -13,10 +13,11 @@
 #   -unit_files "FILES"    sources of the unit in place of FILE_LIST
 #   -parameter NAME=VALUE  a parameter of the top, again for more
 #   -run_name NAME         folder of a -unit run in place of NAME, for a run with parameters
+#   -reset_cycles N        rising edges for which the job holds the resets (2)
 #
 # Besides the netlist and reports, the run leaves what eqcheck needs: the stages of the run, the
 # reference and its findings in OUT_DIR/eq, with a copy of the netlist, and the job eq.yaml in
-# OUT_DIR. The job lists the source port of every clock of the constraints.
+# OUT_DIR. The job lists the source port of every clock of the constraints and every reset input.
 #
 # Liberty files follow the standard cells first, because the first library sets the time unit.
 
@@ -30,6 +31,7 @@ set extra_defines {}
 set macro_libs {}
 set parameters {}
 set run_name {}
+set reset_cycles 2
 
 set words $argv
 while {[llength $words] > 0 && [string match "-*" [lindex $words 0]]} {
@@ -45,6 +47,7 @@ while {[llength $words] > 0 && [string match "-*" [lindex $words 0]]} {
     -macro_libs {set macro_libs $value}
     -parameter {lappend parameters $value}
     -run_name {set run_name $value}
+    -reset_cycles {set reset_cycles $value}
     default {error "synth.tcl: unknown option $option"}
   }
 }
@@ -144,6 +147,29 @@ foreach clock [all_clocks] {
 }
 set clock_ports [lsort -unique $clock_ports]
 
+# Reset inputs are the ports that reach an asynchronous clear or preset. Without them the job
+# compares from any power-up, and registers that synthesis joined or dropped because they agree
+# from reset on leave the checker no relation to prove.
+set reset_ports {}
+set async_pins [all_registers -async_pins]
+if {[llength $async_pins] > 0} {
+  foreach start [get_fanin -to $async_pins -startpoints_only] {
+    if {[get_property $start is_port] && [get_property $start direction] eq "input"} {
+      lappend reset_ports [get_name $start]
+    }
+  }
+}
+set reset_ports [lsort -unique $reset_ports]
+
+# Every reset is active-low by the house rules, and a port named otherwise stops the run rather
+# than enter the job at a level that may be wrong. The job holds the resets for two rising edges,
+# because the reset synchronizer keeps a unit in reset through the two edges after its pin rises.
+foreach port $reset_ports {
+  if {![string match "*_n" $port]} {
+    error "synth.tcl: reset input $port is not named as active-low"
+  }
+}
+
 # Where the reference holds x or unchecked case choices, an x of the reference may take any
 # value in the netlist.
 set channel [open [file join $eq_dir ref.findings] r]
@@ -175,6 +201,10 @@ puts $channel "mode: replace"
 puts $channel "golden_x: $golden_x"
 puts $channel "coarse_cells: true"
 puts $channel "clock: [yaml_list $clock_ports]"
+if {[llength $reset_ports] > 0} {
+  puts $channel "reset: \{[join [lmap port $reset_ports {string cat $port {: 0}}] {, }]\}"
+  puts $channel "reset_cycles: $reset_cycles"
+}
 # With two clocks the control rule is off: glitches and crossings between them go unchecked.
 if {[llength $clock_ports] > 1} {
   puts $channel "control_rule: off"
