@@ -98,6 +98,25 @@ module tb_wt_ord;
 
   always @(posedge clk) fire_seen <= rst_n ? fire : '0;
 
+  // RULE UNIT ARMED FLAGS
+  // Stands in for the armed flags of wt_rule. The rule unit takes the rearm pin of cycle y into
+  // its flags at the closing edge and reads them for the fire record that reaches this port in
+  // cycle y + 2.
+  localparam int RuleArmLag = 2;
+  int rearm_port_cycle[int];  // first port cycle whose fire sees the re-arm, by rule
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int r = 0; r < int'(WT_RULES); r++) begin
+        if (rearm[r] && !rearm_port_cycle.exists(r)) rearm_port_cycle[r] = now + RuleArmLag;
+      end
+    end
+  end
+
+  function automatic bit armed_at_port(input int rule, input int at_cycle);
+    return rearm_port_cycle.exists(rule) && rearm_port_cycle[rule] <= at_cycle;
+  endfunction
+
   int test_errors = 0;  // errors of the current test
 
   function automatic void fail(input string msg);
@@ -1496,6 +1515,51 @@ module tb_wt_ord;
     end
   endtask
 
+  // Re-arm cycle after a bad verdict in cycle v. A fire record reaching this port in cycle
+  // x + 2 still finds the rule disarmed and one in x + 3 finds it armed, where x is v for orders
+  // that exist at v and the taking cycle r for a fire that reaches the port at v or later.
+  task automatic test_rearm_cycle();
+    /*verilator no_inline_task*/
+    int lengths[$];
+    int offsets[$];
+    for (int t = 0; t < 12; t++) lengths.push_back(64);
+    setup_tables(lengths, 1);
+    offsets = {-6, -2, -1, 0, 1, 6};  // port cycle of the fire minus v
+    foreach (offsets[i]) begin
+      int number;
+      int low;
+      int fire_at;
+      int verdict_at;
+      int taken_at;
+      int x;
+      string what;
+      low = 2 * i;
+      rearm_port_cycle.delete();
+      start_story(0, number);
+      tick();
+      verdict_at = now + 6;
+      fire_at = verdict_at + offsets[i];
+      taken_at = fire_at + 1;
+      x = (taken_at > verdict_at) ? taken_at : verdict_at;
+      while (now <= verdict_at || now <= fire_at) begin
+        if (now == fire_at) put_fire(0, number, 256'h3 << low, 0);
+        if (now == verdict_at) put_verdict(0, number, 1);
+        tick();
+      end
+      repeat (12) tick();
+
+      what = $sformatf("re-arm cycle, fire at v + (%0d)", offsets[i]);
+      for (int rule = low; rule < low + 2; rule++) begin
+        if (armed_at_port(rule, x + 2))
+          fail($sformatf("%s: rule %0d re-armed for a fire at x + 2 (x = %0d)", what, rule, x));
+        if (!armed_at_port(rule, x + 3))
+          fail($sformatf("%s: rule %0d not re-armed for a fire at x + 3 (x = %0d)", what, rule, x));
+        if (taken_at > verdict_at && dut_events_at(WT_EV_RETRACTED, number, rule, taken_at) != 1)
+          fail($sformatf("%s: rule %0d not logged as RETRACTED in cycle r", what, rule));
+      end
+    end
+  endtask
+
   // decide answers seen, by story
   int decide_close[int];
   always @(posedge clk) begin
@@ -2221,6 +2285,7 @@ module tb_wt_ord;
       12: test_further_on_time();
       13: test_record_stamps();
       14: test_sustained();
+      15: test_rearm_cycle();
       default: ;
     endcase
     drain(200);
@@ -2266,6 +2331,7 @@ module tb_wt_ord;
     run("further on time", 12);
     run("record stamps", 13);
     run("sustained first orders", 14);
+    run("re-arm cycle", 15);
     clear_results();
     test_errors = 0;
     test_both_lanes();
