@@ -1390,8 +1390,12 @@ go on. With a bad FCS:
   by the expander, one order per cycle, with cycle ``v`` or, for a later
   fire, its arrival cycle ``r``;
 - if the rule of a retracted order is one-shot, its armed flag is set again
-  for every fire from cycle ``x + 3`` on, where ``x`` is ``v`` for orders
-  that existed at ``v`` and ``r`` for later fires.
+  for every fire record that reaches the order unit's port in cycle
+  ``x + 3`` or later, where ``x`` is ``v`` for orders that existed at ``v``
+  and ``r`` for a fire record taken after ``v``. A fire record that reaches
+  the port in cycle ``x + 2`` still finds the rule disarmed. For a fire
+  record taken after ``v`` the first such cycle is ``T + 80`` of that
+  record, four cycles after it reached the port.
 
 The order unit keeps the fields of up to 8 complete orders per lane for the
 story whose frame is still arriving. ``UNRETRACTABLE`` records of further
