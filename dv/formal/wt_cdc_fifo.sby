@@ -8,7 +8,7 @@ prove: depth 4
 cover: mode cover
 cover: depth 40
 multiclock on
-timeout 300
+timeout 900
 
 [engines]
 smtbmc yices

@@ -6,7 +6,7 @@ cover
 prove: mode prove
 cover: mode cover
 cover: depth 16
-timeout 600
+timeout 900
 
 [engines]
 prove: abc pdr

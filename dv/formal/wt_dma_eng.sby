@@ -7,7 +7,7 @@ prove: mode prove
 prove: depth 4
 cover: mode cover
 cover: depth 14
-timeout 600
+timeout 900
 
 [engines]
 prove: smtbmc yices

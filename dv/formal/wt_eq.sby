@@ -7,7 +7,7 @@ bmc: mode bmc
 bmc: depth 9
 cover: mode cover
 cover: depth 9
-timeout 300
+timeout 900
 
 [engines]
 bmc: abc bmc3

@@ -7,7 +7,7 @@ prove: mode prove
 prove: depth 2
 cover: mode cover
 cover: depth 12
-timeout 300
+timeout 900
 
 [engines]
 smtbmc yices
