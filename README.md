@@ -114,7 +114,7 @@ counts the two apart.
 | scan array, full and reduced size | every position of 8,521 windows checked against brute-force search (139,276 hits) | all hits | `make test` (scan-test) |
 | result of position 15 of a dense full window | 62 to 63 cycles after the window write of its last symbol | 64 (2 + 1 + 59 + 2) | `make test` (scan-test) |
 | contexts and result buffers in use, back-to-back 256-byte headlines on both lanes | 51 of 64 contexts, 60 of 128 buffers | 64 and 128 | `make test` (scan-test) |
-| release of a beat's keywords | exactly at its stamp + 74 in every unit-test release | stamp + 74 | `make test` (unit_wt_dispeq) |
+| release of a beat's keywords | exactly at its stamp + 73 in every unit-test release (the order unit registers its fire port and takes 4 cycles) | stamp + 73 | `make test` (unit_wt_dispeq) |
 | use case 1, ten top-level tests (directed, two random, errors, line reset, host reset, `ord_tready` low 8 % of cycles, replays, story-number wrap, truncation) | all pass; 3,222 first orders, 2,387 exact, 835 flagged late (687 by collisions, 148 by a low `ord_tready`); latency 80 to 97 cycles, and up to 467 only behind a 5,000-cycle `ord_tready` stall | every first order exact or flagged | `make test` (top-uc1_*) |
 | use case 1 with concurrent DMA | the traffic of uc1_random with every DMA path running: the same 711 exact and 109 flagged first orders as without DMA | no variation | `make test` (top-uc5_dma) |
 | use case 2, both lines at line rate with copies, gaps, a gap fill, FCS errors and truncation | passes: 65 stated targets met, 64 first orders all exact, no headline late, no sequence fired twice | no headline dropped or late | `make test` (top-uc2_lines) |
@@ -151,10 +151,10 @@ counts the two apart.
 | use case 6, random traffic across a forward ToD step of 1.5 s, per-second cap | passes: 299 first orders, 256 exact and 43 flagged by collisions | stamps exact to the line cycle | `make test` (top-uc6_stamps) |
 | use case 6, stamps across a second boundary and a ToD step | passes: 162 first orders all exact, 181 event records with every stamp exact | stamps exact to the line cycle | `make test` (top-uc6_exact) |
 | resets in mid-traffic | line reset 6 beats into an order and host reset: all targets met, 92 first orders all exact | every first order exact | `make test` (top-rst_line_order, top-rst_host_traffic) |
-| planted faults, 44 rows (29 of the first draw, whose M09 left with its line; 5 of the rows drawn from the DMA engine, since M31 and M34 left with their lines; 4 written by hand at the commit boundary; 6 drawn from the widened DMA channels), all marked as deliberate test bugs | 41 killed, M16 proved equivalent (`make formal-m16`), M14 and M20 waived (listed below); M38 to M41 are killed by top-uc4_apply and M42 to M47 by unit_wt_dma | all killed or shown equivalent, at most two waived | `make mutants` |
+| planted faults, 45 rows (28 of the first draw, whose M02, M07 and M09 left with their lines; 5 of the rows drawn from the DMA engine, since M31 and M34 left with their lines; 4 written by hand at the commit boundary; 6 drawn from the widened DMA channels; M48 and M50 drawn in place of M02 and M07; M49 written by hand to withdraw a held H2C beat on halt), all marked as deliberate test bugs | MUTANT_RESULT | all killed or shown equivalent, at most two waived | `make mutants` |
 | full-size synthesis, ASAP7 RVT SS, whole design | 2,895,317 cells, 378,688 registers, 970,010 um2, 870 s on 8 threads with a peak of 21.1 GB; clk_line met with 59 ps to spare in the synthesis layout estimate, worst slack -180 ps on ideal clocks, the ten worst clk_line endpoints all in the IPv4 checksum part of the receivers (`p1_checksum_part`) fed from `rx0_tdata` and `rx1_tdata`; clk_host -187 ps on ideal clocks, from the `link` sideband (max_read) to the tag entries of the DMA engine; total negative slack -3,073 ps | 2.56 ns and 4 ns met on every register path | `make synth` |
-| synthesis by unit, worst setup slack of clk_line on ideal clocks / in the synthesis layout estimate, 2.56 ns | wt_rx +201 / +151 ps; wt_arb +69 / +11 ps; wt_norm +543 / +251 ps; wt_eq +62 / +64 ps; wt_rule +791 / +6 ps; wt_ord -222 / +39 ps (see known issues); wt_time +1,550 / +126 ps; wt_disp +26 / +4 ps; wt_csr +347 / +281 ps with clk_host +1,083 / +1,129 ps (4 ns), every line counter split into 32-bit halves with a registered carry (`make synth TOP=wt_csr`); wt_dma 124,319 cells, +162 / +65 ps (4 ns); wt_dma_engine alone +14 ps in the estimate | met | `make synth TOP=unit` |
-| line-clock units at 2.3 ns, the same figures, to show their margin | wt_rx +43 / +35 ps; wt_arb -42 / +5 ps; wt_norm +410 / +118 ps; wt_eq -30 / +47 ps; wt_rule +538 / +23 ps; wt_ord -36 / +26 ps; wt_time +1,368 / +49 ps; wt_disp -49 / +5 ps (before its lane split) | none, margin only | `make synth TOP=unit` with a copy of `syn/wt_unit.sdc` at 2,300 ps |
+| synthesis by unit, worst setup slack of clk_line on ideal clocks / in the synthesis layout estimate, 2.56 ns | wt_rx +72 / +110 ps with every port input registered; wt_rule 1,128,008 cells +757 / +80 ps, its rule group (66,587 cells) +537 / +44 ps and fire module +1,184 / +32 ps; wt_ord 389,545 cells +10 / +11 ps with the two-stage order pick and the registered fire port; wt_dma 208,249 cells +56 / +210 ps (4 ns) with `link` and `credit` registered and the C2H port FIFO; measured before these changes and not repeated: wt_arb +69 / +11 ps, wt_norm +543 / +251 ps, wt_eq +62 / +64 ps, wt_time +1,550 / +126 ps, wt_disp +26 / +4 ps, wt_csr +347 / +281 ps with clk_host +1,083 / +1,129 ps | met | `make synth TOP=unit` |
+| line-clock units at 2.3 ns, the same figures, to show their margin | wt_rx +12 / +27 ps (and +36 / +25 ps at 2.0 ns) with its port registers; wt_rule's group +285 / +12 ps and fire module +713 / +183 ps at 2.0 ns; before this release's changes and not repeated: wt_arb -42 / +5 ps, wt_norm +410 / +118 ps, wt_eq -30 / +47 ps, wt_time +1,368 / +49 ps, wt_disp -49 / +5 ps; wt_ord and wt_dma not run | none, margin only | `make synth TOP=unit` with a copy of `syn/wt_unit.sdc` at 2,300 or 2,000 ps |
 | order unit's template RAM inputs | 64 fakeregfile_128x64 for the later template words, fed by four registered copies of the inputs (16 macros each), and two word-0 copies of 4 macros; every macro input has at least 514 ps of slack on ideal clocks | 2.56 ns met | `make synth TOP=wt_ord` |
 | RAM macros after least-area tiling | whole design 1,766 macros, 546,039 um2 (1,024 fakeram7_256x32, 682 fakeregfile_128x64, 8 fakeregfile_64x64, 52 fakeregfile_32x46) | least area | `make synth` |
 | RAM wrappers' macro branch on the macro models | unit_wt_ram_macro (with a one-row two-clock RAM) and uc1_directed pass with the order unit's registered template read; uc1_directed gives the same 31 exact and 2 flagged first orders as on the behavioural RAMs; scan-test-macro passed before the one-row change of the wrappers and has not been run since | runs | `make test` (unit_wt_ram_macro), `make scan-test-macro`, `make top-macro-uc1_directed` |
@@ -163,10 +163,10 @@ counts the two apart.
 | formal proofs at small sizes | crossing FIFO order and gray pointers, one-shot rule exclusivity, the dispatcher's event queue keeping every no-context record (any context pick, headlines of a lane at least 9 idle cycles apart), the DMA tag protocol at 4 tags (no tag retired twice, every tag retired once its timeout has run out, no index reissued while held or quarantined, completion data only in a slot its channel holds, each channel drained in issue order; 132 s on one core): unbounded; release timing: 9 cycles; sequence wins on the split arbiter with bad FCS, revert and close: 9 cycles (147 s on one core); all pass, 7 min 9 s one file after another | proved | `make formal` |
 | formal properties bound into the unit testbenches under the simulator | tb_wt_csr, tb_wt_rule, tb_wt_dispeq, tb_wt_arb and tb_wt_dma_engine pass | every bound property holds | `make formal-sim` |
 | test plan cover points | 99 points: 97 hit by passing top-level tests, 2 listed as not reached with reasons, none missed | every point hit or excluded with a reason | `make top-cover` |
-| equivalence of each unit's netlist with its RTL (unit synthesis at the slow corner, RAM macros compared at their pins, 3 threads) | equivalent: wt_rx 8 s, wt_arb 126 s, wt_norm 48 s, wt_disp 411 s on 2 threads after its pick rework and lane split, wt_eq 665 s, wt_time 3 s, wt_dma 229 s on 2 threads with the 256-bit FIFO ports, wt_csr 34 s on 2 threads with the split line counters (control rule off, see known issues), wt_scan whole (706,452 cells, 1,536 RAM macros) 2,807 s, and the runs that the gate-level testbenches drive, wt_rx for line 1 12 s and wt_csr for 3 count and 3 event sources 32 s; no answer: wt_ord (1,800 s wall budget spent) and wt_rule (1,076,355 cells, 9 GB memory budget spent after 2,237 s) | every unit equivalent | `make eqcheck` |
-| unit testbenches on their units' netlists, four states from X, ASAP7 RVT cell models and the RAM macro models | pass: tb_wt_rx (two netlists, lines 0 and 1), tb_wt_arb, tb_wt_norm, tb_wt_dispeq, tb_wt_time, tb_wt_csr (netlist for 3 count and 3 event sources), tb_wt_dma, tb_wt_rule, tb_wt_ord (52 s) | every unit testbench passes | `make gate-sim` |
-| flip-flops holding x eight clock cycles after the first reset release, in the same gate-level runs | none in wt_rx, wt_arb, wt_norm, wt_disp, wt_eq, wt_rule, wt_ord and wt_time; wt_csr 10,217 bits in 13 registers, all FIFO, queue, ring or RAM model entries, RAM read registers, or data fields of output and stage registers whose valid is low; wt_dma 17,868 bits in 23 registers of the same kinds before the 256-bit FIFO ports and 28,218 bits with them, whose names have not been read | no control register | `make gate-sim` |
-| uc1_directed and uc5_dma replayed into wt_top from X, only the resets applied, outputs checked before every rising edge after reset release | both pass: 35,041 and 81,945 edges checked, no output different from the two-state run, no control output unknown; the data fields of `cc` are unknown while `cc.valid` is low at 13,364 and 57 edges | no x at an output after reset | `make xstart` |
+| equivalence of each unit's netlist with its RTL (unit synthesis at the slow corner, RAM macros compared at their pins, every reset input named and held for two clock edges) | equivalent: wt_rx 14 s and its line-1 run 10 s, wt_time 3 s, wt_csr 68 s (control rule off), wt_rule_group 157 s and wt_rule_fire 23 s (the rule unit is only their wiring); equivalent before this release's changes and not repeated: wt_arb 126 s, wt_norm 48 s, wt_disp 411 s, wt_eq 665 s, wt_scan whole 2,807 s; no answer: wt_dma (passed once in 337 s on a quiet machine, then no answer at its 1,800 s budget on a loaded one) and wt_ord (3,000 s wall budget spent, 10 GB) | every unit equivalent | `make eqcheck` |
+| unit testbenches on their units' netlists, four states from X, ASAP7 RVT cell models and the RAM macro models | pass: tb_wt_rx (two netlists, lines 0 and 1) 5 s, tb_wt_rule 39 s, tb_wt_ord 171 s, tb_wt_dma 319 s on the netlist with the registered sideband and the hold rule (before the C2H port FIFO); passed before this release's changes and not repeated: tb_wt_arb, tb_wt_norm, tb_wt_dispeq, tb_wt_time, tb_wt_csr | every unit testbench passes | `make gate-sim` |
+| flip-flops holding x eight clock cycles after the first reset release, in the same gate-level runs | none in wt_rx, wt_rule and wt_ord; earlier runs: none in wt_arb, wt_norm, wt_disp, wt_eq and wt_time; wt_csr 10,217 bits in 13 registers, all FIFO, queue, ring or RAM model entries, RAM read registers, or data fields of output and stage registers whose valid is low; wt_dma 28,218 bits, whose names have not been read | no control register | `make gate-sim` |
+| uc1_directed, uc5_dma and uc5_unaligned replayed into wt_top from X, only the resets applied, outputs checked before every rising edge after reset release | all pass: 35,120, 85,686 and 97,164 edges checked, no output different from the two-state run, no control output unknown; the data fields of `cc` are unknown while `cc.valid` is low at 13,364, 57 and 57 edges | no x at an output after reset | `make xstart` |
 | Murphi model of the DMA tags | 7,458,992 states, no error, liveness holds | no error | `make model` |
 | Murphi model of the completion pipeline | 4,428,141 states, no error | no error | `make model` |
 
