@@ -152,7 +152,7 @@ counts the two apart.
 | use case 6, stamps across a second boundary and a ToD step | passes: 162 first orders all exact, 181 event records with every stamp exact | stamps exact to the line cycle | `make test` (top-uc6_exact) |
 | resets in mid-traffic | line reset 6 beats into an order and host reset: all targets met, 92 first orders all exact | every first order exact | `make test` (top-rst_line_order, top-rst_host_traffic) |
 | planted faults, 45 rows (28 of the first draw, whose M02, M07 and M09 left with their lines; 5 of the rows drawn from the DMA engine, since M31 and M34 left with their lines; 4 written by hand at the commit boundary; 6 drawn from the widened DMA channels; M48 and M50 drawn in place of M02 and M07; M49 written by hand to withdraw a held H2C beat on halt), all marked as deliberate test bugs | MUTANT_RESULT | all killed or shown equivalent, at most two waived | `make mutants` |
-| full-size synthesis, ASAP7 RVT SS, whole design | 2,895,317 cells, 378,688 registers, 970,010 um2, 870 s on 8 threads with a peak of 21.1 GB; clk_line met with 59 ps to spare in the synthesis layout estimate, worst slack -180 ps on ideal clocks, the ten worst clk_line endpoints all in the IPv4 checksum part of the receivers (`p1_checksum_part`) fed from `rx0_tdata` and `rx1_tdata`; clk_host -187 ps on ideal clocks, from the `link` sideband (max_read) to the tag entries of the DMA engine; total negative slack -3,073 ps | 2.56 ns and 4 ns met on every register path | `make synth` |
+| full-size synthesis, ASAP7 RVT SS, whole design | 2,936,511 cells, 383,212 registers, 977,685 um2, 29 min on 6 threads on a shared machine with a peak of 14.9 GB; clk_host met with 66 ps to spare on ideal clocks (was -187 ps from the `link` sideband); clk_line met with 6 ps to spare in the synthesis layout estimate and -134.6 ps on ideal clocks (was -180 ps on the receivers' checksum part), the ten worst endpoints all in the arbiter's sequence window (`base_hi_next`) fed from the receiver's output beat register; total negative slack -8,303 ps | 2.56 ns and 4 ns met on every register path | `make synth` |
 | synthesis by unit, worst setup slack of clk_line on ideal clocks / in the synthesis layout estimate, 2.56 ns | wt_rx +72 / +110 ps with every port input registered; wt_rule 1,128,008 cells +757 / +80 ps, its rule group (66,587 cells) +537 / +44 ps and fire module +1,184 / +32 ps; wt_ord 389,545 cells +10 / +11 ps with the two-stage order pick and the registered fire port; wt_dma 208,249 cells +56 / +210 ps (4 ns) with `link` and `credit` registered and the C2H port FIFO; measured before these changes and not repeated: wt_arb +69 / +11 ps, wt_norm +543 / +251 ps, wt_eq +62 / +64 ps, wt_time +1,550 / +126 ps, wt_disp +26 / +4 ps, wt_csr +347 / +281 ps with clk_host +1,083 / +1,129 ps | met | `make synth TOP=unit` |
 | line-clock units at 2.3 ns, the same figures, to show their margin | wt_rx +12 / +27 ps (and +36 / +25 ps at 2.0 ns) with its port registers; wt_rule's group +285 / +12 ps and fire module +713 / +183 ps at 2.0 ns; before this release's changes and not repeated: wt_arb -42 / +5 ps, wt_norm +410 / +118 ps, wt_eq -30 / +47 ps, wt_time +1,368 / +49 ps, wt_disp -49 / +5 ps; wt_ord and wt_dma not run | none, margin only | `make synth TOP=unit` with a copy of `syn/wt_unit.sdc` at 2,300 or 2,000 ps |
 | order unit's template RAM inputs | 64 fakeregfile_128x64 for the later template words, fed by four registered copies of the inputs (16 macros each), and two word-0 copies of 4 macros; every macro input has at least 514 ps of slack on ideal clocks | 2.56 ns met | `make synth TOP=wt_ord` |
@@ -225,23 +225,18 @@ stands.
   taken but not written are lost uncounted, as the specification states.
 - Window 0 is dropped with a NO_CONTEXT event after waiting 8 cycles for a context. Within the
   context budget this cannot happen.
-- Timing at the slow corner is not closed on ideal clocks. Full-size synthesis (`make synth`) meets
-  both clocks in the layout estimate (+59 ps) but misses on ideal clocks: clk_line by 180 ps on the
-  receivers' checksum part, which adds bytes of `rx0_tdata` and `rx1_tdata` straight from the port
-  after the 40 % input delay of `syn/wt_top.sdc`, and clk_host by 187 ps from the `link` sideband
-  through the read size to the DMA tag entries. Registering the checksum input beat and the
-  sideband would remove both, and has not been done. The order unit's template RAM net, the
-  earlier worst path, now meets with at least 514 ps at every macro input. Alone, in
-  `make synth TOP=wt_ord`, the order unit still misses clk_line by 222 ps on ideal clocks while meeting
-  the layout estimate by 39 ps. Its worst paths run from the verdict inputs, the expanders' fire
-  vectors and the queue heads through the order pick to the order records, the output beats and the
-  staged event records, over nets of high fan-out that the ideal-clock report takes before any
-  repair. Other forms of the same change missed by 152 to 376 ps on such paths, so the figure moves
-  with the structure that synthesis picks. At 2.3 ns the unit misses by only 36 ps on ideal clocks
-  and meets the estimate by 26 ps, so at 2.56 ns synthesis spends most of that margin on area. The dispatcher meets the line clock in
-  `make synth TOP=wt_disp` (+26 ps on ideal clocks, +4 ps in the layout estimate) with a small
-  margin. At 2.3 ns wt_arb, wt_eq and wt_disp miss on ideal clocks by 42, 30 and 49 ps while
-  meeting the estimate.
+- Timing at the slow corner is not closed on ideal clocks for the line clock. Full-size synthesis
+  (`make synth`) meets clk_host (+66 ps) and meets clk_line in the layout estimate (+6 ps), but
+  misses clk_line by 134.6 ps on ideal clocks. The receivers' port inputs are now registered and
+  the `link` and `credit` sidebands enter registers at the DMA unit, which removed the two earlier
+  worst paths (-180 ps and -187 ps). The new worst path runs from the receiver's output beat
+  register (`u_rx0.beat[255]`, 27 loads) through the arbiter's sequence window into
+  `base_hi_next`, with some 2,430 ps of logic in the arbiter. `make synth TOP=wt_arb` meets
+  (+69 ps on ideal clocks) under the unit budget, so the whole-design run builds that logic
+  slower than the unit run. Registering the lane beat at the arbiter's input, or working out the
+  window's next base a cycle ahead, would remove it, and has not been done. Alone, wt_ord now
+  meets (+10 ps on ideal clocks, +11 ps in the estimate) with its two-stage pick and registered
+  fire port, and every other unit meets in `make synth TOP=unit`.
 - The equivalence check of wt_ord gives no answer (exit 2) and is not counted as a pass. After the
   two-stage order pick it spent a wall budget of 3,000 s with 10 GB of memory. wt_rule is now
   checked as its rule group (one synthesis and one check stand for all 16 groups, which are the
