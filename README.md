@@ -300,39 +300,32 @@ stands.
   threshold is accepted. Vector 8 is checked only to be sent at least once and no more often than
   the error and gap records read, because the harness sees a record only when C2H0 writes it, after
   the event FIFO has counted it.
-- Layout (`make pnr TOP=unit`) does not yet meet its targets on every unit:
-  - wt_rx misses setup by 103.6 ps at WC and 66.8 ps at BC, and hold by 1.4 ps at BC, all on one
-    path. `rx_tready` is `ready && rst_n`, a combinational path from the port rst_n to the port
-    rx_tready, and the unit budget leaves such a path no time (30 % of the period outside on the
-    input and 70 % on the output). No layout setting can close it. Driving rx_tready from a
-    register would.
-  - wt_scan_slice leaves router DRC violations after two attempts: 2,709 with a 2 um macro halo
-    and 40 % utilization, 1,872 with a 10 um halo and 30 %. Most are spacing faults on M4 between
-    signal wires and the fixed shapes at the pins of its 96 macros. With shorts left, the final
-    extraction keeps no parasitics, so no timing after route was read.
-  - wt_csr and wt_dma leave router DRC violations of the same kind beside their macros after two
-    attempts: wt_csr 1,253 with a 2 um halo and 50 % utilization and 769 with 10 um and 40 %,
-    wt_dma 5,776 and 4,460 with the same two settings. wt_time, with two macros, routes clean with
-    2 um and left violations with 10 um.
-  - wt_scan_result (377,042 cells after synthesis) was stopped in global route after 21 minutes
-    and has no layout figure.
-  - wt_rule is 1,076,355 cells after synthesis, most of them from 2,048 indexed reads of 256-bit
-    vectors in its evaluators. Its timing-driven global placement was killed by the out-of-memory
-    killer at 11.3 GB after 22 minutes, on a machine of 8 cores and 23 GB shared with other jobs.
-    `syn/config.mk` now places this unit without the timing and routability loops, and that second
-    attempt has not been run.
-  - wt_ord (348,423 cells after synthesis, 68 macros) was stopped in global placement after 22
-    minutes and has no layout figure.
-  - The whole design was started once (`make pnr TOP=wt_top` with a limit of two hours and 15 GB
-    of address space) and stopped after 8 minutes in synthesis to leave the memory to the unit
-    layouts. Its synthesis alone needs 9.6 GB (`make synth`), and its 2.8 million cells are 2.6
-    times those of wt_rule, whose placement did not fit in the memory left by other jobs. It has
-    no layout figure.
-  - The rest of wt_scan outside the slices and its result buffers (window write alignment, table
-    write registers, status) has no layout of its own.
+- Layout (`make pnr TOP=unit`) has not reached every unit. wt_time, wt_rx, wt_arb, wt_norm, wt_csr,
+  wt_scan_slice, wt_rule_group, wt_rule_fire and wt_dma (in its form before the registered
+  sideband, the hold rule and the C2H port FIFO) meet setup and hold at both corners with no DRC or
+  antenna violation and every supply pin on the grid. Not finished:
+  - wt_ord (389,545 cells after synthesis) and wt_disp have not been laid out in their present
+    form. The earlier layout of wt_disp met with its present RTL under the flow settings before
+    the macro pin fix (+38.8 ps at WC), and so did wt_eq (+165.9 ps), whose layout with the release
+    point one cycle earlier was still running.
+  - wt_dma in its present form was still being laid out.
+  - wt_scan_result (377,042 cells) reached detailed route after global route without antenna
+    violations, with a peak of 5.2 GB, and was stopped there. It has no layout figure.
+  - The whole rule unit is laid out only as its group and its fire module, and the scan array only
+    as its slice and its result buffers. The window write alignment, the table write registers and
+    the status logic of wt_scan, which feed the slices directly, have no layout of their own.
+  - The whole design was not started at full size in this release. Its synthesis alone took 29
+    minutes with a peak of 14.9 GB on this machine of 8 cores and 23 GB, and it is 2.6 times the
+    size of the rule unit, whose layout ran out of memory before it was split.
+  - The routed wt_dma netlist gave no answer in `make eqcheck-routed` (1,552 s).
   - The port delays follow the clock tree through a setting of the router (see `tools/README.rst`).
     Under another OpenROAD the virtual clocks keep no latency, and hold repair pads every input
     against the full tree latency.
+- The rule groups take stage one's registers as a broadcast: the bank-select bit of each lane
+  reaches every stored rule bit of the 16 groups, about 31,000 loads. A group laid out alone sees
+  the 30/70 port budget, so the joined unit has not been laid out. The whole-unit synthesis meets
+  (+757 ps on ideal clocks, +80 ps in the estimate); if a joined layout misses, a copy of those
+  registers per group is the fix.
 - Some branches stay uncovered in the order unit, the DMA channels, the capture, the release unit,
   the rule unit and the sequence window; `dv/coverage/README.rst` lists them by file and line.
 - Planted faults that survive their test (`MUTANT_KNOWN` and `MUTANT_EQUIVALENT` of the Makefile):
@@ -356,13 +349,12 @@ stands.
 Release 1.0 is held. The ID register keeps its version, and the block is not released while any
 of these targets of the requirements is missed:
 
-- Timing at the slow corner on ideal clocks: `make synth` misses clk_line by 180 ps and clk_host
-  by 187 ps on input-port paths, and the order unit alone misses clk_line by 222 ps in
-  `make synth TOP=wt_ord`.
-- Layout (`make pnr TOP=unit`): wt_rx misses setup and hold on its reset-to-ready path, wt_csr,
-  wt_dma and wt_scan_slice keep router DRC violations after two attempts each, and wt_ord, wt_rule,
-  wt_scan_result and the whole design did not finish on this machine.
-- Equivalence (`make eqcheck`): wt_ord and wt_rule give no answer within their budgets, and no
-  routed netlist has been checked.
+- Timing at the slow corner on ideal clocks: `make synth` misses clk_line by 134.6 ps, from the
+  receiver's output beat register through the arbiter's sequence window. clk_host and every unit
+  alone meet.
+- Layout (`make pnr TOP=unit`): wt_ord, wt_disp, wt_scan_result and the present wt_eq and wt_dma
+  have no finished layout, and the whole design was not attempted.
+- Equivalence: `make eqcheck` gives no answer for wt_ord and gives a verdict on wt_dma that
+  depends on the load of the machine, and `make eqcheck-routed` gives no answer for the routed
+  wt_dma.
 - The full-size netlist has not run a top-level test.
-
