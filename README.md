@@ -179,41 +179,77 @@ merge (`make pnr TOP=unit`, in `build/pnr/unit`). The line clock is 2,560 ps and
 a host port 40 % on either side, and every minimum delay is 0. The port delays are given on
 virtual clocks that follow the clock tree. Timing is read on the extracted layout at the slow
 corner (WC: SS, 0.63 V, 100 C) and the fast corner (BC: FF, 0.77 V, 25 C). `make pnr-report`
-reads the flow's reports into the table below. It fails on a report, section or line it cannot
-read, and returns 2 when a unit misses setup or hold at a corner or keeps a DRC or antenna
-violation.
+reads the flow's reports into the table below, with a row for every unit of the layout list. It
+fails on a report, section or line it cannot read, and returns 2 when a unit misses setup or hold
+at a corner, keeps a DRC or antenna violation, leaves a supply pin off the power grid or has no
+finished layout.
 
 The scan array is laid out as its repeated slice, `wt_scan_slice` (one table copy and the two
-engines that read it), at full size as copy 0. The other 15 copies differ only in the context
-numbers that their engines compare. The rest of wt_scan is taken as its result buffers
-(`wt_scan_result`), which hold most of its logic outside the slices. The window write
-alignment, the table write registers and the status logic, which feed the slices directly, are
-not laid out alone.
+engines that read it), at full size as copy 0, and the rest of wt_scan as its result buffers
+(`wt_scan_result`). The rule unit is laid out as its rule group, `wt_rule_group` (16 rules with
+both lanes' keyword lookups, one circuit for all 16 groups), and its fire module,
+`wt_rule_fire`.
 
-| unit | cells | macros | core (um2) | utilization | WC setup WNS / TNS (ps) | WC hold | BC setup | BC hold | DRC after route | antenna | targets |
-|---|---|---|---|---|---|---|---|---|---|---|---|
-| wt_time | 1,459 | 2 | 1,242 | 56.9 % | +261.7 / 0 | +35.3 | +487.3 | +9.9 | 0 | 0 | met |
-| wt_rx | 6,276 | 0 | 1,358 | 61.5 % | -103.6 / -103.6 | +20.6 | -66.8 | -1.4 | 0 | 0 | missed (setup, hold) |
-| wt_arb | 72,531 | 0 | 16,622 | 58.1 % | +328.1 / 0 | +55.1 | +602.5 | +18.2 | 0 | 0 | met |
-| wt_norm | 82,097 | 0 | 23,313 | 53.9 % | +360.4 / 0 | +30.9 | +618.9 | +18.1 | 0 | 0 | met |
-| wt_disp | 231,501 | 0 | 49,642 | 61.7 % | +38.8 / 0 | +51.6 | +489.1 | +9.7 | 0 | 0 | met |
-| wt_eq | 143,486 | 0 | 31,707 | 57.4 % | +165.9 / 0 | +30.8 | +546.7 | +23.3 | 0 | 0 | met |
-| wt_csr | 70,105 after synthesis | 20 | | | not extracted | | | | 769 | | missed (DRC) |
-| wt_dma (before the 256-bit FIFO ports) | 124,319 after synthesis | 64 | | | not extracted | | | | 4,460 | | missed (DRC) |
-| wt_ord (before the registered template read) | 348,423 after synthesis | 68 | | | | | | | | | not finished (stopped in global placement) |
-| wt_rule | 1,076,355 after synthesis | 0 | | | | | | | | | not finished (out of memory in global placement) |
-| wt_scan_slice | 23,156 after synthesis | 96 | | | not extracted | | | | 1,872 | | missed (DRC) |
-| wt_scan_result | 377,042 after synthesis | 0 | | | | | | | | | not finished (stopped in global route) |
+The M4 spacing faults that the register unit, the DMA unit and the scan slice kept beside their
+macros came from `fakeregfile_128x64`. Its LEF leaves the first 100 nm of M4 at each pin edge
+unobstructed, and its M4 supply stripes start 24 nm behind its 24 nm pins, where M4's wide-metal
+spacing is 72 nm. The router dropped vias from M5 onto those pins, and the via's M4 enclosure and
+area patch reached past the pin toward the stripe. In the scan slice 3,206 of 3,210 faults lay at
+its 32 `fakeregfile_128x64` and none at its 64 `fakeram7_256x32`, whose obstruction covers the
+pins. The macro pins lie on the M4 tracks, so placement off the grid was ruled out.
+`syn/pnr_macros.tcl` blocks V4 over every macro pin after the power grid is built, so each pin is
+entered by a straight M4 wire, and removes the blockages before the final DEF. Every unit with
+macros now routes with no violation, and the power grid check of `syn/pnr_corners.tcl` finds no
+unconnected supply pin.
+
+Table of `make pnr-report`:
+
+| unit | WC setup WNS / TNS (ps) | WC hold WNS / TNS (ps) | BC setup WNS / TNS (ps) | BC hold WNS / TNS (ps) | core (um2) | utilization | cells | macros | DRC | antenna | power grid | targets |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| wt_time | +257.7 / 0.0 | +39.7 / 0.0 | +488.6 / 0.0 | +12.1 / 0.0 | 1,242 | 56.9 % | 1,459 | 2 | 0 | 0 | connected | met |
+| wt_rx | +540.6 / 0.0 | +40.3 / 0.0 | +684.6 / 0.0 | +11.3 / 0.0 | 1,360 | 63.1 % | 6,499 | 0 | 0 | 0 | connected | met |
+| wt_arb | +328.1 / 0.0 | +55.1 / 0.0 | +602.5 / 0.0 | +18.2 / 0.0 | 16,622 | 58.1 % | 72,531 | 0 | 0 | 0 | connected | met |
+| wt_norm | +360.4 / 0.0 | +30.9 / 0.0 | +618.9 / 0.0 | +18.1 / 0.0 | 23,313 | 53.9 % | 82,097 | 0 | 0 | 0 | connected | met |
+| wt_rule |  |  |  |  |  |  |  |  |  |  |  | missed (not laid out) |
+| wt_csr | +155.5 / 0.0 | +62.6 / 0.0 | +546.0 / 0.0 | +14.1 / 0.0 | 40,853 | 49.8 % | 113,664 | 20 | 0 | 0 | connected | met |
+| wt_eq | +165.9 / 0.0 | +30.3 / 0.0 | +541.5 / 0.0 | +23.9 / 0.0 | 31,698 | 57.8 % | 146,495 | 0 | 0 | 0 | connected | met |
+| wt_dma |  |  |  |  |  |  |  |  |  |  |  | missed (not finished, stopped in 2_2_floorplan_macro) |
+| wt_disp |  |  |  |  |  |  |  |  |  |  |  | missed (not laid out) |
+| wt_ord |  |  |  |  |  |  |  |  |  |  |  | missed (not laid out) |
+| wt_scan_slice | +38.0 / 0.0 | +21.4 / 0.0 | +399.7 / 0.0 | +25.0 / 0.0 | 116,509 | 31.9 % | 50,969 | 96 | 0 | 0 | connected | met |
+| wt_scan_result |  |  |  |  |  |  |  |  |  |  |  | missed (not finished, stopped in 5_2_route) |
+| wt_rule_group | +401.8 / 0.0 | +37.9 / 0.0 | +631.0 / 0.0 | +9.4 / 0.0 | 18,481 | 54.9 % | 77,444 | 0 | 0 | 0 | connected | met |
+| wt_rule_fire | +328.5 / 0.0 | +27.8 / 0.0 | +586.3 / 0.0 | +16.1 / 0.0 | 5,299 | 56.0 % | 26,944 | 0 | 0 | 0 | connected | met |
+
+| unit | WC setup slack (ps) | worst path from | to |
+|---|---|---|---|
+| wt_time | +257.7 | g_port[0].bypass$_DFF_PN0_ | hist_tod[11] (output port clocked by clk_line_ports) |
+| wt_rx | +540.6 | beat[69]$_DFF_PN0_ | beat[69] (output port clocked by clk_line_ports) |
+| wt_arb | +328.1 | trunc_event[0][368]$_DFFE_PN0P_ | lane_beat[88] (output port clocked by clk_line_ports) |
+| wt_norm | +360.4 | sym[171]$_DFF_PN0_ | sym[171] (output port clocked by clk_line_ports) |
+| wt_csr | +155.5 | u_line.settings[271]$_DFFE_PN0P_ | settings[271] (output port clocked by clk_line_ports) |
+| wt_eq | +165.9 | release_beat[1051]$_DFF_PN0_ | release_beat[1051] (output port clocked by clk_line_ports) |
+| wt_scan_slice | +38.0 | u_copy.g_list_image[0].g_list_engine[0].u_ram.g_macro.g_read_row.read_row[2]$_DFFE_PN0P_ | result_outs[12] (output port clocked by clk_line_ports) |
+| wt_rule_group | +401.8 | oneshot[18]$_DFF_PN0_ | oneshot[18] (output port clocked by clk_line_ports) |
+| wt_rule_fire | +328.5 | twr_q[64]$_DFF_PN0_ | write_valid[15] (output port clocked by clk_line_ports) |
 
 Cells count every logic cell after repair, without fill and tap cells, and utilization is their
-area with the macros over the core area. The worst setup path of each unit at the slow corner:
+area with the macros over the core area. The wt_dma run in the table is that of its present form,
+which had not finished. Its form before the registered sideband, the hold rule and the C2H port
+FIFO met with the macro pin fix: 261,081 cells, 136 macros, WC setup +818.2 ps, WC hold +45.7 ps,
+BC setup +1,430.7 ps, BC hold +13.7 ps, no DRC or antenna violation, supply pins connected (17
+minutes, 4.6 GB). wt_rule_fire has 5,175 ports, so it is laid out at 30 % utilization with pins
+on M4 to M7, and `syn/pnr_hold.tcl` repairs its hold again after the clock tree with a larger
+buffer share, because its inputs go straight to 4,466 registers.
 
-- wt_time: from the bypass register of ToD port 0 to the output hist_tod[11], +261.7 ps.
-- wt_rx: from the input rst_n to the output rx_tready, -103.6 ps (see the known issues).
-- wt_arb: from a truncation event register to the output lane_beat[88], +328.1 ps.
-- wt_norm: from the symbol register sym[171] to its output, +360.4 ps.
-- wt_disp: from the story-pending register of lane 0 to the output busy[7], +38.8 ps.
-- wt_eq: from the input cycle[0] to the FIFO count of lane 1, +165.9 ps.
+Run times and peak memory of the finished layouts, on 3 cores of a shared machine: wt_time and
+wt_rx 2 minutes (0.4 GB), wt_rule_fire 2 minutes (0.5 GB), wt_csr 9 minutes (1.7 GB), wt_rule_group
+10 minutes (2.2 GB), wt_scan_slice 10 minutes (2.0 GB), wt_dma 17 minutes (4.6 GB). wt_arb, wt_norm
+and wt_eq were laid out on 2 cores beside other jobs.
+
+The routed netlists are proved equal to their RTL by `make eqcheck-routed TOP=unit`: wt_time 5 s,
+wt_rx 9 s, wt_csr 108 s (control rule off, two clocks), wt_scan_slice 44 s, wt_rule_group 62 s and
+wt_rule_fire 7 s pass. The routed wt_dma gave no answer in 1,552 s.
 
 ## Known issues
 
@@ -300,14 +336,13 @@ stands.
   threshold is accepted. Vector 8 is checked only to be sent at least once and no more often than
   the error and gap records read, because the harness sees a record only when C2H0 writes it, after
   the event FIFO has counted it.
-- Layout (`make pnr TOP=unit`) has not reached every unit. wt_time, wt_rx, wt_arb, wt_norm, wt_csr,
-  wt_scan_slice, wt_rule_group, wt_rule_fire and wt_dma (in its form before the registered
+- Layout (`make pnr TOP=unit`) has not reached every unit. wt_time, wt_rx, wt_arb, wt_norm, wt_eq,
+  wt_csr, wt_scan_slice, wt_rule_group, wt_rule_fire and wt_dma (in its form before the registered
   sideband, the hold rule and the C2H port FIFO) meet setup and hold at both corners with no DRC or
   antenna violation and every supply pin on the grid. Not finished:
-  - wt_ord (389,545 cells after synthesis) and wt_disp have not been laid out in their present
-    form. The earlier layout of wt_disp met with its present RTL under the flow settings before
-    the macro pin fix (+38.8 ps at WC), and so did wt_eq (+165.9 ps), whose layout with the release
-    point one cycle earlier was still running.
+  - wt_ord (389,545 cells after synthesis) has not been laid out in its present form, and the
+    layout of wt_disp had not finished. An earlier layout of wt_disp, with its present RTL and the
+    flow settings before the macro pin fix, met (+38.8 ps setup at WC, no DRC).
   - wt_dma in its present form was still being laid out.
   - wt_scan_result (377,042 cells) reached detailed route after global route without antenna
     violations, with a peak of 5.2 GB, and was stopped there. It has no layout figure.
@@ -352,8 +387,8 @@ of these targets of the requirements is missed:
 - Timing at the slow corner on ideal clocks: `make synth` misses clk_line by 134.6 ps, from the
   receiver's output beat register through the arbiter's sequence window. clk_host and every unit
   alone meet.
-- Layout (`make pnr TOP=unit`): wt_ord, wt_disp, wt_scan_result and the present wt_eq and wt_dma
-  have no finished layout, and the whole design was not attempted.
+- Layout (`make pnr TOP=unit`): wt_ord, wt_disp, wt_scan_result and the present wt_dma have no
+  finished layout, and the whole design was not attempted.
 - Equivalence: `make eqcheck` gives no answer for wt_ord and gives a verdict on wt_dma that
   depends on the load of the machine, and `make eqcheck-routed` gives no answer for the routed
   wt_dma.
