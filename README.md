@@ -248,8 +248,8 @@ wt_rx 2 minutes (0.4 GB), wt_rule_fire 2 minutes (0.5 GB), wt_csr 9 minutes (1.7
 and wt_eq were laid out on 2 cores beside other jobs.
 
 The routed netlists are proved equal to their RTL by `make eqcheck-routed TOP=unit`: wt_time 5 s,
-wt_rx 9 s, wt_arb 136 s, wt_norm 84 s, wt_csr 108 s (control rule off, two clocks), wt_scan_slice
-44 s, wt_rule_group 62 s and wt_rule_fire 7 s pass. The routed wt_dma of the earlier form gave no
+wt_rx 9 s, wt_arb 136 s, wt_norm 84 s, wt_eq 531 s, wt_csr 108 s (control rule off, two clocks),
+wt_scan_slice 44 s, wt_rule_group 62 s and wt_rule_fire 7 s pass. The routed wt_dma of the earlier form gave no
 answer in 1,552 s.
 
 ## Known issues
@@ -295,10 +295,9 @@ stands.
   the gate level only, per unit, at one moment eight clock cycles after the first reset release, and
   not on wt_scan or on the whole design. The data fields of `cc` are not reset and stay unknown
   until the first completion.
-- The routed netlists of wt_time, wt_rx, wt_arb, wt_norm, wt_csr, wt_scan_slice, wt_rule_group and
-  wt_rule_fire are proved equal to their RTL (`make eqcheck-routed`). That of wt_dma gave no
-  answer, and that of wt_eq had not been checked. No gate-level run of a routed netlist has been
-  made.
+- The routed netlists of wt_time, wt_rx, wt_arb, wt_norm, wt_eq, wt_csr, wt_scan_slice,
+  wt_rule_group and wt_rule_fire are proved equal to their RTL (`make eqcheck-routed`). That of
+  wt_dma gave no answer. No gate-level run of a routed netlist has been made.
 - The DMA unit meets the host clock in `make synth TOP=wt_dma` by 56 ps on ideal clocks and 210 ps
   in the layout estimate. Its worst path runs inside the unit, from the engine's completion stage
   through its error mask and the request pick into C2H0's output FIFO. No path runs from `link` or
