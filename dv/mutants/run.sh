@@ -14,7 +14,7 @@ for id in "$@"; do
   copy=$build/$id
   rm -rf "$copy"
   mkdir -p "$copy"
-  cp -r "$root/rtl" "$root/dv" "$root/tools" "$root/Makefile" "$copy/"
+  cp -r "$root/rtl" "$root/dv" "$root/sw" "$root/tools" "$root/Makefile" "$copy/"
   # the drawn line is found by its text, since edits above it move it
   hits=$(grep -nxF -- "$old" "$root/$file" | cut -d: -f1)
   if [ "$(printf '%s\n' "$hits" | grep -c .)" -ne 1 ]; then
