@@ -97,6 +97,7 @@ FCS, committed with their generator.
 | `make gate-sim`, `make gate-sim TOP=unit` | each unit testbench on its unit's netlist, from X, with the flip-flops that hold x after reset listed (outside CI) |
 | `make xstart` | uc1_directed, uc5_dma and uc5_unaligned replayed into the RTL from X, every output checked against the two-state run and against X (outside CI) |
 | `make pnr TOP=unit`, `make pnr-report` | synthesis of one unit under the layout constraints, placement and routing by the stock OpenROAD flow through detailed route and GDS, and the table of every unit's layout (outside CI) |
+| `make eqcheck-routed TOP=unit` | the routed netlist of a finished layout proved equal to the unit's RTL by the equivalence checker (outside CI) |
 | `make model` | Murphi models of the DMA tag protocol (outside CI) |
 
 ## Measured results
