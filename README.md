@@ -53,7 +53,11 @@ table is `doc/design_review.rst`; the register header for software is `sw/wt_reg
   with coalescing by count and time.
 - FIFO data ports H2C1 to H2C3 and C2H2 to C2H3 as 256-bit AXI4-Stream ports, one 32-byte beat a
   cycle, with buffers at any byte address realigned at full rate and an illegal C2H keep halting its
-  channel with a cause of its own.
+  channel with a cause of its own. Every port keeps the AXI4-Stream hold rule in every state, a
+  halted H2C channel closes its open packet with one error beat, and C2H2 and C2H3 take beats into
+  a 64-beat port FIFO whatever their descriptors.
+- Registered ports: every rx input and the host sideband enter registers before any logic, and no
+  combinational path runs from an input port to an output port.
 
 ## Layout
 
