@@ -291,8 +291,8 @@ stands.
 - tb_wt_dma_chan cannot drive a netlist, because it replaces the DMA engine inside wt_dma with a
   behavioural model. The wt_dma netlist runs tb_wt_dma only. The scan array's testbench is a C++
   harness around a two-state model and has no gate-level run.
-- The full-size wt_top netlist has not run uc1_directed. Its synthesis (`make synth`) took 870 s on
-  8 threads with a peak of 21.1 GB, and no gate-level run of it was started in the memory left.
+- The full-size wt_top netlist has not run uc1_directed. Its synthesis (`make synth`) took 29
+  minutes on 6 threads with a peak of 14.9 GB, and no gate-level run of it was started.
   Extrapolated from the rate of the wt_dma gate-level run (124,319 cells over 141,901 clock cycles
   in 80 s), its 2.9 million cells over the 35,108 clock edges of uc1_directed would simulate in
   about 7 minutes. This is an estimate from another netlist, not a measurement.
