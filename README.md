@@ -241,9 +241,9 @@ Table of `make pnr-report`:
 
 Cells count every logic cell after repair, without fill and tap cells, and utilization is their
 area with the macros over the core area. The wt_dma row is its present form, with the registered
-sideband, the hold rule and the C2H port FIFO. wt_rule_fire has 5,175 ports, so it is laid out at 30 % utilization with pins
-on M4 to M7, and `syn/pnr_hold.tcl` repairs its hold again after the clock tree with a larger
-buffer share, because its inputs go straight to 4,466 registers.
+sideband, the hold rule and the C2H port FIFO. wt_rule_fire has 5,175 ports, so it is laid out at
+30 % utilization with pins on M4 to M7, and `syn/pnr_hold.tcl` repairs its hold again after the
+clock tree with a larger buffer share, because its inputs go straight to 4,466 registers.
 
 Run times and peak memory of the finished layouts, on 3 cores of a shared machine: wt_time and
 wt_rx 2 minutes (0.4 GB), wt_rule_fire 2 minutes (0.5 GB), wt_csr 9 minutes (1.7 GB), wt_rule_group
