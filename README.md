@@ -171,7 +171,7 @@ counts the two apart.
 | equivalence of each unit's netlist with its RTL (unit synthesis at the slow corner, RAM macros compared at their pins, every reset input named and held for two clock edges) | equivalent: wt_rx 14 s and its line-1 run 10 s, wt_time 3 s, wt_csr 68 s (control rule off), wt_rule_group 157 s and wt_rule_fire 23 s (the rule unit is only their wiring); equivalent before this release's changes and not repeated: wt_arb 126 s, wt_norm 48 s, wt_disp 411 s, wt_eq 665 s, wt_scan whole 2,807 s; no answer: wt_dma (passed once in 337 s on a quiet machine, then no answer at its 1,800 s budget on a loaded one) and wt_ord (3,000 s wall budget spent, 10 GB) | every unit equivalent | `make eqcheck` |
 | unit testbenches on their units' netlists, four states from X, ASAP7 RVT cell models and the RAM macro models | pass: tb_wt_rx (two netlists, lines 0 and 1) 5 s, tb_wt_rule 39 s, tb_wt_ord 171 s, tb_wt_dma 319 s on the netlist with the registered sideband and the hold rule (before the C2H port FIFO); passed before this release's changes and not repeated: tb_wt_arb, tb_wt_norm, tb_wt_dispeq, tb_wt_time, tb_wt_csr | every unit testbench passes | `make gate-sim` |
 | flip-flops holding x eight clock cycles after the first reset release, in the same gate-level runs | none in wt_rx, wt_rule and wt_ord; earlier runs: none in wt_arb, wt_norm, wt_disp, wt_eq and wt_time; wt_csr 10,217 bits in 13 registers, all FIFO, queue, ring or RAM model entries, RAM read registers, or data fields of output and stage registers whose valid is low; wt_dma 28,218 bits, whose names have not been read | no control register | `make gate-sim` |
-| uc1_directed, uc5_dma and uc5_unaligned replayed into wt_top from X, only the resets applied, outputs checked before every rising edge after reset release | all pass: 35,120, 85,686 and 97,164 edges checked, no output different from the two-state run, no control output unknown; the data fields of `cc` are unknown while `cc.valid` is low at 13,364, 57 and 57 edges | no x at an output after reset | `make xstart` |
+| uc1_directed, uc5_dma and uc5_unaligned replayed into wt_top from X, only the resets applied, outputs checked before every rising edge after reset release | all pass: 35,120, 85,968 and 96,162 edges checked, no output different from the two-state run, no control output unknown; the data fields of `cc` are unknown while `cc.valid` is low at 13,364, 57 and 57 edges | no x at an output after reset | `make xstart` |
 | Murphi model of the DMA tags | 7,458,992 states, no error, liveness holds | no error | `make model` |
 | Murphi model of the completion pipeline | 4,428,141 states, no error | no error | `make model` |
 
