@@ -219,7 +219,7 @@ Table of `make pnr-report`:
 | wt_csr | +155.5 / 0.0 | +62.6 / 0.0 | +546.0 / 0.0 | +14.1 / 0.0 | 40,853 | 49.8 % | 113,664 | 20 | 0 | 0 | connected | met |
 | wt_eq | +165.9 / 0.0 | +30.3 / 0.0 | +541.5 / 0.0 | +23.9 / 0.0 | 31,698 | 57.8 % | 146,495 | 0 | 0 | 0 | connected | met |
 | wt_dma | +1122.5 / 0.0 | +42.1 / 0.0 | +1581.7 / 0.0 | +15.1 / 0.0 | 156,374 | 43.7 % | 274,537 | 160 | 0 | 0 | connected | met |
-| wt_disp |  |  |  |  |  |  |  |  |  |  |  | missed (not finished, stopped in 5_1_grt) |
+| wt_disp | +15.1 / 0.0 | +46.8 / 0.0 | +481.8 / 0.0 | +21.7 / 0.0 | 50,293 | 60.3 % | 235,844 | 0 | 0 | 0 | connected | met |
 | wt_ord |  |  |  |  |  |  |  |  |  |  |  | missed (not laid out) |
 | wt_scan_slice | +38.0 / 0.0 | +21.4 / 0.0 | +399.7 / 0.0 | +25.0 / 0.0 | 116,509 | 31.9 % | 50,969 | 96 | 0 | 0 | connected | met |
 | wt_scan_result |  |  |  |  |  |  |  |  |  |  |  | missed (not finished, stopped in 5_2_route) |
@@ -235,6 +235,7 @@ Table of `make pnr-report`:
 | wt_csr | +155.5 | u_line.settings[271]$_DFFE_PN0P_ | settings[271] (output port clocked by clk_line_ports) |
 | wt_eq | +165.9 | release_beat[1051]$_DFF_PN0_ | release_beat[1051] (output port clocked by clk_line_ports) |
 | wt_dma | +1122.5 | g_h2c[3].g_fifo.u_h2c.skid_count[1]$_DFF_PN0_ | h2c[715] (output port clocked by clk_host_ports) |
+| wt_disp | +15.1 | g_lane[1].u_lane.u_plan.win_write[355]$_DFF_PN0_ | win_write[847] (output port clocked by clk_line_ports) |
 | wt_scan_slice | +38.0 | u_copy.g_list_image[0].g_list_engine[0].u_ram.g_macro.g_read_row.read_row[2]$_DFFE_PN0P_ | result_outs[12] (output port clocked by clk_line_ports) |
 | wt_rule_group | +401.8 | oneshot[18]$_DFF_PN0_ | oneshot[18] (output port clocked by clk_line_ports) |
 | wt_rule_fire | +328.5 | twr_q[64]$_DFF_PN0_ | write_valid[15] (output port clocked by clk_line_ports) |
@@ -248,8 +249,9 @@ clock tree with a larger buffer share, because its inputs go straight to 4,466 r
 Run times and peak memory of the finished layouts, on 3 cores of a shared machine: wt_time and
 wt_rx 2 minutes (0.4 GB), wt_rule_fire 2 minutes (0.5 GB), wt_csr 9 minutes (1.7 GB), wt_rule_group
 10 minutes (2.2 GB), wt_scan_slice 10 minutes (2.0 GB), wt_dma 17 minutes (4.6 GB) in its earlier
-form. wt_arb, wt_norm, wt_eq and the present wt_dma (33 minutes, 5.2 GB) were laid out on 2 cores
-beside other jobs.
+form. wt_arb, wt_norm, wt_eq, the present wt_dma (33 minutes, 5.2 GB) and wt_disp (53 minutes)
+were laid out on 2 cores beside other jobs. The routed wt_disp has not been checked for
+equivalence.
 
 The routed netlists are proved equal to their RTL by `make eqcheck-routed TOP=unit`: wt_time 5 s,
 wt_rx 9 s, wt_arb 136 s, wt_norm 84 s, wt_eq 531 s, wt_csr 108 s (control rule off, two clocks),
@@ -343,12 +345,10 @@ stands.
   threshold is accepted. Vector 8 is checked only to be sent at least once and no more often than
   the error and gap records read, because the harness sees a record only when C2H0 writes it, after
   the event FIFO has counted it.
-- Layout (`make pnr TOP=unit`) has not reached every unit. wt_time, wt_rx, wt_arb, wt_norm, wt_eq,
-  wt_csr, wt_dma, wt_scan_slice, wt_rule_group and wt_rule_fire meet setup and hold at both corners with no DRC or
+- Layout (`make pnr TOP=unit`) has not reached every unit. wt_time, wt_rx, wt_arb, wt_norm, wt_disp,
+  wt_eq, wt_csr, wt_dma, wt_scan_slice, wt_rule_group and wt_rule_fire meet setup and hold at both corners with no DRC or
   antenna violation and every supply pin on the grid. Not finished:
-  - wt_ord (389,545 cells after synthesis) has not been laid out in its present form, and the
-    layout of wt_disp had not finished. An earlier layout of wt_disp, with its present RTL and the
-    flow settings before the macro pin fix, met (+38.8 ps setup at WC, no DRC).
+  - wt_ord (389,545 cells after synthesis) has not been laid out in its present form.
   - wt_scan_result (377,042 cells) reached detailed route after global route without antenna
     violations, with a peak of 5.2 GB, and was stopped there. It has no layout figure.
   - The whole rule unit is laid out only as its group and its fire module, and the scan array only
@@ -393,7 +393,7 @@ of these targets of the requirements is missed:
 - Timing at the slow corner on ideal clocks: `make synth` misses clk_line by 134.6 ps, from the
   receiver's output beat register through the arbiter's sequence window. clk_host and every unit
   alone meet.
-- Layout (`make pnr TOP=unit`): wt_ord, wt_disp and wt_scan_result have no finished layout, and the whole design was not attempted.
+- Layout (`make pnr TOP=unit`): wt_ord and wt_scan_result have no finished layout, and the whole design was not attempted.
 - Equivalence: `make eqcheck` gives no answer for wt_ord and gives a verdict on wt_dma that
   depends on the load of the machine, and `make eqcheck-routed` gives no answer for the routed
   wt_dma.
