@@ -14,6 +14,7 @@
 #   -parameter NAME=VALUE  a parameter of the top, again for more
 #   -run_name NAME         folder of a -unit run in place of NAME, for a run with parameters
 #   -reset_cycles N        rising edges for which the job holds the resets (2)
+#   -blackbox MODULE       keep a module as a box, compared at its pins; again for more
 #
 # Besides the netlist and reports, the run leaves what eqcheck needs: the stages of the run, the
 # reference and its findings in OUT_DIR/eq, with a copy of the netlist, and the job eq.yaml in
@@ -32,6 +33,7 @@ set macro_libs {}
 set parameters {}
 set run_name {}
 set reset_cycles 2
+set blackboxes {}
 
 set words $argv
 while {[llength $words] > 0 && [string match "-*" [lindex $words 0]]} {
@@ -48,6 +50,7 @@ while {[llength $words] > 0 && [string match "-*" [lindex $words 0]]} {
     -parameter {lappend parameters $value}
     -run_name {set run_name $value}
     -reset_cycles {set reset_cycles $value}
+    -blackbox {lappend blackboxes $value}
     default {error "synth.tcl: unknown option $option"}
   }
 }
@@ -121,6 +124,9 @@ foreach define [concat $defines $extra_defines] {
 }
 foreach parameter $parameters {
   lappend read_args -parameter $parameter
+}
+foreach module $blackboxes {
+  lappend read_args -blackbox $module
 }
 read_rtl {*}$read_args {*}$files
 link_design $top

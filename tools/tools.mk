@@ -43,10 +43,13 @@ SYNTH_UNIT_FILES = $(SYNTH_PACKAGES) \
   $(sort $(filter-out $(SYNTH_PACKAGES),$(wildcard rtl/$(TOP)*.sv) $(SYNTH_SHARED)))
 SYNTH_UNIT_SDC = $(firstword $(wildcard syn/$(TOP).sdc) syn/wt_unit.sdc)
 # SYNTH_PARAMETERS (NAME=VALUE ..) sets parameters of the unit, and SYNTH_RUN then names its folder.
+# SYNTH_BLACKBOXES names modules of the unit that stay boxes, for a check of the logic around them.
 SYNTH_PARAMETERS ?=
+SYNTH_BLACKBOXES ?=
 SYNTH_RUN ?= $(TOP)
 SYNTH_UNIT = $(if $(filter-out wt_top,$(TOP)),-unit $(TOP) -unit_sdc $(SYNTH_UNIT_SDC) \
-  -unit_files "$(SYNTH_UNIT_FILES)" -run_name $(SYNTH_RUN) $(addprefix -parameter ,$(SYNTH_PARAMETERS)))
+  -unit_files "$(SYNTH_UNIT_FILES)" -run_name $(SYNTH_RUN) $(addprefix -parameter ,$(SYNTH_PARAMETERS)) \
+  $(addprefix -blackbox ,$(SYNTH_BLACKBOXES)))
 SYNTH_RECORD = $(BUILD)/synth/$(SYNTH_RUN).run.json
 TOOL_SYNTH = $(GATESYN) --run-record $(SYNTH_RECORD) tools/synth.tcl -threads $(SYNTH_THREADS) \
   -effort $(SYNTH_EFFORT) -dont_use "$(ASAP7_DONT_USE)" $(addprefix -define ,$(SYNTH_DEFINES)) \
