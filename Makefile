@@ -92,8 +92,11 @@ pnr-report:
 
 # make eqcheck-routed TOP=unit proves the routed netlist of a finished layout equal to the unit's
 # RTL, on the reference and job that the layout's own synthesis left beside its netlist. A routed
-# netlist older than that synthesis belongs to another netlist and fails.
+# netlist older than that synthesis belongs to another netlist and fails. The units of
+# EQ_ROUTED_GATES, by default those checked by their parts, are proved equal to the netlist of
+# the layout's synthesis instead, register by register.
 PNR_SYNTH_DIR = $(patsubst %/,%,$(dir $(PNR_NETLIST)))
+EQ_ROUTED_GATES ?= $(EQ_SPLIT)
 
 .PHONY: eqcheck-routed
 eqcheck-routed:
@@ -103,7 +106,7 @@ eqcheck-routed:
 	  echo "$(TOP) routed: no routed netlist of the current synthesis" | tee $(BUILD)/eqcheck/$(TOP)_routed.txt
 	  exit 1
 	fi
-	$(call TOOL_EQCHECK_ROUTED,$(PNR_SYNTH_DIR),$(PNR_RESULTS)/6_final.v,$(or $(EQ_BUDGET_$(TOP)),$(EQ_BUDGET)),$(BUILD)/eqcheck/$(TOP)_routed.txt)
+	$(call $(if $(filter $(TOP),$(EQ_ROUTED_GATES)),TOOL_EQCHECK_GATES,TOOL_EQCHECK_ROUTED),$(PNR_SYNTH_DIR),$(PNR_RESULTS)/6_final.v,$(or $(EQ_BUDGET_$(TOP)),$(EQ_BUDGET)),$(BUILD)/eqcheck/$(TOP)_routed.txt)
 
 # TESTS
 # Each test is a self-checking testbench that ends with a PASS or FAIL line.
@@ -227,29 +230,55 @@ EQ_BUDGET_wt_rule ?= 3600
 EQ_TB_RUNS := wt_rx_line1 wt_csr_tb
 EQ_INPUT_wt_rx_line1 := $(BUILD)/synth/wt_rx_line1/wt_rx.v
 EQ_INPUT_wt_csr_tb := $(BUILD)/synth/wt_csr_tb/wt_csr.v
+
+# Units checked by their parts: each part alone against its RTL, with the parameters that the
+# unit gives it, and the unit's own logic in a run (UNIT_boxed) that reads stand-ins of dv/eq in
+# place of the parts. A stand-in takes the part's parameters, stops the run unless they are the
+# part's defaults, and hands every port to a box of the same pins. The unit passes only if every
+# run passes and every box has exactly the ports of its part.
+EQ_PARTS_wt_ord := wt_ord_boxed wt_ord_queue wt_ord_stream wt_ord_unret
+EQ_BOXES_wt_ord_boxed := wt_ord_queue wt_ord_stream wt_ord_unret
+EQ_SPLIT := $(foreach u,$(EQ_UNITS),$(if $(EQ_PARTS_$(u)),$(u)))
+# part runs: the module at the top, its sources and its boxes
+define EQ_PART
+EQ_TOP_$(2) := $(if $(filter %_boxed,$(2)),$(1),$(2))
+EQ_FILES_$(2) := $(if $(filter %_boxed,$(2)),$(filter-out $(addprefix rtl/,$(addsuffix .sv,$(EQ_BOXES_$(2)))),\
+  $(wildcard rtl/$(1)*.sv)) $(addprefix dv/eq/,$(addsuffix .sv,$(EQ_BOXES_$(2))) $(addsuffix _box.sv,$(EQ_BOXES_$(2)))),\
+  $(wildcard rtl/$(1)*.sv))
+EQ_SDC_$(2) := $(firstword $(wildcard syn/$(1).sdc) syn/wt_unit.sdc)
+EQ_SYNTH_$(2) := SYNTH_UNIT_FILES="$(SYNTH_PACKAGES) $$(sort $$(filter-out $(SYNTH_PACKAGES),$$(EQ_FILES_$(2)) $(SYNTH_SHARED)))" \
+  SYNTH_UNIT_SDC=$$(EQ_SDC_$(2)) \
+  SYNTH_BLACKBOXES="$(addsuffix _box,$(EQ_BOXES_$(2)))"
+endef
+$(foreach u,$(EQ_SPLIT),$(foreach p,$(EQ_PARTS_$(u)),$(eval $(call EQ_PART,$(u),$(p)))))
+
+EQ_EXPAND = $(foreach u,$(1),$(or $(EQ_PARTS_$(u)),$(u)))
 EQ_RUN_UNITS = $(if $(filter wt_top,$(TOP)),$(EQ_UNITS) $(EQ_TB_RUNS),$(TOP))
 
 .PHONY: eqcheck
 eqcheck:
 	mkdir -p $(BUILD)/eqcheck
 	fail=0
-	for unit in $(EQ_RUN_UNITS); do
+	for unit in $(call EQ_EXPAND,$(EQ_RUN_UNITS)); do
 	  rm -f $(BUILD)/eqcheck/$$unit.txt
 	  $(MAKE) --no-print-directory eqcheck-$$unit > $(BUILD)/eqcheck/$$unit.make.log 2>&1
 	  cat $(BUILD)/eqcheck/$$unit.txt 2>/dev/null \
 	    || echo "$$unit: no result, the synthesis failed (see $(BUILD)/synth/$$unit.log)"
 	  grep -q ': pass ' $(BUILD)/eqcheck/$$unit.txt 2>/dev/null || fail=1
 	done
+	for unit in $(filter $(EQ_SPLIT),$(EQ_RUN_UNITS)); do
+	  $(MAKE) --no-print-directory eqcheck-parts-$$unit || fail=1
+	done
 	exit $$fail
 
-# $(1) unit, or a run of EQ_TB_RUNS, which the gate-level rules synthesize
+# $(1) unit, part or run of EQ_TB_RUNS, which the gate-level rules synthesize
 define EQ_UNIT
 ifeq ($(EQ_INPUT_$(1)),)
-$(BUILD)/synth/$(1)/eq.yaml: $(SYNTH_PACKAGES) $(SYNTH_SHARED) $(wildcard rtl/$(1)*.sv) \
-  $(firstword $(wildcard syn/$(1).sdc) syn/wt_unit.sdc) tools/synth.tcl
+$(BUILD)/synth/$(1)/eq.yaml: $(SYNTH_PACKAGES) $(SYNTH_SHARED) $(or $(EQ_FILES_$(1)),$(wildcard rtl/$(1)*.sv)) \
+  $(or $(EQ_SDC_$(1)),$(firstword $(wildcard syn/$(1).sdc) syn/wt_unit.sdc)) tools/synth.tcl
 	mkdir -p $(BUILD)/synth
-	$(MAKE) --no-print-directory synth TOP=$(1) SYNTH_RUN=$(1) SYNTH_PARAMETERS= > $(BUILD)/synth/$(1).log 2>&1 \
-	  || { tail -20 $(BUILD)/synth/$(1).log; exit 1; }
+	$(MAKE) --no-print-directory synth TOP=$(or $(EQ_TOP_$(1)),$(1)) SYNTH_RUN=$(1) SYNTH_PARAMETERS= $(EQ_SYNTH_$(1)) \
+	  > $(BUILD)/synth/$(1).log 2>&1 || { tail -20 $(BUILD)/synth/$(1).log; exit 1; }
 endif
 
 .PHONY: eqcheck-$(1)
@@ -258,7 +287,31 @@ eqcheck-$(1): $(or $(EQ_INPUT_$(1)),$(BUILD)/synth/$(1)/eq.yaml)
 	rm -f $(BUILD)/eqcheck/$(1).txt
 	$$(call TOOL_EQCHECK,$(BUILD)/synth/$(1),$(or $(EQ_BUDGET_$(1)),$(EQ_BUDGET)),$(BUILD)/eqcheck/$(1).txt) || true
 endef
-$(foreach u,$(sort $(EQ_UNITS) $(EQ_TB_RUNS) $(EQ_RUN_UNITS)),$(eval $(call EQ_UNIT,$(u))))
+$(foreach u,$(sort $(EQ_UNITS) $(EQ_TB_RUNS) $(EQ_RUN_UNITS) $(call EQ_EXPAND,$(EQ_SPLIT))),$(eval $(call EQ_UNIT,$(u))))
+
+# The verdict of a unit checked by its parts, from the verdicts of its runs, which must be
+# newer than its sources, and the pins of each box against the ports of its part.
+define EQ_SPLIT_UNIT
+.PHONY: eqcheck-parts-$(1)
+eqcheck-parts-$(1):
+	mkdir -p $(BUILD)/eqcheck
+	rm -f $(BUILD)/eqcheck/$(1).txt
+	failed=
+	for part in $(EQ_PARTS_$(1)); do
+	  result=$(BUILD)/eqcheck/$$$$part.txt
+	  if ! grep -q ': pass ' $$$$result 2>/dev/null; then failed="$$$$failed $$$$part"
+	  elif [ -n "$$$$(find $(sort $(EQ_FILES_$(1)_boxed) $(wildcard rtl/$(1)*.sv) $(SYNTH_PACKAGES) $(SYNTH_SHARED)) -newer $$$$result)" ]; then failed="$$$$failed $$$$part(older than its sources)"
+	  fi
+	done
+	for box in $(EQ_BOXES_$(1)_boxed); do
+	  $$(call TOOL_EQ_BOX_PINS,$(BUILD)/synth/$(1)_boxed,$$$${box}_box,$(BUILD)/synth/$$$$box,$$$$box) || failed="$$$$failed $$$$box(pins)"
+	done
+	if [ -z "$$$$failed" ]; then verdict="pass by its parts $(EQ_PARTS_$(1))"
+	else verdict="no pass, by its parts:$$$$failed"; fi
+	echo "$(1): $$$$verdict" | tee $(BUILD)/eqcheck/$(1).txt
+	[ -z "$$$$failed" ]
+endef
+$(foreach u,$(EQ_SPLIT),$(eval $(call EQ_SPLIT_UNIT,$(u))))
 
 # GATE-LEVEL SIMULATION
 # Each unit testbench drives its unit's netlist from X, on the platform's cell models and the

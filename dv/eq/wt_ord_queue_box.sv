@@ -1,0 +1,47 @@
+// Pins of the queue side of the order unit as a box.
+module wt_ord_queue_box
+  import wt_pkg::*;
+  import wt_ord_pkg::*;
+(
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  wt_fire_t      [WT_LANES-1:0] fire,
+    input  wt_story_rec_t [WT_LANES-1:0] story,
+    input  wt_verdict_t   [WT_LANES-1:0] verdict,
+    input  wt_twr_t                      twr,
+    input  wt_ver_t                      ver,
+    input  wt_stamp_t                    cycle,
+    input  wt_story_t                    newest,
+    input  wt_tod_t       [WT_LANES-1:0] hist_tod,
+    output logic                         first_soon,
+    output logic                         first_head_valid,
+    output wt_ord_entry_t                first_head,
+    output wt_ord_shape_t                first_head_shape,
+    output wt_story_t     [         1:0] first_head_story,
+    output logic          [WT_LANES-1:0] first_bypass_valid,
+    output wt_ord_entry_t [WT_LANES-1:0] first_bypass,
+    input  wt_ord_shape_t [WT_LANES-1:0] first_bypass_shape,
+    input  wt_ord_take_e                 first_take,
+    output logic                         further_head_valid,
+    output wt_ord_entry_t                further_head,
+    output wt_story_t     [         1:0] further_head_story,
+    input  logic                         further_pop,
+    output logic                         further_new_valid,
+    output logic                         further_new_lane,
+    output wt_ord_entry_t [WT_LANES-1:0] further_lane_new,
+    input  logic                         further_take_new,
+    output logic          [WT_LANES-1:0] log_valid,
+    output wt_event_t     [WT_LANES-1:0] log_event,
+    output logic          [WT_LANES-1:0] log_pending,
+    output logic          [WT_LANES-1:0] overflow_valid,
+    output wt_event_t     [WT_LANES-1:0] overflow_event,
+    output logic          [WT_LANES-1:0] full_valid,
+    output wt_event_t     [WT_LANES-1:0] full_event,
+    output logic                         stale_valid,
+    output wt_event_t                    stale_event,
+    output logic                         stale_further_valid,
+    output wt_event_t                    stale_further_event,
+    output logic          [WT_RULES-1:0] rearm,
+    output wt_busy_t                     busy
+);
+endmodule

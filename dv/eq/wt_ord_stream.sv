@@ -1,0 +1,128 @@
+// Stand-in for the stream side of the order unit, whose pins go to a box.
+module wt_ord_stream
+  import wt_pkg::*;
+  import wt_ord_pkg::*;
+#(
+    parameter wt_cfg_t CFG = WT_CFG_FULL,
+    parameter type story_t = wt_story_rec_t,
+    parameter type verdict_t = wt_verdict_t,
+    parameter type twr_t = wt_twr_t,
+    parameter type settings_t = wt_settings_t
+) (
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  story_t        [WT_LANES-1:0] story,
+    input  verdict_t      [WT_LANES-1:0] verdict,
+    input  twr_t                         twr,
+    input  wt_ver_t                      ver,
+    input  settings_t                    settings,
+    input  logic                         kill,
+    input  logic                         kill_cut,
+    input  logic                         second_tick,
+    input  wt_stamp_t                    cycle,
+    input  wt_tod_t                      tod_sampled,
+    input  wt_story_t                    newest,
+    input  logic                         first_soon,
+    input  wt_tod_t       [WT_LANES-1:0] hist_tod,
+    input  logic                         first_head_valid,
+    input  wt_ord_entry_t                first_head,
+    input  wt_ord_shape_t                first_head_shape,
+    input  wt_story_t     [         1:0] first_head_story,
+    input  logic          [WT_LANES-1:0] first_bypass_valid,
+    input  wt_ord_entry_t [WT_LANES-1:0] first_bypass,
+    output wt_ord_shape_t [WT_LANES-1:0] first_bypass_shape,
+    output wt_ord_take_e                 first_take,
+    input  logic                         further_head_valid,
+    input  wt_ord_entry_t                further_head,
+    input  wt_story_t     [         1:0] further_head_story,
+    output logic                         further_pop,
+    input  logic                         further_new_valid,
+    input  logic                         further_new_lane,
+    input  wt_ord_entry_t [WT_LANES-1:0] further_lane_new,
+    output logic                         further_take_new,
+    output logic          [        63:0] ord_tdata,
+    output logic          [         7:0] ord_tkeep,
+    output logic                         ord_tvalid,
+    output logic                         ord_tlast,
+    output logic                         ord_tuser,
+    input  logic                         ord_tready,
+    output logic                         complete_valid,
+    output wt_ord_entry_t                complete_entry,
+    output logic                         first_event_valid,
+    output wt_event_t                    first_event,
+    output logic                         first_event_replay,
+    output logic                         end_event_valid,
+    output wt_event_t                    end_event,
+    output logic                         start_event_valid,
+    output wt_event_t                    start_event,
+    output logic                         start_event_pending,
+    output logic                         replay_stale_valid,
+    output wt_event_t                    replay_stale_event,
+    output logic          [WT_RULES-1:0] rearm,
+    output wt_busy_t                     busy
+);
+
+  // PARAMETERS OF THE PART'S OWN CHECK
+  if (CFG != WT_CFG_FULL ||
+      type(story_t) != type(wt_story_rec_t) ||
+      type(verdict_t) != type(wt_verdict_t) ||
+      type(twr_t) != type(wt_twr_t) ||
+      type(settings_t) != type(wt_settings_t)) begin : g_parameters
+    $error("wt_ord_stream: the box stands for the part with its default parameters only");
+  end
+
+  wt_ord_stream_box u_box (
+      .clk(clk),
+      .rst_n(rst_n),
+      .story(story),
+      .verdict(verdict),
+      .twr(twr),
+      .ver(ver),
+      .settings(settings),
+      .kill(kill),
+      .kill_cut(kill_cut),
+      .second_tick(second_tick),
+      .cycle(cycle),
+      .tod_sampled(tod_sampled),
+      .newest(newest),
+      .first_soon(first_soon),
+      .hist_tod(hist_tod),
+      .first_head_valid(first_head_valid),
+      .first_head(first_head),
+      .first_head_shape(first_head_shape),
+      .first_head_story(first_head_story),
+      .first_bypass_valid(first_bypass_valid),
+      .first_bypass(first_bypass),
+      .first_bypass_shape(first_bypass_shape),
+      .first_take(first_take),
+      .further_head_valid(further_head_valid),
+      .further_head(further_head),
+      .further_head_story(further_head_story),
+      .further_pop(further_pop),
+      .further_new_valid(further_new_valid),
+      .further_new_lane(further_new_lane),
+      .further_lane_new(further_lane_new),
+      .further_take_new(further_take_new),
+      .ord_tdata(ord_tdata),
+      .ord_tkeep(ord_tkeep),
+      .ord_tvalid(ord_tvalid),
+      .ord_tlast(ord_tlast),
+      .ord_tuser(ord_tuser),
+      .ord_tready(ord_tready),
+      .complete_valid(complete_valid),
+      .complete_entry(complete_entry),
+      .first_event_valid(first_event_valid),
+      .first_event(first_event),
+      .first_event_replay(first_event_replay),
+      .end_event_valid(end_event_valid),
+      .end_event(end_event),
+      .start_event_valid(start_event_valid),
+      .start_event(start_event),
+      .start_event_pending(start_event_pending),
+      .replay_stale_valid(replay_stale_valid),
+      .replay_stale_event(replay_stale_event),
+      .rearm(rearm),
+      .busy(busy)
+  );
+
+endmodule
