@@ -232,27 +232,32 @@ EQ_INPUT_wt_rx_line1 := $(BUILD)/synth/wt_rx_line1/wt_rx.v
 EQ_INPUT_wt_csr_tb := $(BUILD)/synth/wt_csr_tb/wt_csr.v
 
 # Units checked by their parts: each part alone against its RTL, with the parameters that the
-# unit gives it, and the unit's own logic in a run (UNIT_boxed) that reads stand-ins of dv/eq in
-# place of the parts. A stand-in takes the part's parameters, stops the run unless they are the
-# part's defaults, and hands every port to a box of the same pins. The unit passes only if every
-# run passes and every box has exactly the ports of its part.
-EQ_PARTS_wt_ord := wt_ord_boxed wt_ord_queue wt_ord_stream wt_ord_unret
-EQ_BOXES_wt_ord_boxed := wt_ord_queue wt_ord_stream wt_ord_unret
-EQ_SPLIT := $(foreach u,$(EQ_UNITS),$(if $(EQ_PARTS_$(u)),$(u)))
-# part runs: the module at the top, its sources and its boxes
-define EQ_PART
-EQ_TOP_$(2) := $(if $(filter %_boxed,$(2)),$(1),$(2))
-EQ_FILES_$(2) := $(if $(filter %_boxed,$(2)),$(filter-out $(addprefix rtl/,$(addsuffix .sv,$(EQ_BOXES_$(2)))),\
-  $(wildcard rtl/$(1)*.sv)) $(addprefix dv/eq/,$(addsuffix .sv,$(EQ_BOXES_$(2))) $(addsuffix _box.sv,$(EQ_BOXES_$(2)))),\
-  $(wildcard rtl/$(1)*.sv))
-EQ_SDC_$(2) := $(firstword $(wildcard syn/$(1).sdc) syn/wt_unit.sdc)
-EQ_SYNTH_$(2) := SYNTH_UNIT_FILES="$(SYNTH_PACKAGES) $$(sort $$(filter-out $(SYNTH_PACKAGES),$$(EQ_FILES_$(2)) $(SYNTH_SHARED)))" \
-  SYNTH_UNIT_SDC=$$(EQ_SDC_$(2)) \
-  SYNTH_BLACKBOXES="$(addsuffix _box,$(EQ_BOXES_$(2)))"
+# unit gives it, and the unit's own logic in a run (UNIT_boxed) that reads the stand-ins of dv/eq
+# in place of the parts. A stand-in takes the part's parameters, stops the run unless they are
+# those of one part run, and hands every port to that run's box. dv/eq/standins.py writes the
+# stand-ins, the boxes and dv/eq/parts.mk, which names each part run's module and parameters.
+# The unit passes only if every run passes and every box has exactly the ports of its part.
+include dv/eq/parts.mk
+EQ_SPLIT := wt_ord wt_dma
+EQ_PARTS = $(1)_boxed $(EQ_BOXES_$(1))
+define EQ_BOXED
+EQ_TOP_$(1)_boxed := $(1)
+EQ_FILES_$(1)_boxed := $(filter-out $(EQ_STANDINS_$(1):%=rtl/%.sv),$(wildcard rtl/$(1)*.sv)) \
+  $(EQ_STANDINS_$(1):%=dv/eq/%.sv) $(EQ_BOXES_$(1):%=dv/eq/%_box.sv)
+EQ_BLACKBOXES_$(1)_boxed := $(EQ_BOXES_$(1):%=%_box)
+$(foreach part,$(1)_boxed $(EQ_BOXES_$(1)),EQ_UNIT_OF_$(part) := $(1)
+)
+$(foreach part,$(EQ_BOXES_$(1)),EQ_FILES_$(part) := $(wildcard rtl/$(1)*.sv)
+)
 endef
-$(foreach u,$(EQ_SPLIT),$(foreach p,$(EQ_PARTS_$(u)),$(eval $(call EQ_PART,$(u),$(p)))))
+$(foreach u,$(EQ_SPLIT),$(eval $(call EQ_BOXED,$(u))))
+# what a part run gives synthesis in place of the unit's defaults
+EQ_SYNTH = $(if $(EQ_FILES_$(1)),SYNTH_UNIT_FILES="$(SYNTH_PACKAGES) $(sort $(filter-out $(SYNTH_PACKAGES),\
+  $(EQ_FILES_$(1)) $(SYNTH_SHARED)))" SYNTH_UNIT_SDC=$(call EQ_SDC,$(1)) SYNTH_PARAMETERS="$(EQ_PARAMS_$(1))" \
+  SYNTH_BLACKBOXES="$(EQ_BLACKBOXES_$(1))",SYNTH_PARAMETERS=)
+EQ_SDC = $(firstword $(wildcard syn/$(or $(EQ_UNIT_OF_$(1)),$(1)).sdc) syn/wt_unit.sdc)
 
-EQ_EXPAND = $(foreach u,$(1),$(or $(EQ_PARTS_$(u)),$(u)))
+EQ_EXPAND = $(foreach u,$(1),$(if $(filter $(EQ_SPLIT),$(u)),$(call EQ_PARTS,$(u)),$(u)))
 EQ_RUN_UNITS = $(if $(filter wt_top,$(TOP)),$(EQ_UNITS) $(EQ_TB_RUNS),$(TOP))
 
 .PHONY: eqcheck
@@ -275,9 +280,9 @@ eqcheck:
 define EQ_UNIT
 ifeq ($(EQ_INPUT_$(1)),)
 $(BUILD)/synth/$(1)/eq.yaml: $(SYNTH_PACKAGES) $(SYNTH_SHARED) $(or $(EQ_FILES_$(1)),$(wildcard rtl/$(1)*.sv)) \
-  $(or $(EQ_SDC_$(1)),$(firstword $(wildcard syn/$(1).sdc) syn/wt_unit.sdc)) tools/synth.tcl
+  $(call EQ_SDC,$(1)) tools/synth.tcl $(if $(EQ_FILES_$(1)),dv/eq/parts.mk)
 	mkdir -p $(BUILD)/synth
-	$(MAKE) --no-print-directory synth TOP=$(or $(EQ_TOP_$(1)),$(1)) SYNTH_RUN=$(1) SYNTH_PARAMETERS= $(EQ_SYNTH_$(1)) \
+	$(MAKE) --no-print-directory synth TOP=$(or $(EQ_TOP_$(1)),$(1)) SYNTH_RUN=$(1) $(call EQ_SYNTH,$(1)) \
 	  > $(BUILD)/synth/$(1).log 2>&1 || { tail -20 $(BUILD)/synth/$(1).log; exit 1; }
 endif
 
@@ -289,24 +294,27 @@ eqcheck-$(1): $(or $(EQ_INPUT_$(1)),$(BUILD)/synth/$(1)/eq.yaml)
 endef
 $(foreach u,$(sort $(EQ_UNITS) $(EQ_TB_RUNS) $(EQ_RUN_UNITS) $(call EQ_EXPAND,$(EQ_SPLIT))),$(eval $(call EQ_UNIT,$(u))))
 
-# The verdict of a unit checked by its parts, from the verdicts of its runs, which must be
-# newer than its sources, and the pins of each box against the ports of its part.
+# The verdict of a unit checked by its parts, from the verdicts of its runs, each newer than a
+# run that is up to date with its sources, and the pins of each box against its part's ports.
 define EQ_SPLIT_UNIT
 .PHONY: eqcheck-parts-$(1)
 eqcheck-parts-$(1):
 	mkdir -p $(BUILD)/eqcheck
 	rm -f $(BUILD)/eqcheck/$(1).txt
 	failed=
-	for part in $(EQ_PARTS_$(1)); do
+	for part in $(call EQ_PARTS,$(1)); do
 	  result=$(BUILD)/eqcheck/$$$$part.txt
 	  if ! grep -q ': pass ' $$$$result 2>/dev/null; then failed="$$$$failed $$$$part"
-	  elif [ -n "$$$$(find $(sort $(EQ_FILES_$(1)_boxed) $(wildcard rtl/$(1)*.sv) $(SYNTH_PACKAGES) $(SYNTH_SHARED)) -newer $$$$result)" ]; then failed="$$$$failed $$$$part(older than its sources)"
+	  elif ! $(MAKE) -q $(BUILD)/synth/$$$$part/eq.yaml || [ $$$$result -ot $(BUILD)/synth/$$$$part/eq.yaml ]; then
+	    failed="$$$$failed $$$$part(older than its sources)"
 	  fi
 	done
-	for box in $(EQ_BOXES_$(1)_boxed); do
-	  $$(call TOOL_EQ_BOX_PINS,$(BUILD)/synth/$(1)_boxed,$$$${box}_box,$(BUILD)/synth/$$$$box,$$$$box) || failed="$$$$failed $$$$box(pins)"
+	for pair in $(foreach part,$(EQ_BOXES_$(1)),$(part):$(EQ_TOP_$(part))); do
+	  part=$$$${pair%:*}; module=$$$${pair#*:}
+	  $$(call TOOL_EQ_BOX_PINS,$(BUILD)/synth/$(1)_boxed,$$$${part}_box,$(BUILD)/synth/$$$$part,$$$$module) \
+	    || failed="$$$$failed $$$$part(pins)"
 	done
-	if [ -z "$$$$failed" ]; then verdict="pass by its parts $(EQ_PARTS_$(1))"
+	if [ -z "$$$$failed" ]; then verdict="pass by its parts $(call EQ_PARTS,$(1))"
 	else verdict="no pass, by its parts:$$$$failed"; fi
 	echo "$(1): $$$$verdict" | tee $(BUILD)/eqcheck/$(1).txt
 	[ -z "$$$$failed" ]

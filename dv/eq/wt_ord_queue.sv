@@ -3,11 +3,11 @@ module wt_ord_queue
   import wt_pkg::*;
   import wt_ord_pkg::*;
 #(
-    parameter wt_cfg_t CFG = WT_CFG_FULL,
-    parameter type fire_t = wt_fire_t,
-    parameter type story_t = wt_story_rec_t,
-    parameter type verdict_t = wt_verdict_t,
-    parameter type twr_t = wt_twr_t
+    parameter wt_cfg_t CFG       = WT_CFG_FULL,
+    parameter type     fire_t    = wt_fire_t,
+    parameter type     story_t   = wt_story_rec_t,
+    parameter type     verdict_t = wt_verdict_t,
+    parameter type     twr_t     = wt_twr_t
 ) (
     input  logic                         clk,
     input  logic                         rst_n,
@@ -51,13 +51,13 @@ module wt_ord_queue
     output wt_busy_t                     busy
 );
 
-  // PARAMETERS OF THE PART'S OWN CHECK
+  // BOXES
   if (CFG != WT_CFG_FULL ||
       type(fire_t) != type(wt_fire_t) ||
       type(story_t) != type(wt_story_rec_t) ||
       type(verdict_t) != type(wt_verdict_t) ||
       type(twr_t) != type(wt_twr_t)) begin : g_parameters
-    $error("wt_ord_queue: the box stands for the part with its default parameters only");
+    $error("wt_ord_queue: no box for these parameters");
   end
 
   wt_ord_queue_box u_box (

@@ -3,11 +3,11 @@ module wt_ord_stream
   import wt_pkg::*;
   import wt_ord_pkg::*;
 #(
-    parameter wt_cfg_t CFG = WT_CFG_FULL,
-    parameter type story_t = wt_story_rec_t,
-    parameter type verdict_t = wt_verdict_t,
-    parameter type twr_t = wt_twr_t,
-    parameter type settings_t = wt_settings_t
+    parameter wt_cfg_t CFG        = WT_CFG_FULL,
+    parameter type     story_t    = wt_story_rec_t,
+    parameter type     verdict_t  = wt_verdict_t,
+    parameter type     twr_t      = wt_twr_t,
+    parameter type     settings_t = wt_settings_t
 ) (
     input  logic                         clk,
     input  logic                         rst_n,
@@ -62,13 +62,13 @@ module wt_ord_stream
     output wt_busy_t                     busy
 );
 
-  // PARAMETERS OF THE PART'S OWN CHECK
+  // BOXES
   if (CFG != WT_CFG_FULL ||
       type(story_t) != type(wt_story_rec_t) ||
       type(verdict_t) != type(wt_verdict_t) ||
       type(twr_t) != type(wt_twr_t) ||
       type(settings_t) != type(wt_settings_t)) begin : g_parameters
-    $error("wt_ord_stream: the box stands for the part with its default parameters only");
+    $error("wt_ord_stream: no box for these parameters");
   end
 
   wt_ord_stream_box u_box (

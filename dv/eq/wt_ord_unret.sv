@@ -20,11 +20,11 @@ module wt_ord_unret
     output logic          [WT_LANES-1:0] lost
 );
 
-  // PARAMETERS OF THE PART'S OWN CHECK
+  // BOXES
   if (type(story_t) != type(wt_story_rec_t) ||
       type(verdict_t) != type(wt_verdict_t) ||
       type(decide_t) != type(wt_decide_t)) begin : g_parameters
-    $error("wt_ord_unret: the box stands for the part with its default parameters only");
+    $error("wt_ord_unret: no box for these parameters");
   end
 
   wt_ord_unret_box u_box (
