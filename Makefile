@@ -232,18 +232,25 @@ EQ_INPUT_wt_rx_line1 := $(BUILD)/synth/wt_rx_line1/wt_rx.v
 EQ_INPUT_wt_csr_tb := $(BUILD)/synth/wt_csr_tb/wt_csr.v
 
 # Units checked by their parts: each part alone against its RTL, with the parameters that the
-# unit gives it, and the unit's own logic in a run (UNIT_boxed) that reads the stand-ins of dv/eq
-# in place of the parts. A stand-in takes the part's parameters, stops the run unless they are
-# those of one part run, and hands every port to that run's box. dv/eq/standins.py writes the
-# stand-ins, the boxes and dv/eq/parts.mk, which names each part run's module and parameters.
-# The unit passes only if every run passes and every box has exactly the ports of its part.
-include dv/eq/parts.mk
+# unit gives it, and the unit's own logic in a run (UNIT_boxed) that reads stand-ins in place of
+# the parts. dv/eq/UNIT.mk names the part runs, the module of each and its parameters, and
+# dv/eq/standins.py writes the stand-ins and boxes from the ports of the parts into $(BUILD)/eq/UNIT,
+# so a change of a part's ports or parameters needs no file to be written again. A stand-in has
+# the part's parameters and ports, stops the run unless its parameters are those of one part run,
+# and hands every port to that run's box. The unit passes only if every run passes and every box
+# has exactly the ports of its part.
 EQ_SPLIT := wt_ord wt_dma
+include $(EQ_SPLIT:%=dv/eq/%.mk)
 EQ_PARTS = $(1)_boxed $(EQ_BOXES_$(1))
+EQ_MODULE = $(or $(EQ_TOP_$(1)),$(1))
 define EQ_BOXED
 EQ_TOP_$(1)_boxed := $(1)
-EQ_FILES_$(1)_boxed := $(filter-out $(EQ_STANDINS_$(1):%=rtl/%.sv),$(wildcard rtl/$(1)*.sv)) \
-  $(EQ_STANDINS_$(1):%=dv/eq/%.sv) $(EQ_BOXES_$(1):%=dv/eq/%_box.sv)
+EQ_STANDINS_$(1) := $(sort $(foreach part,$(EQ_BOXES_$(1)),$(call EQ_MODULE,$(part))))
+EQ_GENERATED_$(1) := $$(EQ_STANDINS_$(1):%=$(BUILD)/eq/$(1)/%.sv) $(EQ_BOXES_$(1):%=$(BUILD)/eq/$(1)/%_box.sv)
+EQ_FILES_$(1)_boxed := $$(filter-out $$(EQ_STANDINS_$(1):%=rtl/%.sv),$(wildcard rtl/$(1)*.sv)) $$(EQ_GENERATED_$(1))
+$$(EQ_GENERATED_$(1)) &: dv/eq/standins.py dv/eq/$(1).mk $$(EQ_STANDINS_$(1):%=rtl/%.sv)
+	python3 dv/eq/standins.py $(BUILD)/eq/$(1) \
+	  $(foreach part,$(EQ_BOXES_$(1)),"$(strip $(part) $(call EQ_MODULE,$(part)) $(EQ_PARAMS_$(part)))")
 EQ_BLACKBOXES_$(1)_boxed := $(EQ_BOXES_$(1):%=%_box)
 $(foreach part,$(1)_boxed $(EQ_BOXES_$(1)),EQ_UNIT_OF_$(part) := $(1)
 )
@@ -280,9 +287,9 @@ eqcheck:
 define EQ_UNIT
 ifeq ($(EQ_INPUT_$(1)),)
 $(BUILD)/synth/$(1)/eq.yaml: $(SYNTH_PACKAGES) $(SYNTH_SHARED) $(or $(EQ_FILES_$(1)),$(wildcard rtl/$(1)*.sv)) \
-  $(call EQ_SDC,$(1)) tools/synth.tcl $(if $(EQ_FILES_$(1)),dv/eq/parts.mk)
+  $(call EQ_SDC,$(1)) tools/synth.tcl $(if $(EQ_FILES_$(1)),dv/eq/$(EQ_UNIT_OF_$(1)).mk)
 	mkdir -p $(BUILD)/synth
-	$(MAKE) --no-print-directory synth TOP=$(or $(EQ_TOP_$(1)),$(1)) SYNTH_RUN=$(1) $(call EQ_SYNTH,$(1)) \
+	$(MAKE) --no-print-directory synth TOP=$(call EQ_MODULE,$(1)) SYNTH_RUN=$(1) $(call EQ_SYNTH,$(1)) \
 	  > $(BUILD)/synth/$(1).log 2>&1 || { tail -20 $(BUILD)/synth/$(1).log; exit 1; }
 endif
 
@@ -309,7 +316,7 @@ eqcheck-parts-$(1):
 	    failed="$$$$failed $$$$part(older than its sources)"
 	  fi
 	done
-	for pair in $(foreach part,$(EQ_BOXES_$(1)),$(part):$(EQ_TOP_$(part))); do
+	for pair in $(foreach part,$(EQ_BOXES_$(1)),$(part):$(call EQ_MODULE,$(part))); do
 	  part=$$$${pair%:*}; module=$$$${pair#*:}
 	  $$(call TOOL_EQ_BOX_PINS,$(BUILD)/synth/$(1)_boxed,$$$${part}_box,$(BUILD)/synth/$$$$part,$$$$module) \
 	    || failed="$$$$failed $$$$part(pins)"

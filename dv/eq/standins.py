@@ -1,124 +1,198 @@
 #!/usr/bin/env python3
-"""Writes the stand-ins and boxes of dv/eq, and parts.mk, from the ports of the RTL parts.
+"""Writes the stand-ins and boxes of a unit that is checked by its parts.
 
-Run from the top of the repository (python3 dv/eq/standins.py), then format the files with
-verible-verilog-format --inplace --port_declarations_alignment=align
---formal_parameters_alignment=align dv/eq/*.sv.
+    python3 dv/eq/standins.py OUT_DIR "RUN MODULE [NAME=VALUE ..]" ..
+
+Every argument after OUT_DIR is one part run: its name, the part's module and the parameters that
+the unit gives it. The parameters and ports are read from rtl/MODULE.sv. OUT_DIR/RUN_box.sv gets a
+module without logic whose ports are those of the part under the run's parameters, and
+OUT_DIR/MODULE.sv a stand-in with the part's parameters and ports, which connects every port by
+name to the box of the run whose parameters it is given and stops the elaboration for any other.
 """
 
 import pathlib
 import re
+import sys
 
-# Each part has a phrase for the first lines (with {} for a channel number) and one box for each set of parameters that its unit
-# gives it, picked by CHAN where there are several. Parameters not named keep their defaults.
-PARTS = {
-    "wt_ord_queue": ("queue side of the order unit", [("wt_ord_queue", {})]),
-    "wt_ord_stream": ("stream side of the order unit", [("wt_ord_stream", {})]),
-    "wt_ord_unret": ("verdict side of the order unit", [("wt_ord_unret", {})]),
-    "wt_dma_regs": ("registers of the DMA unit", [("wt_dma_regs", {})]),
-    "wt_dma_msix": ("MSI-X block of the DMA unit", [("wt_dma_msix", {})]),
-    "wt_dma_engine": ("engine of the DMA unit", [("wt_dma_engine", {})]),
-    "wt_dma_h2c": (
-        "H2C channel{} of the DMA unit",
-        [
-            ("wt_dma_h2c0", {"out_t": "wt_stream_t", "CHAN": "0", "FIFO_WORDS": "128"}),
-            ("wt_dma_h2c1", {"CHAN": "1"}),
-            ("wt_dma_h2c2", {"CHAN": "2"}),
-            ("wt_dma_h2c3", {"CHAN": "3"}),
-        ],
-    ),
-    "wt_dma_c2h": (
-        "C2H channel{} of the DMA unit",
-        [
-            ("wt_dma_c2h0", {"in_t": "wt_stream_t", "CHAN": "0"}),
-            ("wt_dma_c2h1", {"in_t": "wt_stream_t", "CHAN": "1"}),
-            ("wt_dma_c2h2", {"CHAN": "2"}),
-            ("wt_dma_c2h3", {"CHAN": "3"}),
-        ],
-    ),
-}
+OPEN = "([{"
+CLOSE = ")]}"
 
 
-def read_header(part):
-    text = pathlib.Path(f"rtl/{part}.sv").read_text()
-    text = re.sub(r"//.*|/\*.*?\*/", "", text[text.index(f"module {part}"):])
-    head, rest = text.split(") (", 1)
-    imports = re.findall(r"import \w+::\*;", head)
-    params = [
-        (kind, kind_type.strip(), name, value.strip())
-        for kind, kind_type, name, value in re.findall(
-            r"(parameter|localparam)\s+(type|[\w ]+?)\s*(\w+)\s*=\s*([^,\n]+)", head
-        )
-    ]
-    ports = [" ".join(port.split()) for port in rest[: rest.index(");")].split(",")]
+def fail(message):
+    sys.exit(f"standins.py: {message}")
+
+
+def closing(text, start):
+    depth = 0
+    for index in range(start, len(text)):
+        if text[index] in OPEN:
+            depth += 1
+        elif text[index] in CLOSE:
+            depth -= 1
+            if depth == 0:
+                return index
+    fail("unbalanced brackets")
+
+
+def split_top(text):
+    items, depth, start = [], 0, 0
+    for index, char in enumerate(text):
+        depth += (char in OPEN) - (char in CLOSE)
+        if char == "," and depth == 0:
+            items.append(text[start:index])
+            start = index + 1
+    items.append(text[start:])
+    return [" ".join(item.split()) for item in items if item.strip()]
+
+
+def read_header(module):
+    path = pathlib.Path(f"rtl/{module}.sv")
+    text = re.sub(r"//[^\n]*|/\*.*?\*/", "", path.read_text(), flags=re.S)
+    found = re.search(rf"\bmodule\s+{module}\b", text)
+    if not found:
+        fail(f"no module {module} in {path}")
+    imports = re.findall(r"\bimport\s+[\w:*\s,]+;", text[: found.start()])
+    position = found.end()
+    while True:
+        step = re.match(r"\s*(import\s+[\w:*\s,]+;)", text[position:])
+        if not step:
+            break
+        imports.append(step.group(1))
+        position += step.end()
+
+    # PARAMETERS
+    params = []
+    step = re.match(r"\s*#\s*\(", text[position:])
+    if step:
+        start = position + step.end() - 1
+        end = closing(text, start)
+        kind, kind_type = "parameter", ""
+        for item in split_top(text[start + 1 : end]):
+            parsed = re.fullmatch(r"(?:(parameter|localparam)\s+)?(.*?)\s*(\w+)\s*=(?!=)\s*(.+)", item)
+            if not parsed:
+                fail(f"{module}: cannot read the parameter '{item}'")
+            if parsed.group(1):
+                kind, kind_type = parsed.group(1), parsed.group(2)
+            elif parsed.group(2):
+                kind_type = parsed.group(2)
+            params.append((kind, kind_type or "", parsed.group(3), parsed.group(4)))
+        position = end + 1
+
+    # PORTS
+    step = re.match(r"\s*\(", text[position:])
+    if not step:
+        fail(f"{module}: no port list")
+    start = position + step.end() - 1
+    ports, direction, port_type = [], None, ""
+    for item in split_top(text[start + 1 : closing(text, start)]):
+        parsed = re.fullmatch(r"(?:(input|output|inout)\b\s*)?(.*?)\s*(\w+)\s*((?:\[[^\]]*\]\s*)*)", item)
+        if not parsed or not (parsed.group(1) or direction):
+            fail(f"{module}: cannot read the port '{item}'")
+        if parsed.group(1):
+            direction, port_type = parsed.group(1), parsed.group(2)
+        elif parsed.group(2):
+            port_type = parsed.group(2)
+        ports.append((direction, port_type, parsed.group(3), parsed.group(4).replace(" ", "")))
     return imports, params, ports
 
 
-def module(name, imports, params, ports):
-    lines = [f"module {name}"] + [f"  {line}" for line in imports]
-    lines += ["#(", ",\n".join(params), ") ("] if params else ["("]
-    lines += [",\n".join(ports), ");"]
+def substitute(text, values, types):
+    for _ in range(len(values) + 1):
+        changed = re.sub(
+            r"(?<![\w:$.])(\w+)\b(?!\s*::)",
+            lambda word: types.get(word[1]) or (f"({values[word[1]]})" if word[1] in values else word[1]),
+            text,
+        )
+        if changed == text:
+            return text
+        text = changed
+    fail(f"parameters that refer to each other in '{text}'")
+
+
+def declare(direction, port_type, name, unpacked):
+    return " ".join(part for part in (direction, port_type, name + unpacked) if part)
+
+
+def module_text(name, imports, params, ports, body, first_line):
+    lines = [first_line, f"module {name}"] + [f"  {line}" for line in imports]
+    if params:
+        lines += ["#("] + [f"    {line}," for line in params]
+        lines[-1] = lines[-1][:-1]
+        lines += [") ("]
+    else:
+        lines += ["("]
+    lines += [f"    {declare(*port)}," for port in ports]
+    lines[-1] = lines[-1][:-1]
+    lines += [");", *body, "endmodule", ""]
     return "\n".join(lines)
 
 
-def main():
-    runs = []
-    for part, (phrase, boxes) in PARTS.items():
-        imports, params, ports = read_header(part)
-        unit = "_".join(part.split("_")[:2])
-        declared = [f"{kind} {kind_type} {name} = {value}" for kind, kind_type, name, value in params]
-        local = [line for line in declared if line.startswith("localparam")]
-        names = [port.split()[-1] for port in ports]
-        connections = ",\n".join(f".{name}({name})" for name in names)
-        branches = []
-        for box, given in boxes:
-            values = {name: given.get(name, value) for _, _, name, value in params}
-            types = {name: values[name] for _, kind_type, name, _ in params if kind_type == "type"}
-            box_ports = [re.sub(r"\w+", lambda word: types.get(word[0], word[0]), port) for port in ports]
-            checks = [
-                f"type({name}) != type({values[name]})" if name in types else f"{name} != {values[name]}"
-                for kind, _, name, _ in params
-                if kind == "parameter"
-            ]
-            indent = " " * (4 if len(boxes) > 1 else 2)
-            branch = f"{box}_box u_box (\n{connections}\n);\n"
-            if checks:
-                condition = f" ||\n{indent}    ".join(checks)
-                branch = (
-                    f"if ({condition}) begin : g_parameters\n"
-                    f'$error("{part}: no box for these parameters");\nend\n\n{branch}'
-                )
-            branches.append((given.get("CHAN"), branch))
-            chan = f" {given['CHAN']}" if "CHAN" in given else ""
-            pathlib.Path(f"dv/eq/{box}_box.sv").write_text(
-                f"// Pins of {'the ' if not chan else ''}{phrase.format(chan)} as a box.\n"
-                f"{module(box + '_box', imports, local, box_ports)}\nendmodule\n"
-            )
-            run_parameters = [
-                f"{name}=wt_pkg::{value}" if name in types else f"{name}={value}"
-                for name, value in given.items()
-            ]
-            runs += [f"EQ_BOXES_{unit} += {box}", f"EQ_TOP_{box} := {part}"]
-            if run_parameters:
-                runs.append(f"EQ_PARAMS_{box} := {' '.join(run_parameters)}")
-        if len(branches) == 1:
-            body = branches[0][1]
-        else:
-            body = "".join(
-                f"{'end else ' if index else ''}if (CHAN == {chan}) begin : g_chan{chan}\n{branch}"
-                for index, (chan, branch) in enumerate(branches)
-            )
-            body += f'end else begin : g_none\n$error("{part}: no box for channel %0d", CHAN);\nend\n'
-        pathlib.Path(f"dv/eq/{part}.sv").write_text(
-            f"// Stand-in for the {phrase.format('')}, whose pins go to a box.\n"
-            f"{module(part, imports, declared, ports)}\n\n// BOXES\n{body}\nendmodule\n"
+def write(out_dir, module, runs):
+    imports, params, ports = read_header(module)
+    free = [(name, kind_type) for kind, kind_type, name, _ in params if kind == "parameter"]
+    written = []
+    branches = []
+    for run, given in runs:
+        for name in given:
+            if name not in dict(free):
+                fail(f"{run}: {module} has no parameter {name}")
+        values = {name: given.get(name, value) for _, _, name, value in params}
+        types = {name: values[name] for _, kind_type, name, _ in params if kind_type == "type"}
+        box_ports = [
+            (direction, substitute(port_type, values, types), name, substitute(unpacked, values, types))
+            for direction, port_type, name, unpacked in ports
+        ]
+        box = f"{run}_box"
+        (out_dir / f"{box}.sv").write_text(
+            module_text(box, imports, [], box_ports, [], f"// Pins of {module} in the part run {run}, written by dv/eq/standins.py.")
         )
-        runs.append(f"EQ_STANDINS_{unit} += {part}")
-    pathlib.Path("dv/eq/parts.mk").write_text(
-        "# Part runs of the units that are checked by their parts, written by dv/eq/standins.py.\n"
-        + "\n".join(runs)
-        + "\n"
+        written.append(f"{box}.sv")
+        test = [
+            f"type({name}) == type({values[name]})" if kind_type == "type" else f"{name} == ({values[name]})"
+            for name, kind_type in free
+        ]
+        if any(test == other for _, other in branches):
+            fail(f"{run}: another run of {module} has the same parameters")
+        branches.append((run, test))
+
+    # STAND-IN
+    connections = [f"        .{name}({name})," for _, _, name, _ in ports]
+    connections[-1] = connections[-1][:-1]
+    if not free:
+        body = [f"  {branches[0][0]}_box u_box (", *[line[4:] for line in connections], "  );"]
+    else:
+        body = []
+        for index, (run, test) in enumerate(branches):
+            condition = " &&\n      ".join(test)
+            body += [f"  {'end else ' if index else ''}if ({condition}) begin : g_{run}",
+                     f"    {run}_box u_box (", *connections, "    );"]
+        body += ["  end else begin : g_no_run", f'    $error("{module}: no part run has these parameters");', "  end"]
+    declared = [f"{kind} {kind_type} {name} = {value}".replace("  ", " ") for kind, kind_type, name, value in params]
+    (out_dir / f"{module}.sv").write_text(
+        module_text(module, imports, declared, ports, ["", "  // BOXES", *body, ""],
+                    f"// Stand-in for {module} in the check by parts, written by dv/eq/standins.py.")
     )
+    written.append(f"{module}.sv")
+    return written
+
+
+def main():
+    if len(sys.argv) < 3:
+        fail('usage: standins.py OUT_DIR "RUN MODULE [NAME=VALUE ..]" ..')
+    out_dir = pathlib.Path(sys.argv[1])
+    out_dir.mkdir(parents=True, exist_ok=True)
+    modules = {}
+    for argument in sys.argv[2:]:
+        words = argument.split()
+        if len(words) < 2 or not all("=" in word for word in words[2:]):
+            fail(f"cannot read the run '{argument}'")
+        modules.setdefault(words[1], []).append((words[0], dict(word.split("=", 1) for word in words[2:])))
+    written = []
+    for module, runs in modules.items():
+        written += write(out_dir, module, runs)
+    for old in out_dir.glob("*.sv"):
+        if old.name not in written:
+            old.unlink()
 
 
 if __name__ == "__main__":
