@@ -14,15 +14,17 @@ EQ_VERDICT = case $$code in \
 
 # $(1) run folder of the unit ($(BUILD)/synth/UNIT), $(2) wall budget in seconds, $(3) result file.
 # eqcheck runs in the real folder of the run on the inputs of eq/. The result file gets one line:
-# the unit, its verdict and the exit code; only exit 0 is a pass. A run cut by the timeout, a
-# little past the budget, counts as no answer.
+# the unit, its verdict, the exit code, the wall time and the peak memory of the report
+# (peak_rss_mb of eq/report.json, "unknown" where the run wrote no report); only exit 0 is a pass.
+# A run cut by the timeout, a little past the budget, counts as no answer.
 TOOL_EQCHECK = dir=$$(realpath $(1)); unit=$$(basename $$dir); \
   { cat $$dir/eq.yaml; echo "budget_wall_s: $(2)"; echo "threads: $(EQ_THREADS)"; echo "budget_rss_gb: $(EQ_RSS_GB)"; \
     echo "log_file: 'eq/eqcheck.log'"; } > $$dir/eq_run.yaml; \
-  start=$$(date +%s); \
+  rm -f $$dir/eq/report.json; start=$$(date +%s); \
   ( cd $$dir && timeout $$(( $(2) + 300 )) $(EQCHECK) --config eq_run.yaml > eq/run.log 2>&1 ); code=$$?; \
   $(EQ_VERDICT); \
-  echo "$$unit: $$verdict (exit $$code, $$(( $$(date +%s) - start )) s)" | tee $(3); \
+  peak=$$(grep -o '"peak_rss_mb": *[0-9]*' $$dir/eq/report.json 2>/dev/null | grep -o '[0-9]*$$'); \
+  echo "$$unit: $$verdict (exit $$code, $$(( $$(date +%s) - start )) s, peak $${peak:-unknown} MB)" | tee $(3); \
   grep -h 'Verdict' $$dir/eq/run.log | tail -1 | sed 's/^.*Verdict/  Verdict/'; \
   [ $$code -eq 0 ]
 
