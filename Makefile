@@ -303,6 +303,7 @@ $(foreach u,$(sort $(EQ_UNITS) $(EQ_TB_RUNS) $(EQ_RUN_UNITS) $(call EQ_EXPAND,$(
 
 # The verdict of a unit checked by its parts, from the verdicts of its runs, each newer than a
 # run that is up to date with its sources, and the pins of each box against its part's ports.
+# The line of every run is printed above that of the unit.
 define EQ_SPLIT_UNIT
 .PHONY: eqcheck-parts-$(1)
 eqcheck-parts-$(1):
@@ -311,6 +312,7 @@ eqcheck-parts-$(1):
 	failed=
 	for part in $(call EQ_PARTS,$(1)); do
 	  result=$(BUILD)/eqcheck/$$$$part.txt
+	  echo "  $$$$(cat $$$$result 2>/dev/null || echo "$$$$part: no result")"
 	  if ! grep -q ': pass ' $$$$result 2>/dev/null; then failed="$$$$failed $$$$part"
 	  elif ! $(MAKE) -q $(BUILD)/synth/$$$$part/eq.yaml || [ $$$$result -ot $(BUILD)/synth/$$$$part/eq.yaml ]; then
 	    failed="$$$$failed $$$$part(older than its sources)"
