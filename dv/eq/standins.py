@@ -127,10 +127,10 @@ def module_text(name, imports, params, ports, body, first_line):
     return "\n".join(lines)
 
 
-def write(out_dir, module, runs):
+def generate(module, runs):
     imports, params, ports = read_header(module)
     free = [(name, kind_type) for kind, kind_type, name, _ in params if kind == "parameter"]
-    written = []
+    files = {}
     branches = []
     for run, given in runs:
         for name in given:
@@ -143,10 +143,9 @@ def write(out_dir, module, runs):
             for direction, port_type, name, unpacked in ports
         ]
         box = f"{run}_box"
-        (out_dir / f"{box}.sv").write_text(
-            module_text(box, imports, [], box_ports, [], f"// Pins of {module} in the part run {run}, written by dv/eq/standins.py.")
+        files[f"{box}.sv"] = module_text(
+            box, imports, [], box_ports, [], f"// Pins of {module} in the part run {run}, written by dv/eq/standins.py."
         )
-        written.append(f"{box}.sv")
         test = [
             f"type({name}) == type({values[name]})" if kind_type == "type" else f"{name} == ({values[name]})"
             for name, kind_type in free
@@ -168,31 +167,34 @@ def write(out_dir, module, runs):
                      f"    {run}_box u_box (", *connections, "    );"]
         body += ["  end else begin : g_no_run", f'    $error("{module}: no part run has these parameters");', "  end"]
     declared = [f"{kind} {kind_type} {name} = {value}".replace("  ", " ") for kind, kind_type, name, value in params]
-    (out_dir / f"{module}.sv").write_text(
-        module_text(module, imports, declared, ports, ["", "  // BOXES", *body, ""],
-                    f"// Stand-in for {module} in the check by parts, written by dv/eq/standins.py.")
+    files[f"{module}.sv"] = module_text(
+        module, imports, declared, ports, ["", "  // BOXES", *body, ""],
+        f"// Stand-in for {module} in the check by parts, written by dv/eq/standins.py.",
     )
-    written.append(f"{module}.sv")
-    return written
+    return files
 
 
 def main():
     if len(sys.argv) < 3:
         fail('usage: standins.py OUT_DIR "RUN MODULE [NAME=VALUE ..]" ..')
     out_dir = pathlib.Path(sys.argv[1])
-    out_dir.mkdir(parents=True, exist_ok=True)
     modules = {}
     for argument in sys.argv[2:]:
         words = argument.split()
         if len(words) < 2 or not all("=" in word for word in words[2:]):
             fail(f"cannot read the run '{argument}'")
         modules.setdefault(words[1], []).append((words[0], dict(word.split("=", 1) for word in words[2:])))
-    written = []
+    files = {}
     for module, runs in modules.items():
-        written += write(out_dir, module, runs)
+        files.update(generate(module, runs))
+
+    # OUTPUT
+    out_dir.mkdir(parents=True, exist_ok=True)
     for old in out_dir.glob("*.sv"):
-        if old.name not in written:
+        if old.name not in files:
             old.unlink()
+    for name, text in files.items():
+        (out_dir / name).write_text(text)
 
 
 if __name__ == "__main__":
