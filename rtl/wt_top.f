@@ -27,6 +27,7 @@ rtl/wt_scan_engine.sv
 rtl/wt_scan_copy.sv
 rtl/wt_scan_result.sv
 rtl/wt_scan_slice.sv
+rtl/wt_scan_feed.sv
 rtl/wt_scan.sv
 rtl/wt_eq.sv
 rtl/wt_rule_group.sv

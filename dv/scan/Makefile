@@ -7,7 +7,8 @@ JOBS ?= 8
 RTL := $(ROOT)/rtl
 DV := $(ROOT)/dv/scan
 RTL_SRCS := $(RTL)/wt_pkg.sv $(RTL)/wt_ram_sp.sv $(RTL)/wt_scan_engine.sv \
-	$(RTL)/wt_scan_copy.sv $(RTL)/wt_scan_result.sv $(RTL)/wt_scan_slice.sv $(RTL)/wt_scan.sv
+	$(RTL)/wt_scan_copy.sv $(RTL)/wt_scan_result.sv $(RTL)/wt_scan_slice.sv \
+	$(RTL)/wt_scan_feed.sv $(RTL)/wt_scan.sv
 TB_SRCS := $(DV)/tb_scan.sv
 CPP_SRCS := $(DV)/tb_scan.cpp $(DV)/wt_image.cpp $(DV)/wt_brute.cpp
 DEPS := $(RTL_SRCS) $(TB_SRCS) $(CPP_SRCS) $(DV)/wt_image.h $(DV)/wt_brute.h
