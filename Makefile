@@ -29,7 +29,9 @@ lint-slang:
 
 # ELAB
 # The chip rules on the whole design, then no combinational path from an input port to an output
-# port in the design, in any unit and in the two scan parts that are laid out alone.
+# port in the design, in any unit and in the slice and result buffers of the scan array, which are
+# laid out alone. The scan array's feed (wt_scan_feed) is checked only inside wt_scan, because its
+# window write alignment joins win_write to spread through logic alone.
 PORT_PATH_TOPS := wt_top wt_time wt_rx wt_arb wt_norm wt_disp wt_scan wt_scan_slice wt_scan_result \
   wt_eq wt_rule wt_ord wt_csr wt_dma
 
@@ -62,7 +64,7 @@ synth:
 # it through the stock flow with syn/config.mk to GDS, in $(BUILD)/pnr/unit. A second call only
 # redoes the stages whose inputs changed. make pnr-report reads the reports of every unit laid out.
 PNR_UNITS := wt_time wt_rx wt_arb wt_norm wt_rule wt_csr wt_eq wt_dma wt_disp wt_ord wt_scan_slice \
-  wt_scan_result wt_rule_group wt_rule_fire
+  wt_scan_result wt_scan_feed wt_rule_group wt_rule_fire
 PNR_CORES ?= 3
 PNR_ROOT = $(abspath $(BUILD))/pnr
 PNR_DIR = $(PNR_ROOT)/$(TOP)
@@ -218,8 +220,8 @@ mutants:
 # Each unit's netlist against its RTL, outside CI. make eqcheck checks every unit and fails
 # unless all pass; make eqcheck TOP=unit checks one. A unit whose run is missing or older than
 # its sources is synthesized first. EQ_BUDGET is the wall budget of one unit in seconds.
-EQ_UNITS := wt_rx wt_arb wt_norm wt_disp wt_eq wt_rule wt_ord wt_time wt_csr wt_dma wt_scan wt_rule_group \
-  wt_rule_fire
+EQ_UNITS := wt_rx wt_arb wt_norm wt_disp wt_eq wt_rule wt_ord wt_time wt_csr wt_dma wt_scan wt_scan_feed \
+  wt_rule_group wt_rule_fire
 EQ_BUDGET ?= 1800
 EQ_BUDGET_wt_scan ?= 5400
 EQ_BUDGET_wt_rule ?= 3600
