@@ -65,3 +65,14 @@ if {[llength $host_outputs] > 0} {
   set_output_delay -max [expr {0.4 * $host_period}] -clock clk_host_ports $host_outputs
   set_output_delay -min 0 -clock clk_host_ports $host_outputs
 }
+
+# WINDOW PATH OF THE SCAN ARRAY
+# The feed's window write alignment is logic alone between the dispatcher's output register and
+# the slices' window registers, so the line period is shared by three layouts: 30 % to the
+# dispatcher, 20 % to the alignment in the feed and 50 % to the slice behind its spread input.
+if {$unit eq "wt_scan_feed"} {
+  set_output_delay -max [expr {0.5 * $line_period}] -clock clk_line_ports [get_ports spread*]
+}
+if {$unit eq "wt_scan_slice"} {
+  set_input_delay -max [expr {0.5 * $line_period}] -clock clk_line_ports [get_ports spread*]
+}
