@@ -45,8 +45,9 @@ WT_UTILIZATION_wt_dma = 40
 # and M7, which halves the perimeter they need.
 WT_UTILIZATION_wt_rule_fire = 30
 WT_PIN_LAYERS_wt_rule_fire = 1
-# The scan array's feed has 4,830 port bits and 6,200 cells, so its die is set by its pins.
-WT_UTILIZATION_wt_scan_feed = 15
+# The scan array's feed has 4,830 port bits and 6,200 cells, so its die is set by its pins. At
+# 15 % the pin placer found 4,656 places on four layers, so the die is sized for some 10 % more.
+WT_UTILIZATION_wt_scan_feed = 12
 WT_PIN_LAYERS_wt_scan_feed = 1
 export IO_PLACER_H = M4 $(if $(WT_PIN_LAYERS_$(DESIGN_NAME)),M6)
 export IO_PLACER_V = M5 $(if $(WT_PIN_LAYERS_$(DESIGN_NAME)),M7)
