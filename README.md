@@ -190,8 +190,11 @@ at a corner, keeps a DRC or antenna violation, leaves a supply pin off the power
 finished layout.
 
 The scan array is laid out as its repeated slice, `wt_scan_slice` (one table copy and the two
-engines that read it), at full size as copy 0, and the rest of wt_scan as its result buffers
-(`wt_scan_result`). The rule unit is laid out as its rule group, `wt_rule_group` (16 rules with
+engines that read it), at full size as copy 0, its feed, `wt_scan_feed` (window write alignment,
+table write registers and status), and its result buffers (`wt_scan_result`). The window write
+path runs through the feed's logic into the slices' registers, so the constraints give it one
+line period split 30/20/50 between the dispatcher, the feed and the slice (the feed's `spread`
+outputs keep half a period after them and the slice's `spread` inputs half a period before). The rule unit is laid out as its rule group, `wt_rule_group` (16 rules with
 both lanes' keyword lookups, one circuit for all 16 groups), and its fire module,
 `wt_rule_fire`.
 
@@ -221,8 +224,9 @@ Table of `make pnr-report`:
 | wt_dma | +1122.5 / 0.0 | +42.1 / 0.0 | +1581.7 / 0.0 | +15.1 / 0.0 | 156,374 | 43.7 % | 274,537 | 160 | 0 | 0 | connected | met |
 | wt_disp | +15.1 / 0.0 | +46.8 / 0.0 | +481.8 / 0.0 | +21.7 / 0.0 | 50,293 | 60.3 % | 235,844 | 0 | 0 | 0 | connected | met |
 | wt_ord |  |  |  |  |  |  |  |  |  |  |  | missed (not laid out) |
-| wt_scan_slice | +38.0 / 0.0 | +21.4 / 0.0 | +399.7 / 0.0 | +25.0 / 0.0 | 116,509 | 31.9 % | 50,969 | 96 | 0 | 0 | connected | met |
+| wt_scan_slice | +36.8 / 0.0 | +40.7 / 0.0 | +390.7 / 0.0 | +20.6 / 0.0 | 116,509 | 32.1 % | 53,472 | 96 | 0 | 0 | connected | met |
 | wt_scan_result |  |  |  |  |  |  |  |  |  |  |  | missed (not finished, stopped in 5_2_route) |
+| wt_scan_feed | +125.7 / 0.0 | +18.1 / 0.0 | +311.4 / 0.0 | +10.1 / 0.0 | 4,714 | 16.0 % | 8,298 | 0 | 0 | 0 | connected | met |
 | wt_rule_group | +401.8 / 0.0 | +37.9 / 0.0 | +631.0 / 0.0 | +9.4 / 0.0 | 18,481 | 54.9 % | 77,444 | 0 | 0 | 0 | connected | met |
 | wt_rule_fire | +328.5 / 0.0 | +27.8 / 0.0 | +586.3 / 0.0 | +16.1 / 0.0 | 5,299 | 56.0 % | 26,944 | 0 | 0 | 0 | connected | met |
 
@@ -236,7 +240,8 @@ Table of `make pnr-report`:
 | wt_eq | +165.9 | release_beat[1051]$_DFF_PN0_ | release_beat[1051] (output port clocked by clk_line_ports) |
 | wt_dma | +1122.5 | g_h2c[3].g_fifo.u_h2c.skid_count[1]$_DFF_PN0_ | h2c[715] (output port clocked by clk_host_ports) |
 | wt_disp | +15.1 | g_lane[1].u_lane.u_plan.win_write[355]$_DFF_PN0_ | win_write[847] (output port clocked by clk_line_ports) |
-| wt_scan_slice | +38.0 | u_copy.g_list_image[0].g_list_engine[0].u_ram.g_macro.g_read_row.read_row[2]$_DFFE_PN0P_ | result_outs[12] (output port clocked by clk_line_ports) |
+| wt_scan_slice | +36.8 | u_copy.g_list_image[0].g_list_engine[1].u_ram.g_macro.g_read_row.read_row[1]$_DFFE_PN0P_ | result_outs[39] (output port clocked by clk_line_ports) |
+| wt_scan_feed | +125.7 | win_write[646] (input port clocked by clk_line_ports) | spread[2051] (output port clocked by clk_line_ports) |
 | wt_rule_group | +401.8 | oneshot[18]$_DFF_PN0_ | oneshot[18] (output port clocked by clk_line_ports) |
 | wt_rule_fire | +328.5 | twr_q[64]$_DFF_PN0_ | write_valid[15] (output port clocked by clk_line_ports) |
 
@@ -247,15 +252,16 @@ sideband, the hold rule and the C2H port FIFO. wt_rule_fire has 5,175 ports, so 
 clock tree with a larger buffer share, because its inputs go straight to 4,466 registers.
 
 Run times and peak memory of the finished layouts, on 3 cores of a shared machine: wt_time and
-wt_rx 2 minutes (0.4 GB), wt_rule_fire 2 minutes (0.5 GB), wt_csr 9 minutes (1.7 GB), wt_rule_group
-10 minutes (2.2 GB), wt_scan_slice 10 minutes (2.0 GB), wt_dma 17 minutes (4.6 GB) in its earlier
+wt_rx 2 minutes (0.4 GB), wt_rule_fire 2 minutes (0.5 GB), wt_scan_feed 2 minutes (0.4 GB),
+wt_csr 9 minutes (1.7 GB), wt_rule_group 10 minutes (2.2 GB), wt_scan_slice 8 minutes (1.9 GB), wt_dma 17 minutes (4.6 GB) in its earlier
 form. wt_arb, wt_norm, wt_eq, the present wt_dma (33 minutes, 5.2 GB) and wt_disp (53 minutes)
-were laid out on 2 cores beside other jobs. The routed wt_disp has not been checked for
-equivalence.
+were laid out on 2 cores beside other jobs. The feed has 4,830 port bits, so its die is sized by its
+pins at 12 % utilization, with pins on M4 to M7.
 
 The routed netlists are proved equal to their RTL by `make eqcheck-routed TOP=unit`: wt_time 5 s,
 wt_rx 9 s, wt_arb 136 s, wt_norm 84 s, wt_eq 531 s, wt_csr 108 s (control rule off, two clocks),
-wt_scan_slice 44 s, wt_rule_group 62 s and wt_rule_fire 7 s pass. The routed wt_dma of its earlier
+wt_disp 1,202 s (3.4 GB), wt_scan_slice 28 s, wt_scan_feed 20 s, wt_rule_group 62 s and
+wt_rule_fire 7 s pass. The routed wt_dma of its earlier
 form gave no answer in 1,552 s, and that of its present form has not been checked.
 
 ## Known issues
@@ -301,8 +307,8 @@ stands.
   the gate level only, per unit, at one moment eight clock cycles after the first reset release, and
   not on wt_scan or on the whole design. The data fields of `cc` are not reset and stay unknown
   until the first completion.
-- The routed netlists of wt_time, wt_rx, wt_arb, wt_norm, wt_eq, wt_csr, wt_scan_slice,
-  wt_rule_group and wt_rule_fire are proved equal to their RTL (`make eqcheck-routed`). That of
+- The routed netlists of wt_time, wt_rx, wt_arb, wt_norm, wt_eq, wt_csr, wt_disp, wt_scan_slice,
+  wt_scan_feed, wt_rule_group and wt_rule_fire are proved equal to their RTL (`make eqcheck-routed`). That of
   wt_dma gave no answer in its earlier form and has not been checked in its present form. No
   gate-level run of a routed netlist has been made.
 - The DMA unit meets the host clock in `make synth TOP=wt_dma` by 56 ps on ideal clocks and 210 ps
@@ -346,14 +352,13 @@ stands.
   the error and gap records read, because the harness sees a record only when C2H0 writes it, after
   the event FIFO has counted it.
 - Layout (`make pnr TOP=unit`) has not reached every unit. wt_time, wt_rx, wt_arb, wt_norm, wt_disp,
-  wt_eq, wt_csr, wt_dma, wt_scan_slice, wt_rule_group and wt_rule_fire meet setup and hold at both corners with no DRC or
+  wt_eq, wt_csr, wt_dma, wt_scan_slice, wt_scan_feed, wt_rule_group and wt_rule_fire meet setup and hold at both corners with no DRC or
   antenna violation and every supply pin on the grid. Not finished:
   - wt_ord (389,545 cells after synthesis) has not been laid out in its present form.
   - wt_scan_result (377,042 cells) reached detailed route after global route without antenna
     violations, with a peak of 5.2 GB, and was stopped there. It has no layout figure.
   - The whole rule unit is laid out only as its group and its fire module, and the scan array only
-    as its slice and its result buffers. The window write alignment, the table write registers and
-    the status logic of wt_scan, which feed the slices directly, have no layout of their own.
+    as its slice, its feed and its result buffers.
   - The whole design was not started at full size in this release. Its synthesis alone took 29
     minutes with a peak of 14.9 GB on this machine of 8 cores and 23 GB, and it is 2.6 times the
     size of the rule unit, whose layout ran out of memory before it was split.
