@@ -58,5 +58,8 @@ TOOL_SIM = $(POPPY) sim -f $(1) --top $(2) --seed $(3)
 # top-level harness built by the simulator's Verilator interface (TOP_SIM=simulator)
 TOOL_VERILATE = $(POPPY) verilate
 
+# the top-level harness around the full-size netlist, with the build held to GATE_TOP_JOBS threads
+TOOL_GATE_VERILATE = $(POPPY) verilate -j $(GATE_TOP_JOBS)
+
 include tools/eqcheck.mk
 include tools/pnr.mk
