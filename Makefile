@@ -367,6 +367,59 @@ gate-sim-$(1): $(foreach r,$(GATE_RUNS_$(1)),$(BUILD)/gate/$(firstword $(subst :
 endef
 $(foreach u,$(GATE_UNITS),$(eval $(call GATE_TEST,$(u),unit_$(u))))
 
+# GATE-LEVEL TOP
+# A top-level test on the full-size netlist of make synth, in the harness of the top-level tests,
+# built by the simulator's Verilator interface with the same cell and macro models as the unit
+# runs. The harness probe of the RTL is replaced by one bound to the netlist's commit counter and
+# arm register, whose instance names synthesis keeps, so cases with counter deposits cannot run.
+# The test passes when it ends in PASS and prints the same RESULT lines as its RTL run.
+GATE_TOP_DIR := $(BUILD)/gate-top
+GATE_TOP_NETLIST := $(BUILD)/synth/wt_top.v
+GATE_TOP_BIN := $(GATE_TOP_DIR)/obj/Vwt_top
+GATE_TOP_PROBE := rtl/wt_pkg.sv dv/gate/wt_tb_probe_gate.sv
+GATE_TOP_JOBS ?= 3
+TEST ?= uc1_directed
+
+.PHONY: gate-top gate-top-build
+gate-top-build: $(GATE_TOP_BIN)
+
+$(GATE_TOP_DIR)/probe_bind.sv: $(GATE_TOP_NETLIST) dv/gate/wt_probe_nets.awk
+	mkdir -p $(GATE_TOP_DIR)
+	awk -v rules=$$(awk '/localparam int unsigned WT_RULES =/ { print $$6 + 0 }' rtl/wt_pkg.sv) \
+	  -f dv/gate/wt_probe_nets.awk $< > $@.tmp && mv $@.tmp $@
+
+$(GATE_TOP_DIR)/obj/Vwt_top.mk: $(GATE_TOP_NETLIST) $(GATE_TOP_DIR)/probe_bind.sv $(GATE_TOP_PROBE) $(GATE_MACROS)
+	mkdir -p $(GATE_TOP_DIR)
+	$(TOOL_GATE_VERILATE) $(TOP_VFLAGS) -Mdir $(GATE_TOP_DIR)/obj $(GATE_CELLS) $(GATE_MACROS) $(GATE_TOP_NETLIST) \
+	  $(GATE_TOP_PROBE) $(GATE_TOP_DIR)/probe_bind.sv $(abspath $(TOP_MODEL_SRC) $(TOP_TB_SRC)) \
+	  > $(GATE_TOP_DIR)/verilate.log 2>&1 || { rm -f $@; tail -40 $(GATE_TOP_DIR)/verilate.log; exit 1; }
+
+$(GATE_TOP_BIN): $(GATE_TOP_DIR)/obj/Vwt_top.mk $(TOP_MODEL_SRC) $(TOP_TB_SRC) $(TOP_HDR)
+	$(MAKE) -C $(GATE_TOP_DIR)/obj -f Vwt_top.mk -j $(GATE_TOP_JOBS) $(TOP_OPT) Vwt_top > $(GATE_TOP_DIR)/build.log 2>&1 \
+	  || { tail -40 $(GATE_TOP_DIR)/build.log; exit 1; }
+
+# The RTL run comes first, from the top-level rules, so that its RESULT lines are those of the
+# present RTL and harness.
+gate-top: $(GATE_TOP_BIN)
+	$(MAKE) --no-print-directory top-$(TEST) TOP_SIM=verilator || exit 1
+	grep '^RESULT' $(BUILD)/top/$(TEST).log > $(GATE_TOP_DIR)/$(TEST).rtl.result || exit 1
+	start=$$(date +%s)
+	$(GATE_TOP_BIN) +case=$(TOP_CASES)/$(TEST).case +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED_$(TEST)) \
+	  > $(GATE_TOP_DIR)/$(TEST).log 2>&1
+	status=$$?
+	seconds=$$(( $$(date +%s) - start ))
+	grep '^RESULT' $(GATE_TOP_DIR)/$(TEST).log > $(GATE_TOP_DIR)/$(TEST).result
+	if [ $$status -eq 0 ] && tail -1 $(GATE_TOP_DIR)/$(TEST).log | grep -q '^PASS' && [ -s $(GATE_TOP_DIR)/$(TEST).result ] \
+	  && cmp -s $(GATE_TOP_DIR)/$(TEST).rtl.result $(GATE_TOP_DIR)/$(TEST).result; then
+	  cat $(GATE_TOP_DIR)/$(TEST).result
+	  echo "$(TEST): PASS on the netlist, RESULT as on the RTL, $$seconds s" | tee $(GATE_TOP_DIR)/$(TEST).txt
+	else
+	  tail -30 $(GATE_TOP_DIR)/$(TEST).log
+	  diff $(GATE_TOP_DIR)/$(TEST).rtl.result $(GATE_TOP_DIR)/$(TEST).result
+	  echo "$(TEST): FAIL on the netlist, exit $$status, $$seconds s" | tee $(GATE_TOP_DIR)/$(TEST).txt
+	  exit 1
+	fi
+
 # X START
 # uc1_directed, uc5_dma and uc5_unaligned (which drives every FIFO port) run from X on the RTL.
 # The two-state run of the harness, built with a recorder bound into wt_top, writes the ports at
@@ -422,6 +475,26 @@ xstart-$(1): $(XSTART_DIR)/$(1).rec $(XSTART_BENCH)
 	fi
 endef
 $(foreach t,$(XSTART_TESTS),$(eval $(call XSTART_TEST,$(t))))
+
+# GATE-LEVEL X START
+# The port record of make xstart replayed into the full-size netlist from X under the four-state
+# simulator, with the cell and macro models of the unit runs. Every output is checked against the
+# two-state RTL run before each rising edge, as in the RTL replay.
+.PHONY: gate-xstart
+gate-xstart: $(XSTART_DIR)/$(TEST).rec $(XSTART_BENCH) $(GATE_TOP_NETLIST)
+	mkdir -p $(GATE_TOP_DIR)
+	printf '%s\n' $(SYNTH_PACKAGES) $(GATE_CELLS) $(GATE_MACROS) $(GATE_TOP_NETLIST) $(XSTART_BENCH) \
+	  > $(GATE_TOP_DIR)/$(TEST).replay.f
+	start=$$(date +%s)
+	if $(call TOOL_GATE_SIM,$(GATE_TOP_DIR)/$(TEST).replay.f,tb_wt_replay,$(SEED)) +record=$(XSTART_DIR)/$(TEST).rec \
+	  > $(GATE_TOP_DIR)/$(TEST).replay.log 2>&1 && grep -q '^PASS' $(GATE_TOP_DIR)/$(TEST).replay.log; then
+	  grep '^RESULT' $(GATE_TOP_DIR)/$(TEST).replay.log
+	  echo "$(TEST): PASS on the netlist from X, $$(( $$(date +%s) - start )) s" | tee $(GATE_TOP_DIR)/$(TEST).replay.txt
+	else
+	  grep -v SPECIFYIGN $(GATE_TOP_DIR)/$(TEST).replay.log | tail -30
+	  echo "$(TEST): FAIL on the netlist from X, $$(( $$(date +%s) - start )) s" | tee $(GATE_TOP_DIR)/$(TEST).replay.txt
+	  exit 1
+	fi
 
 # CI
 # Coverage runs every test with coverage on. The cover-point check reads the logs of the
