@@ -491,7 +491,7 @@ gate-xstart: $(XSTART_DIR)/$(TEST).rec $(XSTART_BENCH) $(GATE_TOP_NETLIST)
 	  grep '^RESULT' $(GATE_TOP_DIR)/$(TEST).replay.log
 	  echo "$(TEST): PASS on the netlist from X, $$(( $$(date +%s) - start )) s" | tee $(GATE_TOP_DIR)/$(TEST).replay.txt
 	else
-	  grep -v SPECIFYIGN $(GATE_TOP_DIR)/$(TEST).replay.log | tail -30
+	  tail -30 $(GATE_TOP_DIR)/$(TEST).replay.log
 	  echo "$(TEST): FAIL on the netlist from X, $$(( $$(date +%s) - start )) s" | tee $(GATE_TOP_DIR)/$(TEST).replay.txt
 	  exit 1
 	fi
