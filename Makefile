@@ -63,11 +63,16 @@ synth:
 # make pnr TOP=unit synthesizes the unit with the layout constraints of syn/wt_pnr.sdc and takes
 # it through the stock flow with syn/config.mk to GDS, in $(BUILD)/pnr/unit. A second call only
 # redoes the stages whose inputs changed. make pnr-report reads the reports of every unit laid out.
+# PNR_PARAMETERS (NAME=VALUE ..) lays out the unit with other parameters, and PNR_RUN then names
+# its folder, as for a gate-level testbench's configuration (make pnr TOP=wt_rx PNR_RUN=wt_rx_line1
+# PNR_PARAMETERS=LINE=1).
 PNR_UNITS := wt_time wt_rx wt_arb wt_norm wt_rule wt_csr wt_eq wt_dma wt_disp wt_ord wt_scan_slice \
   wt_scan_result wt_scan_feed wt_rule_group wt_rule_fire
 PNR_CORES ?= 3
+PNR_RUN ?= $(TOP)
+PNR_PARAMETERS ?=
 PNR_ROOT = $(abspath $(BUILD))/pnr
-PNR_DIR = $(PNR_ROOT)/$(TOP)
+PNR_DIR = $(PNR_ROOT)/$(PNR_RUN)
 PNR_RESULTS = $(PNR_DIR)/results/asap7/$(TOP)/base
 PNR_NETLIST = $(PNR_DIR)/synth/$(if $(filter wt_top,$(TOP)),,$(TOP)/)$(TOP).v
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
@@ -77,7 +82,8 @@ PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$
 
 $(PNR_NETLIST): $(RTL_FILES) $(RTL_F) syn/wt_pnr.sdc
 	DESIGN_NAME=$(TOP) $(MAKE) --no-print-directory synth TOP=$(TOP) BUILD=$(PNR_DIR) \
-	  SYNTH_THREADS=$(PNR_CORES) SYNTH_UNIT_SDC=syn/wt_pnr.sdc SYNTH_UNIT_FILES="$(RTL_FILES)"
+	  SYNTH_THREADS=$(PNR_CORES) SYNTH_UNIT_SDC=syn/wt_pnr.sdc SYNTH_UNIT_FILES="$(RTL_FILES)" \
+	  SYNTH_PARAMETERS="$(PNR_PARAMETERS)"
 
 # The flow copies the netlist in its synthesis stage, which it would redo on every call, so
 # a copy that is up to date is kept with -o.
@@ -92,20 +98,31 @@ pnr: $(PNR_NETLIST)
 pnr-report:
 	python3 syn/pnr_report.py $(PNR_ROOT) $(PNR_UNITS)
 
+# make pnr-netlist TOP=unit writes the final netlist of a finished layout again with its
+# physical-only cells (tap, fill and decap cells), which the flow leaves out of 6_final.v, as
+# 6_final.odb.v. The flow never rewrites an existing one, so it is removed first.
+.PHONY: pnr-netlist
+pnr-netlist:
+	rm -f $(PNR_RESULTS)/6_final.odb.v
+	$(TOOL_PNR_CHECK)
+	$(PNR_FLOW) 6_final.odb.v
+	test -s $(PNR_RESULTS)/6_final.odb.v
+
 # make eqcheck-routed TOP=unit proves the routed netlist of a finished layout equal to the unit's
 # RTL, on the reference and job that the layout's own synthesis left beside its netlist. A routed
-# netlist older than that synthesis belongs to another netlist and fails.
+# netlist older than that synthesis belongs to another netlist and fails. A layout with parameters
+# is checked with the same PNR_RUN.
 PNR_SYNTH_DIR = $(patsubst %/,%,$(dir $(PNR_NETLIST)))
 
 .PHONY: eqcheck-routed
 eqcheck-routed:
 	mkdir -p $(BUILD)/eqcheck
-	rm -f $(BUILD)/eqcheck/$(TOP)_routed.txt
+	rm -f $(BUILD)/eqcheck/$(PNR_RUN)_routed.txt
 	if ! [ -f $(PNR_RESULTS)/6_final.v ] || [ $(PNR_RESULTS)/6_final.v -ot $(PNR_NETLIST) ]; then
-	  echo "$(TOP) routed: no routed netlist of the current synthesis" | tee $(BUILD)/eqcheck/$(TOP)_routed.txt
+	  echo "$(TOP) routed: no routed netlist of the current synthesis" | tee $(BUILD)/eqcheck/$(PNR_RUN)_routed.txt
 	  exit 1
 	fi
-	$(call TOOL_EQCHECK_ROUTED,$(PNR_SYNTH_DIR),$(PNR_RESULTS)/6_final.v,$(or $(EQ_BUDGET_$(TOP)),$(EQ_BUDGET)),$(BUILD)/eqcheck/$(TOP)_routed.txt)
+	$(call TOOL_EQCHECK_ROUTED,$(PNR_SYNTH_DIR),$(PNR_RESULTS)/6_final.v,$(or $(EQ_BUDGET_$(TOP)),$(EQ_BUDGET)),$(BUILD)/eqcheck/$(PNR_RUN)_routed.txt)
 
 # TESTS
 # Each test is a self-checking testbench that ends with a PASS or FAIL line.
@@ -275,7 +292,7 @@ GATE_UNITS := wt_rx wt_arb wt_norm wt_dispeq wt_rule wt_ord wt_time wt_csr wt_dm
 # wt_disp and wt_eq share one testbench
 GATE_RUN_UNITS = $(if $(filter wt_top,$(TOP)),$(GATE_UNITS),$(if $(filter wt_disp wt_eq,$(TOP)),wt_dispeq,$(TOP)))
 GATE_CFG := parameter wt_pkg::wt_cfg_t CFG = wt_pkg::WT_CFG_FULL;
-GATE_CFG_CHECK := initial if (CFG != wt_pkg::WT_CFG_FULL) $$$$fatal(1, "netlist synthesized for WT_CFG_FULL");
+GATE_CFG_CHECK := initial if (CFG != wt_pkg::WT_CFG_FULL) $$fatal(1, "netlist synthesized for WT_CFG_FULL");
 
 # netlist runs of each testbench, as RUN:UNIT:MODULE:PARAMETERS (SYNTH_PARAMETERS of the run)
 GATE_RUNS_wt_rx := wt_rx:wt_rx:wt_rx__line0: wt_rx_line1:wt_rx:wt_rx__line1:LINE=1
@@ -297,23 +314,35 @@ GATE_WRAP_wt_rx := dv/gate/wt_rx.sv
 GATE_WRAP_wt_csr := dv/gate/wt_csr.sv
 
 GATE_KNOWN_FAIL :=
+GATE_ROUTED_KNOWN_FAIL :=
 
-.PHONY: gate-sim
-gate-sim:
-	mkdir -p $(BUILD)/gate
+# $(1) target, $(2) folder, $(3) units that are known to fail
+define GATE_ALL
+.PHONY: $(1)
+$(1):
+	mkdir -p $(2)
 	fail=0
-	for unit in $(GATE_RUN_UNITS); do
-	  $(MAKE) --no-print-directory gate-sim-$$unit > $(BUILD)/gate/$$unit.make.log 2>&1
-	  cat $(BUILD)/gate/$$unit.txt 2>/dev/null || echo "$$unit: no result, see $(BUILD)/gate/$$unit.make.log"
-	  head -1 $(BUILD)/gate/$$unit.xflops 2>/dev/null
-	  if ! grep -q ': PASS' $(BUILD)/gate/$$unit.txt 2>/dev/null; then
-	    case " $(GATE_KNOWN_FAIL) " in
-	      *" $$unit "*) echo "known issue: $$unit fails" ;;
+	for unit in $$(GATE_RUN_UNITS); do
+	  rm -f $(2)/$$$$unit.txt $(2)/$$$$unit.xflops
+	  $$(MAKE) --no-print-directory $(1)-$$$$unit > $(2)/$$$$unit.make.log 2>&1
+	  cat $(2)/$$$$unit.txt 2>/dev/null || { echo "$$$$unit: no result, see $(2)/$$$$unit.make.log"; grep -h '^wt_.*: ' $(2)/$$$$unit.make.log; }
+	  head -1 $(2)/$$$$unit.xflops 2>/dev/null
+	  if ! grep -q ': PASS' $(2)/$$$$unit.txt 2>/dev/null; then
+	    case " $(3) " in
+	      *" $$$$unit "*) echo "known issue: $$$$unit fails" ;;
 	      *) fail=1 ;;
 	    esac
 	  fi
 	done
-	exit $$fail
+	exit $$$$fail
+endef
+$(eval $(call GATE_ALL,gate-sim,$(BUILD)/gate,$(GATE_KNOWN_FAIL)))
+$(eval $(call GATE_ALL,gate-routed,$(BUILD)/gate-routed,$(GATE_ROUTED_KNOWN_FAIL)))
+
+# copy of a netlist with the module renamed and the declarations of the run: $(1) module, $(2) run
+GATE_COPY = awk -v name=$(1) -v decl='$(GATE_DECL_$(2))' \
+  '!done && /^module / { sub(/^module [A-Za-z0-9_]+/, "module " name); header = 1 }; { print }; \
+  header && /\);$$/ { header = 0; done = 1; if (decl != "") print "  " decl }'
 
 # $(1) run, $(2) unit, $(3) module name in the copy, $(4) parameters of the run
 define GATE_NETLIST
@@ -324,50 +353,84 @@ $(BUILD)/synth/$(1)/$(2).v: $(SYNTH_PACKAGES) $(SYNTH_SHARED) $(wildcard rtl/$(2
 
 $(BUILD)/gate/$(1).v: $(BUILD)/synth/$(1)/$(2).v
 	mkdir -p $(BUILD)/gate
-	awk -v name=$(3) -v decl='$(GATE_DECL_$(1))' '
-	  !done && /^module / { sub(/^module [A-Za-z0-9_]+/, "module " name); header = 1 }
-	  { print }
-	  header && /\);$$$$/ { header = 0; done = 1; if (decl != "") print "  " decl }' $$< > $$@
+	$$(call GATE_COPY,$(3),$(1)) $$< > $$@
 endef
 comma := ,
 GATE_RUN_LIST := $(sort $(foreach u,$(GATE_UNITS),$(GATE_RUNS_$(u))))
-$(foreach r,$(GATE_RUN_LIST),$(eval $(call GATE_NETLIST,$(word 1,$(subst :, ,$(r))),$(word 2,$(subst :, ,$(r))),$(word 3,$(subst :, ,$(r))),$(word 4,$(subst :, ,$(r))))))
+GATE_RUN_FIELD = $(word $(1),$(subst :, ,$(2)))
+$(foreach r,$(GATE_RUN_LIST),$(eval $(call GATE_NETLIST,$(call GATE_RUN_FIELD,1,$(r)),$(call GATE_RUN_FIELD,2,$(r)),$(call GATE_RUN_FIELD,3,$(r)),$(call GATE_RUN_FIELD,4,$(r)))))
+
+# ROUTED NETLISTS
+# make gate-routed TOP=unit runs the same testbench on the final netlist of each run's layout,
+# which make pnr leaves in $(BUILD)/pnr/RUN (a run with parameters is laid out with PNR_RUN and
+# PNR_PARAMETERS). That netlist adds the buffers, tie cells and resized cells of the layout. The
+# copy is taken from the form that make pnr-netlist writes, with the tap, fill and decap cells,
+# which must equal 6_final.v once those cells are left out. The layout is never started from
+# here, since it takes far longer than the run. A run without a routed netlist, or with one older
+# than its own synthesis or the unit's sources, fails.
+GATE_PHYSICAL_CELLS := '^ (TAPCELL|FILLER|DECAP)[A-Za-z0-9]*_ASAP7_75t_R '
+
+define GATE_ROUTED_NETLIST
+$(PNR_ROOT)/$(1)/results/asap7/$(2)/base/6_final.v:
+	echo "$(1): no routed netlist, run make pnr TOP=$(2)$(if $(4), PNR_RUN=$(1) PNR_PARAMETERS=\"$(subst $(comma), ,$(4))\")"
+	exit 1
+
+$(BUILD)/gate-routed/$(1).v: $(PNR_ROOT)/$(1)/results/asap7/$(2)/base/6_final.v $(SYNTH_PACKAGES) $(SYNTH_SHARED) \
+  $(wildcard rtl/$(2)*.sv)
+	mkdir -p $(BUILD)/gate-routed
+	for source in $(PNR_ROOT)/$(1)/synth/$(2)/$(2).v $$(filter-out $$<,$$^); do
+	  if ! [ -f $$$$source ] || ! [ $$$$source -ot $$< ]; then
+	    echo "$(1): routed netlist older than $$$$source, run make pnr TOP=$(2)$(if $(4), PNR_RUN=$(1) PNR_PARAMETERS=\"$(subst $(comma), ,$(4))\") again"
+	    exit 1
+	  fi
+	done
+	$(MAKE) --no-print-directory pnr-netlist TOP=$(2) PNR_RUN=$(1) PNR_CORES=1 > $(BUILD)/gate-routed/$(1).netlist.log 2>&1 \
+	  || { tail -20 $(BUILD)/gate-routed/$(1).netlist.log; exit 1; }
+	physical=$$(<D)/6_final.odb.v
+	grep -vE $(GATE_PHYSICAL_CELLS) $$$$physical | cmp -s - $$< \
+	  || { echo "$(1): the netlist with the physical-only cells differs from 6_final.v"; exit 1; }
+	echo "$(1): $$$$(grep -cE $(GATE_PHYSICAL_CELLS) $$$$physical) physical-only cells"
+	$$(call GATE_COPY,$(3),$(1)) $$$$physical > $$@
+endef
+$(foreach r,$(GATE_RUN_LIST),$(eval $(call GATE_ROUTED_NETLIST,$(call GATE_RUN_FIELD,1,$(r)),$(call GATE_RUN_FIELD,2,$(r)),$(call GATE_RUN_FIELD,3,$(r)),$(call GATE_RUN_FIELD,4,$(r)))))
 
 # A second, short run with the probe bound dumps the netlist eight clocks after the first reset
-# release and ends. The flip-flops that then hold x are listed in $(BUILD)/gate/UNIT.xflops. The
-# reset of wt_csr's testbench counts as released when both of its resets are.
+# release and ends. The flip-flops that then hold x are listed in FOLDER/UNIT.xflops. The reset of
+# wt_csr's testbench counts as released when both of its resets are.
 GATE_PROBE_RESET_wt_csr := rst_n && rst_host_n
 
-# $(1) unit, $(2) test of dv/tests.mk
+# $(1) unit, $(2) test of dv/tests.mk, $(3) target, $(4) folder of the netlist copies and results,
+# $(5) name of the netlist in the result line
 define GATE_TEST
-.PHONY: gate-sim-$(1)
-gate-sim-$(1): $(foreach r,$(GATE_RUNS_$(1)),$(BUILD)/gate/$(firstword $(subst :, ,$(r))).v) $(GATE_WRAP_$(1))
-	mkdir -p $(BUILD)/gate
-	rm -f $(BUILD)/gate/$(1).txt $(BUILD)/gate/$(1).xflops
+.PHONY: $(3)-$(1)
+$(3)-$(1): $(foreach r,$(GATE_RUNS_$(1)),$(4)/$(firstword $(subst :, ,$(r))).v) $(GATE_WRAP_$(1))
+	mkdir -p $(4)
+	rm -f $(4)/$(1).txt $(4)/$(1).xflops
 	echo 'bind $(TOP_$(2)) wt_flop_probe u_flop_probe (.clk(clk), .rst_n($(or $(GATE_PROBE_RESET_$(1)),rst_n)));' \
-	  > $(BUILD)/gate/$(1)_probe.sv
+	  > $(4)/$(1)_probe.sv
 	printf '%s\n' $(filter rtl/%_pkg.sv,$(SRC_$(2))) $(GATE_CELLS) $(GATE_MACROS) $(GATE_WRAP_$(1)) \
-	  $(foreach r,$(GATE_RUNS_$(1)),$(BUILD)/gate/$(firstword $(subst :, ,$(r))).v) \
-	  $(filter dv/unit/%.sv,$(SRC_$(2))) dv/gate/wt_flop_probe.sv $(BUILD)/gate/$(1)_probe.sv > $(BUILD)/gate/$(1).f
+	  $(foreach r,$(GATE_RUNS_$(1)),$(4)/$(firstword $(subst :, ,$(r))).v) \
+	  $(filter dv/unit/%.sv,$(SRC_$(2))) dv/gate/wt_flop_probe.sv $(4)/$(1)_probe.sv > $(4)/$(1).f
 	start=$$$$(date +%s)
 	failed=0
-	if $(call TOOL_GATE_SIM,$(BUILD)/gate/$(1).f,$(TOP_$(2)),$(SEED)) $(ARGS_$(2)) \
-	  > $(BUILD)/gate/$(1).log 2>&1 && grep -q '^PASS' $(BUILD)/gate/$(1).log; then
-	  echo "$(1): PASS on the netlist, $$$$(( $$$$(date +%s) - start )) s" | tee $(BUILD)/gate/$(1).txt
+	if $(call TOOL_GATE_SIM,$(4)/$(1).f,$(TOP_$(2)),$(SEED)) $(ARGS_$(2)) \
+	  > $(4)/$(1).log 2>&1 && grep -q '^PASS' $(4)/$(1).log; then
+	  echo "$(1): PASS on the $(5), $$$$(( $$$$(date +%s) - start )) s" | tee $(4)/$(1).txt
 	else
-	  tail -20 $(BUILD)/gate/$(1).log
-	  echo "$(1): FAIL on the netlist, $$$$(( $$$$(date +%s) - start )) s" | tee $(BUILD)/gate/$(1).txt
+	  tail -20 $(4)/$(1).log
+	  echo "$(1): FAIL on the $(5), $$$$(( $$$$(date +%s) - start )) s" | tee $(4)/$(1).txt
 	  failed=1
 	fi
-	$(call TOOL_GATE_SIM,$(BUILD)/gate/$(1).f,$(TOP_$(2)),$(SEED)) $(ARGS_$(2)) +probe=$(BUILD)/gate/$(1).vcd \
-	  > $(BUILD)/gate/$(1).probe.log 2>&1
-	grep -q '^PROBE dumped' $(BUILD)/gate/$(1).probe.log || { tail -20 $(BUILD)/gate/$(1).probe.log; exit 1; }
-	awk -f dv/gate/wt_x_flops.awk $(BUILD)/gate/$(1).vcd | sort -rn > $(BUILD)/gate/$(1).xflops
-	head -1 $(BUILD)/gate/$(1).xflops
-	gzip -f $(BUILD)/gate/$(1).vcd
+	$(call TOOL_GATE_SIM,$(4)/$(1).f,$(TOP_$(2)),$(SEED)) $(ARGS_$(2)) +probe=$(4)/$(1).vcd \
+	  > $(4)/$(1).probe.log 2>&1
+	grep -q '^PROBE dumped' $(4)/$(1).probe.log || { tail -20 $(4)/$(1).probe.log; exit 1; }
+	awk -f dv/gate/wt_x_flops.awk $(4)/$(1).vcd | sort -rn > $(4)/$(1).xflops
+	head -1 $(4)/$(1).xflops
+	gzip -f $(4)/$(1).vcd
 	exit $$$$failed
 endef
-$(foreach u,$(GATE_UNITS),$(eval $(call GATE_TEST,$(u),unit_$(u))))
+$(foreach u,$(GATE_UNITS),$(eval $(call GATE_TEST,$(u),unit_$(u),gate-sim,$(BUILD)/gate,netlist)))
+$(foreach u,$(GATE_UNITS),$(eval $(call GATE_TEST,$(u),unit_$(u),gate-routed,$(BUILD)/gate-routed,routed netlist)))
 
 # GATE-LEVEL TOP
 # A top-level test on the full-size netlist of make synth, in the harness of the top-level tests,
@@ -375,8 +438,9 @@ $(foreach u,$(GATE_UNITS),$(eval $(call GATE_TEST,$(u),unit_$(u))))
 # runs. The harness probe of the RTL is replaced by one bound to the netlist's commit counter and
 # arm register, whose instance names synthesis keeps, so cases with counter deposits cannot run.
 # The test passes when it ends in PASS and prints the same RESULT lines as its RTL run.
+# GATE_TOP_NETLIST can name the netlist of a synthesis run in another build folder.
 GATE_TOP_DIR := $(BUILD)/gate-top
-GATE_TOP_NETLIST := $(BUILD)/synth/wt_top.v
+GATE_TOP_NETLIST ?= $(BUILD)/synth/wt_top.v
 GATE_TOP_BIN := $(GATE_TOP_DIR)/obj/Vwt_top
 GATE_TOP_PROBE := rtl/wt_pkg.sv dv/gate/wt_tb_probe_gate.sv
 GATE_TOP_JOBS ?= 3
