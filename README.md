@@ -99,8 +99,11 @@ FCS, committed with their generator.
 | `make synth`, `make synth TOP=unit` | full-size or per-unit synthesis at the ASAP7 slow corner with a timing report |
 | `make eqcheck`, `make eqcheck TOP=unit` | each unit's netlist proved equal to its RTL by the equivalence checker (outside CI) |
 | `make gate-sim`, `make gate-sim TOP=unit` | each unit testbench on its unit's netlist, from X, with the flip-flops that hold x after reset listed (outside CI) |
+| `make gate-routed`, `make gate-routed TOP=unit` | each unit testbench on the routed netlists of its unit's layouts, with their tap, fill and decap cells, from X, with the flip-flops that hold x after reset listed (outside CI) |
+| `make gate-xstart TEST=uc1_directed` | the port record of `make xstart` replayed into the full-size netlist from X under the four-state simulator; `GATE_TOP_NETLIST` names the netlist, by default that of `make synth` (outside CI) |
+| `make gate-top TEST=uc1_directed` | a top-level test in its harness around the full-size netlist, in two states, compared with its RTL run (outside CI) |
 | `make xstart` | uc1_directed, uc5_dma and uc5_unaligned replayed into the RTL from X, every output checked against the two-state run and against X (outside CI) |
-| `make pnr TOP=unit`, `make pnr-report` | synthesis of one unit under the layout constraints, placement and routing by the stock OpenROAD flow through detailed route and GDS, and the table of every unit's layout (outside CI) |
+| `make pnr TOP=unit`, `make pnr-report` | synthesis of one unit under the layout constraints, placement and routing by the stock OpenROAD flow through detailed route and GDS, and the table of every unit's layout (outside CI); `PNR_RUN` and `PNR_PARAMETERS` lay a unit out with other parameters |
 | `make eqcheck-routed TOP=unit` | the routed netlist of a finished layout proved equal to the unit's RTL by the equivalence checker (outside CI) |
 | `make model` | Murphi models of the DMA tag protocol (outside CI) |
 
@@ -171,6 +174,7 @@ counts the two apart.
 | equivalence of each unit's netlist with its RTL (unit synthesis at the slow corner, RAM macros compared at their pins, every reset input named and held for two clock edges) | equivalent: wt_rx 14 s and its line-1 run 10 s, wt_time 3 s, wt_csr 68 s (control rule off), wt_rule_group 157 s and wt_rule_fire 23 s (the rule unit is only their wiring); equivalent before this release's changes and not repeated: wt_arb 126 s, wt_norm 48 s, wt_disp 411 s, wt_eq 665 s, wt_scan whole 2,807 s; no answer: wt_dma (passed once in 337 s on a quiet machine, then no answer at its 1,800 s budget on a loaded one) and wt_ord (3,000 s wall budget spent, 10 GB) | every unit equivalent | `make eqcheck` |
 | unit testbenches on their units' netlists, four states from X, ASAP7 RVT cell models and the RAM macro models | pass: tb_wt_rx (two netlists, lines 0 and 1) 5 s, tb_wt_rule 39 s, tb_wt_ord 171 s, tb_wt_dma 319 s on the netlist with the registered sideband and the hold rule (before the C2H port FIFO); passed before this release's changes and not repeated: tb_wt_arb, tb_wt_norm, tb_wt_dispeq, tb_wt_time, tb_wt_csr | every unit testbench passes | `make gate-sim` |
 | flip-flops holding x eight clock cycles after the first reset release, in the same gate-level runs | none in wt_rx, wt_rule and wt_ord; earlier runs: none in wt_arb, wt_norm, wt_disp, wt_eq and wt_time; wt_csr 10,217 bits in 13 registers, all FIFO, queue, ring or RAM model entries, RAM read registers, or data fields of output and stage registers whose valid is low; wt_dma 28,218 bits, whose names have not been read | no control register | `make gate-sim` |
+| unit testbenches on the routed netlists of their layouts, with the tap, fill and decap cells, four states from X | pass: tb_wt_time 3 s, tb_wt_rx 3 s (line-0 and line-1 layouts), tb_wt_csr 16 s (layout at the testbench's 3 count and 3 event sources); no flip-flop at x in wt_time and wt_rx, in wt_csr the same 10,217 bits in 13 registers as on its synthesized netlist; the other units not laid out again and not run | every unit testbench passes | `make gate-routed` |
 | uc1_directed, uc5_dma and uc5_unaligned replayed into wt_top from X, only the resets applied, outputs checked before every rising edge after reset release | all pass: 35,120, 85,968 and 96,162 edges checked, no output different from the two-state run, no control output unknown; the data fields of `cc` are unknown while `cc.valid` is low at 13,364, 57 and 57 edges | no x at an output after reset | `make xstart` |
 | Murphi model of the DMA tags | 7,458,992 states, no error, liveness holds | no error | `make model` |
 | Murphi model of the completion pipeline | 4,428,141 states, no error | no error | `make model` |
@@ -292,19 +296,23 @@ stands.
 - tb_wt_dma_chan cannot drive a netlist, because it replaces the DMA engine inside wt_dma with a
   behavioural model. The wt_dma netlist runs tb_wt_dma only. The scan array's testbench is a C++
   harness around a two-state model and has no gate-level run.
-- The full-size wt_top netlist has not run uc1_directed. Its synthesis (`make synth`) took 29
-  minutes on 6 threads with a peak of 14.9 GB, and no gate-level run of it was started.
-  Extrapolated from the rate of the wt_dma gate-level run (124,319 cells over 141,901 clock cycles
-  in 80 s), its 2.9 million cells over the 35,108 clock edges of uc1_directed would simulate in
-  about 7 minutes. This is an estimate from another netlist, not a measurement.
+- The full-size wt_top netlist has not run a top-level test in its harness. The build of the
+  harness around it (`make gate-top`) did not finish on the shared machine. One build was ended by
+  the kernel at 9.3 GB and one was stopped at 12.2 GB, and scaled from the wt_dma netlist it would
+  need some 24 GB. The port record of uc1_directed replayed into that
+  netlist from X (`make gate-xstart`) passed in 23 min 30 s with a peak of 7.3 GB, with no output
+  different from the RTL run. That netlist was lost with its build folder, and neither target has
+  been run on a netlist of the present RTL.
 - The replay of `make xstart` compares ports at rising edges only. Flip-flops are checked for x at
   the gate level only, per unit, at one moment eight clock cycles after the first reset release, and
   not on wt_scan or on the whole design. The data fields of `cc` are not reset and stay unknown
   until the first completion.
 - The routed netlists of wt_time, wt_rx, wt_arb, wt_norm, wt_eq, wt_csr, wt_scan_slice,
   wt_rule_group and wt_rule_fire are proved equal to their RTL (`make eqcheck-routed`). That of
-  wt_dma gave no answer in its earlier form and has not been checked in its present form. No
-  gate-level run of a routed netlist has been made.
+  wt_dma gave no answer in its earlier form and has not been checked in its present form. Only
+  the routed netlists of wt_time, wt_rx (both lines) and wt_csr (at the testbench's parameters)
+  have run their unit testbenches (`make gate-routed`). The layouts of the other units have not
+  been made again for these runs.
 - The DMA unit meets the host clock in `make synth TOP=wt_dma` by 56 ps on ideal clocks and 210 ps
   in the layout estimate. Its worst path runs inside the unit, from the engine's completion stage
   through its error mask and the request pick into C2H0's output FIFO. No path runs from `link` or
