@@ -33,6 +33,44 @@ module wt_arb_cmp
   typedef logic [HI_W-1:0] hi_t;
   typedef logic [LO_W-1:0] lo_t;
 
+  // Upper part compare as a tree of pairs
+  // The tree is written out because synthesis of the whole design built the plain operator as a
+  // ripple chain from the header field.
+  function automatic logic greater(input hi_t value, input hi_t base);
+    hi_t above;
+    hi_t same;
+    above = value & ~base;
+    same  = ~(value ^ base);
+    for (int span = 1; span < HI_W; span = span * 2) begin
+      for (int i = 0; i + span < HI_W; i = i + 2 * span) begin
+        above[i] = above[i+span] | (same[i+span] & above[i]);
+        same[i]  = same[i+span] & same[i];
+      end
+    end
+    return above[0];
+  endfunction
+
+  // ENTRY STATES
+  // Marks of the last decision are forwarded and a pending slide clears the entry. Both come
+  // from registers, so they are applied to every entry and a header only indexes the result.
+  logic [WT_FEEDS-1:0][WINDOW-1:0] open;
+
+  always_comb begin
+    for (int g = 0; g < WT_FEEDS; g++) begin
+      for (int i = 0; i < WINDOW; i++) begin
+        open[g][i] = missing[g][i];
+        for (int m = 0; m < WT_LANES; m++) begin
+          if (mark_valid[m] && mark_feed[m] == wt_feed_t'(g) && mark_index[m] == lo_t'(i)) begin
+            open[g][i] = 1'b0;
+          end
+        end
+        if (slide_mask[g][i]) begin
+          open[g][i] = 1'b1;
+        end
+      end
+    end
+  end
+
   // COMPARES
   // Each header is compared against every feed and the feed field picks the results late, so
   // the feed does not steer the wide base registers.
@@ -43,27 +81,15 @@ module wt_arb_cmp
       seq_hi = hdr_seq[l][WT_SEQ_W-1:LO_W];
       seq_lo = hdr_seq[l][LO_W-1:0];
       for (int g = 0; g < WT_FEEDS; g++) begin
-        logic entry_missing;
         feed_in_window[l][g] = (seq_hi == base_hi[g] && seq_lo >= base_lo[g]) ||
             (seq_hi == base_hi_next[g] && seq_lo < base_lo[g]);
         feed_start_hit[l][g] = hdr_seq[l] == {base_hi[g], base_lo[g]};
-        feed_above[l][g] = seq_hi > base_hi[g];
+        feed_above[l][g] = greater(seq_hi, base_hi[g]);
         feed_offset[l][g] = seq_lo - base_lo[g];
         feed_ahead[l][g] = ahead_mask[g][seq_lo];
         // A slide to this header wraps the low base if the new low base is below the old one
         feed_carry[l][g] = lo_t'(seq_lo + lo_t'(1) - lo_t'(PAST)) < base_lo[g];
-
-        // Marks of the last decision are forwarded, and a pending slide clears the entry
-        entry_missing = missing[g][seq_lo];
-        for (int m = 0; m < WT_LANES; m++) begin
-          if (mark_valid[m] && mark_feed[m] == wt_feed_t'(g) && mark_index[m] == seq_lo) begin
-            entry_missing = 1'b0;
-          end
-        end
-        if (slide_mask[g][seq_lo]) begin
-          entry_missing = 1'b1;
-        end
-        feed_missing[l][g]  = entry_missing;
+        feed_missing[l][g] = open[g][seq_lo];
 
         feed_prov_hit[l][g] = 1'b0;
         for (int m = 0; m < WT_LANES; m++) begin

@@ -60,6 +60,21 @@ module wt_arb_place
     return {half[HI_W-2:0], value[0]};
   endfunction
 
+  // Upper part compare, a tree of pairs as in the header compares
+  function automatic logic greater(input hi_t value, input hi_t base);
+    hi_t above;
+    hi_t same;
+    above = value & ~base;
+    same  = ~(value ^ base);
+    for (int span = 1; span < HI_W; span = span * 2) begin
+      for (int i = 0; i + span < HI_W; i = i + 2 * span) begin
+        above[i] = above[i+span] | (same[i+span] & above[i]);
+        same[i]  = same[i+span] & same[i];
+      end
+    end
+    return above[0];
+  endfunction
+
   // EXAMINE AND APPLY
   // A provisional entry with a good FCS is placed while no header of its feed is decided in
   // the cycle it is examined or the cycle it is applied, so the base cannot move in between.
@@ -73,6 +88,7 @@ module wt_arb_place
   logic                       pick_inside;
   logic                       pick_above;
   seq_t                       pick_seq;
+  off_t                       pick_distance;
 
   // Base of a move to each provisional entry, one cycle behind its sequence. An entry turns
   // good at the earliest in the cycle after its sequence is written, so the pick never sees
@@ -106,7 +122,7 @@ module wt_arb_place
         pick_seq[LO_W-1:0] >= base_lo[pick_feed]) ||
         (pick_seq[WT_SEQ_W-1:LO_W] == base_hi_next[pick_feed] &&
         pick_seq[LO_W-1:0] < base_lo[pick_feed]);
-    pick_above = !pick_inside && pick_seq[WT_SEQ_W-1:LO_W] > base_hi[pick_feed];
+    pick_above = !pick_inside && greater(pick_seq[WT_SEQ_W-1:LO_W], base_hi[pick_feed]);
 
     adv_feed = adv_entry[PROV_W-1:1];
     adv_seq = prov_seq[adv_entry];
@@ -115,11 +131,16 @@ module wt_arb_place
     adv_ahead = adv_apply && adv_inside && {1'b0, adv_offset} >= next_off[adv_feed];
     adv_move = adv_apply && adv_above;
 
-    if ((adv_move_hi == base_hi[adv_feed]) ||
-        (adv_move_hi == base_hi_next[adv_feed] && adv_move_lo < base_lo[adv_feed])) begin
-      move_distance = {1'b0, adv_move_lo - base_lo[adv_feed]};
+  end
+
+  // Entries a move clears, worked out when the entry is examined against the same window
+  always_comb begin
+    if ((prov_move_hi[pick] == base_hi[pick_feed]) ||
+        (prov_move_hi[pick] == base_hi_next[pick_feed] && prov_move_lo[pick] < base_lo[pick_feed]))
+        begin
+      pick_distance = {1'b0, prov_move_lo[pick] - base_lo[pick_feed]};
     end else begin
-      move_distance = off_t'(WINDOW);
+      pick_distance = off_t'(WINDOW);
     end
   end
 
@@ -134,6 +155,7 @@ module wt_arb_place
       adv_move_hi_next  <= '0;
       adv_move_hi_next2 <= '0;
       adv_move_lo       <= '0;
+      move_distance     <= '0;
     end else if (adv_apply) begin
       adv_valid <= 1'b0;
     end else begin
@@ -146,6 +168,7 @@ module wt_arb_place
       adv_move_hi <= prov_move_hi[pick];
       adv_move_hi_next <= prov_move_hi_next[pick];
       adv_move_hi_next2 <= prov_move_hi_next2[pick];
+      move_distance <= pick_distance;
     end
   end
 

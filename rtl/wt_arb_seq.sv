@@ -204,7 +204,9 @@ module wt_arb_seq
     drop_duplicate[1] = (tie && win[0]) ||
         (known[1] && (prov_hit[1] || (in_window[1] && !entry_missing[1]))) ||
         (held[1] && start_hit[1]);
-    win_window[1] = known[1] && !drop_duplicate[1] && in_window[1];
+    // A tie never wins in the window on lane B, because lane A sees the same entry and takes
+    // it. Lane A's decision is left out here so that the window update does not wait for it.
+    win_window[1] = known[1] && !tie && !prov_hit[1] && entry_missing[1] && in_window[1];
     win_prov[1] = !drop_duplicate[1] && prov_open[1] &&
         ((known[1] && above[1]) || held[1] || (hdr_valid[1] && shared_init));
     win[1] = fresh[1] || win_window[1] || win_prov[1];
@@ -546,6 +548,12 @@ module wt_arb_seq
       verdict_valid[l] && !verdict_fcs_bad[l] && frame_provisional[l] |-> received_prov[l])
     else $error("wt_arb_seq: lane %0d provisional entry lost before its verdict", l);
   end
+
+  // A tie that lane B would take in the window is taken by lane A
+  a_tie_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tie && known[1] && !prov_hit[1] && entry_missing[1] && in_window[1] |-> win_window[0])
+  else $error("wt_arb_seq: tie in the window not taken by lane A");
 
   for (genvar g = 0; g < WT_FEEDS; g++) begin : g_feed_assert
     a_provisional_unique :

@@ -85,10 +85,33 @@ module wt_arb_window
   endfunction
 
   // STATE
-  hi_t [WT_FEEDS-1:0] base_hi_next2;  // base_hi_next plus one, from the cycle before
+  // The upper base is kept as three registers with a pending wrap or move, which the next cycle
+  // applies by a select. A decision in the header cycle then sets one bit per feed, and the wide
+  // registers are loaded from registers only.
+  hi_t [WT_FEEDS-1:0] stored_hi;
+  hi_t [WT_FEEDS-1:0] stored_hi_next;
+  hi_t [WT_FEEDS-1:0] stored_hi_next2;
+  logic [WT_FEEDS-1:0] wrap_pending;  // low base wrapped last cycle
+  logic [WT_FEEDS-1:0] move_pending;  // moved last cycle, base still in the placement registers
   seq_state_e state[WT_FEEDS][WINDOW];
   off_t [WT_FEEDS-1:0] slide_count;
   lo_t [WT_FEEDS-1:0] slide_from;
+
+  // UPPER BASE
+  always_comb begin
+    for (int g = 0; g < WT_FEEDS; g++) begin
+      if (move_pending[g]) begin
+        base_hi[g] = adv_move_hi;
+        base_hi_next[g] = adv_move_hi_next;
+      end else if (wrap_pending[g]) begin
+        base_hi[g] = stored_hi_next[g];
+        base_hi_next[g] = stored_hi_next2[g];
+      end else begin
+        base_hi[g] = stored_hi[g];
+        base_hi_next[g] = stored_hi_next[g];
+      end
+    end
+  end
 
   // PENDING SLIDE AND NEXT EXPECTED
   // Entries at or past next expected, looked up by a header instead of subtracting its offset
@@ -169,7 +192,8 @@ module wt_arb_window
   hi_t        [WT_FEEDS-1:0] base_hi_d;
   hi_t        [WT_FEEDS-1:0] base_hi_next_d;
   hi_t        [WT_FEEDS-1:0] base_hi_next2_d;
-  logic       [WT_FEEDS-1:0] carry;
+  logic       [WT_FEEDS-1:0] wrap_d;
+  logic       [WT_FEEDS-1:0] move_d;
   lo_t        [WT_FEEDS-1:0] base_lo_d;
   off_t       [WT_FEEDS-1:0] next_off_d;
   off_t       [WT_FEEDS-1:0] slide_count_d;
@@ -184,15 +208,23 @@ module wt_arb_window
 
       base_hi_d[g] = base_hi[g];
       base_hi_next_d[g] = base_hi_next[g];
-      base_hi_next2_d[g] = increment(base_hi_next[g]);
-      carry[g] = 1'b0;
+      // Plus-one copy, incremented from each register before the select
+      if (move_pending[g]) begin
+        base_hi_next2_d[g] = adv_move_hi_next2;
+      end else if (wrap_pending[g]) begin
+        base_hi_next2_d[g] = increment(stored_hi_next2[g]);
+      end else begin
+        base_hi_next2_d[g] = increment(stored_hi_next[g]);
+      end
+      wrap_d[g] = 1'b0;
+      move_d[g] = 1'b0;
       base_lo_d[g] = base_lo[g];
       next_off_d[g] = next_off[g];
       slide_count_d[g] = '0;
       feed_init_d[g] = feed_init[g];
       if (feed_starting[g]) begin
-        base_hi_next_d[g]  = increment(base_hi[g]);
-        base_hi_next2_d[g] = increment_two(base_hi[g]);
+        base_hi_next_d[g]  = increment(stored_hi[g]);
+        base_hi_next2_d[g] = increment_two(stored_hi[g]);
       end
 
       // Winners ahead of next expected, the farther one when both lanes have one
@@ -205,11 +237,7 @@ module wt_arb_window
           next_off_d[g] = off_t'(PAST);
           slide_count_d[g] = cand_shift[pick_b];
           base_lo_d[g] = cand_lo[pick_b];
-          if (hdr_carry[pick_b]) begin
-            carry[g] = 1'b1;
-            base_hi_d[g] = base_hi_next[g];
-            base_hi_next_d[g] = base_hi_next2[g];
-          end
+          wrap_d[g] = hdr_carry[pick_b];
         end else begin
           next_off_d[g] = cand_next[pick_b];
         end
@@ -218,11 +246,7 @@ module wt_arb_window
           next_off_d[g] = off_t'(PAST);
           slide_count_d[g] = adv_shift;
           base_lo_d[g] = adv_lo_sum[LO_W-1:0];
-          if (adv_lo_sum[LO_W]) begin
-            carry[g] = 1'b1;
-            base_hi_d[g] = base_hi_next[g];
-            base_hi_next_d[g] = base_hi_next2[g];
-          end
+          wrap_d[g] = adv_lo_sum[LO_W];
         end else begin
           next_off_d[g] = adv_next;
         end
@@ -232,6 +256,7 @@ module wt_arb_window
       for (int l = WT_LANES - 1; l >= 0; l--) begin
         if (fresh[l] && hdr_feed[l] == wt_feed_t'(g)) begin
           feed_init_d[g] = 1'b1;
+          wrap_d[g]      = 1'b0;
           base_hi_d[g]   = hdr_seq[l][WT_SEQ_W-1:LO_W];
           base_lo_d[g]   = hdr_seq[l][LO_W-1:0];
           next_off_d[g]  = off_t'(1);
@@ -241,9 +266,8 @@ module wt_arb_window
       // Move to a provisional entry above the window
       move_here = adv_move && adv_feed == wt_feed_t'(g);
       if (move_here) begin
-        base_hi_d[g] = adv_move_hi;
-        base_hi_next_d[g] = adv_move_hi_next;
-        base_hi_next2_d[g] = adv_move_hi_next2;
+        wrap_d[g] = 1'b0;
+        move_d[g] = 1'b1;
         base_lo_d[g] = adv_move_lo;
         next_off_d[g] = off_t'(PAST);
       end
@@ -279,33 +303,37 @@ module wt_arb_window
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      feed_init     <= '0;
-      feed_starting <= '0;
-      base_hi       <= '0;
-      base_hi_next  <= '0;
-      base_hi_next2 <= '0;
-      base_lo       <= '0;
-      next_off      <= '0;
-      slide_count   <= '0;
-      slide_from    <= '0;
-      mark_valid    <= '0;
-      mark_feed     <= '0;
-      mark_index    <= '0;
+      feed_init       <= '0;
+      feed_starting   <= '0;
+      stored_hi       <= '0;
+      stored_hi_next  <= '0;
+      stored_hi_next2 <= '0;
+      wrap_pending    <= '0;
+      move_pending    <= '0;
+      base_lo         <= '0;
+      next_off        <= '0;
+      slide_count     <= '0;
+      slide_from      <= '0;
+      mark_valid      <= '0;
+      mark_feed       <= '0;
+      mark_index      <= '0;
       for (int g = 0; g < WT_FEEDS; g++) begin
         for (int i = 0; i < WINDOW; i++) begin
           state[g][i] <= SEQ_MISSING;
         end
       end
     end else begin
-      feed_init     <= feed_init_d;
-      feed_starting <= feed_init_d & ~feed_init;
-      base_hi       <= base_hi_d;
-      base_hi_next  <= base_hi_next_d;
-      base_hi_next2 <= base_hi_next2_d;
-      base_lo       <= base_lo_d;
-      next_off      <= next_off_d;
-      slide_count   <= slide_count_d;
-      slide_from    <= base_lo;
+      feed_init       <= feed_init_d;
+      feed_starting   <= feed_init_d & ~feed_init;
+      stored_hi       <= base_hi_d;
+      stored_hi_next  <= base_hi_next_d;
+      stored_hi_next2 <= base_hi_next2_d;
+      wrap_pending    <= wrap_d;
+      move_pending    <= move_d;
+      base_lo         <= base_lo_d;
+      next_off        <= next_off_d;
+      slide_count     <= slide_count_d;
+      slide_from      <= base_lo;
       for (int l = 0; l < WT_LANES; l++) begin
         mark_valid[l] <= fresh[l] || win_window[l];
         mark_feed[l]  <= hdr_feed[l];
@@ -330,12 +358,28 @@ module wt_arb_window
   end
 
   for (genvar g = 0; g < WT_FEEDS; g++) begin : g_feed_assert
-    // A slide wraps the low base at most once in four cycles, so the plus-one copy that trails
-    // the upper base by a cycle is current whenever a wrap takes it
-    a_carry_current :
+    // A pending wrap takes the plus-one copy, which was loaded from the upper base it follows
+    a_wrap_current :
     assert property (@(posedge clk) disable iff (!rst_n)
-      carry[g] |-> base_hi_next2[g] == hi_t'(base_hi_next[g] + hi_t'(1)))
+      wrap_pending[g] |-> stored_hi_next2[g] == hi_t'(stored_hi_next[g] + hi_t'(1)))
     else $error("wt_arb_window: feed %0d upper base wrapped with a stale increment", g);
+
+    // The first header clears both, so the upper base being filled in is the stored one
+    a_start_stored :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      feed_starting[g] |-> !wrap_pending[g] && !move_pending[g])
+    else $error("wt_arb_window: feed %0d started with a pending wrap or move", g);
+
+    a_move_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      move_pending[g] |-> !wrap_pending[g] && adv_move_hi == $past(
+        adv_move_hi
+    ) && adv_move_hi_next == $past(
+        adv_move_hi_next
+    ) && adv_move_hi_next2 == $past(
+        adv_move_hi_next2
+    ))
+    else $error("wt_arb_window: feed %0d move lost its base before it was applied", g);
 
     a_next_in_window :
     assert property (@(posedge clk) disable iff (!rst_n)
