@@ -351,6 +351,12 @@ set at ``tlast`` counts in ``FCS_BAD`` of its line, whatever else happens to
 it. Frames discarded after a line reset (see "Errors and resets") count in
 neither.
 
+A frame whose ``tlast`` beat is accepted in cycle ``t`` is counted in cycle
+``t+4``. The receiver presents the count to the register block in cycle
+``t+2``, and the counter holds it from cycle ``t+4`` on, so a counter read
+sampled on the line side in that cycle or later returns it. The time a BAR0
+read takes to reach the line side and to return is not part of this figure.
+
 Multicast filter
 ~~~~~~~~~~~~~~~~
 

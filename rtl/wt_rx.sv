@@ -563,6 +563,16 @@ module wt_rx
   end
 
   // ASSERTIONS
+  logic [1:0] tlast_age;  // tlast accepted one and two cycles ago, the older one counted
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tlast_age <= '0;
+    end else begin
+      tlast_age <= {tlast_age[0] && !resync, accept && rx_tlast};
+    end
+  end
+
   a_line_param :
   assert property (@(posedge clk) LINE < CFG.lines)
   else $error("wt_rx: LINE out of range");
@@ -624,6 +634,11 @@ module wt_rx
   a_parser_takes :
   assert property (@(posedge clk) disable iff (!rst_n) p1_valid |-> frame_beat || resync)
   else $error("wt_rx: beat in the port register not taken by the parser");
+
+  // A tlast beat is counted two cycles after it is accepted, unless the line is resynchronizing
+  a_frame_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) count[CNT_FRAMES] == 2'(tlast_age[1]))
+  else $error("wt_rx: frame count not two cycles after tlast");
 
   // output
   a_keep_with_hl :
