@@ -8,7 +8,9 @@ module wt_arb_place
     localparam int unsigned HI_W   = WT_SEQ_W - LO_W,
     localparam int unsigned OFF_W  = LO_W + 1,
     localparam int unsigned PROVS  = WT_FEEDS * WT_LANES,
-    localparam int unsigned PROV_W = $clog2(PROVS)
+    localparam int unsigned PROV_W = $clog2(PROVS),
+    localparam int unsigned HALF_W = HI_W / 2,
+    localparam int unsigned TOP_W  = HI_W - HALF_W
 ) (
     input logic clk,
     // Assertions sample rst_n for their disable condition only.
@@ -43,22 +45,8 @@ module wt_arb_place
   typedef logic [OFF_W-1:0] off_t;
   typedef logic [WT_SEQ_W-1:0] seq_t;
   typedef logic [PROV_W-1:0] prov_index_t;
-
-  // Upper part plus one, written as a prefix AND so that it stays log deep
-  function automatic hi_t increment(input hi_t value);
-    hi_t ones;
-    ones = {value[HI_W-2:0], 1'b1};
-    for (int span = 1; span < HI_W; span = span * 2) begin
-      ones = ones & ((ones << span) | hi_t'((64'd1 << span) - 64'd1));
-    end
-    return value ^ ones;
-  endfunction
-
-  function automatic hi_t increment_two(input hi_t value);
-    hi_t half;
-    half = increment({1'b0, value[HI_W-1:1]});
-    return {half[HI_W-2:0], value[0]};
-  endfunction
+  typedef logic [HALF_W-1:0] half_t;
+  typedef logic [TOP_W-1:0] top_t;
 
   // Upper part compare, a tree of pairs as in the header compares
   function automatic logic greater(input hi_t value, input hi_t base);
@@ -78,25 +66,61 @@ module wt_arb_place
   // EXAMINE AND APPLY
   // A provisional entry with a good FCS is placed while no header of its feed is decided in
   // the cycle it is examined or the cycle it is applied, so the base cannot move in between.
-  logic                       adv_valid;
-  logic                       adv_above;
-  logic                       adv_quiet;
-  logic        [WT_FEEDS-1:0] quiet;
-  logic                       any_good;
-  prov_index_t                pick;
-  wt_feed_t                   pick_feed;
-  logic                       pick_inside;
-  logic                       pick_above;
-  seq_t                       pick_seq;
-  off_t                       pick_distance;
+  logic adv_valid;
+  logic adv_above;
+  logic adv_quiet;
+  logic [WT_FEEDS-1:0] quiet;
+  logic any_good;
+  prov_index_t pick;
+  wt_feed_t pick_feed;
+  logic pick_inside;
+  logic pick_above;
+  seq_t pick_seq;
+  off_t pick_distance;
 
   // Base of a move to each provisional entry, one cycle behind its sequence. An entry turns
   // good at the earliest in the cycle after its sequence is written, so the pick never sees
   // a stale value, and the pick path carries no increment.
-  hi_t                        prov_move_hi      [PROVS];
-  hi_t                        prov_move_hi_next [PROVS];
-  hi_t                        prov_move_hi_next2[PROVS];
-  lo_t                        prov_move_lo      [PROVS];
+  // The upper part minus one, plus one and plus two are registered as two halves and the carry
+  // of the lower half, so no add spans the upper part in one cycle. Synthesis had rebuilt the
+  // prefix-AND increment of the whole part as a ripple chain that missed the clock.
+  hi_t prov_move_hi[PROVS];
+  hi_t prov_move_hi_next[PROVS];
+  hi_t prov_move_hi_next2[PROVS];
+  lo_t prov_move_lo[PROVS];
+  logic [PROVS-1:0] move_below;  // the new base is below the sequence's upper part
+  half_t half_minus[PROVS];
+  half_t half_plus[PROVS];
+  half_t half_plus2[PROVS];
+  logic [PROVS-1:0] half_borrow;
+  logic [PROVS-1:0] half_carry;
+  logic [PROVS-1:0] half_carry2;
+  top_t top_minus[PROVS];
+  top_t top_plus[PROVS];
+
+  always_comb begin
+    for (int p = 0; p < PROVS; p++) begin
+      hi_t  same;
+      hi_t  minus;
+      hi_t  plus;
+      hi_t  plus2;
+      top_t top;
+      same  = prov_seq[p][WT_SEQ_W-1:LO_W];
+      top   = same[HI_W-1:HALF_W];
+      minus = {half_borrow[p] ? top_minus[p] : top, half_minus[p]};
+      plus  = {half_carry[p] ? top_plus[p] : top, half_plus[p]};
+      plus2 = {half_carry2[p] ? top_plus[p] : top, half_plus2[p]};
+      if (move_below[p]) begin
+        prov_move_hi[p]       = minus;
+        prov_move_hi_next[p]  = same;
+        prov_move_hi_next2[p] = plus;
+      end else begin
+        prov_move_hi[p]       = same;
+        prov_move_hi_next[p]  = plus;
+        prov_move_hi_next2[p] = plus2;
+      end
+    end
+  end
 
   always_comb begin
     for (int g = 0; g < WT_FEEDS; g++) begin
@@ -174,26 +198,34 @@ module wt_arb_place
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      move_below  <= '0;
+      half_borrow <= '0;
+      half_carry  <= '0;
+      half_carry2 <= '0;
       for (int p = 0; p < PROVS; p++) begin
-        prov_move_hi[p]       <= '0;
-        prov_move_hi_next[p]  <= '0;
-        prov_move_hi_next2[p] <= '0;
-        prov_move_lo[p]       <= '0;
+        prov_move_lo[p] <= '0;
+        half_minus[p]   <= '0;
+        half_plus[p]    <= '0;
+        half_plus2[p]   <= '0;
+        top_minus[p]    <= '0;
+        top_plus[p]     <= '0;
       end
     end else begin
       for (int p = 0; p < PROVS; p++) begin
-        hi_t seq_hi;
-        seq_hi = prov_seq[p][WT_SEQ_W-1:LO_W];
+        half_t half;
+        top_t  top;
+        half = prov_seq[p][LO_W+HALF_W-1:LO_W];
+        top  = prov_seq[p][WT_SEQ_W-1:LO_W+HALF_W];
         prov_move_lo[p] <= prov_seq[p][LO_W-1:0] - lo_t'(PAST - 1);
-        if (prov_seq[p][LO_W-1:0] < lo_t'(PAST - 1)) begin
-          prov_move_hi[p]       <= ~increment(~seq_hi);
-          prov_move_hi_next[p]  <= seq_hi;
-          prov_move_hi_next2[p] <= increment(seq_hi);
-        end else begin
-          prov_move_hi[p]       <= seq_hi;
-          prov_move_hi_next[p]  <= increment(seq_hi);
-          prov_move_hi_next2[p] <= increment_two(seq_hi);
-        end
+        move_below[p] <= prov_seq[p][LO_W-1:0] < lo_t'(PAST - 1);
+        half_minus[p] <= half - half_t'(1);
+        half_plus[p] <= half + half_t'(1);
+        half_plus2[p] <= half + half_t'(2);
+        half_borrow[p] <= half == '0;
+        half_carry[p] <= &half;
+        half_carry2[p] <= &half[HALF_W-1:1];
+        top_minus[p] <= top - top_t'(1);
+        top_plus[p] <= top + top_t'(1);
       end
     end
   end
