@@ -27,7 +27,10 @@ module wt_arb_cmp
     output logic [WT_LANES-1:0][WT_FEEDS-1:0] feed_start_hit,
     output logic [WT_LANES-1:0][WT_FEEDS-1:0] feed_carry,
     output logic [WT_LANES-1:0][WT_FEEDS-1:0] feed_ahead,
-    output logic [WT_LANES-1:0][WT_FEEDS-1:0][LO_W-1:0] feed_offset
+    output logic [WT_LANES-1:0][WT_FEEDS-1:0] feed_slide,  // offset at or past PAST
+    output logic [WT_LANES-1:0][WT_FEEDS-1:0] feed_below,  // low part below the low base
+    output logic [WT_LANES-1:0][WT_FEEDS-1:0][LO_W-1:0] feed_offset,
+    output logic [WT_LANES-1:0][WT_FEEDS-1:0][LO_W-1:0] feed_shift  // offset + 1 - PAST
 );
 
   typedef logic [HI_W-1:0] hi_t;
@@ -71,6 +74,24 @@ module wt_arb_cmp
     end
   end
 
+  // LOW BASE LOOKUPS
+  // Compares of the low part against the low base are worked out for every entry from the
+  // base register, so a header only indexes them and no compare follows its subtract.
+  logic [WT_FEEDS-1:0][WINDOW-1:0] slide_at;
+  logic [WT_FEEDS-1:0][WINDOW-1:0] below_at;
+  logic [WT_FEEDS-1:0][WINDOW-1:0] carry_at;
+
+  always_comb begin
+    for (int g = 0; g < WT_FEEDS; g++) begin
+      for (int i = 0; i < WINDOW; i++) begin
+        slide_at[g][i] = lo_t'(lo_t'(i) - base_lo[g]) >= lo_t'(PAST);
+        below_at[g][i] = lo_t'(i) < base_lo[g];
+        // A slide to this entry wraps the low base if the new low base is below the old one
+        carry_at[g][i] = lo_t'(lo_t'(i) + lo_t'(1) - lo_t'(PAST)) < base_lo[g];
+      end
+    end
+  end
+
   // COMPARES
   // Each header is compared against every feed and the feed field picks the results late, so
   // the feed does not steer the wide base registers.
@@ -81,14 +102,16 @@ module wt_arb_cmp
       seq_hi = hdr_seq[l][WT_SEQ_W-1:LO_W];
       seq_lo = hdr_seq[l][LO_W-1:0];
       for (int g = 0; g < WT_FEEDS; g++) begin
-        feed_in_window[l][g] = (seq_hi == base_hi[g] && seq_lo >= base_lo[g]) ||
-            (seq_hi == base_hi_next[g] && seq_lo < base_lo[g]);
+        feed_below[l][g] = below_at[g][seq_lo];
+        feed_in_window[l][g] = (seq_hi == base_hi[g] && !feed_below[l][g]) ||
+            (seq_hi == base_hi_next[g] && feed_below[l][g]);
         feed_start_hit[l][g] = hdr_seq[l] == {base_hi[g], base_lo[g]};
         feed_above[l][g] = greater(seq_hi, base_hi[g]);
         feed_offset[l][g] = seq_lo - base_lo[g];
+        feed_shift[l][g] = lo_t'(seq_lo + lo_t'(1) - lo_t'(PAST)) - base_lo[g];
         feed_ahead[l][g] = ahead_mask[g][seq_lo];
-        // A slide to this header wraps the low base if the new low base is below the old one
-        feed_carry[l][g] = lo_t'(seq_lo + lo_t'(1) - lo_t'(PAST)) < base_lo[g];
+        feed_slide[l][g] = slide_at[g][seq_lo];
+        feed_carry[l][g] = carry_at[g][seq_lo];
         feed_missing[l][g] = open[g][seq_lo];
 
         feed_prov_hit[l][g] = 1'b0;

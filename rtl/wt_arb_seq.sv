@@ -115,7 +115,10 @@ module wt_arb_seq
   logic [WT_LANES-1:0][WT_FEEDS-1:0] feed_start_hit;
   logic [WT_LANES-1:0][WT_FEEDS-1:0] feed_carry;
   logic [WT_LANES-1:0][WT_FEEDS-1:0] feed_ahead;
+  logic [WT_LANES-1:0][WT_FEEDS-1:0] feed_slide;
+  logic [WT_LANES-1:0][WT_FEEDS-1:0] feed_below;
   lo_t [WT_LANES-1:0][WT_FEEDS-1:0] feed_offset;
+  lo_t [WT_LANES-1:0][WT_FEEDS-1:0] feed_shift;
   logic [PROVS-1:0] prov_held;
 
   always_comb begin
@@ -146,7 +149,10 @@ module wt_arb_seq
       .feed_start_hit(feed_start_hit),
       .feed_carry(feed_carry),
       .feed_ahead(feed_ahead),
-      .feed_offset(feed_offset)
+      .feed_slide(feed_slide),
+      .feed_below(feed_below),
+      .feed_offset(feed_offset),
+      .feed_shift(feed_shift)
   );
 
   // HEADER DECISION
@@ -154,6 +160,10 @@ module wt_arb_seq
   logic [WT_LANES-1:0] above;
   logic [WT_LANES-1:0] ahead;
   lo_t  [WT_LANES-1:0] offset;
+  lo_t  [WT_LANES-1:0] shift;
+  logic [WT_LANES-1:0] slide;
+  logic [WT_LANES-1:0] below;
+  logic [WT_LANES-1:0] later;  // offset above the other lane's, on one feed
   logic [WT_LANES-1:0] entry_missing;
   logic [WT_LANES-1:0] prov_hit;
   logic [WT_LANES-1:0] prov_open;
@@ -175,6 +185,9 @@ module wt_arb_seq
       in_window[l] = feed_in_window[l][feed];
       above[l] = !in_window[l] && feed_above[l][feed];
       offset[l] = feed_offset[l][feed];
+      shift[l] = feed_shift[l][feed];
+      slide[l] = feed_slide[l][feed];
+      below[l] = feed_below[l][feed];
       ahead[l] = feed_ahead[l][feed];
       entry_missing[l] = feed_missing[l][feed];
       prov_hit[l] = feed_prov_hit[l][feed];
@@ -183,6 +196,13 @@ module wt_arb_seq
       held[l] = hdr_valid[l] && feed_starting[feed];
       start_hit[l] = feed_start_hit[l][feed];
       hdr_carry[l] = feed_carry[l][feed];
+    end
+
+    // Offsets below the low base wrapped, so they are above every other offset. The order is
+    // taken from that and the low parts, without the subtract, and holds only on one feed.
+    for (int l = 0; l < WT_LANES; l++) begin
+      later[l] = below[l] != below[1-l] ? below[l] :
+          hdr_seq[l][LO_W-1:0] > hdr_seq[1-l][LO_W-1:0];
     end
 
     // Lane A first: a same-cycle tie goes to it, and it alone starts a fresh feed. Any other
@@ -216,7 +236,7 @@ module wt_arb_seq
       ahead_win[l] = win_window[l] && ahead[l];
     end
     win_story[0] = story_next;
-    win_story[1] = story_next + wt_story_t'(win[0]);
+    win_story[1] = win[0] ? story_next + wt_story_t'(1) : story_next;
   end
 
   // VERDICTS AND ANSWERS
@@ -371,6 +391,9 @@ module wt_arb_seq
       .win_window(win_window),
       .ahead_win(ahead_win),
       .offset(offset),
+      .shift(shift),
+      .slide(slide),
+      .far_is_b(later[1]),
       .hdr_carry(hdr_carry),
       .received(received),
       .received_feed(frame_feed),
@@ -481,9 +504,8 @@ module wt_arb_seq
       off_t run_far;
       logic behind_other;
       run_near = {1'b0, offset[l]} - next_off[hdr_feed[l]];
-      run_far = {1'b0, offset[l]} - {1'b0, offset[1-l]} - off_t'(1);
-      behind_other = ahead_win[0] && ahead_win[1] && hdr_feed[0] == hdr_feed[1] &&
-          offset[l] > offset[1-l];
+      run_far = {1'b0, lo_t'(hdr_seq[l][LO_W-1:0] - hdr_seq[1-l][LO_W-1:0] - lo_t'(1))};
+      behind_other = ahead_win[0] && ahead_win[1] && hdr_feed[0] == hdr_feed[1] && later[l];
       gap_length_d[l] = behind_other ? run_far : run_near;
       gap_valid_d[l] = ahead_win[l] && gap_length_d[l] != '0;
     end
@@ -548,6 +570,12 @@ module wt_arb_seq
       verdict_valid[l] && !verdict_fcs_bad[l] && frame_provisional[l] |-> received_prov[l])
     else $error("wt_arb_seq: lane %0d provisional entry lost before its verdict", l);
   end
+
+  a_later_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hdr_feed[0] == hdr_feed[1] |-> later[1] == (offset[1] > offset[0]) &&
+      later[0] == (offset[0] > offset[1]))
+  else $error("wt_arb_seq: lane order on one feed differs from the offsets");
 
   // A tie that lane B would take in the window is taken by lane A
   a_tie_window :

@@ -20,6 +20,9 @@ module wt_arb_window
     input logic [WT_LANES-1:0] win_window,
     input logic [WT_LANES-1:0] ahead_win,  // window winner at or past next expected
     input logic [WT_LANES-1:0][LO_W-1:0] offset,
+    input logic [WT_LANES-1:0][LO_W-1:0] shift,  // offset + 1 - PAST
+    input logic [WT_LANES-1:0] slide,  // offset at or past PAST
+    input logic far_is_b,  // lane B's offset above lane A's, when both are on one feed
     input logic [WT_LANES-1:0] hdr_carry,  // a slide to this header wraps the low base
     input logic [WT_LANES-1:0] received,
     input wt_feed_t [WT_LANES-1:0] received_feed,
@@ -169,7 +172,6 @@ module wt_arb_window
   logic [WT_LANES-1:0] cand_slide;
   off_t [WT_LANES-1:0] cand_shift;
   lo_t  [WT_LANES-1:0] cand_lo;
-  logic                far_is_b;
   off_t                adv_next;
   off_t                adv_shift;
   off_t                adv_lo_sum;
@@ -177,11 +179,10 @@ module wt_arb_window
   always_comb begin
     for (int l = 0; l < WT_LANES; l++) begin
       cand_next[l] = {1'b0, offset[l]} + off_t'(1);
-      cand_slide[l] = cand_next[l] > off_t'(PAST);
-      cand_shift[l] = cand_next[l] - off_t'(PAST);
+      cand_slide[l] = slide[l];
+      cand_shift[l] = {1'b0, shift[l]};
       cand_lo[l] = hdr_seq[l][LO_W-1:0] + lo_t'(1) - lo_t'(PAST);
     end
-    far_is_b   = offset[1] > offset[0];
 
     adv_next   = {1'b0, adv_offset} + off_t'(1);
     adv_shift  = adv_next - off_t'(PAST);
@@ -349,6 +350,12 @@ module wt_arb_window
 
   // ASSERTIONS
   for (genvar l = 0; l < WT_LANES; l++) begin : g_lane_assert
+    a_slide_lookup :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      slide[l] == (cand_next[l] > off_t'(PAST)) &&
+      (!slide[l] || cand_shift[l] == cand_next[l] - off_t'(PAST)))
+    else $error("wt_arb_window: lane %0d slide lookup differs from its offset", l);
+
     // A marked entry was missing before the mark, so no sequence wins twice
     a_mark_was_missing :
     assert property (@(posedge clk) disable iff (!rst_n)
