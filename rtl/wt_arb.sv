@@ -90,7 +90,12 @@ module wt_arb
     if (!rst_n) begin
       story_next <= '0;
     end else begin
-      story_next <= story_next + wt_story_t'(win[0]) + wt_story_t'(win[1]);
+      // The wins select a sum of the register, so they do not ripple through an add
+      case (win)
+        2'b00:   story_next <= story_next;
+        2'b11:   story_next <= story_next + wt_story_t'(2);
+        default: story_next <= story_next + wt_story_t'(1);
+      endcase
     end
   end
 
