@@ -394,6 +394,24 @@ both spoiled ports until the channels read as halted, so a beat is always
 on the port when the fault acts. The C2H sources of the harness are held to
 the same rule.
 
+The restart cases (uc5_h2c_restart, uc5_h2c_restart_timeout and
+uc5_h2c_restart_descriptor) halt all three H2C FIFO channels, one cause
+each, so that between them every cause from 1 to 7 is seen. Once a channel
+reads as halted, the host writes CLEAR with RUN low, moves HEAD past the old
+descriptors, posts new ones and sets RUN again. Each test checks that:
+
+- STATUS reads idle with cause 0 and no tags after CLEAR, and HEAD reads
+  back the value written while the channel is idle;
+- where ready was held low over the halt, the held beat is taken first and
+  the closing beat is on the port in the next cycle, including a port whose
+  ready stays low until after RUN is set again;
+- the first beat presented after RUN is the first beat of the first new
+  descriptor, it comes only after the closing beat of an open packet, and
+  every byte of the new stream follows in order with no byte of the failed
+  read;
+- the channel reads as running with cause 0 and no tags at the end, and
+  its MSI-X vector was sent once, for the halt.
+
 uc5_continuity counts idle port cycles that the FIFO sizes rule out. An H2C
 port's ready is held low until its FIFO must be full, and then the port must
 give a beat in every cycle for the bytes it holds, across descriptor, buffer

@@ -112,6 +112,12 @@ TOP_SEED_rst_values := 73
 TOP_TESTS += uc5_continuity
 TOP_SEED_uc5_continuity := 64
 
+# use case 5 H2C channels cleared and run again after each cause of a halt
+TOP_TESTS += uc5_h2c_restart uc5_h2c_restart_timeout uc5_h2c_restart_descriptor
+TOP_SEED_uc5_h2c_restart := 65
+TOP_SEED_uc5_h2c_restart_timeout := 66
+TOP_SEED_uc5_h2c_restart_descriptor := 67
+
 FORCE:
 
 .PHONY: top-build top-model top-dryrun top-cases $(addprefix top-,$(TOP_TESTS))

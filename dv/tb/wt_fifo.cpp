@@ -126,7 +126,10 @@ H2cSink::H2cSink(Pcie* pcie, int chan, const FifoLayout& layout, uint32_t seed)
 
 bool H2cSink::drive(int64_t cycle, bool allowed) {
   bool low = pattern.in_stretch(cycle) || (pattern.low_percent > 0 && static_cast<int>(rng_() % 100) < pattern.low_percent);
-  if (low_until_halt && (halted_at_ < 0 || cycle < halted_at_ + kHaltReadyDelay)) low = true;
+  int64_t rises = low_until_restart ? restart_at_ : halted_at_;
+  bool holding = rises < 0 || cycle < rises + kHaltReadyDelay;
+  if (low_until_halt && holding) low = true;
+  if (low_from_fault && fail_point() >= 0 && holding) low = true;
   if (continuity_quiet > 0 && phase_ == Phase::kFill) low = true;
   ready_ = allowed && !low;
   return ready_;
@@ -145,10 +148,40 @@ void H2cSink::reset() {
   stream_taken_ = 0;
   phase_ = Phase::kFill;
   need_ = 0;
+  presented_at_ = -1;
+  restart_at_ = -1;
+  restart_from_ = ~uint64_t(0);
+  new_stream_at_ = -1;
+  new_bytes_ = 0;
+  closing_due_ = -1;
+  closing_at_ = -1;
+  after_halt_taken_ = false;
 }
 
 void H2cSink::halted(int64_t cycle) {
   if (halted_at_ < 0) halted_at_ = cycle;
+}
+
+void H2cSink::restarted(int64_t cycle, uint64_t from) {
+  restart_at_ = cycle;
+  restart_from_ = from;
+}
+
+// The first beat presented after the restart starts the new stream: the descriptors left from
+// before it are gone, and the packet open at the halt must have been closed.
+void H2cSink::new_stream(int64_t cycle) {
+  new_stream_at_ = cycle;
+  halt_open_ = packet_open_;
+  halt_closed_ = closed_;
+  halt_taken_ = stream_taken_;
+  if (packet_open_ && !closed_) {
+    fail(where() + " first beat after the restart at host cycle " + std::to_string(cycle) +
+         ", but the packet open at the halt was never closed");
+  }
+  closed_ = false;
+  packet_open_ = false;
+  pos_ = 0;
+  pcie_->drop_before(chan_, restart_from_);
 }
 
 void H2cSink::sample(const uint32_t* port, int64_t cycle) {
@@ -156,6 +189,14 @@ void H2cSink::sample(const uint32_t* port, int64_t cycle) {
   bool valid = read_beat(port, layout_, &b);
   std::string broken = hold_.sample(valid, ready_, b);
   if (!broken.empty()) fail(where() + " " + broken + ", host cycle " + std::to_string(cycle));
+  if (valid && hold_.fresh()) presented_at_ = cycle;
+  if (closing_due_ >= 0 && cycle >= closing_due_) {
+    if (!valid || !b.user) {
+      fail(where() + " no closing beat at host cycle " + std::to_string(cycle) +
+           ", the cycle after the beat held at the halt was taken with its packet open");
+    }
+    closing_due_ = -1;
+  }
   // a timeout can take effect from 1 us before the host model's deadline, when it holds the parts
   if (!fault_noted_ && (pcie_->error_at(chan_) >= 0 || pcie_->held(chan_))) {
     fault_noted_ = true;
@@ -163,7 +204,7 @@ void H2cSink::sample(const uint32_t* port, int64_t cycle) {
   }
 
   // after the halt only the closing beat may be presented anew
-  if (valid && hold_.fresh() && halted_at_ >= 0 && !b.user) {
+  if (valid && hold_.fresh() && halted_at_ >= 0 && restart_at_ < 0 && !b.user) {
     fail(where() + " beat presented at host cycle " + std::to_string(cycle) + ", after the channel was read as halted at " +
          std::to_string(halted_at_));
   }
@@ -173,6 +214,13 @@ void H2cSink::sample(const uint32_t* port, int64_t cycle) {
   crossed_ = false;
   if (taken) {
     count.taken(cycle, __builtin_popcountll(b.keep));
+    if (restart_at_ >= 0 && new_stream_at_ < 0 && !b.user && presented_at_ >= restart_at_) new_stream(cycle);
+    // with ready low over the halt, the held beat is the first taken after it
+    if (holds_at_halt() && halted_at_ >= 0 && !after_halt_taken_) {
+      after_halt_taken_ = true;
+      if (!b.user && !b.last && presented_at_ < halted_at_) closing_due_ = cycle + 1;
+    }
+    if (b.user) closing_at_ = cycle;
     if (closed_) {
       fail(where() + " beat taken at host cycle " + std::to_string(cycle) + " after the closing beat");
     } else if (b.user) {
@@ -217,7 +265,8 @@ void H2cSink::check(const FifoBeat& b, int64_t cycle) {
   }
   uint64_t start = d.offset + pos_;
   int64_t limit = fail_point();
-  if (limit >= 0 && start + n > static_cast<uint64_t>(limit) && !past_fail_) {
+  bool old_stream = start < restart_from_;
+  if (limit >= 0 && old_stream && start + n > static_cast<uint64_t>(limit) && !past_fail_) {
     past_fail_ = true;
     fail(where() + " beat of stream bytes " + std::to_string(start) + " to " + std::to_string(start + n - 1) +
          " taken at host cycle " + std::to_string(cycle) + ", but the read of stream byte " + std::to_string(limit) +
@@ -227,7 +276,11 @@ void H2cSink::check(const FifoBeat& b, int64_t cycle) {
   packet_open_ = !b.last;
   stream_taken_ = start + n;
   pos_ += n;
-  pcie_->port_bytes[chan_] += n;
+  if (old_stream) {
+    pcie_->port_bytes[chan_] += n;
+  } else {
+    new_bytes_ += n;
+  }
   if (pos_ == d.len) {
     ended_ = true;
     pcie_->retire(chan_);
@@ -314,12 +367,12 @@ void H2cSink::continuity(bool valid, int64_t cycle) {
 std::vector<std::string> H2cSink::final_check() const {
   std::vector<std::string> out;
   int64_t limit = fail_point();
-  if (limit >= 0 && packet_open_ && !closed_) {
+  if (limit >= 0 && new_stream_at_ < 0 && packet_open_ && !closed_) {
     out.push_back(where() + " reads failed from stream byte " + std::to_string(limit) +
                   " while its packet was open (the latest beat taken, up to stream byte " + std::to_string(stream_taken_) +
                   ", had no last), and no closing beat came");
   }
-  if (low_until_halt && presented_at_fault_ != 1) {
+  if (holds_at_halt() && presented_at_fault_ != 1) {
     out.push_back(where() + " kept ready low for its fault, but " +
                   std::string(presented_at_fault_ < 0 ? "the fault never took effect"
                                                       : "no beat was on the port when it took effect") +

@@ -92,6 +92,8 @@ class H2cSink {
 
   StallPattern pattern;
   bool low_until_halt = false;  // ready low until the channel is read as halted
+  bool low_from_fault = false;  // ready low from the failed read's issue until the halt is read
+  bool low_until_restart = false;   // and on until the channel runs again
   PortCount count;
   std::function<void(const std::string&)> fail = [](const std::string&) {};
   // stream byte from which the channel's reads fail, -1 when none does
@@ -101,14 +103,22 @@ class H2cSink {
   void sample(const uint32_t* port, int64_t cycle);
   void reset();
   void halted(int64_t cycle);   // the host read STATUS as halted
+  // the host cleared the halted channel and set RUN with new descriptors from stream byte from
+  void restarted(int64_t cycle, uint64_t from);
   uint32_t position() const { return pos_; }
   std::vector<std::string> final_check() const;
 
   // halt figures
-  bool packet_open() const { return packet_open_; }
-  bool closed() const { return closed_; }
+  bool packet_open() const { return new_stream_at_ < 0 ? packet_open_ : halt_open_; }
+  bool closed() const { return new_stream_at_ < 0 ? closed_ : halt_closed_; }
   int presented_at_fault() const { return presented_at_fault_; }   // -1 no fault, else 0 or 1
-  uint64_t stream_taken() const { return stream_taken_; }
+  uint64_t stream_taken() const { return new_stream_at_ < 0 ? stream_taken_ : halt_taken_; }
+
+  // restart figures
+  bool restarted() const { return restart_at_ >= 0; }
+  int64_t new_stream_at() const { return new_stream_at_; }   // host cycle of the first new beat
+  uint64_t new_bytes() const { return new_bytes_; }
+  int64_t closing_at() const { return closing_at_; }
 
   // Continuity: ready stays low until the channel has read nothing for quiet cycles, then the
   // beats whose bytes all arrived must cross the port one a cycle, and ready goes low again.
@@ -121,6 +131,7 @@ class H2cSink {
   enum class Phase { kFill, kWindow, kDone };
   void check(const FifoBeat& beat, int64_t cycle);
   void closing(const FifoBeat& beat);
+  void new_stream(int64_t cycle);
   void continuity(bool valid, int64_t cycle);
   uint64_t beats_held(uint64_t end) const;
   std::string where() const { return "H2C" + std::to_string(chan_); }
@@ -139,6 +150,18 @@ class H2cSink {
   bool fault_noted_ = false;
   int presented_at_fault_ = -1;
   uint64_t stream_taken_ = 0;   // stream bytes of the data beats taken
+  bool holds_at_halt() const { return low_until_halt || low_from_fault; }
+  int64_t presented_at_ = -1;   // host cycle the beat on the port was first presented
+  int64_t restart_at_ = -1;
+  uint64_t restart_from_ = ~uint64_t(0);   // stream offset of the first descriptor after the restart
+  int64_t new_stream_at_ = -1;
+  uint64_t new_bytes_ = 0;
+  int64_t closing_due_ = -1;    // the cycle the closing beat must be presented in
+  int64_t closing_at_ = -1;
+  bool after_halt_taken_ = false;   // a beat was taken since the halt was read
+  bool halt_open_ = false;      // the old stream's figures when the new one starts
+  bool halt_closed_ = false;
+  uint64_t halt_taken_ = 0;
   bool ended_ = false;          // the beat taken last ended its descriptor
   bool crossed_ = false;        // or spanned a 4 KB host boundary
   Phase phase_ = Phase::kFill;

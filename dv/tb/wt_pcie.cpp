@@ -98,6 +98,10 @@ void Pcie::ring_reset(int chan, int log_size) {
   read_end_[chan] = 0;
 }
 
+void Pcie::drop_before(int chan, uint64_t offset) {
+  while (!open_[chan].empty() && open_[chan].front().offset < offset) open_[chan].pop_front();
+}
+
 uint64_t Pcie::alloc(int chan, uint32_t len) {
   if (next_buffer_[chan] == 0) next_buffer_[chan] = region(chan) + 0x1000;
   uint64_t a = next_buffer_[chan];
@@ -571,6 +575,16 @@ void Pcie::release(int chan) {
   }
 }
 
+// The faulted read stays spoiled, and the channel's new reads are answered as usual.
+void Pcie::restart(int chan) {
+  for (auto it = timeout_effects_.begin(); it != timeout_effects_.end();) {
+    it = it->second == chan || it->second == -chan - 1 ? timeout_effects_.erase(it) : it + 1;
+  }
+  release(chan);
+  error_at_[chan] = -1;
+  stop_at_[chan] = -1;
+}
+
 bool Pcie::waiting_reissue() const {
   for (const Part& p : parts_) {
     if (p.stale) return true;
@@ -698,7 +712,8 @@ constexpr uint16_t kRegTimeouts = 0x1238;
 constexpr uint16_t kRegPoisoned = 0x1240;
 constexpr uint16_t kRegMsixTable = 0x2000;
 constexpr uint16_t kRegPba = 0x2800;
-constexpr uint64_t kControlRun = 0x1, kControlAbort = 0x2, kControlIrq = 0x4, kControlWb = 0x8;
+constexpr uint64_t kControlRun = 0x1, kControlAbort = 0x2, kControlIrq = 0x4, kControlWb = 0x8, kControlClear = 0x10;
+constexpr int64_t kRestartLimit = 40000;  // host cycles a restarted channel has for its new stream
 constexpr uint16_t kRegTick = 0x1210;
 constexpr int kTimeoutCycles = 20 * 250;  // completion timeout, 20 us at TICK 250
 constexpr uint16_t kRegQuota = 0x1218;
@@ -791,6 +806,16 @@ DmaHost::DmaHost(const std::vector<std::string>& options, uint32_t seed, const F
     } else if (o == "hold_to_halt") {
       uint32_t mask = chans(0);
       for (int k = 1; k < 4; k++) sink(k).low_until_halt = (mask >> k) & 1;
+    } else if (o == "hold_from_fault") {
+      uint32_t mask = chans(0);
+      for (int k = 1; k < 4; k++) sink(k).low_from_fault = (mask >> k) & 1;
+    } else if (o == "hold_to_restart") {
+      uint32_t mask = chans(0);
+      for (int k = 1; k < 4; k++) sink(k).low_until_restart = (mask >> k) & 1;
+    } else if (o == "restart") {
+      restart_chans = chans(0);
+    } else if (o == "restart_descs") {
+      restart_descs = number();
     } else if (o == "continuity") {
       continuity = true;
       int64_t quiet = number();
@@ -860,6 +885,13 @@ DmaHost::DmaHost(const std::vector<std::string>& options, uint32_t seed, const F
       errors.push_back("unknown dma option " + o);
     }
   }
+  for (int k = 0; k < kChansHost; k++) {
+    std::vector<int> faulted = fault_chans();
+    if (restart_on(k) && (k < 1 || k > 3 || std::find(faulted.begin(), faulted.end(), k) == faulted.end())) {
+      errors.push_back("restart names H2C" + std::to_string(k) + ", which has no fault");
+    }
+  }
+  if (restart_descs < 1) errors.push_back("bad dma restart_descs");
   if (pcie.settings.tick < 1) {
     errors.push_back("bad dma tick");
     pcie.settings.tick = 250;
@@ -1163,6 +1195,10 @@ bool DmaHost::fifo_idle() {
   for (int k = 1; k < 4; k++) {
     bool faulted = std::find(chans.begin(), chans.end(), k) != chans.end();
     if (sink_on(k) && k != drop_chan && k != poison_chan && !faulted && pcie.outstanding(k) != 0) return false;
+    // a restarted channel delivers its new stream, unless it ran out of time
+    if (restart_on(k) && (restart_state_[k] != 2 || (pcie.outstanding(k) != 0 && pcie.cycle() < restart_deadline_[k]))) {
+      return false;
+    }
   }
   for (int k = 6; k < 8; k++) {
     if (!source_on(k)) continue;
@@ -1361,6 +1397,26 @@ std::vector<std::string> DmaHost::final_check() const {
     }
   }
 
+  // restarted channels: the whole new stream, after the closing beat of the old one
+  for (int k = 1; k < 4; k++) {
+    if (!restart_on(k)) continue;
+    const H2cSink& s = sinks_[k - 1];
+    std::string where = chan_name(k);
+    if (restart_state_[k] != 2) {
+      out.push_back(where + " was never cleared and run again");
+      continue;
+    }
+    if (s.new_stream_at() < 0) out.push_back(where + " presented no beat of its new stream after the restart");
+    if (pcie.outstanding(k) != 0 || s.new_bytes() != restart_bytes_[k]) {
+      out.push_back(where + " delivered " + std::to_string(s.new_bytes()) + " of the " + std::to_string(restart_bytes_[k]) +
+                    " bytes of its new stream, " + std::to_string(pcie.outstanding(k)) + " descriptors open");
+    }
+    if ((s.low_until_halt || s.low_from_fault) && s.closing_at() < 0) {
+      out.push_back(where + " held ready low over its halt with no closing beat, so the case does not test the "
+                    "close before the restart");
+    }
+  }
+
   // faulted channels: halted, and no data of a spoiled read or descriptor on the port
   if (checks_faults()) {
     for (int chan : fault_chans()) {
@@ -1491,6 +1547,11 @@ std::vector<BarOp> DmaHost::take_ops() {
   }
   abort_pending_.clear();
   for (int chan : fault_chans()) {
+    if (!halted_seen_[chan] || !started_ || !restart_on(chan) || restart_state_[chan] != 0) continue;
+    std::vector<BarOp> more = restart_ops(chan);
+    ops.insert(ops.end(), more.begin(), more.end());
+  }
+  for (int chan : fault_chans()) {
     if (halted_seen_[chan] || !started_) continue;
     BarOp r;
     r.kind = BarOp::kRead;
@@ -1553,6 +1614,63 @@ std::vector<BarOp> DmaHost::take_ops() {
   return ops;
 }
 
+// CLEAR with RUN low takes the halted channel to idle with cause 0. HEAD is then moved past the
+// descriptors of the failed stream, new ones are posted behind them, and RUN is set again.
+std::vector<BarOp> DmaHost::restart_ops(int chan) {
+  restart_state_[chan] = 1;
+  std::vector<BarOp> ops;
+  uint64_t control = kControlWb | (irq_enabled_[chan] ? kControlIrq : 0);
+  auto write = [&ops](uint16_t addr, uint64_t data) {
+    BarOp w;
+    w.kind = BarOp::kWrite;
+    w.addr = addr;
+    w.data = data;
+    ops.push_back(w);
+  };
+  auto read = [&ops](uint16_t addr, std::function<void(uint64_t)> done) {
+    BarOp r;
+    r.kind = BarOp::kRead;
+    r.addr = addr;
+    r.done = std::move(done);
+    ops.push_back(r);
+  };
+  write(chan_reg(chan, 0x20), control | kControlClear);
+  read(chan_reg(chan, 0x28), [this, chan](uint64_t value) {
+    restart_text_[chan] = chan_name(chan) + " STATUS after CLEAR " + hex(value);
+    if ((value & 3) != 0 || ((value >> 8) & 0xf) != 0 || ((value >> 16) & 0x3f) != 0) {
+      errors.push_back(chan_name(chan) + " STATUS after CLEAR with RUN low " + hex(value) +
+                       ", expected idle with cause 0 and no tags");
+    }
+  });
+
+  // the new stream follows the old one's descriptors in the ring
+  int head = pcie.tail(chan);
+  uint64_t from = pcie.stream_end(chan);
+  write(chan_reg(chan, 0x18), static_cast<uint64_t>(head));
+  read(chan_reg(chan, 0x18), [this, chan, head](uint64_t value) {
+    if ((value & 0xffff) != static_cast<uint64_t>(head)) {
+      errors.push_back(chan_name(chan) + " HEAD written with " + std::to_string(head) + " while idle reads " + hex(value));
+    }
+  });
+  for (int i = 0; i < restart_descs; i++) {
+    uint32_t len = fifo_len ? fifo_len : 64 + 8 * (rng_() % 500);
+    bool eop = (rng_() & 1) != 0;
+    pcie.post(chan, pcie.alloc(chan, len), len, false, eop);
+    restart_bytes_[chan] += len;
+  }
+  write(chan_reg(chan, 0x10), static_cast<uint64_t>(pcie.tail(chan)));
+  BarOp run;
+  run.done = [this, chan, from](uint64_t) {
+    pcie.restart(chan);
+    sink(chan).restarted(pcie.cycle(), from);
+    restart_state_[chan] = 2;
+    restart_deadline_[chan] = pcie.cycle() + kRestartLimit;
+  };
+  ops.push_back(run);
+  write(chan_reg(chan, 0x20), control | kControlRun);
+  return ops;
+}
+
 std::vector<BarOp> DmaHost::final_ops() {
   std::vector<BarOp> ops;
   auto read = [&ops](uint16_t addr, std::function<void(uint64_t)> done) {
@@ -1568,7 +1686,12 @@ std::vector<BarOp> DmaHost::final_ops() {
         log.push_back(chan_name(chan) + " STATUS " + hex(value) + ", " + std::to_string(pcie.port_bytes[chan]) +
                       " bytes on the port of a stream spoiled from byte " + std::to_string(spoiled_from(chan)));
         int cause = static_cast<int>((value >> 8) & 0xf);
-        if ((value & 3) != 3 || cause != expected_cause(chan)) {
+        if (restart_on(chan)) {
+          if ((value & 0x3f0f03) != 1) {
+            errors.push_back(chan_name(chan) + " STATUS at the end " + hex(value) +
+                             ", expected running again with cause 0 and no tags");
+          }
+        } else if ((value & 3) != 3 || cause != expected_cause(chan)) {
           errors.push_back(chan_name(chan) + " STATUS at the end " + hex(value) + ", expected halted with cause " +
                            std::to_string(expected_cause(chan)));
         }
@@ -1608,6 +1731,7 @@ bool DmaHost::settled() const {
   if (pcie.waiting_reissue() || !abort_pending_.empty()) return false;
   for (int chan : fault_chans()) {
     if (!halted_seen_[chan]) return false;
+    if (restart_on(chan) && restart_state_[chan] != 2) return false;
   }
   if (msix && (pba_state_ != 2 || !mask_checked_)) return false;
   return true;
@@ -1739,6 +1863,17 @@ std::vector<std::string> DmaHost::result_lines() const {
     halts += text;
   }
   if (!halts.empty()) out.push_back("h2c halts: " + halts);
+  std::string restarts;
+  for (int k = 1; k < 4; k++) {
+    const H2cSink& s = sinks_[k - 1];
+    if (!restart_on(k)) continue;
+    snprintf(text, sizeof(text), "%sH2C%d cause %d, closing beat at %lld, %s, new stream from host cycle %lld, %llu of %llu bytes",
+             restarts.empty() ? "" : "; ", k, expected_cause(k), static_cast<long long>(s.closing_at()),
+             restart_text_[k].c_str(), static_cast<long long>(s.new_stream_at()),
+             static_cast<unsigned long long>(s.new_bytes()), static_cast<unsigned long long>(restart_bytes_[k]));
+    restarts += text;
+  }
+  if (!restarts.empty()) out.push_back("h2c restarts: " + restarts);
   if (!continuity) return out;
   std::string idle;
   uint64_t windows = 0, beats = 0, ends = 0, crossings = 0, held_min = 0, held_max = 0;

@@ -93,6 +93,7 @@ class Pcie {
   const std::vector<Descriptor>& posted(int chan) const { return posted_[chan]; }
   void forget(int chan) { open_[chan].clear(); }
   void retire(int chan) { open_[chan].pop_front(); }
+  void drop_before(int chan, uint64_t offset);   // open descriptors of the stream ahead of offset
 
   // PORTS, as Verilator lays out wide ports in 32-bit words
   void sample(const uint32_t* rq, bool rq_ready, const uint32_t* rc, bool rc_ready, const uint32_t* link);
@@ -107,6 +108,7 @@ class Pcie {
   void error(int chan);         // the channel is in error from now on
   void hold(int chan);          // parts of the channel's data reads wait for release
   void release(int chan);
+  void restart(int chan);       // the halted channel was cleared and runs again
   bool held(int chan) const { return held_since_[chan] >= 0; }
   int64_t error_at(int chan) const { return error_at_[chan]; }
   bool waiting_reissue() const;
@@ -339,6 +341,8 @@ class DmaHost {
   int bad_desc_index = 0;       // its n-th descriptor, from 1
   uint32_t bad_desc_len = 0;
   bool msix = false;
+  uint32_t restart_chans = 0;   // faulted H2C channels cleared and run again once halted
+  int restart_descs = 8;        // new descriptors of each restart
   std::vector<std::string> log; // STATUS and counter reads for the run's log
   std::vector<BarOp> take_ops();  // each pass of the host's event loop
   std::vector<BarOp> final_ops(); // once the run is idle
@@ -380,6 +384,12 @@ class DmaHost {
   int64_t give_up_ = 250000;    // host cycles, the run ends even if a fault never showed
   bool halted_seen_[kChansHost] = {};
   bool draining_seen_[kChansHost] = {};
+  bool restart_on(int chan) const { return (restart_chans >> chan) & 1; }
+  std::vector<BarOp> restart_ops(int chan);
+  int restart_state_[kChansHost] = {};          // 0 halted or running, 1 clearing, 2 running again
+  int64_t restart_deadline_[kChansHost] = {};
+  uint64_t restart_bytes_[kChansHost] = {};
+  std::string restart_text_[kChansHost];
 
   // MSI-X: count and time thresholds, events seen on RQ, messages
   static constexpr int kVectorCount = 9;
