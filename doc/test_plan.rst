@@ -412,6 +412,16 @@ descriptors, posts new ones and sets RUN again. Each test checks that:
 - the channel reads as running with cause 0 and no tags at the end, and
   its MSI-X vector was sent once, for the halt.
 
+uc5_c2h_runclear clears RUN on C2H2 while its port FIFO holds beats that
+no fetched buffer can take, with a beat of illegal keep behind them. The
+channel has no descriptor, so nothing it holds can go anywhere. STATUS
+must read idle with cause 0 and no tags within the bound of the case and
+then stay idle, ready must stay low from the illegal keep on, and nothing
+may be written for the channel (no data, status or head write-back). The
+host then posts buffers and sets RUN, and the channel must write back the
+stream up to the illegal keep and halt with cause 8. A channel that stays
+draining fails the test at the bound, so the run ends on its own.
+
 uc5_continuity counts idle port cycles that the FIFO sizes rule out. An H2C
 port's ready is held low until its FIFO must be full, and then the port must
 give a beat in every cycle for the bytes it holds, across descriptor, buffer

@@ -403,6 +403,8 @@ void C2hSource::reset() {
   beat_bad_ = false;
   stopped_ = false;
   bad_taken_ = false;
+  bad_cycle_ = -1;
+  ready_after_bad_ = 0;
   taken_ = 0;
   hold_.reset();
   burst_sent_ = 0;
@@ -481,6 +483,8 @@ void C2hSource::sample(const uint32_t* port, bool ready, int64_t cycle) {
   std::string where = "C2H" + std::to_string(chan_);
   std::string broken = hold_.sample(valid, ready, seen);
   if (!broken.empty()) fail(where + " source " + broken + ", host cycle " + std::to_string(cycle));
+  // the port takes no beat after an illegal keep
+  if (bad_taken_ && ready) ready_after_bad_++;
   if (!presenting_ || !valid) return;
   bool window = owed_ > 0;
   if (window && !ready) {
@@ -501,6 +505,7 @@ void C2hSource::sample(const uint32_t* port, bool ready, int64_t cycle) {
   if (beat_bad_) {
     bad_taken_ = true;
     bad_at_ = sent_;
+    bad_cycle_ = cycle;
     stopped_ = true;
   } else {
     taken_ = sent_ + static_cast<uint64_t>(beat_bytes_);

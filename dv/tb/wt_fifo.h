@@ -203,6 +203,8 @@ class C2hSource {
   bool done() const { return stopped_ && !presenting_; }
   bool bad_taken() const { return bad_taken_; }
   uint64_t bad_at() const { return bad_at_; }
+  int64_t bad_cycle() const { return bad_cycle_; }
+  uint64_t ready_after_bad() const { return ready_after_bad_; }   // cycles with ready high since
 
  private:
   void plan_until(uint64_t at);
@@ -222,6 +224,8 @@ class C2hSource {
   bool stopped_ = false;
   bool bad_taken_ = false;
   uint64_t bad_at_ = 0;
+  int64_t bad_cycle_ = -1;
+  uint64_t ready_after_bad_ = 0;
   uint64_t taken_ = 0;
   HoldCheck hold_;
   uint64_t burst_sent_ = 0;

@@ -812,6 +812,12 @@ DmaHost::DmaHost(const std::vector<std::string>& options, uint32_t seed, const F
     } else if (o == "hold_to_restart") {
       uint32_t mask = chans(0);
       for (int k = 1; k < 4; k++) sink(k).low_until_restart = (mask >> k) & 1;
+    } else if (o == "starve") {
+      starve_chan = number() + 4;
+    } else if (o == "run_clear") {
+      run_clear_chan = number() + 4;
+      run_clear_delay = number();
+      run_clear_bound = number();
     } else if (o == "restart") {
       restart_chans = chans(0);
     } else if (o == "restart_descs") {
@@ -892,6 +898,10 @@ DmaHost::DmaHost(const std::vector<std::string>& options, uint32_t seed, const F
     }
   }
   if (restart_descs < 1) errors.push_back("bad dma restart_descs");
+  if (starve_chan >= 0 && starve_chan != 6 && starve_chan != 7) errors.push_back("starve names no C2H FIFO channel");
+  if (run_clear_chan >= 0 && (run_clear_chan != bad_keep_chan || run_clear_chan != starve_chan || run_clear_bound < 1)) {
+    errors.push_back("run_clear needs the channel's bad_keep and starve and a bound");
+  }
   if (pcie.settings.tick < 1) {
     errors.push_back("bad dma tick");
     pcie.settings.tick = 250;
@@ -918,6 +928,9 @@ DmaHost::DmaHost(const std::vector<std::string>& options, uint32_t seed, const F
   };
   pcie.on_head = [this](int chan, int head) {
     if (chan == 0 && head == load_tail_) load_done_ = true;
+    if (chan == starve_chan && run_clear_state_ < 2) {
+      errors.push_back(chan_name(chan) + " head write-back of " + std::to_string(head) + " with no buffer posted");
+    }
     head_seen(chan, head);
   };
   pcie.on_msix = [this](int v) { msix_seen(v); };
@@ -1065,6 +1078,7 @@ std::vector<RegWrite> DmaHost::refill() {
   }
   for (int k = 6; k < 8; k++) {
     if (!source_on(k) || pcie.outstanding(k) >= 32) continue;
+    if (k == starve_chan && run_clear_state_ < 2) continue;
     while (pcie.outstanding(k) < 64) {
       if (unaligned) {
         uint32_t beat = static_cast<uint32_t>(layout.bytes);
@@ -1356,6 +1370,20 @@ std::vector<std::string> DmaHost::final_check() const {
     if (k == bad_keep_chan) {
       if (!s.bad_taken()) out.push_back(where + " never took the beat with the illegal keep");
       if (checked_[k] > s.bad_at()) out.push_back(where + " wrote stream bytes past the beat with the illegal keep");
+      if (s.ready_after_bad() > 0) {
+        out.push_back(where + " ready high in " + std::to_string(s.ready_after_bad()) +
+                      " host cycles after the beat with the illegal keep was taken");
+      }
+      if (k == run_clear_chan) {
+        if (run_clear_state_ < 3) out.push_back(where + " did not halt after it ran again" + (run_clear_state_ == 4 ? ", it never read idle after RUN was cleared" : ""));
+        if (run_clear_written_ != 0) {
+          out.push_back(where + " wrote back " + std::to_string(run_clear_written_) + " stream bytes with no buffer posted");
+        }
+        if (run_clear_state_ == 3 && checked_[k] != s.bad_at()) {
+          out.push_back(where + " wrote back " + std::to_string(checked_[k]) + " stream bytes after it ran again, the " +
+                        std::to_string(s.bad_at()) + " ahead of the illegal keep expected");
+        }
+      }
       continue;
     }
     if (!s.done() || checked_[k] != s.taken()) {
@@ -1546,6 +1574,10 @@ std::vector<BarOp> DmaHost::take_ops() {
     ops.push_back(c);
   }
   abort_pending_.clear();
+  if (run_clear_chan >= 0 && started_) {
+    std::vector<BarOp> more = run_clear_ops();
+    ops.insert(ops.end(), more.begin(), more.end());
+  }
   for (int chan : fault_chans()) {
     if (!halted_seen_[chan] || !started_ || !restart_on(chan) || restart_state_[chan] != 0) continue;
     std::vector<BarOp> more = restart_ops(chan);
@@ -1611,6 +1643,94 @@ std::vector<BarOp> DmaHost::take_ops() {
     };
     ops.push_back(after);
   }
+  return ops;
+}
+
+// RUN cleared on a C2H channel whose illegal keep waits behind beats with no buffer. STATUS must
+// read idle with cause 0 within the bound and stay so, and nothing may be written while it has no
+// buffer. Buffers are then posted and RUN set, and the channel must write the beats ahead of the
+// illegal keep and halt with cause 8.
+std::vector<BarOp> DmaHost::run_clear_ops() {
+  std::vector<BarOp> ops;
+  const int k = run_clear_chan;
+  int64_t now = pcie.cycle();
+  uint64_t control = kControlWb | (irq_enabled_[k] ? kControlIrq : 0);
+  auto status = [this, k, &ops]() {
+    BarOp r;
+    r.kind = BarOp::kRead;
+    r.addr = chan_reg(k, 0x28);
+    run_clear_pending_++;
+    r.done = [this, k](uint64_t value) {
+      int64_t t = pcie.cycle();
+      run_clear_pending_--;
+      run_clear_reads_++;
+      int state = static_cast<int>(value & 3);
+      if (run_clear_state_ == 1) {
+        if (state == 0 && idle_seen_at_ < 0) idle_seen_at_ = t;
+        if (state != 0) draining_seen_at_ = t;
+        if (state != 0 && idle_seen_at_ >= 0) {
+          errors.push_back(chan_name(k) + " STATUS " + hex(value) + " at host cycle " + std::to_string(t) +
+                           ", after it read idle at " + std::to_string(idle_seen_at_));
+        }
+        if (state == 0 && (value & 0x3f0f00) != 0) {
+          errors.push_back(chan_name(k) + " STATUS " + hex(value) + " idle after RUN was cleared, expected cause 0 and no tags");
+        }
+        if (state != 0 && t > run_clear_at_ + run_clear_bound && run_clear_state_ == 1) {
+          errors.push_back(chan_name(k) + " STATUS " + hex(value) + " at host cycle " + std::to_string(t) + ", " +
+                           std::to_string(t - run_clear_at_) + " host cycles after RUN was cleared, not idle within " +
+                           std::to_string(run_clear_bound));
+          run_clear_state_ = 4;
+        }
+        run_clear_text_ = chan_name(k) + " STATUS " + hex(value) + " at " + std::to_string(t - run_clear_at_) +
+                          " host cycles after RUN was cleared";
+      } else if (run_clear_state_ == 2 && state == 3) {
+        run_clear_state_ = 3;
+        if (((value >> 8) & 0xf) != 8) {
+          errors.push_back(chan_name(k) + " STATUS " + hex(value) + " after it ran again, expected halted with cause 8");
+        }
+      }
+    };
+    ops.push_back(r);
+  };
+
+  if (run_clear_state_ == 0) {
+    const C2hSource& s = source(k);
+    if (!s.bad_taken() || now < s.bad_cycle() + run_clear_delay) return ops;
+    BarOp mark;
+    mark.done = [this](uint64_t) { run_clear_at_ = pcie.cycle(); };
+    ops.push_back(mark);
+    BarOp w;
+    w.kind = BarOp::kWrite;
+    w.addr = chan_reg(k, 0x20);
+    w.data = control;
+    ops.push_back(w);
+    run_clear_state_ = 1;
+    for (int i = 0; i < 8; i++) status();
+    return ops;
+  }
+  if (run_clear_state_ == 1 && run_clear_pending_ == 0) {
+    if (idle_seen_at_ < 0 || now < run_clear_at_ + run_clear_bound) {
+      for (int i = 0; i < 8; i++) status();
+      return ops;
+    }
+    // idle past the bound: buffers for the beats ahead of the illegal keep, then RUN
+    run_clear_state_ = 2;
+    run_clear_written_ = checked_[k];
+    for (const RegWrite& w : refill()) {
+      BarOp op;
+      op.kind = BarOp::kWrite;
+      op.addr = w.addr;
+      op.data = w.data;
+      ops.push_back(op);
+    }
+    BarOp w;
+    w.kind = BarOp::kWrite;
+    w.addr = chan_reg(k, 0x20);
+    w.data = control | kControlRun;
+    ops.push_back(w);
+    return ops;
+  }
+  if (run_clear_state_ == 2 && run_clear_pending_ == 0) status();
   return ops;
 }
 
@@ -1734,6 +1854,7 @@ bool DmaHost::settled() const {
     if (restart_on(chan) && restart_state_[chan] != 2) return false;
   }
   if (msix && (pba_state_ != 2 || !mask_checked_)) return false;
+  if (run_clear_chan >= 0 && run_clear_state_ < 3) return false;
   return true;
 }
 
@@ -1874,6 +1995,18 @@ std::vector<std::string> DmaHost::result_lines() const {
     restarts += text;
   }
   if (!restarts.empty()) out.push_back("h2c restarts: " + restarts);
+  if (run_clear_chan >= 0) {
+    const C2hSource& s = sources_[run_clear_chan - 6];
+    snprintf(text, sizeof(text),
+             "run clear: illegal keep taken at host cycle %lld after %llu stream bytes, RUN cleared at %lld, idle read "
+             "at %lld (last read not idle at %lld), %d STATUS reads, bound %lld; last %s; %llu bytes written back after "
+             "RUN was set again",
+             static_cast<long long>(s.bad_cycle()), static_cast<unsigned long long>(s.bad_at()),
+             static_cast<long long>(run_clear_at_), static_cast<long long>(idle_seen_at_),
+             static_cast<long long>(draining_seen_at_), run_clear_reads_, static_cast<long long>(run_clear_bound),
+             run_clear_text_.c_str(), static_cast<unsigned long long>(checked_[run_clear_chan]));
+    out.push_back(text);
+  }
   if (!continuity) return out;
   std::string idle;
   uint64_t windows = 0, beats = 0, ends = 0, crossings = 0, held_min = 0, held_max = 0;

@@ -341,6 +341,10 @@ class DmaHost {
   int bad_desc_index = 0;       // its n-th descriptor, from 1
   uint32_t bad_desc_len = 0;
   bool msix = false;
+  int starve_chan = -1;         // C2H channel given no buffer until it runs again after run_clear
+  int run_clear_chan = -1;      // C2H channel whose RUN is cleared after its illegal keep was taken
+  int64_t run_clear_delay = 0;  // host cycles from the illegal keep to the RUN write
+  int64_t run_clear_bound = 0;  // host cycles from the RUN write by which STATUS must read idle
   uint32_t restart_chans = 0;   // faulted H2C channels cleared and run again once halted
   int restart_descs = 8;        // new descriptors of each restart
   std::vector<std::string> log; // STATUS and counter reads for the run's log
@@ -384,6 +388,16 @@ class DmaHost {
   int64_t give_up_ = 250000;    // host cycles, the run ends even if a fault never showed
   bool halted_seen_[kChansHost] = {};
   bool draining_seen_[kChansHost] = {};
+  // RUN cleared on a C2H channel: 0 waiting, 1 polling STATUS, 2 idle and run again, 3 halted, 4 gave up
+  std::vector<BarOp> run_clear_ops();
+  int run_clear_state_ = 0;
+  int64_t run_clear_at_ = -1;   // host cycle of the RUN write
+  int64_t idle_seen_at_ = -1;   // first STATUS read that showed idle, and the last that did not
+  int64_t draining_seen_at_ = -1;
+  int run_clear_reads_ = 0;
+  int run_clear_pending_ = 0;
+  uint64_t run_clear_written_ = 0;   // stream bytes written back when RUN was set again
+  std::string run_clear_text_;
   bool restart_on(int chan) const { return (restart_chans >> chan) & 1; }
   std::vector<BarOp> restart_ops(int chan);
   int restart_state_[kChansHost] = {};          // 0 halted or running, 1 clearing, 2 running again
