@@ -96,11 +96,12 @@ std::string HoldCheck::sample(bool valid, bool ready, const FifoBeat& beat) {
 
 void IdleCount::idle(const std::string& text) {
   cycles++;
-  if (!counts.empty() && last_window == windows) {
+  if (!counts.empty() && listed_window == windows) {
     counts.back()++;
-  } else if (first.size() < 4) {
+  } else if (first.size() < 4 && (counts.empty() || last_window != windows)) {
     first.push_back(text);
     counts.push_back(1);
+    listed_window = windows;
   }
   last_window = windows;
 }
@@ -230,6 +231,15 @@ void H2cSink::sample(const uint32_t* port, int64_t cycle) {
     }
   }
   if (continuity_quiet > 0) continuity(valid, cycle);
+  if (stream_count && stream_from >= 0 && stream_to < 0) {
+    if (ready_ && !valid) {
+      stream_idle.idle(where() + " idle at host cycle " + std::to_string(cycle) + " with ready high, at stream byte " +
+                       std::to_string(stream_taken_) + " of " + std::to_string(pcie_->stream_end(chan_)));
+    }
+    if (taken) stream_idle.windows++;   // each run of idle cycles is reported apart
+    if (stream_taken_ >= pcie_->stream_end(chan_)) stream_to = cycle;
+  }
+  if (stream_count && stream_from < 0 && taken) stream_from = cycle;
 }
 
 // Byte k of a descriptor is on beat k / bytes in lane k % bytes. Only the descriptor's last
@@ -437,6 +447,7 @@ bool C2hSource::drive(int64_t cycle, FifoBeat* beat) {
     return true;
   }
   if (stopped_) return false;
+  if (cycle < start_at || !may_start()) return false;
   bool low = pattern.in_stretch(cycle) || (pattern.low_percent > 0 && static_cast<int>(rng_() % 100) < pattern.low_percent);
   if (low) return false;
   // the first burst also waits for the gap, so the channel has its buffers when it starts
@@ -494,8 +505,13 @@ void C2hSource::sample(const uint32_t* port, bool ready, int64_t cycle) {
   }
   if (!ready) {
     count.waits++;
+    if (stream_count) {
+      stream_idle.idle(where + " ready low at host cycle " + std::to_string(cycle) + " with a beat presented, at stream byte " +
+                       std::to_string(sent_));
+    }
     return;
   }
+  if (stream_count) stream_idle.windows++;
   if (window) {
     owed_--;
     idle.beats++;

@@ -80,6 +80,7 @@ struct IdleCount {
   std::vector<std::string> first;   // the first idle cycle of each of the first windows with one
   std::vector<uint64_t> counts;     // and the idle cycles of those windows
   uint64_t last_window = 0;
+  uint64_t listed_window = 0;   // window of the last one described
   void idle(const std::string& text);
   std::string report() const;
 };
@@ -124,6 +125,13 @@ class H2cSink {
   // beats whose bytes all arrived must cross the port one a cycle, and ready goes low again.
   int64_t continuity_quiet = 0; // host cycles, off when 0
   IdleCount idle;
+
+  // Stream: from the first beat taken to the last byte of the posted stream, every cycle with
+  // ready high and no beat is idle.
+  bool stream_count = false;
+  IdleCount stream_idle;
+  int64_t stream_from = -1;     // host cycles of the first and last beat of the stream
+  int64_t stream_to = -1;
   uint64_t held_min = 0;        // fewest bytes held when ready rose, with more of the stream to come
   uint64_t held_max = 0;
 
@@ -190,6 +198,13 @@ class C2hSource {
   int64_t gap = 0;
   uint32_t fifo_bytes = 2048;
   IdleCount idle;
+
+  // Stream: the source presents nothing before start_at and until may_start allows it, then
+  // every cycle with a beat presented and ready low is idle.
+  bool stream_count = false;
+  int64_t start_at = 0;
+  std::function<bool()> may_start = [] { return true; };
+  IdleCount stream_idle;
 
   bool drive(int64_t cycle, FifoBeat* beat);   // the beat to present, false for none
   void sample(const uint32_t* port, bool ready, int64_t cycle);   // the port as driven

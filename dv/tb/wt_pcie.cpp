@@ -812,6 +812,15 @@ DmaHost::DmaHost(const std::vector<std::string>& options, uint32_t seed, const F
     } else if (o == "hold_to_restart") {
       uint32_t mask = chans(0);
       for (int k = 1; k < 4; k++) sink(k).low_until_restart = (mask >> k) & 1;
+    } else if (o == "stream") {
+      stream_delay = number();
+      for (int k = 1; k < 4; k++) sink(k).stream_count = true;
+      for (int k = 6; k < 8; k++) {
+        source(k).stream_count = true;
+        source(k).start_at = kNever;   // set when the channels start
+      }
+    } else if (o == "serial") {
+      serial = true;
     } else if (o == "starve") {
       starve_chan = number() + 4;
     } else if (o == "run_clear") {
@@ -898,6 +907,7 @@ DmaHost::DmaHost(const std::vector<std::string>& options, uint32_t seed, const F
     }
   }
   if (restart_descs < 1) errors.push_back("bad dma restart_descs");
+  if (serial) source(7).may_start = [this] { return !source_on(6) || source(6).done(); };
   if (starve_chan >= 0 && starve_chan != 6 && starve_chan != 7) errors.push_back("starve names no C2H FIFO channel");
   if (run_clear_chan >= 0 && (run_clear_chan != bad_keep_chan || run_clear_chan != starve_chan || run_clear_bound < 1)) {
     errors.push_back("run_clear needs the channel's bad_keep and starve and a bound");
@@ -1017,14 +1027,18 @@ std::vector<RegWrite> DmaHost::start() {
       pcie.post(k, addr, len, msix && i % 3 != 2, eop);
     }
     // with faults or MSI-X the doorbell waits for the host's event loop, which polls the channels
-    if (checks_faults() || msix) {
+    if (serial && serial_chan_ >= 0) {
+      serial_doorbells_.push_back({chan_reg(k, 0x10), static_cast<uint64_t>(pcie.tail(k))});
+    } else if (checks_faults() || msix) {
       doorbells_.push_back({chan_reg(k, 0x10), static_cast<uint64_t>(pcie.tail(k))});
     } else {
       w.push_back({chan_reg(k, 0x10), static_cast<uint64_t>(pcie.tail(k))});
     }
+    if (serial && serial_chan_ < 0) serial_chan_ = k;
   }
   for (int k = 6; k < 8; k++) {
     source(k).reset();
+    if (stream_delay >= 0) source(k).start_at = pcie.cycle() + stream_delay;
     checked_[k] = written_back_[k] = 0;
     if (source_on(k)) add(start_chan(k, true));
   }
@@ -1205,6 +1219,7 @@ void DmaHost::check_packets(int chan, const Descriptor& d, uint32_t bytes, bool 
 }
 
 bool DmaHost::fifo_idle() {
+  if (!serial_doorbells_.empty()) return false;
   std::vector<int> chans = fault_chans();
   for (int k = 1; k < 4; k++) {
     bool faulted = std::find(chans.begin(), chans.end(), k) != chans.end();
@@ -1425,6 +1440,27 @@ std::vector<std::string> DmaHost::final_check() const {
     }
   }
 
+  // streams: no idle cycle from the first beat to the last
+  if (stream_delay >= 0) {
+    for (int k = 1; k < 4; k++) {
+      const H2cSink& s = sinks_[k - 1];
+      if (!sink_on(k)) continue;
+      if (s.stream_to < 0) out.push_back(chan_name(k) + " stream never ended");
+      if (s.stream_idle.cycles > 0) {
+        out.push_back(chan_name(k) + " stream: " + std::to_string(s.stream_idle.cycles) + " idle cycles with ready high" +
+                      s.stream_idle.report());
+      }
+    }
+    for (int k = 6; k < 8; k++) {
+      const C2hSource& s = sources_[k - 6];
+      if (!source_on(k)) continue;
+      if (s.stream_idle.cycles > 0) {
+        out.push_back(chan_name(k) + " stream: " + std::to_string(s.stream_idle.cycles) +
+                      " cycles with ready low and a beat presented" + s.stream_idle.report());
+      }
+    }
+  }
+
   // restarted channels: the whole new stream, after the closing beat of the old one
   for (int k = 1; k < 4; k++) {
     if (!restart_on(k)) continue;
@@ -1574,6 +1610,15 @@ std::vector<BarOp> DmaHost::take_ops() {
     ops.push_back(c);
   }
   abort_pending_.clear();
+  if (serial && serial_chan_ >= 0 && pcie.outstanding(serial_chan_) == 0 && !serial_doorbells_.empty()) {
+    BarOp w;
+    w.kind = BarOp::kWrite;
+    w.addr = serial_doorbells_.front().addr;
+    w.data = serial_doorbells_.front().data;
+    serial_chan_ = (w.addr - kRegDma) / 0x40;
+    serial_doorbells_.pop_front();
+    ops.push_back(w);
+  }
   if (run_clear_chan >= 0 && started_) {
     std::vector<BarOp> more = run_clear_ops();
     ops.insert(ops.end(), more.begin(), more.end());
@@ -1995,6 +2040,25 @@ std::vector<std::string> DmaHost::result_lines() const {
     restarts += text;
   }
   if (!restarts.empty()) out.push_back("h2c restarts: " + restarts);
+  if (stream_delay >= 0) {
+    std::string idle;
+    std::string spans;
+    for (int k = 1; k < 8; k++) {
+      bool on = k < 4 ? sink_on(k) : source_on(k);
+      if (!on || (k >= 4 && k < 6)) continue;
+      const IdleCount& c = k < 4 ? sinks_[k - 1].stream_idle : sources_[k - 6].stream_idle;
+      const PortCount& n = k < 4 ? sinks_[k - 1].count : sources_[k - 6].count;
+      idle += " " + chan_name(k) + " " + std::to_string(c.cycles);
+      double cycles = double(n.last - n.first + 1);
+      snprintf(text, sizeof(text), "%s%s %llu bytes in %zu descriptors posted, host cycles %lld to %lld, %.2f GB/s",
+               spans.empty() ? "" : "; ", chan_name(k).c_str(), static_cast<unsigned long long>(n.bytes),
+               pcie.posted(k).size(), static_cast<long long>(n.first), static_cast<long long>(n.last),
+               n.first >= 0 ? double(n.bytes) / cycles / 4.0 : 0.0);
+      spans += text;
+    }
+    out.push_back("stream idle cycles" + idle + ", target 0");
+    out.push_back("stream " + spans);
+  }
   if (run_clear_chan >= 0) {
     const C2hSource& s = sources_[run_clear_chan - 6];
     snprintf(text, sizeof(text),

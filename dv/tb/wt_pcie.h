@@ -341,6 +341,8 @@ class DmaHost {
   int bad_desc_index = 0;       // its n-th descriptor, from 1
   uint32_t bad_desc_len = 0;
   bool msix = false;
+  int64_t stream_delay = -1;    // stream counts on every FIFO port, C2H sources from this many cycles after start
+  bool serial = false;          // one H2C channel after the other, and C2H3 after C2H2
   int starve_chan = -1;         // C2H channel given no buffer until it runs again after run_clear
   int run_clear_chan = -1;      // C2H channel whose RUN is cleared after its illegal keep was taken
   int64_t run_clear_delay = 0;  // host cycles from the illegal keep to the RUN write
@@ -390,6 +392,8 @@ class DmaHost {
   bool draining_seen_[kChansHost] = {};
   // RUN cleared on a C2H channel: 0 waiting, 1 polling STATUS, 2 idle and run again, 3 halted, 4 gave up
   std::vector<BarOp> run_clear_ops();
+  std::deque<RegWrite> serial_doorbells_;
+  int serial_chan_ = -1;        // the H2C channel whose stream runs
   int run_clear_state_ = 0;
   int64_t run_clear_at_ = -1;   // host cycle of the RUN write
   int64_t idle_seen_at_ = -1;   // first STATUS read that showed idle, and the last that did not
