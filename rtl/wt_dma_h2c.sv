@@ -411,8 +411,7 @@ module wt_dma_h2c
 
   // HALT SEQUENCE
   // Once the channel stops, the port keeps the beat it presents until it is taken, closes an
-  // open packet with one error beat and then stays idle. The sequence outlasts the stop when
-  // CLEAR comes first, so a held beat is never withdrawn.
+  // open packet with one error beat and then stays idle.
   logic port_stop;
   logic held;  // the presented beat stays on the port
   logic close_load;
@@ -466,24 +465,24 @@ module wt_dma_h2c
     assign held       = 1'b0;
     assign close_load = 1'b0;
   end else begin : g_skid_port
-    logic halting;  // stopped, or the held or closing beat not yet taken
-    logic open;  // the latest beat taken had no last
-    logic open_next;
-
-    assign port_stop  = chan_stop || halting;
     assign held       = (skid_count != '0) && !skid_pop;
-    assign open_next  = skid_pop ? !beat_out.last : open;
-    assign close_load = port_stop && open_next && !held;
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        open    <= 1'b0;
-        halting <= 1'b0;
-      end else begin
-        open    <= open_next;
-        halting <= chan_stop || (halting && (held || close_load));
-      end
-    end
+    wt_dma_hold #(
+        .port_t(fifo_t)
+    ) u_hold (
+        .clk(clk),
+        .rst_n(rst_n),
+        .stop(chan_stop),
+        .held(held),
+        .taken(skid_pop),
+        .port(beat_out),
+        .port_ready(beat_out_ready),
+        .port_stop(port_stop),
+        .close_load(close_load),
+        /* verilator lint_off PINCONNECTEMPTY */
+        .open()
+        /* verilator lint_on PINCONNECTEMPTY */
+    );
   end
 
   always_comb begin
@@ -661,14 +660,6 @@ module wt_dma_h2c
   ))
   else $error("wt_dma_h2c: stream beat changed before it was taken");
 
-  // Every H2C port, in every state: a beat holds until it is taken.
-  a_port_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      h2c.valid && !h2c_ready |=> h2c.valid && $stable(
-      h2c
-  ))
-  else $error("wt_dma_h2c: port beat changed or withdrawn before it was taken");
-
   // A port with ready high shows no idle cycle while the FIFO head holds a beat.
   a_beat_flow :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -679,23 +670,6 @@ module wt_dma_h2c
   assert property (@(posedge clk) disable iff (!rst_n)
       (head_count != '0) && !chan_stop && !flush |-> pack_active)
   else $error("wt_dma_h2c: FIFO holds a beat that no descriptor sends");
-
-  if (CHAN != 0) begin : g_assert_port
-    a_halt_quiet :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        port_stop && !held |=> !h2c.valid || h2c.user)
-    else $error("wt_dma_h2c: beat other than the closing beat after the channel stopped");
-
-    a_halt_close :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        port_stop && g_skid_port.open && !h2c.valid |=> h2c.valid && h2c.user && h2c.last)
-    else $error("wt_dma_h2c: open packet not closed after the channel stopped");
-
-    a_close_beat :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        h2c.valid && h2c.user |-> h2c.last && (h2c.keep == '1) && (h2c.data == '0))
-    else $error("wt_dma_h2c: user set on a beat other than the closing beat");
-  end
 
   a_skid_count :
   assert property (@(posedge clk) disable iff (!rst_n) skid_count <= 2'd2)

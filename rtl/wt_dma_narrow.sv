@@ -33,27 +33,30 @@ module wt_dma_narrow
   // HALT SEQUENCE
   // Once the channel stops, the pieces not yet shown are dropped, the beat on the port stays
   // until it is taken and an open packet is closed with one error beat, as on the wide ports.
-  logic halting;  // stopped, or the held or closing beat not yet taken
   logic port_stop;
   logic shown;  // the presented beat stays on the port
-  logic open;  // the latest beat taken had no last
-  logic open_next;
+  logic taken;
   logic close_load;
 
-  assign port_stop = stop || halting;
   assign shown = narrow.valid && !narrow_ready;
-  assign open_next = (narrow.valid && narrow_ready) ? !narrow.last : open;
-  assign close_load = port_stop && open_next && !shown;
+  assign taken = narrow.valid && narrow_ready;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      open    <= 1'b0;
-      halting <= 1'b0;
-    end else begin
-      open    <= open_next;
-      halting <= stop || (halting && (shown || close_load));
-    end
-  end
+  wt_dma_hold #(
+      .port_t(stream_t)
+  ) u_hold (
+      .clk(clk),
+      .rst_n(rst_n),
+      .stop(stop),
+      .held(shown),
+      .taken(taken),
+      .port(narrow),
+      .port_ready(narrow_ready),
+      .port_stop(port_stop),
+      .close_load(close_load),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .open()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
 
   assign piece_end = {piece, 3'b000} + 6'd8;
   assign final_piece = (piece_end >= bytes);
@@ -120,28 +123,6 @@ module wt_dma_narrow
   assign busy = held || narrow.valid;
 
   // ASSERTIONS
-  a_narrow_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      narrow.valid && !narrow_ready |=> narrow.valid && $stable(
-      narrow
-  ))
-  else $error("wt_dma_narrow: beat changed or withdrawn before it was taken");
-
-  a_narrow_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      port_stop && !shown |=> !narrow.valid || narrow.user)
-  else $error("wt_dma_narrow: beat other than the closing beat after the channel stopped");
-
-  a_narrow_close :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      port_stop && open && !narrow.valid |=> narrow.valid && narrow.user && narrow.last)
-  else $error("wt_dma_narrow: open packet not closed after the channel stopped");
-
-  a_narrow_close_beat :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      narrow.valid && narrow.user |-> narrow.last && (narrow.keep == '1) && (narrow.data == '0))
-  else $error("wt_dma_narrow: user set on a beat other than the closing beat");
-
   a_wide_keep :
   assert property (@(posedge clk) disable iff (!rst_n)
       wide.valid && wide_ready |-> (wide.keep != '0) && ((wide.keep & (wide.keep + 32'd1)) == '0))

@@ -53,6 +53,7 @@ rtl/wt_csr_capture.sv
 rtl/wt_csr.sv
 rtl/wt_dma_ring.sv
 rtl/wt_dma_fifo.sv
+rtl/wt_dma_hold.sv
 rtl/wt_dma_narrow.sv
 rtl/wt_dma_gather.sv
 rtl/wt_dma_irq.sv
