@@ -2760,7 +2760,8 @@ empty FIFO is taken at one beat a cycle for at least 2 KB even when no
 descriptor has been fetched. The FIFO passes one beat a cycle on to the
 buffer step while the open buffer and the data held for the writes have
 room. Ready is low in host reset, outside the running state, while RUN is
-cleared, and from a beat with a bad keep until the halt.
+cleared, and from a beat with a bad keep until the halt, which can come in
+a later run (see "DMA registers").
 
 DMA registers
 ~~~~~~~~~~~~~
@@ -2825,23 +2826,41 @@ H2C channel ``c`` is at 0x1000 + 0x40c and C2H channel ``c`` at
 RUN is a level, so an idle channel with RUN set starts running. Clearing
 RUN stops fetching descriptors, and descriptors fetched but not started are
 fetched again at the next run. An H2C channel finishes the descriptor it is
-reading. A C2H channel takes no further beat once the current record has
-ended (C2H0, C2H1), or at once (C2H2, C2H3), and writes back a buffer that
-holds data as done without EOP. The beats held in the port FIFO of C2H2 or
-C2H3 go on into the buffers already fetched. Beats that none of them can
-take stay in the FIFO and fill the first buffers of the next run. Tags in
-flight complete as usual and the channel goes idle when drained. ABORT discards (above) and ends in halted
-with cause 1, also from idle. When a channel stops for an error or ABORT,
-the data it holds is discarded, and its H2C port keeps the beat it
-presents and closes an open packet (see "Port hold rule"). A C2H0 or C2H1
-record that was taken in part is dropped up to its ``last`` beat when the
-channel runs again.
-CLEAR returns a halted channel to idle with cause 0, and the channel runs
-again at once if RUN is still set. STATUS keeps the first cause. The causes
-are 0 none, 1 abort, 2 timeout, 3 poisoned, 4 UR, 5 CA, 6 malformed
-completion, 7 descriptor error (length 0 or above 2^24, and the rules of
-"Descriptor rings") and 8 port keep error (a C2H2 or C2H3 beat that breaks
-the keep rule of "Descriptor rings").
+reading. Tags in flight complete as usual and the channel goes idle when
+drained. ABORT discards (above) and ends in halted with cause 1, also from
+idle.
+
+A C2H channel whose RUN is cleared takes no further beat once the current
+record has ended (C2H0, C2H1), or at once (C2H2, C2H3). The beats it holds
+ahead of the buffers (the port FIFO of C2H2 or C2H3, the gathered record
+beats of C2H0 or C2H1) go on into the buffers already fetched, those whose
+descriptor reads are still in flight included, and a buffer that then
+holds data is written back as done without EOP. Held beats that none of
+these buffers can take stay held, whatever they carry, and fill the first
+buffers of the next run. A C2H2 or C2H3 beat with a bad keep is no
+exception. If it reaches the buffer step during the drain, the channel
+halts with cause 8 as usual. If it stays held, the channel goes idle, its
+ready stays low, and the next run writes the beats ahead of it and then
+halts with cause 8.
+
+The drain ends in bounded time whatever the beats held. The channel is
+idle, and STATUS shows it, from the host cycle after the last of these:
+
+- its descriptor reads have completed,
+- its last write beat (data, status or head write-back) has left the
+  channel for RQ,
+- no held beat can go into an open or fetched buffer.
+
+When a channel stops for an error or ABORT, the data it holds is discarded,
+and its H2C port keeps the beat it presents and closes an open packet (see
+"Port hold rule"). A C2H0 or C2H1 record that was taken in part is dropped
+up to its ``last`` beat when the channel runs again. CLEAR returns a halted
+channel to idle with cause 0, and the channel runs again at once if RUN is
+still set. STATUS keeps the first cause. The causes are 0 none, 1 abort, 2
+timeout, 3 poisoned, 4 UR, 5 CA, 6 malformed completion, 7 descriptor error
+(length 0 or above 2^24, and the rules of "Descriptor rings") and 8 port
+keep error (a C2H2 or C2H3 beat that breaks the keep rule of "Descriptor
+rings").
 
 .. list-table::
    :header-rows: 1

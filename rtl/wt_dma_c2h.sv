@@ -192,7 +192,6 @@ module wt_dma_c2h
   logic wide_busy;
   logic in_empty;  // nothing held ahead of the buffer step
   logic input_flush;
-  logic refused;  // a beat with a bad keep was taken
   in_beat_t beat;
 
   assign beat = in_beat[in_rptr];
@@ -203,7 +202,7 @@ module wt_dma_c2h
     ) u_gather (
         .clk(clk),
         .rst_n(rst_n),
-        .flush(flush),
+        .flush(input_flush),
         .rec(c2h),
         .rec_ready(c2h_ready),
         .in_count(in_count),
@@ -220,12 +219,12 @@ module wt_dma_c2h
 
     assign in_next.bad = 1'b0;
     assign in_empty = (in_count == '0);
-    assign input_flush = flush;
-    assign refused = 1'b0;
+    assign input_flush = halt_event;
   end else begin : g_port
     localparam int unsigned PORT_CNT_W = $clog2(PORT_WORDS) + 1;
 
     in_beat_t port_beat;
+    logic refused;  // a beat with a bad keep was taken
     logic contiguous;
     logic port_take;
     logic [2:0] port_head_count;
@@ -439,8 +438,9 @@ module wt_dma_c2h
 
   // One of three steps a cycle: take a beat, end the buffer before a record that does not fit,
   // or end it because RUN was cleared or the log went quiet. A port beat with a bad keep is
-  // taken and halts the channel.
-  assign port_error = !RECORDS && (in_count != '0) && beat.bad && !chan_stop;
+  // taken and halts the channel, but not while it is idle, since it must still be held for the
+  // next run.
+  assign port_error = !RECORDS && (in_count != '0) && beat.bad && !chan_stop && (active || graceful);
   assign accept = buf_valid && (in_count != '0) && !beat.bad && (!record_start || fits) && room
       && !chan_stop;
   assign too_big = buf_valid && (in_count != '0) && record_start && !fits && (buf_fill == '0)
@@ -794,10 +794,17 @@ module wt_dma_c2h
   // Registers only, because the flush that follows fans out widely.
   assign busy_write = granted || wr_req.valid;
 
-  // Beats of C2H2 or C2H3 that no fetched buffer can take stay held for the next run.
-  assign quiet = (in_empty || (!RECORDS && !buf_valid && !desc_valid && !refused)) && !wide_busy
-      && (!buf_valid || (buf_fill == '0)) && (job_count == '0) && !wr_req.valid && (beats_left == '0)
-      && !wb_pending && (outstanding == '0) && !rd_req.valid;
+  // DRAIN
+  // Beats that no fetched buffer can take stay held for the next run, a bad beat among them. A
+  // bad beat already at the buffer step halts the channel instead.
+  logic keep_held;
+  logic drain_requests;
+
+  assign keep_held = !buf_valid && !desc_valid && !((in_count != '0) && beat.bad);
+  assign drain_requests = (job_count != '0) || wr_req.valid || (beats_left != '0) || wb_pending
+      || (outstanding != '0) || rd_req.valid;
+  assign quiet = (keep_held || (in_empty && !wide_busy)) && (!buf_valid || (buf_fill == '0))
+      && !drain_requests;
 
   // INTERRUPT EVENTS
   wt_dma_irq u_irq (
@@ -901,5 +908,19 @@ module wt_dma_c2h
   a_buffer_bound :
   assert property (@(posedge clk) disable iff (!rst_n) buf_valid |-> buf_fill <= buf_len)
   else $error("wt_dma_c2h: buffer overfilled");
+
+  // RUN cleared: once no request is left and no held beat can reach an open or fetched buffer,
+  // the channel leaves draining in the next cycle, whatever the beats still held.
+  logic drain_work;
+
+  assign drain_work = drain_requests || (buf_valid && ((buf_fill != '0) || !in_empty || wide_busy))
+      || (desc_valid && (!in_empty || wide_busy));
+
+  a_drain_end :
+  assert property (@(posedge clk) disable iff (!rst_n) graceful && !drain_work |=> !graceful)
+  else $error("wt_dma_c2h: channel still draining with nothing left to do");
+
+  c_drain_held :
+  cover property (@(posedge clk) disable iff (!rst_n) graceful && !drain_work && !in_empty);
 
 endmodule

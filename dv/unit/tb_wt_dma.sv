@@ -2435,6 +2435,70 @@ module tb_wt_dma;
       pkt_max = 600;
     endtask
 
+    // RUN is cleared while a C2H2 beat with a hole in keep waits in the port FIFO behind beats
+    // that no fetched buffer can take. The channel goes idle at once, and the next run writes the
+    // beats ahead of the bad one into its first buffer, then halts with cause 8.
+    static task automatic test_run_clear_held();
+      int cause;
+      int done_before;
+      longint deadline;
+      longint cleared;
+      enter("RUN cleared with a bad beat held");
+      stop_chan(6);
+      chan_start(6, 8, 1'b0, 1'b1);
+      post(6, 256, 1'b0, 1'b0, $urandom_range(63));
+      doorbell(6);
+      pkt_min = 4096;
+      pkt_max = 4096;
+      c2h_bad_in[2] = 20;
+      c2h_bad_taken[2] = 1'b0;
+      c2h_budget[2] = 1;
+      c2h_on[2] = 1'b1;
+      deadline = cycle + 4000;
+      while (!c2h_bad_taken[2] && cycle < deadline) begin
+        @(posedge clk);
+      end
+      check(c2h_bad_taken[2], "RUN cleared with a bad beat held: the bad beat was not taken");
+      c2h_on[2] = 1'b0;
+      wait_cycles(600);
+      check(done_idx[6] == 1, $sformatf("RUN cleared with a bad beat held: %0d buffers written back before",
+                                        done_idx[6]));
+      wr(creg(6, R_CONTROL), 64'h0);
+      cleared = cycle;
+      wait_state(6, ST_IDLE, 100, cause);
+      check(cause == 0, $sformatf("RUN cleared with a bad beat held: idle with cause %0d", cause));
+      $display("RESULT RUN cleared with a bad C2H2 beat held: idle read back %0d cycles after the write",
+               cycle - cleared);
+
+      // the held beats fill the next run's first buffer up to the bad one
+      broken[6] = 1'b1;
+      done_before = done_idx[6];
+      post(6, 1024, 1'b0, 1'b0, $urandom_range(63));
+      doorbell(6);
+      wr(creg(6, R_CONTROL), CTL_RUN | CTL_WB_EN);
+      wait_state(6, ST_HALTED, 20000, cause);
+      check(cause == 8, $sformatf("RUN cleared with a bad beat held: next run halted with cause %0d", cause));
+      check(done_idx[6] == done_before, "RUN cleared with a bad beat held: buffer of the bad beat written back");
+      c2h_budget[2] = 0;
+      c2h_bad_in[2] = 0;
+      c2h_bad_taken[2] = 1'b0;
+      pkt_min = 1;
+      pkt_max = 600;
+      src_rec[2].delete();
+      c2h_data[2].delete();
+      c2h_end[2].delete();
+      c2h_user[2].delete();
+      restart(6);
+      c2h_on[2] = 1'b1;
+
+      // the halt counted on vector 6 goes out before the MSI-X phase counts its own
+      stop_chan(6);
+      chan_start(6, 8, 1'b1, 1'b1);
+      wait_cycles(600);
+      stop_chan(6);
+      chan_start(6, 8, 1'b0, 1'b1);
+    endtask
+
     static task automatic c2h_events(input int count);
       for (int i = 0; i < count; i++) begin
         post(6, 2048, 1'b1, 1'b0);
@@ -2970,6 +3034,7 @@ module tb_wt_dma;
       Tb::test_desc_error();
       Tb::test_keep_error();
       Tb::test_port_fifo();
+      Tb::test_run_clear_held();
       Tb::test_m1();
       Tb::test_m2();
       Tb::test_p1();
