@@ -419,8 +419,12 @@ must read idle with cause 0 and no tags within the bound of the case and
 then stay idle, ready must stay low from the illegal keep on, and nothing
 may be written for the channel (no data, status or head write-back). The
 host then posts buffers and sets RUN, and the channel must write back the
-stream up to the illegal keep and halt with cause 8. A channel that stays
-draining fails the test at the bound, so the run ends on its own.
+stream up to the illegal keep and halt with cause 8, with no byte past it
+written back. A channel that stays draining fails the test at the bound, so
+the run ends on its own. uc5_c2h_runclear_ahead runs the same case and also
+requires every byte ahead of the illegal keep to be written back before the
+halt, as the specification's section "DMA registers" states for the run
+after the drain.
 
 uc5_continuity counts idle port cycles that the FIFO sizes rule out. An H2C
 port's ready is held low until its FIFO must be full, and then the port must

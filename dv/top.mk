@@ -119,8 +119,9 @@ TOP_SEED_uc5_h2c_restart_timeout := 66
 TOP_SEED_uc5_h2c_restart_descriptor := 67
 
 # use case 5 RUN cleared on a C2H channel whose illegal keep waits behind beats with no buffer
-TOP_TESTS += uc5_c2h_runclear
+TOP_TESTS += uc5_c2h_runclear uc5_c2h_runclear_ahead
 TOP_SEED_uc5_c2h_runclear := 68
+TOP_SEED_uc5_c2h_runclear_ahead := 68
 
 FORCE:
 

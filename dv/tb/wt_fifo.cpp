@@ -361,9 +361,13 @@ void H2cSink::continuity(bool valid, int64_t cycle) {
   if (phase_ != Phase::kFill || !valid || pcie_->open(chan_).empty()) return;
   if (pcie_->open_data_reads(chan_) > 0 || cycle - pcie_->data_activity(chan_) < continuity_quiet) return;
   uint64_t end = pcie_->read_end(chan_);
-  need_ = beats_held(end);
-  if (need_ == 0) return;
   const Descriptor& d = pcie_->open(chan_).front();
+  need_ = beats_held(end);
+  if (continuity_window > 0) {
+    uint64_t window_end = std::min<uint64_t>(pcie_->stream_end(chan_), d.offset + pos_ + continuity_window);
+    need_ = std::max(need_, beats_held(window_end));
+  }
+  if (need_ == 0) return;
   uint64_t held = end - (d.offset + pos_);
   if (end < pcie_->stream_end(chan_)) {
     held_min = held_min == 0 ? held : std::min(held_min, held);

@@ -124,6 +124,7 @@ class H2cSink {
   // Continuity: ready stays low until the channel has read nothing for quiet cycles, then the
   // beats whose bytes all arrived must cross the port one a cycle, and ready goes low again.
   int64_t continuity_quiet = 0; // host cycles, off when 0
+  uint64_t continuity_window = 0;   // stream bytes owed one beat a cycle once ready rises, beyond those read
   IdleCount idle;
 
   // Stream: from the first beat taken to the last byte of the posted stream, every cycle with

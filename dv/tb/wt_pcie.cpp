@@ -827,6 +827,8 @@ DmaHost::DmaHost(const std::vector<std::string>& options, uint32_t seed, const F
       run_clear_chan = number() + 4;
       run_clear_delay = number();
       run_clear_bound = number();
+    } else if (o == "run_clear_ahead") {
+      run_clear_ahead = true;
     } else if (o == "restart") {
       restart_chans = chans(0);
     } else if (o == "restart_descs") {
@@ -842,6 +844,16 @@ DmaHost::DmaHost(const std::vector<std::string>& options, uint32_t seed, const F
         source(k).burst_bytes = bytes;
       }
       if (quiet < 1 || gap < 1 || bytes < 1) errors.push_back("bad dma continuity");
+    } else if (o == "c2h_no_wb") {
+      c2h_no_wb = true;
+    } else if (o == "c2h_anywhere") {
+      c2h_anywhere = true;
+    } else if (o == "h2c_window") {
+      uint64_t bytes = static_cast<uint64_t>(number());
+      for (int k = 1; k < 4; k++) sink(k).continuity_window = bytes;
+    } else if (o == "c2h_window") {
+      uint32_t bytes = static_cast<uint32_t>(number());
+      for (int k = 6; k < 8; k++) source(k).fifo_bytes = bytes;
     } else if (o == "quota") {
       quota = number();
     } else if (o == "window") {
@@ -1040,7 +1052,7 @@ std::vector<RegWrite> DmaHost::start() {
     source(k).reset();
     if (stream_delay >= 0) source(k).start_at = pcie.cycle() + stream_delay;
     checked_[k] = written_back_[k] = 0;
-    if (source_on(k)) add(start_chan(k, true));
+    if (source_on(k)) add(start_chan(k, !c2h_no_wb));
   }
   add(refill());
   w.push_back({kRegControl, (events ? 1u : 0u) | (captures ? 2u : 0u)});
@@ -1098,6 +1110,8 @@ std::vector<RegWrite> DmaHost::refill() {
         uint32_t beat = static_cast<uint32_t>(layout.bytes);
         uint32_t len = beat * (1 + rng_() % std::max<uint32_t>(1, c2h_buffer / beat));
         pcie.post(k, place(k, len), len, msix, false);
+      } else if (c2h_anywhere) {
+        pcie.post(k, place(k, c2h_buffer), c2h_buffer, msix, false);
       } else {
         pcie.post(k, pcie.alloc(k, c2h_buffer), c2h_buffer, msix, false);
       }
@@ -1394,7 +1408,7 @@ std::vector<std::string> DmaHost::final_check() const {
         if (run_clear_written_ != 0) {
           out.push_back(where + " wrote back " + std::to_string(run_clear_written_) + " stream bytes with no buffer posted");
         }
-        if (run_clear_state_ == 3 && checked_[k] != s.bad_at()) {
+        if (run_clear_ahead && run_clear_state_ == 3 && checked_[k] != s.bad_at()) {
           out.push_back(where + " wrote back " + std::to_string(checked_[k]) + " stream bytes after it ran again, the " +
                         std::to_string(s.bad_at()) + " ahead of the illegal keep expected");
         }
@@ -2058,6 +2072,15 @@ std::vector<std::string> DmaHost::result_lines() const {
     }
     out.push_back("stream idle cycles" + idle + ", target 0");
     out.push_back("stream " + spans);
+  }
+  if (bad_keep_chan >= 0) {
+    const C2hSource& s = sources_[bad_keep_chan - 6];
+    snprintf(text, sizeof(text),
+             "illegal keep: %s took it after %llu stream bytes, wrote %llu bytes into buffers and wrote back %llu",
+             chan_name(bad_keep_chan).c_str(), static_cast<unsigned long long>(s.bad_at()),
+             static_cast<unsigned long long>(pcie.buffer_bytes[bad_keep_chan]),
+             static_cast<unsigned long long>(checked_[bad_keep_chan]));
+    out.push_back(text);
   }
   if (run_clear_chan >= 0) {
     const C2hSource& s = sources_[run_clear_chan - 6];

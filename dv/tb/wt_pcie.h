@@ -298,6 +298,8 @@ class DmaHost {
   uint32_t c2h_chans = 0xC0;    // C2H channels with a source
   uint32_t c2h_buffer = 0;      // C2H2 and C2H3 buffer length, a multiple of a beat, the longest packet when 0
   bool unaligned = false;       // buffers at any byte address, lengths at random
+  bool c2h_anywhere = false;    // C2H2 and C2H3 buffers of c2h_buffer bytes at any byte address
+  bool c2h_no_wb = false;       // C2H2 and C2H3 run without WB_EN
   int bad_keep_chan = -1;       // C2H channel that is sent an illegal keep
   int cross_percent = 0;        // share of unaligned buffers placed across a 4 KB boundary
   bool continuity = false;      // FIFO ports checked for idle cycles
@@ -347,6 +349,7 @@ class DmaHost {
   int run_clear_chan = -1;      // C2H channel whose RUN is cleared after its illegal keep was taken
   int64_t run_clear_delay = 0;  // host cycles from the illegal keep to the RUN write
   int64_t run_clear_bound = 0;  // host cycles from the RUN write by which STATUS must read idle
+  bool run_clear_ahead = false; // the next run must write back every byte ahead of the illegal keep
   uint32_t restart_chans = 0;   // faulted H2C channels cleared and run again once halted
   int restart_descs = 8;        // new descriptors of each restart
   std::vector<std::string> log; // STATUS and counter reads for the run's log
