@@ -82,6 +82,20 @@ SRC_unit_wt_dma_perf_c2h2 := $(SRC_unit_wt_dma)
 BIN_unit_wt_dma_perf_c2h2 := unit_wt_dma
 ARGS_unit_wt_dma_perf_c2h2 := +seed=1 +mode=perf_c2h2
 
+# C2H2 streaming alone at 1 us read latency into 1 KB buffers and into the smallest buffers of the
+# specification
+TESTS += unit_wt_dma_stream_c2h2
+TOP_unit_wt_dma_stream_c2h2 := tb_wt_dma
+SRC_unit_wt_dma_stream_c2h2 := $(SRC_unit_wt_dma)
+BIN_unit_wt_dma_stream_c2h2 := unit_wt_dma
+ARGS_unit_wt_dma_stream_c2h2 := +seed=1 +mode=stream_c2h2 +buffer=1024 +stream=24576
+
+TESTS += unit_wt_dma_stream_c2h2_800
+TOP_unit_wt_dma_stream_c2h2_800 := tb_wt_dma
+SRC_unit_wt_dma_stream_c2h2_800 := $(SRC_unit_wt_dma)
+BIN_unit_wt_dma_stream_c2h2_800 := unit_wt_dma
+ARGS_unit_wt_dma_stream_c2h2_800 := +seed=1 +mode=stream_c2h2 +buffer=800 +stream=16384 +wb=1
+
 KNOWN_FAIL :=
 
 # DMA channel side against the behavioural engine of the testbench

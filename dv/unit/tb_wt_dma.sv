@@ -2965,10 +2965,62 @@ module tb_wt_dma;
     end
   endtask
 
+  // STREAM OF ONE FIFO PORT
+  // C2H2 alone takes one packet into buffers of one length at 1 us read latency, with RQ always
+  // ready and the descriptors fetched ahead. Ready must stay high from the first beat to the last.
+  task automatic run_c2h_stream(input int buffer, input int bytes, input bit wb);
+    longint last = 0;
+    int low = 0;
+    int first_low = -1;
+    int taken = 0;
+    longint first = -1;
+    longint deadline;
+    Tb::enter("C2H2 stream");
+    link.max_read = 3'd2;
+    link.max_payload = 3'd1;
+    latency = 250;
+    desc_latency = 250;
+    split256 = 1'b1;
+    Tb::chan_start(6, 12, 1'b0, wb);
+    for (int i = 0; i <= bytes / buffer; i++) begin
+      Tb::post(6, buffer, 1'b0, 1'b0, $urandom_range(63));
+    end
+    Tb::doorbell(6);
+    Tb::wait_cycles(2000);
+    pkt_min = bytes;
+    pkt_max = bytes;
+    c2h_budget[2] = 1;
+    c2h_on[2] = 1'b1;
+    deadline = cycle + 20 * bytes / 32 + 10000;
+    while (taken < bytes / 32 && cycle < deadline) begin
+      @(posedge clk);
+      if (c2h[2].valid && c2h_ready[2]) begin
+        taken++;
+        last = cycle;
+        if (first < 0) begin
+          first = cycle;
+        end
+      end else if (c2h[2].valid && first >= 0) begin
+        if (low == 0) begin
+          first_low = taken;
+        end
+        low++;
+      end
+    end
+    Tb::wait_done(8'b0100_0000, 100000);
+    $display("RESULT wt_dma C2H2 stream of %0d bytes into %0d-byte buffers, WB_EN %0d: %0d cycles with ready low, the first after %0d beats, %0d beats in %0d cycles",
+             bytes, buffer, wb, low, first_low, taken, last - first + 1);
+    Tb::check(taken >= bytes / 32, $sformatf("C2H2 stream took %0d of %0d beats", taken, bytes / 32));
+    Tb::check(low == 0, $sformatf("C2H2 stream into %0d-byte buffers: %0d cycles with ready low", buffer, low));
+  endtask
+
   // MAIN
   initial begin
     int seed;
     int quota;
+    int buffer;
+    int stream;
+    int wb;
     string mode;
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
@@ -2978,6 +3030,15 @@ module tb_wt_dma;
     end
     if (!$value$plusargs("quota=%d", quota)) begin
       quota = 16;
+    end
+    if (!$value$plusargs("buffer=%d", buffer)) begin
+      buffer = 1024;
+    end
+    if (!$value$plusargs("stream=%d", stream)) begin
+      stream = 65536;
+    end
+    if (!$value$plusargs("wb=%d", wb)) begin
+      wb = 0;
     end
     void'($urandom(seed));
     trace = $test$plusargs("trace");
@@ -3026,6 +3087,9 @@ module tb_wt_dma;
     end else if (mode == "perf_c2h2") begin
       Tb::setup_after_reset();
       run_perf(8'b0100_0000, quota);
+    end else if (mode == "stream_c2h2") begin
+      Tb::setup_after_reset();
+      run_c2h_stream(buffer, stream, wb);
     end else begin
       Tb::test_registers();
       Tb::setup_after_reset();

@@ -769,6 +769,10 @@ module tb_wt_dma_chan;
     link.max_read = 3'd1;  // 256-byte reads
     link.max_payload = 3'd0;  // 128-byte writes
     reg_write(chan_reg(DIR, R_IRQ), 64'h03e8_0001);
+    // C2H1 ends a quiet buffer after 2 us rather than 1 us. With 1 us a tick that falls in a
+    // two-cycle gap of its source at a record boundary may end the buffer early, which the model
+    // of this phase does not place.
+    reg_write(chan_reg(DIR + 1, R_IRQ), 64'h0002_0001);
     for (int c = 0; c < DIR; c++) begin
       reg_write(chan_reg(c, R_IRQ), 64'd1);
       start_ring(c, 5, h2c_count[c], CTL_RUN | CTL_IRQ_EN | CTL_WB_EN,
