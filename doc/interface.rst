@@ -2690,33 +2690,44 @@ Prefetch and read-ahead
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 Each channel fetches descriptors ahead into a queue of its own, 16 deep on
-C2H2 and C2H3 and 8 deep on the others. A fetch reads up to four
-descriptors, never past TAIL or a 64-byte boundary of the ring, and is
-issued as soon as the queue has room for them beside the descriptors of
-fetches still in flight. Several fetches of one channel can therefore be in
-flight. An H2C channel also reads ahead the data of up to 16 descriptors, as
-far as its FIFO has room.
+the FIFO ports (H2C1 to H2C3, C2H2, C2H3) and 8 deep on H2C0, C2H0 and
+C2H1. A fetch reads up to four descriptors, never past TAIL or a 64-byte
+boundary of the ring, and is issued as soon as the queue has room for them
+beside the descriptors of fetches still in flight. Several fetches of one
+channel can therefore be in flight. An H2C channel also reads ahead the data
+of up to 16 descriptors, as far as its FIFO has room.
 
-The queues of C2H2 and C2H3 are sized for the read latency of the
-requirements, 1 us. We count 300 host cycles from the issue of a fetch to
-its descriptors in the queue (250 for the host, the rest for the request and
-completion paths). A port at one beat a cycle fills a buffer of B bytes in
-B/32 host cycles, and a full queue issues its next fetch while 12
-descriptors are held or in flight. The queue never runs dry when 12 × B/32 ≥
-300, that is for buffers of at least 800 bytes. A queue of 8 would need
-2,400 bytes, and a 1 KB stream needs a depth of at least 14.
+The FIFO queues are sized for the read latency of the requirements, 1 us.
+We count 300 host cycles from the issue of a fetch to its descriptors in
+the queue (250 for the host, the rest for the request and completion
+paths). A port at one beat a cycle uses a descriptor of B bytes in B/32
+host cycles, and a full queue issues its next fetch while 12 descriptors
+are held or in flight. The queue never runs dry when 12 × B/32 ≥ 300, that
+is for descriptors and buffers of at least 800 bytes. A queue of 8 would
+need 2,400 bytes, and a 1 KB stream needs a depth of at least 14.
 
 A port can still fall behind for reasons other than its descriptors. The
 figures below hold for a port alone, with RQ taking every request at once,
-every read answered after 1 us and the descriptors posted before the stream
-starts. Every buffer costs RQ a status write-back beat beside its data, one
-more beat when it starts inside a 32-byte word, and a descriptor read every
-four buffers (a head write-back too with WB_EN). At one beat a cycle the
-port FIFO takes up this excess, and ready stays high in every cycle of a
-stream of up to 16 KB into buffers of 800 bytes or more at any address, and
-of up to 24 KB into buffers of 1 KB or more without WB_EN. Over a longer
-stream without WB_EN the port takes about 0.9 beats a cycle into 1 KB
-buffers and 0.97 into 4 KB buffers.
+every read answered after 1 us and the descriptors posted before the
+stream starts.
+
+- **C2H2, C2H3.** Every buffer costs RQ a status write-back beat beside its
+  data, one more beat when it starts inside a 32-byte word, and a
+  descriptor read every four buffers (a head write-back too with WB_EN).
+  At one beat a cycle the port FIFO takes up this excess, and ready stays
+  high in every cycle of a stream of up to 16 KB into buffers of 800 bytes
+  or more at any address, and of up to 24 KB into buffers of 1 KB or more
+  without WB_EN. Over a longer stream without WB_EN the port takes about
+  0.9 beats a cycle into 1 KB buffers and 0.97 into 4 KB buffers.
+- **H2C1 to H2C3.** Once ready rises on a channel that has read ahead as
+  far as it can, the port presents a beat in every cycle for at least
+  16 KB when its descriptors hold 800 bytes or more, and for at least
+  24 KB when QUOTA is 32. The read-ahead of 16 such descriptors lasts 400
+  host cycles, longer than the 300 a refill takes. The engine delivers the
+  reads of one channel one after the other, with one idle cycle between
+  two reads, so over a longer stream a port alone carries at most 15 beats
+  in 16 cycles with 512-byte reads (7.5 GB/s), and its tag quota can hold
+  it lower (see above).
 
 Completions
 ~~~~~~~~~~~

@@ -82,8 +82,9 @@ SRC_unit_wt_dma_perf_c2h2 := $(SRC_unit_wt_dma)
 BIN_unit_wt_dma_perf_c2h2 := unit_wt_dma
 ARGS_unit_wt_dma_perf_c2h2 := +seed=1 +mode=perf_c2h2
 
-# C2H2 streaming alone at 1 us read latency into 1 KB buffers and into the smallest buffers of the
-# specification
+# one FIFO port streaming alone at 1 us read latency: C2H2 into 1 KB buffers and into the smallest
+# buffers of the specification, H2C1 from the shortest descriptors of the specification at the
+# reset value of QUOTA and at 32
 TESTS += unit_wt_dma_stream_c2h2
 TOP_unit_wt_dma_stream_c2h2 := tb_wt_dma
 SRC_unit_wt_dma_stream_c2h2 := $(SRC_unit_wt_dma)
@@ -95,6 +96,18 @@ TOP_unit_wt_dma_stream_c2h2_800 := tb_wt_dma
 SRC_unit_wt_dma_stream_c2h2_800 := $(SRC_unit_wt_dma)
 BIN_unit_wt_dma_stream_c2h2_800 := unit_wt_dma
 ARGS_unit_wt_dma_stream_c2h2_800 := +seed=1 +mode=stream_c2h2 +buffer=800 +stream=16384 +wb=1
+
+TESTS += unit_wt_dma_stream_h2c1
+TOP_unit_wt_dma_stream_h2c1 := tb_wt_dma
+SRC_unit_wt_dma_stream_h2c1 := $(SRC_unit_wt_dma)
+BIN_unit_wt_dma_stream_h2c1 := unit_wt_dma
+ARGS_unit_wt_dma_stream_h2c1 := +seed=1 +mode=stream_h2c1 +len=800 +descs=21 +quota=16
+
+TESTS += unit_wt_dma_stream_h2c1_q32
+TOP_unit_wt_dma_stream_h2c1_q32 := tb_wt_dma
+SRC_unit_wt_dma_stream_h2c1_q32 := $(SRC_unit_wt_dma)
+BIN_unit_wt_dma_stream_h2c1_q32 := unit_wt_dma
+ARGS_unit_wt_dma_stream_h2c1_q32 := +seed=1 +mode=stream_h2c1 +len=800 +descs=32 +quota=32
 
 KNOWN_FAIL :=
 

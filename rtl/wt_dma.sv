@@ -42,7 +42,7 @@ module wt_dma
   localparam int unsigned SOURCES = WT_DMA_SOURCES;
   localparam int unsigned ENTRY_W = $clog2(VECTORS);
   localparam int unsigned ERR_VECTOR = VECTORS - 1;
-  // At one beat a cycle a C2H FIFO port needs 12 buffers of 800 bytes in hand or in flight to
+  // At one beat a cycle a FIFO port needs 12 descriptors of 800 bytes in hand or in flight to
   // cover a 1 us fetch, and room for the next fetch of four beside them.
   localparam int unsigned FIFO_DESC_DEPTH = 16;
 
@@ -189,8 +189,9 @@ module wt_dma
     end else begin : g_fifo
       wt_dma_h2c #(
           .fifo_t(fifo_t),
-          .out_t (fifo_t),
-          .CHAN  (c)
+          .out_t(fifo_t),
+          .CHAN(c),
+          .DESC_DEPTH(FIFO_DESC_DEPTH)
       ) u_h2c (
           .clk(clk),
           .rst_n(rst_n),

@@ -2965,7 +2965,7 @@ module tb_wt_dma;
     end
   endtask
 
-  // STREAM OF ONE FIFO PORT
+  // STREAMS OF ONE FIFO PORT
   // C2H2 alone takes one packet into buffers of one length at 1 us read latency, with RQ always
   // ready and the descriptors fetched ahead. Ready must stay high from the first beat to the last.
   task automatic run_c2h_stream(input int buffer, input int bytes, input bit wb);
@@ -3014,6 +3014,72 @@ module tb_wt_dma;
     Tb::check(low == 0, $sformatf("C2H2 stream into %0d-byte buffers: %0d cycles with ready low", buffer, low));
   endtask
 
+  // H2C1 alone reads descriptors of one length at 1 us read latency, with ready low until the
+  // channel has read as far ahead as it can. From the first beat taken with ready high, the port
+  // must present a beat in every cycle to the end of the stream.
+  task automatic run_h2c_stream(input int len, input int descs, input int quota);
+    longint last = 0;
+    int idle = 0;
+    int first_idle = -1;
+    int taken = 0;
+    int newest;
+    int reads;
+    longint quiet_since;
+    longint first = -1;
+    longint deadline;
+    Tb::enter("H2C1 stream");
+    link.max_read = 3'd2;
+    link.max_payload = 3'd1;
+    latency = 250;
+    desc_latency = 250;
+    split256 = 1'b1;
+    Tb::wr(REG_QUOTA, 64'(quota));
+    h2c_hold_low[1] = 1'b1;
+    Tb::chan_start(1, 12, 1'b0, 1'b0);
+    for (int i = 0; i < descs; i++) begin
+      Tb::post(1, len, 1'b0, 1'b1, $urandom_range(63));
+    end
+    Tb::doorbell(1);
+    newest = -1;
+    quiet_since = cycle;
+    deadline = cycle + 100000;
+    while ((cycle < quiet_since + 600 || Tb::live_reads(1) != 0) && cycle < deadline) begin
+      @(posedge clk);
+      if (Tb::newest_read(1, 1'b0) != newest) begin
+        newest = Tb::newest_read(1, 1'b0);
+        quiet_since = cycle;
+      end
+    end
+    reads = 0;
+    foreach (rd[id]) begin
+      if (rd[id].chan == 1 && !rd[id].desc) begin
+        reads += rd[id].bytes;
+      end
+    end
+    h2c_hold_low[1] = 1'b0;
+    deadline = cycle + 20 * descs * (len + 31) / 32 + 10000;
+    while (taken < descs * ((len + 31) / 32) && cycle < deadline) begin
+      @(posedge clk);
+      if (h2c[1].valid && h2c_ready[1]) begin
+        taken++;
+        last = cycle;
+        if (first < 0) begin
+          first = cycle;
+        end
+      end else if (h2c_ready[1] && first >= 0) begin
+        if (idle == 0) begin
+          first_idle = taken;
+        end
+        idle++;
+      end
+    end
+    $display("RESULT wt_dma H2C1 stream of %0d descriptors of %0d bytes, QUOTA %0d, %0d bytes read ahead: %0d idle cycles with ready high, the first after %0d beats, %0d beats in %0d cycles",
+             descs, len, quota, reads, idle, first_idle, taken, last - first + 1);
+    Tb::wait_cycles(16);
+    Tb::check(h2c_exp[1].size() == 0, $sformatf("H2C1 stream: %0d descriptors not sent", h2c_exp[1].size()));
+    Tb::check(idle == 0, $sformatf("H2C1 stream of %0d-byte descriptors: %0d idle cycles with ready high", len, idle));
+  endtask
+
   // MAIN
   initial begin
     int seed;
@@ -3021,6 +3087,8 @@ module tb_wt_dma;
     int buffer;
     int stream;
     int wb;
+    int desc_len;
+    int descs;
     string mode;
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
@@ -3039,6 +3107,12 @@ module tb_wt_dma;
     end
     if (!$value$plusargs("wb=%d", wb)) begin
       wb = 0;
+    end
+    if (!$value$plusargs("len=%d", desc_len)) begin
+      desc_len = 1024;
+    end
+    if (!$value$plusargs("descs=%d", descs)) begin
+      descs = 256;
     end
     void'($urandom(seed));
     trace = $test$plusargs("trace");
@@ -3090,6 +3164,9 @@ module tb_wt_dma;
     end else if (mode == "stream_c2h2") begin
       Tb::setup_after_reset();
       run_c2h_stream(buffer, stream, wb);
+    end else if (mode == "stream_h2c1") begin
+      Tb::setup_after_reset();
+      run_h2c_stream(desc_len, descs, quota);
     end else begin
       Tb::test_registers();
       Tb::setup_after_reset();
