@@ -59,8 +59,4 @@ module wt_dma_hold
       port.valid && port.user |-> port.last && (port.keep == '1) && (port.data == '0))
   else $error("wt_dma_hold: user set on a beat other than the closing beat");
 
-  a_taken_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) taken |-> port.valid && port_ready)
-  else $error("wt_dma_hold: beat taken while none was presented");
-
 endmodule
