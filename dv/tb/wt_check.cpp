@@ -398,19 +398,23 @@ void RxPortMonitor::sample(int64_t period, bool valid, bool ready, const wtm::Rx
   beat_ = beat;
 }
 
-int64_t frames_counted(const Epoch& epoch, int line, int64_t before_cycle, bool fcs_bad) {
-  int64_t count = 0;
+std::vector<int64_t> counted_tlasts(const Epoch& epoch, int line, bool fcs_bad) {
+  std::vector<int64_t> out;
   bool discarding = true;
   for (const wtm::RxBeat& beat : epoch.input.rx[line]) {
-    if (beat.cycle >= before_cycle) break;
     if (!beat.last) continue;
     if (discarding) {
       discarding = false;
       continue;
     }
-    if (!fcs_bad || beat.user) count++;
+    if (!fcs_bad || beat.user) out.push_back(beat.cycle);
   }
-  return count;
+  return out;
+}
+
+int64_t frames_counted(const Epoch& epoch, int line, int64_t before_cycle, bool fcs_bad) {
+  std::vector<int64_t> tlast = counted_tlasts(epoch, line, fcs_bad);
+  return std::lower_bound(tlast.begin(), tlast.end(), before_cycle) - tlast.begin();
 }
 
 // BAR0 REGISTERS

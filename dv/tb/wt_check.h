@@ -123,6 +123,7 @@ class RxPortMonitor {
 // Frames of one line that the receiver counts in an epoch: every frame whose tlast transfers
 // after the first tlast of the epoch, in a cycle before before_cycle (with tuser set for FCS_BAD)
 int64_t frames_counted(const Epoch& epoch, int line, int64_t before_cycle, bool fcs_bad);
+std::vector<int64_t> counted_tlasts(const Epoch& epoch, int line, bool fcs_bad);   // line cycles, in order
 
 // BAR0 REGISTERS
 

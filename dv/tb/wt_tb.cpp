@@ -26,6 +26,7 @@ constexpr uint64_t kLinePs = 2560;
 constexpr uint64_t kHostPs = 4000;
 constexpr uint64_t kHostPhasePs = 700;   // host edges never meet line edges
 constexpr uint64_t kIdValue = 0x5754325400010000ull;
+constexpr int64_t kCountVisible = 4;     // a frame is counted from cycle t+4 of its tlast (Frame checks)
 constexpr uint16_t kRequester = 0x0100;
 constexpr uint16_t kCompleter = 0x0A00;
 // FIFO ports as Verilator lays them out, in 32-bit words
@@ -329,6 +330,8 @@ class Harness {
   };
   std::vector<CounterRead> counter_reads_;
   std::vector<Deposit> deposits_;
+  std::array<std::vector<std::pair<int64_t, uint32_t>>, 2> counter_samples_;   // line period, low half
+  void check_counter_samples();
   std::vector<Step> counter_read(int counter, int dwords, bool high);
   std::vector<Step> counter_stream(int counter, int64_t until);
   void schedule_counter_steps();
@@ -421,6 +424,12 @@ void Harness::line_sample() {
       if (mac_presented_[l]) macs_[l].advance();
     }
     if (tvalid[l]) last_activity_ = p;
+  }
+
+  // with deposits, the low half of both frame counters in every line cycle
+  if (!case_.deposits.empty() && probe_scope && !epochs_.empty() && ready_now) {
+    svSetScope(probe_scope);
+    for (int c = 0; c < 2; c++) counter_samples_[c].push_back({p, wt_tb_counter_low(c)});
   }
 
   // order port
@@ -1567,7 +1576,7 @@ int64_t Harness::deposit_offset(int counter, int64_t period, int64_t* deposit_pe
   for (const Deposit& d : deposits_) {
     if (d.counter != counter || d.period > period) continue;
     const Epoch& ep = epochs_.back();
-    int64_t counted = frames_counted(ep, d.counter, d.period - ep.base_period, false);
+    int64_t counted = frames_counted(ep, d.counter, d.period - kCountVisible + 1 - ep.base_period, false);
     uint64_t before = static_cast<uint64_t>(counted + offset);
     uint64_t after = (before & ~0xFFFFFFFFull) | d.low;
     offset = static_cast<int64_t>(after) - counted;
@@ -1576,11 +1585,9 @@ int64_t Harness::deposit_offset(int counter, int64_t period, int64_t* deposit_pe
   return offset;
 }
 
-// Each read returns a value the counter held between the request and its completion. The
-// specification gives no delay from a frame's tlast to its count, so frames whose tlast transferred
-// up to 64 cycles before the request may be counted or not.
+// Each read returns a value the counter held between the request and its completion, and a frame
+// is in the count from kCountVisible cycles after its tlast transferred, no sooner and no later.
 void Harness::check_counter_reads() {
-  constexpr int64_t kCountDelay = 64;
   int exact = 0;
   int at_carry = 0;
   int deposited_reads = 0;
@@ -1608,9 +1615,10 @@ void Harness::check_counter_reads() {
       continue;
     }
     if (done_deposit >= 0) deposited_reads++;
-    int64_t earliest = std::max(r.from - kCountDelay, from_deposit);
-    uint64_t low = static_cast<uint64_t>(frames_counted(*ep, line, earliest - ep->base_period, fcs) + offset);
-    uint64_t high = static_cast<uint64_t>(frames_counted(*ep, line, r.done + 1 - ep->base_period, fcs) + offset_done);
+    int64_t visible_from = r.from - kCountVisible + 1 - ep->base_period;
+    int64_t visible_done = r.done - kCountVisible + 1 - ep->base_period;
+    uint64_t low = static_cast<uint64_t>(frames_counted(*ep, line, visible_from, fcs) + offset);
+    uint64_t high = static_cast<uint64_t>(frames_counted(*ep, line, visible_done, fcs) + offset_done);
     bool good;
     if (r.dwords == 2) {
       good = r.value >= low && r.value <= high;
@@ -1628,6 +1636,7 @@ void Harness::check_counter_reads() {
     }
   }
   if (!case_.deposits.empty()) {
+    check_counter_samples();
     uint64_t last = 0;
     for (const CounterRead& r : counter_reads_) {
       if (r.dwords == 2) last = r.value;
@@ -1639,6 +1648,54 @@ void Harness::check_counter_reads() {
   } else if (!counter_reads_.empty()) {
     printf("RESULT %s frame counter reads=%zu exact=%d\n", case_.name.c_str(), counter_reads_.size(), exact);
   }
+}
+
+// The low half of each frame counter in every line cycle of an epoch, as the probe read it,
+// against the frames whose count is due by then and the values deposited.
+void Harness::check_counter_samples() {
+  uint64_t samples = 0;
+  uint64_t wrong = 0;
+  uint64_t moves = 0;
+  for (int c = 0; c < 2; c++) {
+    const Epoch* ep = nullptr;
+    std::vector<int64_t> tlast;
+    uint32_t previous = 0;
+    for (const auto& item : counter_samples_[c]) {
+      int64_t p = item.first;
+      const Epoch* at = nullptr;
+      for (size_t e = 0; e < epochs_.size(); e++) {
+        const Epoch& x = epochs_[e];
+        if (p >= x.base_period && (e + 1 == epochs_.size() || p < x.base_period + x.end_cycle)) at = &x;
+      }
+      if (!at) continue;
+      if (at != ep) {
+        ep = at;
+        tlast = counted_tlasts(*ep, c, false);
+      }
+      int64_t deposit = -1;
+      int64_t offset = deposit_offset(c, p, &deposit);
+      int64_t due = p - kCountVisible - ep->base_period;   // the latest tlast in the count
+      int64_t counted = std::upper_bound(tlast.begin(), tlast.end(), due) - tlast.begin();
+      uint32_t expected = static_cast<uint32_t>(counted + offset);
+      samples++;
+      if (item.second != previous) moves++;
+      previous = item.second;
+      if (item.second != expected) {
+        if (wrong < 4) {
+          report_.fail(std::string(wtm::counter_name(c)) + " low half " + hex64(item.second) + " in line period " +
+                       std::to_string(p) + ", the frames with tlast up to " + std::to_string(kCountVisible) +
+                       " cycles earlier give " + hex64(expected));
+        }
+        wrong++;
+      }
+    }
+  }
+  printf("RESULT %s frame counters read by the probe in %llu line cycles, %llu changes, %llu wrong, count due %lld "
+         "cycles after tlast\n",
+         case_.name.c_str(), static_cast<unsigned long long>(samples), static_cast<unsigned long long>(moves),
+         static_cast<unsigned long long>(wrong), static_cast<long long>(kCountVisible));
+  if (wrong > 4) report_.fail(std::to_string(wrong) + " line cycles with a frame counter off its due value");
+  if (samples == 0) report_.fail("no frame counter sample from the probe");
 }
 
 // REGISTER SWEEPS

@@ -1,5 +1,5 @@
 // Harness probe that reports the line cycles in which commits and ARM writes are applied, and
-// deposits into line counters.
+// deposits into and reads the line frame counters.
 module wt_tb_probe
   import wt_pkg::*;
 (
@@ -18,6 +18,7 @@ module wt_tb_probe
   );
 
   export "DPI-C" function wt_tb_deposit_counter;
+  export "DPI-C" function wt_tb_counter_low;
   import "DPI-C" context function void wt_tb_probe_scope();
 
   initial wt_tb_probe_scope();
@@ -37,6 +38,11 @@ module wt_tb_probe
       end
       default: ;
     endcase
+  endfunction
+
+  // Low half of RX_FRAMES0 or RX_FRAMES1 as it stands, read by the harness once a line cycle
+  function automatic int unsigned wt_tb_counter_low(input int index);
+    return index == 0 ? wt_csr_line.counter_low[0] : wt_csr_line.counter_low[1];
   endfunction
 
   // The loader pops a commit record in the cycle commit_go is high, and the versions, settings
