@@ -131,7 +131,13 @@ before each reset. uc2_line_idle leaves line 0 idle for 32,800 line cycles,
 more than half the range of the 16-bit stamp, while line 1 carries stories.
 uc2_counter_carry loads a value just below 2^32 into the low half of
 RX_FRAMES0 from the testbench 32 times and reads the counter through BAR0,
-whole and in halves, across the carry.
+whole and in halves, across the carry. A frame is counted in the fourth
+line cycle after its ``tlast`` transferred, so every BAR0 read of a frame
+counter must return a value between the counts due in the cycle of its
+request and in the cycle of its completion. Because that window spans about
+16 line cycles, the probe also reads the low half of both RX_FRAMES counters
+in every line cycle of uc2_counter_carry, and each value must be exactly the
+count due in that cycle.
 
 .. list-table::
    :header-rows: 1
@@ -431,6 +437,19 @@ port's ready is held low until its FIFO must be full, and then the port must
 give a beat in every cycle for the bytes it holds, across descriptor, buffer
 and 4 KB boundaries with descriptors back to back. A C2H port must keep
 ready high for the first FIFO-size bytes of a burst into an empty FIFO.
+
+The stream cases hold the FIFO ports to the figures that the specification
+gives for a port alone, over the whole stream, with each port run after the
+other. uc5_c2h_stream sends 96 KB a port in bursts of 24 KB into 1 KB
+buffers at any address without WB_EN, and uc5_c2h_stream_800 sends 64 KB a
+port in bursts of 16 KB into 800-byte buffers with WB_EN
+(uc5_c2h_stream_800_nowb without it). Every cycle in which the source
+presents a beat and ready is low fails the test.
+uc5_h2c_stream reads 96 descriptors of 800 bytes at any address on each
+H2C port, and each time the channel has read ahead as far as it can, ready
+rises and the next 16 KB must be taken one beat a cycle, the bytes read
+after ready rose included. uc5_h2c_stream_quota does the same with QUOTA at
+32 and windows of 24 KB, once the table load and the records are done.
 
 uc5_msix programs the MSI-X table over BAR0 and checks every message's
 address and data against it. Each message must follow on RQ the head

@@ -123,6 +123,14 @@ TOP_TESTS += uc5_c2h_runclear uc5_c2h_runclear_ahead
 TOP_SEED_uc5_c2h_runclear := 68
 TOP_SEED_uc5_c2h_runclear_ahead := 68
 
+# use case 5 FIFO ports without an idle cycle over whole streams at the specification's shortest buffers
+TOP_TESTS += uc5_c2h_stream uc5_c2h_stream_800 uc5_c2h_stream_800_nowb uc5_h2c_stream uc5_h2c_stream_quota
+TOP_SEED_uc5_c2h_stream := 69
+TOP_SEED_uc5_c2h_stream_800 := 70
+TOP_SEED_uc5_c2h_stream_800_nowb := 70
+TOP_SEED_uc5_h2c_stream := 71
+TOP_SEED_uc5_h2c_stream_quota := 72
+
 FORCE:
 
 .PHONY: top-build top-model top-dryrun top-cases $(addprefix top-,$(TOP_TESTS))

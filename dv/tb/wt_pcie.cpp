@@ -821,6 +821,8 @@ DmaHost::DmaHost(const std::vector<std::string>& options, uint32_t seed, const F
       }
     } else if (o == "serial") {
       serial = true;
+    } else if (o == "h2c_delay") {
+      h2c_delay = number();
     } else if (o == "starve") {
       starve_chan = number() + 4;
     } else if (o == "run_clear") {
@@ -844,6 +846,8 @@ DmaHost::DmaHost(const std::vector<std::string>& options, uint32_t seed, const F
         source(k).burst_bytes = bytes;
       }
       if (quiet < 1 || gap < 1 || bytes < 1) errors.push_back("bad dma continuity");
+    } else if (o == "h2c_anywhere") {
+      h2c_anywhere = true;
     } else if (o == "c2h_no_wb") {
       c2h_no_wb = true;
     } else if (o == "c2h_anywhere") {
@@ -1034,19 +1038,19 @@ std::vector<RegWrite> DmaHost::start() {
         len = fifo_len ? fifo_len : 64 + 8 * (rng_() % 500);
         eop = (rng_() & 1) != 0;
         if (k == bad_desc_chan && i + 1 == bad_desc_index) len = bad_desc_len;
-        addr = pcie.alloc(k, len);
+        addr = h2c_anywhere ? place(k, len) : pcie.alloc(k, len);
       }
       pcie.post(k, addr, len, msix && i % 3 != 2, eop);
     }
     // with faults or MSI-X the doorbell waits for the host's event loop, which polls the channels
-    if (serial && serial_chan_ >= 0) {
+    if (serial && (serial_chan_ >= 0 || h2c_delay > 0)) {
       serial_doorbells_.push_back({chan_reg(k, 0x10), static_cast<uint64_t>(pcie.tail(k))});
     } else if (checks_faults() || msix) {
       doorbells_.push_back({chan_reg(k, 0x10), static_cast<uint64_t>(pcie.tail(k))});
     } else {
       w.push_back({chan_reg(k, 0x10), static_cast<uint64_t>(pcie.tail(k))});
     }
-    if (serial && serial_chan_ < 0) serial_chan_ = k;
+    if (serial && serial_chan_ < 0 && h2c_delay == 0) serial_chan_ = k;
   }
   for (int k = 6; k < 8; k++) {
     source(k).reset();
@@ -1054,6 +1058,7 @@ std::vector<RegWrite> DmaHost::start() {
     checked_[k] = written_back_[k] = 0;
     if (source_on(k)) add(start_chan(k, !c2h_no_wb));
   }
+  serial_from_ = pcie.cycle() + h2c_delay;
   add(refill());
   w.push_back({kRegControl, (events ? 1u : 0u) | (captures ? 2u : 0u)});
   started_ = true;
@@ -1624,7 +1629,8 @@ std::vector<BarOp> DmaHost::take_ops() {
     ops.push_back(c);
   }
   abort_pending_.clear();
-  if (serial && serial_chan_ >= 0 && pcie.outstanding(serial_chan_) == 0 && !serial_doorbells_.empty()) {
+  bool serial_next = serial_chan_ < 0 ? pcie.cycle() >= serial_from_ : pcie.outstanding(serial_chan_) == 0;
+  if (serial && serial_next && !serial_doorbells_.empty()) {
     BarOp w;
     w.kind = BarOp::kWrite;
     w.addr = serial_doorbells_.front().addr;
@@ -2064,7 +2070,7 @@ std::vector<std::string> DmaHost::result_lines() const {
       const PortCount& n = k < 4 ? sinks_[k - 1].count : sources_[k - 6].count;
       idle += " " + chan_name(k) + " " + std::to_string(c.cycles);
       double cycles = double(n.last - n.first + 1);
-      snprintf(text, sizeof(text), "%s%s %llu bytes in %zu descriptors posted, host cycles %lld to %lld, %.2f GB/s",
+      snprintf(text, sizeof(text), "%s%s %llu bytes in %zu descriptors posted, host cycles %lld to %lld, %.2f GB/s over that span",
                spans.empty() ? "" : "; ", chan_name(k).c_str(), static_cast<unsigned long long>(n.bytes),
                pcie.posted(k).size(), static_cast<long long>(n.first), static_cast<long long>(n.last),
                n.first >= 0 ? double(n.bytes) / cycles / 4.0 : 0.0);

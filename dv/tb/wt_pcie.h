@@ -300,6 +300,7 @@ class DmaHost {
   bool unaligned = false;       // buffers at any byte address, lengths at random
   bool c2h_anywhere = false;    // C2H2 and C2H3 buffers of c2h_buffer bytes at any byte address
   bool c2h_no_wb = false;       // C2H2 and C2H3 run without WB_EN
+  bool h2c_anywhere = false;    // FIFO descriptors of fifo_len bytes at any byte address
   int bad_keep_chan = -1;       // C2H channel that is sent an illegal keep
   int cross_percent = 0;        // share of unaligned buffers placed across a 4 KB boundary
   bool continuity = false;      // FIFO ports checked for idle cycles
@@ -345,6 +346,7 @@ class DmaHost {
   bool msix = false;
   int64_t stream_delay = -1;    // stream counts on every FIFO port, C2H sources from this many cycles after start
   bool serial = false;          // one H2C channel after the other, and C2H3 after C2H2
+  int64_t h2c_delay = 0;        // host cycles from the start to the first H2C doorbell, with serial
   int starve_chan = -1;         // C2H channel given no buffer until it runs again after run_clear
   int run_clear_chan = -1;      // C2H channel whose RUN is cleared after its illegal keep was taken
   int64_t run_clear_delay = 0;  // host cycles from the illegal keep to the RUN write
@@ -397,6 +399,7 @@ class DmaHost {
   std::vector<BarOp> run_clear_ops();
   std::deque<RegWrite> serial_doorbells_;
   int serial_chan_ = -1;        // the H2C channel whose stream runs
+  int64_t serial_from_ = 0;     // host cycle of the first doorbell
   int run_clear_state_ = 0;
   int64_t run_clear_at_ = -1;   // host cycle of the RUN write
   int64_t idle_seen_at_ = -1;   // first STATUS read that showed idle, and the last that did not
