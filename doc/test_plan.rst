@@ -396,9 +396,15 @@ presented beat stays unchanged until it is taken, no byte at or past the
 failed read is taken, and an open packet of a stopped channel is closed by
 exactly one beat with ``data`` zero, ``keep`` all ones, ``last`` and
 ``user``, after which nothing is taken. uc5_fault_poison holds ready low on
-both spoiled ports until the channels read as halted, so a beat is always
-on the port when the fault acts. The C2H sources of the harness are held to
-the same rule.
+both spoiled ports until the channels read as halted. On a port held this
+way, the host model answers a read whose fault acts on arrival (poisoned
+data, UR, CA, a wrong byte count or lower address) only 100 host cycles
+after the channel's earlier data reads have completed or timed out. The
+H2C channels read ahead 16 descriptors, so without this delay the faulted
+completion could arrive first, the channel would stop with nothing on the
+port and the hold rule at the halt would go untested. The sink fails the
+test when no beat was on the port as the fault acted. The C2H sources of
+the harness are held to the same rule.
 
 The restart cases (uc5_h2c_restart, uc5_h2c_restart_timeout and
 uc5_h2c_restart_descriptor) halt all three H2C FIFO channels, one cause

@@ -430,11 +430,28 @@ void Pcie::spoil(int chan, uint64_t addr) {
   if (spoiled_[chan] < 0 || offset < spoiled_[chan]) spoiled_[chan] = offset;
 }
 
+// A fault that acts on arrival is answered only once the channel's earlier data reads are over and
+// their data has had time to reach the port, so a held port has a beat on it when the fault acts.
+bool Pcie::behind_earlier(int id) {
+  constexpr int64_t kToPort = 100;
+  Read& r = reads_[id];
+  bool on_arrival = r.fault >= 0 && r.fault != static_cast<int>(Fault::kTimeout) && r.fault != static_cast<int>(Fault::kLate) &&
+                    r.fault != static_cast<int>(Fault::kStale) && r.fault != static_cast<int>(Fault::kAbort);
+  if (r.desc || !on_arrival || !((settings.fault_after_chans >> r.chan) & 1)) return false;
+  if (r.after < 0) {
+    for (auto it = reads_.begin(); it != reads_.end() && it->first < id; ++it) {
+      if (it->second.chan == r.chan && !it->second.desc && live(it->first)) return true;
+    }
+    r.after = cycle_;
+  }
+  return cycle_ < r.after + kToPort;
+}
+
 bool Pcie::pick() {
   std::vector<size_t> candidates;
   for (size_t i = 0; i < parts_.size(); i++) {
     const Part& p = parts_[i];
-    if (p.at <= cycle_ && p.seq == reads_[p.read].next) {
+    if (p.at <= cycle_ && p.seq == reads_[p.read].next && !behind_earlier(p.read)) {
       candidates.push_back(i);
       if (!settings.reorder) break;
     }
@@ -806,9 +823,11 @@ DmaHost::DmaHost(const std::vector<std::string>& options, uint32_t seed, const F
     } else if (o == "hold_to_halt") {
       uint32_t mask = chans(0);
       for (int k = 1; k < 4; k++) sink(k).low_until_halt = (mask >> k) & 1;
+      pcie.settings.fault_after_chans |= mask & 0xe;
     } else if (o == "hold_from_fault") {
       uint32_t mask = chans(0);
       for (int k = 1; k < 4; k++) sink(k).low_from_fault = (mask >> k) & 1;
+      pcie.settings.fault_after_chans |= mask & 0xe;
     } else if (o == "hold_to_restart") {
       uint32_t mask = chans(0);
       for (int k = 1; k < 4; k++) sink(k).low_until_restart = (mask >> k) & 1;

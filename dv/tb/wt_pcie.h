@@ -31,6 +31,7 @@ struct PcieSettings {
   int posted_data = 512;        // 16-byte units
   int nonposted_hdr = 32;
   int timeout_cycles = 50 * 250;
+  uint32_t fault_after_chans = 0;  // a faulted read of these channels waits for their earlier data reads
   int tick = 250;               // TICK, host cycles of the DMA unit's microsecond
 };
 
@@ -159,6 +160,7 @@ class Pcie {
     int sent = 0;
     bool done = false;
     int fault = -1;             // Fault of this read, -1 when none
+    int64_t after = -1;         // first cycle its earlier data reads were all over
   };
   struct Part {
     int read = -1;
@@ -190,6 +192,7 @@ class Pcie {
   bool pick();
   void delivered(const Part& p);
   bool live(int id) const;
+  bool behind_earlier(int id);
   void apply_fault(int id, const FaultPlan& f);
   int roll(int n) { return static_cast<int>(rng_() % static_cast<uint32_t>(n)); }
 
