@@ -125,7 +125,7 @@ counts the two apart.
 | use case 2, both lines at line rate with copies, gaps, a gap fill, FCS errors and truncation | passes: 65 stated targets met, 64 first orders all exact, no headline late, no sequence fired twice | no headline dropped or late | `make test` (top-uc2_lines) |
 | rx ports under random line resets, both lines at line rate, MACs that see `tready` a cycle late and hold a refused beat | passes: 15,916 and 15,964 beats transferred, 6 and 2 beats held over a low `tready`, 6 line resets (3 in mid-frame), RX_FRAMES and FCS_BAD exact at every read before a reset; 908 first orders, 803 exact, 105 flagged by collisions | no beat lost, AXI4-Stream handshake at both ports in every test | `make test` (top-uc2_rx_ready) |
 | line 0 idle for 32,800 line cycles, over half the range of the 16-bit stamp, while line 1 carries stories | passes: 374 first orders, 348 exact, 26 flagged by collisions | every first order exact or flagged as the model gives | `make test` (top-uc2_line_idle) |
-| RX_FRAMES0 taken across 2^32 by 32 testbench deposits of 2^32 - 20 into its low half, read through BAR0 whole and in halves before, during and after each carry | passes: 631 reads (404 of them exact, the rest within the values held during the read), 3 whole reads in the carry cycle, final count 137,438,953,531 equal to the model plus the deposits | exact on both halves across the carry | `make test` (top-uc2_counter_carry) |
+| RX_FRAMES0 taken across 2^32 by 32 testbench deposits of 2^32 - 20 into its low half, read through BAR0 whole and in halves before, during and after each carry, and the low half of both frame counters read by the probe in every line cycle | passes: 631 reads (523 of them exact, the rest within the counts due between request and completion), 3 whole reads in the carry cycle, final count 137,438,953,531 equal to the model plus the deposits; 83,496 line cycles sampled with 1,795 changes, none off the count due 4 cycles after `tlast` (with the harness's count cycle moved one cycle either way, 1,763 are off) | exact on both halves across the carry, a frame counted in cycle t+4 of its `tlast` | `make test` (top-uc2_counter_carry) |
 | every register of `sw/wt_regs.h` after power-up, after a line reset alone and after a host reset alone, every writable register set to another value before each reset | passes: 214 registers, 600 reads compared, none differs from its reset value in the header, the other domain's registers keep their written values | reset values as specified | `make test` (top-rst_values) |
 | use case 3, rules, caps and kill pin | passes: 23 stated targets met; last order beat 4 cycles after the kill cycle | within a fixed number of cycles (k + 4) | `make test` (top-uc3_rules) |
 | use case 3, kill by the KILL register | passes: 5 stated targets met, every order cut or dropped | as specified | `make test` (top-uc3_kill_reg) |
@@ -153,6 +153,10 @@ counts the two apart.
 | FIFO ports at unaligned host addresses with odd lengths, on the traffic of uc1_random with completions reordered, split and delayed: H2C1 to H2C3 48 buffers each of 1 to 3,000 bytes at any byte address, C2H2 and C2H3 packets of 1 to 5,000 bytes into buffers at any byte address of up to 2 KB, 30 % of buffers and packets 1 to 64 bytes, ready and valid held low at random | passes: every H2C byte and every C2H buffer written back byte-exact against the host model, every channel running with cause 0 at the end | byte-exact at any length and alignment | `make test` (top-uc5_unaligned) |
 | a C2H2 beat with an illegal keep | passes: C2H2 halted with cause 8 (port keep error) after its tags drained, C2H3 and the H2C ports byte-exact and running | stated outcome, no corruption | `make test` (top-uc5_keep_error) |
 | FIFO ports idle while their FIFO must hold a beat or have room: H2C ports released after their FIFO filled, across 288 descriptor ends and 174 beats over a 4 KB boundary with descriptors back to back; C2H ports in 59 bursts into an empty FIFO, buffers of 32 to 2,048 bytes at any address | passes: idle cycles H2C1 0, H2C2 0, H2C3 0, C2H2 0, C2H3 0 | none | `make test` (top-uc5_continuity) |
+| H2C1 to H2C3 halted by each cause 1 to 7 over three tests, with ready held low over some halts, then CLEAR with RUN low, HEAD moved past the old descriptors, 8 new descriptors and RUN | all three pass: STATUS 0x0 after every CLEAR, the closing beat in the cycle after the held beat, each new stream whole from the first byte of its first descriptor (8,976 to 14,160 bytes a channel), no byte of a failed read, one halt message per channel, every channel running with cause 0 at the end; 31 exact and 2 flagged first orders | next beat after a run the first of a descriptor, no byte of a failed read | `make test` (top-uc5_h2c_restart, top-uc5_h2c_restart_timeout, top-uc5_h2c_restart_descriptor) |
+| RUN cleared on C2H2 with no buffer posted while two 512-byte packets and a beat with an illegal keep wait in its port FIFO, then buffers posted and RUN set | uc5_c2h_runclear passes: STATUS idle with cause 0 15 host cycles after the write (bound 20) and idle from then on, ready low, nothing written for C2H2, halted with cause 8 after RUN, no byte past the illegal keep; uc5_c2h_runclear_ahead fails: 512 data bytes written, no buffer written back before the halt | idle within the bound, then both packets (1,024 bytes) written back and halted with cause 8 | `make test` (top-uc5_c2h_runclear, top-uc5_c2h_runclear_ahead) |
+| C2H2 and then C2H3 alone: 96 KB in bursts of 24 KB into 1 KB buffers without WB_EN, and 64 KB in bursts of 16 KB into 800-byte buffers with and without WB_EN, all at any byte address | without WB_EN both pass with no cycle of ready low under a presented beat (2.04 and 1.48 GB/s over the span of the bursts); with WB_EN into 800-byte buffers 57 such cycles on C2H2 and 43 on C2H3, the first 14,400 bytes into a burst | no such cycle | `make test` (top-uc5_c2h_stream, top-uc5_c2h_stream_800_nowb, top-uc5_c2h_stream_800) |
+| H2C1, H2C2 and H2C3 in turn, 96 descriptors of 800 bytes each at any byte address, ready raised after every full read-ahead, with QUOTA at 16 and at 32 | both pass: no idle cycle on any port over 15 windows of at least 16 KB and 12 of at least 24 KB (7,200 beats each run), 12,224 to 12,832 bytes held when ready rose | a beat in every cycle for 16 KB, 24 KB with QUOTA at 32 | `make test` (top-uc5_h2c_stream, top-uc5_h2c_stream_quota) |
 | use case 6, random traffic across a forward ToD step of 1.5 s, per-second cap | passes: 299 first orders, 256 exact and 43 flagged by collisions | stamps exact to the line cycle | `make test` (top-uc6_stamps) |
 | use case 6, stamps across a second boundary and a ToD step | passes: 162 first orders all exact, 181 event records with every stamp exact | stamps exact to the line cycle | `make test` (top-uc6_exact) |
 | resets in mid-traffic | line reset 6 beats into an order and host reset: all targets met, 92 first orders all exact | every first order exact | `make test` (top-rst_line_order, top-rst_host_traffic) |
@@ -309,19 +313,19 @@ stands.
   in the layout estimate. Its worst path runs inside the unit, from the engine's completion stage
   through its error mask and the request pick into C2H0's output FIFO. No path runs from `link` or
   `credit` past their boundary registers.
-- The C2H2 and C2H3 ports keep ready high while their 64-beat port FIFO has room, which
-  uc5_continuity checks for the first 2 KB of every burst. Descriptors are still fetched four at a
-  time into an 8-entry ring, so a long stream into small buffers (about 1 KB) can fill the port
-  FIFO while the next descriptors are in flight and then drop ready (uc5_continuity counts 1,376 and
-  871 such cycles outside its checked windows). A deeper ring has not been tried.
-- If RUN is cleared while a C2H2 or C2H3 beat with an illegal keep waits in the port FIFO behind
-  beats that have no fetched buffer, the channel stays draining until ABORT. No test covers it.
-- The H2C continuity check counts idle cycles only while a port drains data already read into its
-  FIFO, not while the FIFO refills in steady streaming. The H2C channels read ahead at most 16
-  descriptors, so with short descriptors the FIFO holds well under its 16 KB.
-- No test clears a halted H2C channel and checks its first beat after CLEAR and RUN.
-- The counter carry test (uc2_counter_carry) assumes a frame is counted within 64 line cycles of
-  its `tlast`, which the specification does not state.
+- uc5_c2h_stream_800 fails. C2H2 and then C2H3 alone send 64 KB in bursts of 16 KB into
+  800-byte buffers at any byte address with WB_EN set. The specification ("Prefetch and
+  read-ahead") requires ready high in every cycle of such a burst. Ready is low under a presented
+  beat in 57 cycles on C2H2 and 43 on C2H3, first at 14,400 bytes into a burst. The same stream
+  without WB_EN (uc5_c2h_stream_800_nowb) and 1 KB buffers without WB_EN (uc5_c2h_stream) pass.
+- uc5_c2h_runclear_ahead fails. RUN is cleared on C2H2 with no buffer posted while two packets
+  of 512 bytes and a beat with an illegal keep wait in its port FIFO, and buffers are then posted
+  and RUN set. The specification ("DMA registers") requires the run to write back both packets
+  (1,024 bytes) and then halt with cause 8. The channel writes 512 data bytes, writes back no buffer
+  and halts with cause 8. The drain itself ends within its bound, and uc5_c2h_runclear passes.
+- The H2C stream cases require a beat in every cycle only for the 16 KB (24 KB with QUOTA at 32)
+  that follow a full read-ahead, the figure the specification gives. A longer stream is measured
+  only as throughput (uc5_throughput_h2c1).
 - The use-case-4 cases other than uc4_apply, uc4_apply_settings and uc4_apply_filter keep gaps
   without headers around their commits. The three apply cases aim their headers with fixed delays
   from a commit's due cycle to its apply cycle over BAR0 (21 line cycles, 51 for a settings
