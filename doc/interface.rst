@@ -2692,6 +2692,49 @@ Requests
   bits 4:0. The index names the tag's 512-byte slot of the 16 KB reorder
   buffer. Each issue of an index advances its generation by one.
 
+Prefetch and read-ahead
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Each channel fetches descriptors ahead into a queue of its own, 16 deep on
+the FIFO ports (H2C1 to H2C3, C2H2, C2H3) and 8 deep on H2C0, C2H0 and
+C2H1. A fetch reads up to four descriptors, never past TAIL or a 64-byte
+boundary of the ring, and is issued as soon as the queue has room for them
+beside the descriptors of fetches still in flight. Several fetches of one
+channel can therefore be in flight. An H2C channel also reads ahead the data
+of up to 16 descriptors, as far as its FIFO has room.
+
+The FIFO queues are sized for the read latency of the requirements, 1 us.
+We count 300 host cycles from the issue of a fetch to its descriptors in
+the queue (250 for the host, the rest for the request and completion
+paths). A port at one beat a cycle uses a descriptor of B bytes in B/32
+host cycles, and a full queue issues its next fetch while 12 descriptors
+are held or in flight. The queue never runs dry when 12 × B/32 ≥ 300, that
+is for descriptors and buffers of at least 800 bytes. A queue of 8 would
+need 2,400 bytes, and a 1 KB stream needs a depth of at least 14.
+
+A port can still fall behind for reasons other than its descriptors. The
+figures below hold for a port alone, with RQ taking every request at once,
+every read answered after 1 us and the descriptors posted before the
+stream starts.
+
+- **C2H2, C2H3.** Every buffer costs RQ a status write-back beat beside its
+  data, one more beat when it starts inside a 32-byte word, and a
+  descriptor read every four buffers (a head write-back too with WB_EN).
+  At one beat a cycle the port FIFO takes up this excess, and ready stays
+  high in every cycle of a stream of up to 16 KB into buffers of 800 bytes
+  or more at any address, and of up to 24 KB into buffers of 1 KB or more
+  without WB_EN. Over a longer stream without WB_EN the port takes about
+  0.9 beats a cycle into 1 KB buffers and 0.97 into 4 KB buffers.
+- **H2C1 to H2C3.** Once ready rises on a channel that has read ahead as
+  far as it can, the port presents a beat in every cycle for at least
+  16 KB when its descriptors hold 800 bytes or more, and for at least
+  24 KB when QUOTA is 32. The read-ahead of 16 such descriptors lasts 400
+  host cycles, longer than the 300 a refill takes. The engine delivers the
+  reads of one channel one after the other, with one idle cycle between
+  two reads, so over a longer stream a port alone carries at most 15 beats
+  in 16 cycles with 512-byte reads (7.5 GB/s), and its tag quota can hold
+  it lower (see above).
+
 Completions
 ~~~~~~~~~~~
 
@@ -2766,7 +2809,8 @@ empty FIFO is taken at one beat a cycle for at least 2 KB even when no
 descriptor has been fetched. The FIFO passes one beat a cycle on to the
 buffer step while the open buffer and the data held for the writes have
 room. Ready is low in host reset, outside the running state, while RUN is
-cleared, and from a beat with a bad keep until the halt.
+cleared, and from a beat with a bad keep until the halt, which can come in
+a later run (see "DMA registers").
 
 DMA registers
 ~~~~~~~~~~~~~
@@ -2831,23 +2875,41 @@ H2C channel ``c`` is at 0x1000 + 0x40c and C2H channel ``c`` at
 RUN is a level, so an idle channel with RUN set starts running. Clearing
 RUN stops fetching descriptors, and descriptors fetched but not started are
 fetched again at the next run. An H2C channel finishes the descriptor it is
-reading. A C2H channel takes no further beat once the current record has
-ended (C2H0, C2H1), or at once (C2H2, C2H3), and writes back a buffer that
-holds data as done without EOP. The beats held in the port FIFO of C2H2 or
-C2H3 go on into the buffers already fetched. Beats that none of them can
-take stay in the FIFO and fill the first buffers of the next run. Tags in
-flight complete as usual and the channel goes idle when drained. ABORT discards (above) and ends in halted
-with cause 1, also from idle. When a channel stops for an error or ABORT,
-the data it holds is discarded, and its H2C port keeps the beat it
-presents and closes an open packet (see "Port hold rule"). A C2H0 or C2H1
-record that was taken in part is dropped up to its ``last`` beat when the
-channel runs again.
-CLEAR returns a halted channel to idle with cause 0, and the channel runs
-again at once if RUN is still set. STATUS keeps the first cause. The causes
-are 0 none, 1 abort, 2 timeout, 3 poisoned, 4 UR, 5 CA, 6 malformed
-completion, 7 descriptor error (length 0 or above 2^24, and the rules of
-"Descriptor rings") and 8 port keep error (a C2H2 or C2H3 beat that breaks
-the keep rule of "Descriptor rings").
+reading. Tags in flight complete as usual and the channel goes idle when
+drained. ABORT discards (above) and ends in halted with cause 1, also from
+idle.
+
+A C2H channel whose RUN is cleared takes no further beat once the current
+record has ended (C2H0, C2H1), or at once (C2H2, C2H3). The beats it holds
+ahead of the buffers (the port FIFO of C2H2 or C2H3, the gathered record
+beats of C2H0 or C2H1) go on into the buffers already fetched, those whose
+descriptor reads are still in flight included, and a buffer that then
+holds data is written back as done without EOP. Held beats that none of
+these buffers can take stay held, whatever they carry, and fill the first
+buffers of the next run. A C2H2 or C2H3 beat with a bad keep is no
+exception. If it reaches the buffer step during the drain, the channel
+halts with cause 8 as usual. If it stays held, the channel goes idle, its
+ready stays low, and the next run writes the beats ahead of it and then
+halts with cause 8.
+
+The drain ends in bounded time whatever the beats held. The channel is
+idle, and STATUS shows it, from the host cycle after the last of these:
+
+- its descriptor reads have completed,
+- its last write beat (data, status or head write-back) has left the
+  channel for RQ,
+- no held beat can go into an open or fetched buffer.
+
+When a channel stops for an error or ABORT, the data it holds is discarded,
+and its H2C port keeps the beat it presents and closes an open packet (see
+"Port hold rule"). A C2H0 or C2H1 record that was taken in part is dropped
+up to its ``last`` beat when the channel runs again. CLEAR returns a halted
+channel to idle with cause 0, and the channel runs again at once if RUN is
+still set. STATUS keeps the first cause. The causes are 0 none, 1 abort, 2
+timeout, 3 poisoned, 4 UR, 5 CA, 6 malformed completion, 7 descriptor error
+(length 0 or above 2^24, and the rules of "Descriptor rings") and 8 port
+keep error (a C2H2 or C2H3 beat that breaks the keep rule of "Descriptor
+rings").
 
 .. list-table::
    :header-rows: 1

@@ -98,6 +98,10 @@ void Pcie::ring_reset(int chan, int log_size) {
   read_end_[chan] = 0;
 }
 
+void Pcie::drop_before(int chan, uint64_t offset) {
+  while (!open_[chan].empty() && open_[chan].front().offset < offset) open_[chan].pop_front();
+}
+
 uint64_t Pcie::alloc(int chan, uint32_t len) {
   if (next_buffer_[chan] == 0) next_buffer_[chan] = region(chan) + 0x1000;
   uint64_t a = next_buffer_[chan];
@@ -426,11 +430,28 @@ void Pcie::spoil(int chan, uint64_t addr) {
   if (spoiled_[chan] < 0 || offset < spoiled_[chan]) spoiled_[chan] = offset;
 }
 
+// A fault that acts on arrival is answered only once the channel's earlier data reads are over and
+// their data has had time to reach the port, so a held port has a beat on it when the fault acts.
+bool Pcie::behind_earlier(int id) {
+  constexpr int64_t kToPort = 100;
+  Read& r = reads_[id];
+  bool on_arrival = r.fault >= 0 && r.fault != static_cast<int>(Fault::kTimeout) && r.fault != static_cast<int>(Fault::kLate) &&
+                    r.fault != static_cast<int>(Fault::kStale) && r.fault != static_cast<int>(Fault::kAbort);
+  if (r.desc || !on_arrival || !((settings.fault_after_chans >> r.chan) & 1)) return false;
+  if (r.after < 0) {
+    for (auto it = reads_.begin(); it != reads_.end() && it->first < id; ++it) {
+      if (it->second.chan == r.chan && !it->second.desc && live(it->first)) return true;
+    }
+    r.after = cycle_;
+  }
+  return cycle_ < r.after + kToPort;
+}
+
 bool Pcie::pick() {
   std::vector<size_t> candidates;
   for (size_t i = 0; i < parts_.size(); i++) {
     const Part& p = parts_[i];
-    if (p.at <= cycle_ && p.seq == reads_[p.read].next) {
+    if (p.at <= cycle_ && p.seq == reads_[p.read].next && !behind_earlier(p.read)) {
       candidates.push_back(i);
       if (!settings.reorder) break;
     }
@@ -571,6 +592,16 @@ void Pcie::release(int chan) {
   }
 }
 
+// The faulted read stays spoiled, and the channel's new reads are answered as usual.
+void Pcie::restart(int chan) {
+  for (auto it = timeout_effects_.begin(); it != timeout_effects_.end();) {
+    it = it->second == chan || it->second == -chan - 1 ? timeout_effects_.erase(it) : it + 1;
+  }
+  release(chan);
+  error_at_[chan] = -1;
+  stop_at_[chan] = -1;
+}
+
 bool Pcie::waiting_reissue() const {
   for (const Part& p : parts_) {
     if (p.stale) return true;
@@ -698,7 +729,8 @@ constexpr uint16_t kRegTimeouts = 0x1238;
 constexpr uint16_t kRegPoisoned = 0x1240;
 constexpr uint16_t kRegMsixTable = 0x2000;
 constexpr uint16_t kRegPba = 0x2800;
-constexpr uint64_t kControlRun = 0x1, kControlAbort = 0x2, kControlIrq = 0x4, kControlWb = 0x8;
+constexpr uint64_t kControlRun = 0x1, kControlAbort = 0x2, kControlIrq = 0x4, kControlWb = 0x8, kControlClear = 0x10;
+constexpr int64_t kRestartLimit = 40000;  // host cycles a restarted channel has for its new stream
 constexpr uint16_t kRegTick = 0x1210;
 constexpr int kTimeoutCycles = 20 * 250;  // completion timeout, 20 us at TICK 250
 constexpr uint16_t kRegQuota = 0x1218;
@@ -791,6 +823,37 @@ DmaHost::DmaHost(const std::vector<std::string>& options, uint32_t seed, const F
     } else if (o == "hold_to_halt") {
       uint32_t mask = chans(0);
       for (int k = 1; k < 4; k++) sink(k).low_until_halt = (mask >> k) & 1;
+      pcie.settings.fault_after_chans |= mask & 0xe;
+    } else if (o == "hold_from_fault") {
+      uint32_t mask = chans(0);
+      for (int k = 1; k < 4; k++) sink(k).low_from_fault = (mask >> k) & 1;
+      pcie.settings.fault_after_chans |= mask & 0xe;
+    } else if (o == "hold_to_restart") {
+      uint32_t mask = chans(0);
+      for (int k = 1; k < 4; k++) sink(k).low_until_restart = (mask >> k) & 1;
+    } else if (o == "stream") {
+      stream_delay = number();
+      for (int k = 1; k < 4; k++) sink(k).stream_count = true;
+      for (int k = 6; k < 8; k++) {
+        source(k).stream_count = true;
+        source(k).start_at = kNever;   // set when the channels start
+      }
+    } else if (o == "serial") {
+      serial = true;
+    } else if (o == "h2c_delay") {
+      h2c_delay = number();
+    } else if (o == "starve") {
+      starve_chan = number() + 4;
+    } else if (o == "run_clear") {
+      run_clear_chan = number() + 4;
+      run_clear_delay = number();
+      run_clear_bound = number();
+    } else if (o == "run_clear_ahead") {
+      run_clear_ahead = true;
+    } else if (o == "restart") {
+      restart_chans = chans(0);
+    } else if (o == "restart_descs") {
+      restart_descs = number();
     } else if (o == "continuity") {
       continuity = true;
       int64_t quiet = number();
@@ -802,6 +865,18 @@ DmaHost::DmaHost(const std::vector<std::string>& options, uint32_t seed, const F
         source(k).burst_bytes = bytes;
       }
       if (quiet < 1 || gap < 1 || bytes < 1) errors.push_back("bad dma continuity");
+    } else if (o == "h2c_anywhere") {
+      h2c_anywhere = true;
+    } else if (o == "c2h_no_wb") {
+      c2h_no_wb = true;
+    } else if (o == "c2h_anywhere") {
+      c2h_anywhere = true;
+    } else if (o == "h2c_window") {
+      uint64_t bytes = static_cast<uint64_t>(number());
+      for (int k = 1; k < 4; k++) sink(k).continuity_window = bytes;
+    } else if (o == "c2h_window") {
+      uint32_t bytes = static_cast<uint32_t>(number());
+      for (int k = 6; k < 8; k++) source(k).fifo_bytes = bytes;
     } else if (o == "quota") {
       quota = number();
     } else if (o == "window") {
@@ -860,6 +935,18 @@ DmaHost::DmaHost(const std::vector<std::string>& options, uint32_t seed, const F
       errors.push_back("unknown dma option " + o);
     }
   }
+  for (int k = 0; k < kChansHost; k++) {
+    std::vector<int> faulted = fault_chans();
+    if (restart_on(k) && (k < 1 || k > 3 || std::find(faulted.begin(), faulted.end(), k) == faulted.end())) {
+      errors.push_back("restart names H2C" + std::to_string(k) + ", which has no fault");
+    }
+  }
+  if (restart_descs < 1) errors.push_back("bad dma restart_descs");
+  if (serial) source(7).may_start = [this] { return !source_on(6) || source(6).done(); };
+  if (starve_chan >= 0 && starve_chan != 6 && starve_chan != 7) errors.push_back("starve names no C2H FIFO channel");
+  if (run_clear_chan >= 0 && (run_clear_chan != bad_keep_chan || run_clear_chan != starve_chan || run_clear_bound < 1)) {
+    errors.push_back("run_clear needs the channel's bad_keep and starve and a bound");
+  }
   if (pcie.settings.tick < 1) {
     errors.push_back("bad dma tick");
     pcie.settings.tick = 250;
@@ -886,6 +973,9 @@ DmaHost::DmaHost(const std::vector<std::string>& options, uint32_t seed, const F
   };
   pcie.on_head = [this](int chan, int head) {
     if (chan == 0 && head == load_tail_) load_done_ = true;
+    if (chan == starve_chan && run_clear_state_ < 2) {
+      errors.push_back(chan_name(chan) + " head write-back of " + std::to_string(head) + " with no buffer posted");
+    }
     head_seen(chan, head);
   };
   pcie.on_msix = [this](int v) { msix_seen(v); };
@@ -967,22 +1057,27 @@ std::vector<RegWrite> DmaHost::start() {
         len = fifo_len ? fifo_len : 64 + 8 * (rng_() % 500);
         eop = (rng_() & 1) != 0;
         if (k == bad_desc_chan && i + 1 == bad_desc_index) len = bad_desc_len;
-        addr = pcie.alloc(k, len);
+        addr = h2c_anywhere ? place(k, len) : pcie.alloc(k, len);
       }
       pcie.post(k, addr, len, msix && i % 3 != 2, eop);
     }
     // with faults or MSI-X the doorbell waits for the host's event loop, which polls the channels
-    if (checks_faults() || msix) {
+    if (serial && (serial_chan_ >= 0 || h2c_delay > 0)) {
+      serial_doorbells_.push_back({chan_reg(k, 0x10), static_cast<uint64_t>(pcie.tail(k))});
+    } else if (checks_faults() || msix) {
       doorbells_.push_back({chan_reg(k, 0x10), static_cast<uint64_t>(pcie.tail(k))});
     } else {
       w.push_back({chan_reg(k, 0x10), static_cast<uint64_t>(pcie.tail(k))});
     }
+    if (serial && serial_chan_ < 0 && h2c_delay == 0) serial_chan_ = k;
   }
   for (int k = 6; k < 8; k++) {
     source(k).reset();
+    if (stream_delay >= 0) source(k).start_at = pcie.cycle() + stream_delay;
     checked_[k] = written_back_[k] = 0;
-    if (source_on(k)) add(start_chan(k, true));
+    if (source_on(k)) add(start_chan(k, !c2h_no_wb));
   }
+  serial_from_ = pcie.cycle() + h2c_delay;
   add(refill());
   w.push_back({kRegControl, (events ? 1u : 0u) | (captures ? 2u : 0u)});
   started_ = true;
@@ -1033,11 +1128,14 @@ std::vector<RegWrite> DmaHost::refill() {
   }
   for (int k = 6; k < 8; k++) {
     if (!source_on(k) || pcie.outstanding(k) >= 32) continue;
+    if (k == starve_chan && run_clear_state_ < 2) continue;
     while (pcie.outstanding(k) < 64) {
       if (unaligned) {
         uint32_t beat = static_cast<uint32_t>(layout.bytes);
         uint32_t len = beat * (1 + rng_() % std::max<uint32_t>(1, c2h_buffer / beat));
         pcie.post(k, place(k, len), len, msix, false);
+      } else if (c2h_anywhere) {
+        pcie.post(k, place(k, c2h_buffer), c2h_buffer, msix, false);
       } else {
         pcie.post(k, pcie.alloc(k, c2h_buffer), c2h_buffer, msix, false);
       }
@@ -1159,10 +1257,15 @@ void DmaHost::check_packets(int chan, const Descriptor& d, uint32_t bytes, bool 
 }
 
 bool DmaHost::fifo_idle() {
+  if (!serial_doorbells_.empty()) return false;
   std::vector<int> chans = fault_chans();
   for (int k = 1; k < 4; k++) {
     bool faulted = std::find(chans.begin(), chans.end(), k) != chans.end();
     if (sink_on(k) && k != drop_chan && k != poison_chan && !faulted && pcie.outstanding(k) != 0) return false;
+    // a restarted channel delivers its new stream, unless it ran out of time
+    if (restart_on(k) && (restart_state_[k] != 2 || (pcie.outstanding(k) != 0 && pcie.cycle() < restart_deadline_[k]))) {
+      return false;
+    }
   }
   for (int k = 6; k < 8; k++) {
     if (!source_on(k)) continue;
@@ -1320,6 +1423,20 @@ std::vector<std::string> DmaHost::final_check() const {
     if (k == bad_keep_chan) {
       if (!s.bad_taken()) out.push_back(where + " never took the beat with the illegal keep");
       if (checked_[k] > s.bad_at()) out.push_back(where + " wrote stream bytes past the beat with the illegal keep");
+      if (s.ready_after_bad() > 0) {
+        out.push_back(where + " ready high in " + std::to_string(s.ready_after_bad()) +
+                      " host cycles after the beat with the illegal keep was taken");
+      }
+      if (k == run_clear_chan) {
+        if (run_clear_state_ < 3) out.push_back(where + " did not halt after it ran again" + (run_clear_state_ == 4 ? ", it never read idle after RUN was cleared" : ""));
+        if (run_clear_written_ != 0) {
+          out.push_back(where + " wrote back " + std::to_string(run_clear_written_) + " stream bytes with no buffer posted");
+        }
+        if (run_clear_ahead && run_clear_state_ == 3 && checked_[k] != s.bad_at()) {
+          out.push_back(where + " wrote back " + std::to_string(checked_[k]) + " stream bytes after it ran again, the " +
+                        std::to_string(s.bad_at()) + " ahead of the illegal keep expected");
+        }
+      }
       continue;
     }
     if (!s.done() || checked_[k] != s.taken()) {
@@ -1358,6 +1475,47 @@ std::vector<std::string> DmaHost::final_check() const {
     if (s.idle.cycles > 0) {
       out.push_back(where + " continuity: " + std::to_string(s.idle.cycles) + " cycles with ready low on an empty FIFO" +
                     s.idle.report());
+    }
+  }
+
+  // streams: no idle cycle from the first beat to the last
+  if (stream_delay >= 0) {
+    for (int k = 1; k < 4; k++) {
+      const H2cSink& s = sinks_[k - 1];
+      if (!sink_on(k)) continue;
+      if (s.stream_to < 0) out.push_back(chan_name(k) + " stream never ended");
+      if (s.stream_idle.cycles > 0) {
+        out.push_back(chan_name(k) + " stream: " + std::to_string(s.stream_idle.cycles) + " idle cycles with ready high" +
+                      s.stream_idle.report());
+      }
+    }
+    for (int k = 6; k < 8; k++) {
+      const C2hSource& s = sources_[k - 6];
+      if (!source_on(k)) continue;
+      if (s.stream_idle.cycles > 0) {
+        out.push_back(chan_name(k) + " stream: " + std::to_string(s.stream_idle.cycles) +
+                      " cycles with ready low and a beat presented" + s.stream_idle.report());
+      }
+    }
+  }
+
+  // restarted channels: the whole new stream, after the closing beat of the old one
+  for (int k = 1; k < 4; k++) {
+    if (!restart_on(k)) continue;
+    const H2cSink& s = sinks_[k - 1];
+    std::string where = chan_name(k);
+    if (restart_state_[k] != 2) {
+      out.push_back(where + " was never cleared and run again");
+      continue;
+    }
+    if (s.new_stream_at() < 0) out.push_back(where + " presented no beat of its new stream after the restart");
+    if (pcie.outstanding(k) != 0 || s.new_bytes() != restart_bytes_[k]) {
+      out.push_back(where + " delivered " + std::to_string(s.new_bytes()) + " of the " + std::to_string(restart_bytes_[k]) +
+                    " bytes of its new stream, " + std::to_string(pcie.outstanding(k)) + " descriptors open");
+    }
+    if ((s.low_until_halt || s.low_from_fault) && s.closing_at() < 0) {
+      out.push_back(where + " held ready low over its halt with no closing beat, so the case does not test the "
+                    "close before the restart");
     }
   }
 
@@ -1490,6 +1648,25 @@ std::vector<BarOp> DmaHost::take_ops() {
     ops.push_back(c);
   }
   abort_pending_.clear();
+  bool serial_next = serial_chan_ < 0 ? pcie.cycle() >= serial_from_ : pcie.outstanding(serial_chan_) == 0;
+  if (serial && serial_next && !serial_doorbells_.empty()) {
+    BarOp w;
+    w.kind = BarOp::kWrite;
+    w.addr = serial_doorbells_.front().addr;
+    w.data = serial_doorbells_.front().data;
+    serial_chan_ = (w.addr - kRegDma) / 0x40;
+    serial_doorbells_.pop_front();
+    ops.push_back(w);
+  }
+  if (run_clear_chan >= 0 && started_) {
+    std::vector<BarOp> more = run_clear_ops();
+    ops.insert(ops.end(), more.begin(), more.end());
+  }
+  for (int chan : fault_chans()) {
+    if (!halted_seen_[chan] || !started_ || !restart_on(chan) || restart_state_[chan] != 0) continue;
+    std::vector<BarOp> more = restart_ops(chan);
+    ops.insert(ops.end(), more.begin(), more.end());
+  }
   for (int chan : fault_chans()) {
     if (halted_seen_[chan] || !started_) continue;
     BarOp r;
@@ -1553,6 +1730,151 @@ std::vector<BarOp> DmaHost::take_ops() {
   return ops;
 }
 
+// RUN cleared on a C2H channel whose illegal keep waits behind beats with no buffer. STATUS must
+// read idle with cause 0 within the bound and stay so, and nothing may be written while it has no
+// buffer. Buffers are then posted and RUN set, and the channel must write the beats ahead of the
+// illegal keep and halt with cause 8.
+std::vector<BarOp> DmaHost::run_clear_ops() {
+  std::vector<BarOp> ops;
+  const int k = run_clear_chan;
+  int64_t now = pcie.cycle();
+  uint64_t control = kControlWb | (irq_enabled_[k] ? kControlIrq : 0);
+  auto status = [this, k, &ops]() {
+    BarOp r;
+    r.kind = BarOp::kRead;
+    r.addr = chan_reg(k, 0x28);
+    run_clear_pending_++;
+    r.done = [this, k](uint64_t value) {
+      int64_t t = pcie.cycle();
+      run_clear_pending_--;
+      run_clear_reads_++;
+      int state = static_cast<int>(value & 3);
+      if (run_clear_state_ == 1) {
+        if (state == 0 && idle_seen_at_ < 0) idle_seen_at_ = t;
+        if (state != 0) draining_seen_at_ = t;
+        if (state != 0 && idle_seen_at_ >= 0) {
+          errors.push_back(chan_name(k) + " STATUS " + hex(value) + " at host cycle " + std::to_string(t) +
+                           ", after it read idle at " + std::to_string(idle_seen_at_));
+        }
+        if (state == 0 && (value & 0x3f0f00) != 0) {
+          errors.push_back(chan_name(k) + " STATUS " + hex(value) + " idle after RUN was cleared, expected cause 0 and no tags");
+        }
+        if (state != 0 && t > run_clear_at_ + run_clear_bound && run_clear_state_ == 1) {
+          errors.push_back(chan_name(k) + " STATUS " + hex(value) + " at host cycle " + std::to_string(t) + ", " +
+                           std::to_string(t - run_clear_at_) + " host cycles after RUN was cleared, not idle within " +
+                           std::to_string(run_clear_bound));
+          run_clear_state_ = 4;
+        }
+        run_clear_text_ = chan_name(k) + " STATUS " + hex(value) + " at " + std::to_string(t - run_clear_at_) +
+                          " host cycles after RUN was cleared";
+      } else if (run_clear_state_ == 2 && state == 3) {
+        run_clear_state_ = 3;
+        if (((value >> 8) & 0xf) != 8) {
+          errors.push_back(chan_name(k) + " STATUS " + hex(value) + " after it ran again, expected halted with cause 8");
+        }
+      }
+    };
+    ops.push_back(r);
+  };
+
+  if (run_clear_state_ == 0) {
+    const C2hSource& s = source(k);
+    if (!s.bad_taken() || now < s.bad_cycle() + run_clear_delay) return ops;
+    BarOp mark;
+    mark.done = [this](uint64_t) { run_clear_at_ = pcie.cycle(); };
+    ops.push_back(mark);
+    BarOp w;
+    w.kind = BarOp::kWrite;
+    w.addr = chan_reg(k, 0x20);
+    w.data = control;
+    ops.push_back(w);
+    run_clear_state_ = 1;
+    for (int i = 0; i < 8; i++) status();
+    return ops;
+  }
+  if (run_clear_state_ == 1 && run_clear_pending_ == 0) {
+    if (idle_seen_at_ < 0 || now < run_clear_at_ + run_clear_bound) {
+      for (int i = 0; i < 8; i++) status();
+      return ops;
+    }
+    // idle past the bound: buffers for the beats ahead of the illegal keep, then RUN
+    run_clear_state_ = 2;
+    run_clear_written_ = checked_[k];
+    for (const RegWrite& w : refill()) {
+      BarOp op;
+      op.kind = BarOp::kWrite;
+      op.addr = w.addr;
+      op.data = w.data;
+      ops.push_back(op);
+    }
+    BarOp w;
+    w.kind = BarOp::kWrite;
+    w.addr = chan_reg(k, 0x20);
+    w.data = control | kControlRun;
+    ops.push_back(w);
+    return ops;
+  }
+  if (run_clear_state_ == 2 && run_clear_pending_ == 0) status();
+  return ops;
+}
+
+// CLEAR with RUN low takes the halted channel to idle with cause 0. HEAD is then moved past the
+// descriptors of the failed stream, new ones are posted behind them, and RUN is set again.
+std::vector<BarOp> DmaHost::restart_ops(int chan) {
+  restart_state_[chan] = 1;
+  std::vector<BarOp> ops;
+  uint64_t control = kControlWb | (irq_enabled_[chan] ? kControlIrq : 0);
+  auto write = [&ops](uint16_t addr, uint64_t data) {
+    BarOp w;
+    w.kind = BarOp::kWrite;
+    w.addr = addr;
+    w.data = data;
+    ops.push_back(w);
+  };
+  auto read = [&ops](uint16_t addr, std::function<void(uint64_t)> done) {
+    BarOp r;
+    r.kind = BarOp::kRead;
+    r.addr = addr;
+    r.done = std::move(done);
+    ops.push_back(r);
+  };
+  write(chan_reg(chan, 0x20), control | kControlClear);
+  read(chan_reg(chan, 0x28), [this, chan](uint64_t value) {
+    restart_text_[chan] = chan_name(chan) + " STATUS after CLEAR " + hex(value);
+    if ((value & 3) != 0 || ((value >> 8) & 0xf) != 0 || ((value >> 16) & 0x3f) != 0) {
+      errors.push_back(chan_name(chan) + " STATUS after CLEAR with RUN low " + hex(value) +
+                       ", expected idle with cause 0 and no tags");
+    }
+  });
+
+  // the new stream follows the old one's descriptors in the ring
+  int head = pcie.tail(chan);
+  uint64_t from = pcie.stream_end(chan);
+  write(chan_reg(chan, 0x18), static_cast<uint64_t>(head));
+  read(chan_reg(chan, 0x18), [this, chan, head](uint64_t value) {
+    if ((value & 0xffff) != static_cast<uint64_t>(head)) {
+      errors.push_back(chan_name(chan) + " HEAD written with " + std::to_string(head) + " while idle reads " + hex(value));
+    }
+  });
+  for (int i = 0; i < restart_descs; i++) {
+    uint32_t len = fifo_len ? fifo_len : 64 + 8 * (rng_() % 500);
+    bool eop = (rng_() & 1) != 0;
+    pcie.post(chan, pcie.alloc(chan, len), len, false, eop);
+    restart_bytes_[chan] += len;
+  }
+  write(chan_reg(chan, 0x10), static_cast<uint64_t>(pcie.tail(chan)));
+  BarOp run;
+  run.done = [this, chan, from](uint64_t) {
+    pcie.restart(chan);
+    sink(chan).restarted(pcie.cycle(), from);
+    restart_state_[chan] = 2;
+    restart_deadline_[chan] = pcie.cycle() + kRestartLimit;
+  };
+  ops.push_back(run);
+  write(chan_reg(chan, 0x20), control | kControlRun);
+  return ops;
+}
+
 std::vector<BarOp> DmaHost::final_ops() {
   std::vector<BarOp> ops;
   auto read = [&ops](uint16_t addr, std::function<void(uint64_t)> done) {
@@ -1568,7 +1890,12 @@ std::vector<BarOp> DmaHost::final_ops() {
         log.push_back(chan_name(chan) + " STATUS " + hex(value) + ", " + std::to_string(pcie.port_bytes[chan]) +
                       " bytes on the port of a stream spoiled from byte " + std::to_string(spoiled_from(chan)));
         int cause = static_cast<int>((value >> 8) & 0xf);
-        if ((value & 3) != 3 || cause != expected_cause(chan)) {
+        if (restart_on(chan)) {
+          if ((value & 0x3f0f03) != 1) {
+            errors.push_back(chan_name(chan) + " STATUS at the end " + hex(value) +
+                             ", expected running again with cause 0 and no tags");
+          }
+        } else if ((value & 3) != 3 || cause != expected_cause(chan)) {
           errors.push_back(chan_name(chan) + " STATUS at the end " + hex(value) + ", expected halted with cause " +
                            std::to_string(expected_cause(chan)));
         }
@@ -1608,8 +1935,10 @@ bool DmaHost::settled() const {
   if (pcie.waiting_reissue() || !abort_pending_.empty()) return false;
   for (int chan : fault_chans()) {
     if (!halted_seen_[chan]) return false;
+    if (restart_on(chan) && restart_state_[chan] != 2) return false;
   }
   if (msix && (pba_state_ != 2 || !mask_checked_)) return false;
+  if (run_clear_chan >= 0 && run_clear_state_ < 3) return false;
   return true;
 }
 
@@ -1739,6 +2068,57 @@ std::vector<std::string> DmaHost::result_lines() const {
     halts += text;
   }
   if (!halts.empty()) out.push_back("h2c halts: " + halts);
+  std::string restarts;
+  for (int k = 1; k < 4; k++) {
+    const H2cSink& s = sinks_[k - 1];
+    if (!restart_on(k)) continue;
+    snprintf(text, sizeof(text), "%sH2C%d cause %d, closing beat at %lld, %s, new stream from host cycle %lld, %llu of %llu bytes",
+             restarts.empty() ? "" : "; ", k, expected_cause(k), static_cast<long long>(s.closing_at()),
+             restart_text_[k].c_str(), static_cast<long long>(s.new_stream_at()),
+             static_cast<unsigned long long>(s.new_bytes()), static_cast<unsigned long long>(restart_bytes_[k]));
+    restarts += text;
+  }
+  if (!restarts.empty()) out.push_back("h2c restarts: " + restarts);
+  if (stream_delay >= 0) {
+    std::string idle;
+    std::string spans;
+    for (int k = 1; k < 8; k++) {
+      bool on = k < 4 ? sink_on(k) : source_on(k);
+      if (!on || (k >= 4 && k < 6)) continue;
+      const IdleCount& c = k < 4 ? sinks_[k - 1].stream_idle : sources_[k - 6].stream_idle;
+      const PortCount& n = k < 4 ? sinks_[k - 1].count : sources_[k - 6].count;
+      idle += " " + chan_name(k) + " " + std::to_string(c.cycles);
+      double cycles = double(n.last - n.first + 1);
+      snprintf(text, sizeof(text), "%s%s %llu bytes in %zu descriptors posted, host cycles %lld to %lld, %.2f GB/s over that span",
+               spans.empty() ? "" : "; ", chan_name(k).c_str(), static_cast<unsigned long long>(n.bytes),
+               pcie.posted(k).size(), static_cast<long long>(n.first), static_cast<long long>(n.last),
+               n.first >= 0 ? double(n.bytes) / cycles / 4.0 : 0.0);
+      spans += text;
+    }
+    out.push_back("stream idle cycles" + idle + ", target 0");
+    out.push_back("stream " + spans);
+  }
+  if (bad_keep_chan >= 0) {
+    const C2hSource& s = sources_[bad_keep_chan - 6];
+    snprintf(text, sizeof(text),
+             "illegal keep: %s took it after %llu stream bytes, wrote %llu bytes into buffers and wrote back %llu",
+             chan_name(bad_keep_chan).c_str(), static_cast<unsigned long long>(s.bad_at()),
+             static_cast<unsigned long long>(pcie.buffer_bytes[bad_keep_chan]),
+             static_cast<unsigned long long>(checked_[bad_keep_chan]));
+    out.push_back(text);
+  }
+  if (run_clear_chan >= 0) {
+    const C2hSource& s = sources_[run_clear_chan - 6];
+    snprintf(text, sizeof(text),
+             "run clear: illegal keep taken at host cycle %lld after %llu stream bytes, RUN cleared at %lld, idle read "
+             "at %lld (last read not idle at %lld), %d STATUS reads, bound %lld; last %s; %llu bytes written back after "
+             "RUN was set again",
+             static_cast<long long>(s.bad_cycle()), static_cast<unsigned long long>(s.bad_at()),
+             static_cast<long long>(run_clear_at_), static_cast<long long>(idle_seen_at_),
+             static_cast<long long>(draining_seen_at_), run_clear_reads_, static_cast<long long>(run_clear_bound),
+             run_clear_text_.c_str(), static_cast<unsigned long long>(checked_[run_clear_chan]));
+    out.push_back(text);
+  }
   if (!continuity) return out;
   std::string idle;
   uint64_t windows = 0, beats = 0, ends = 0, crossings = 0, held_min = 0, held_max = 0;
