@@ -131,7 +131,13 @@ before each reset. uc2_line_idle leaves line 0 idle for 32,800 line cycles,
 more than half the range of the 16-bit stamp, while line 1 carries stories.
 uc2_counter_carry loads a value just below 2^32 into the low half of
 RX_FRAMES0 from the testbench 32 times and reads the counter through BAR0,
-whole and in halves, across the carry.
+whole and in halves, across the carry. A frame is counted in the fourth
+line cycle after its ``tlast`` transferred, so every BAR0 read of a frame
+counter must return a value between the counts due in the cycle of its
+request and in the cycle of its completion. Because that window spans about
+16 line cycles, the probe also reads the low half of both RX_FRAMES counters
+in every line cycle of uc2_counter_carry, and each value must be exactly the
+count due in that cycle.
 
 .. list-table::
    :header-rows: 1
@@ -390,15 +396,66 @@ presented beat stays unchanged until it is taken, no byte at or past the
 failed read is taken, and an open packet of a stopped channel is closed by
 exactly one beat with ``data`` zero, ``keep`` all ones, ``last`` and
 ``user``, after which nothing is taken. uc5_fault_poison holds ready low on
-both spoiled ports until the channels read as halted, so a beat is always
-on the port when the fault acts. The C2H sources of the harness are held to
-the same rule.
+both spoiled ports until the channels read as halted. On a port held this
+way, the host model answers a read whose fault acts on arrival (poisoned
+data, UR, CA, a wrong byte count or lower address) only 100 host cycles
+after the channel's earlier data reads have completed or timed out. The
+H2C channels read ahead 16 descriptors, so without this delay the faulted
+completion could arrive first, the channel would stop with nothing on the
+port and the hold rule at the halt would go untested. The sink fails the
+test when no beat was on the port as the fault acted. The C2H sources of
+the harness are held to the same rule.
+
+The restart cases (uc5_h2c_restart, uc5_h2c_restart_timeout and
+uc5_h2c_restart_descriptor) halt all three H2C FIFO channels, one cause
+each, so that between them every cause from 1 to 7 is seen. Once a channel
+reads as halted, the host writes CLEAR with RUN low, moves HEAD past the old
+descriptors, posts new ones and sets RUN again. Each test checks that:
+
+- STATUS reads idle with cause 0 and no tags after CLEAR, and HEAD reads
+  back the value written while the channel is idle;
+- where ready was held low over the halt, the held beat is taken first and
+  the closing beat is on the port in the next cycle, including a port whose
+  ready stays low until after RUN is set again;
+- the first beat presented after RUN is the first beat of the first new
+  descriptor, it comes only after the closing beat of an open packet, and
+  every byte of the new stream follows in order with no byte of the failed
+  read;
+- the channel reads as running with cause 0 and no tags at the end, and
+  its MSI-X vector was sent once, for the halt.
+
+uc5_c2h_runclear clears RUN on C2H2 while its port FIFO holds beats that
+no fetched buffer can take, with a beat of illegal keep behind them. The
+channel has no descriptor, so nothing it holds can go anywhere. STATUS
+must read idle with cause 0 and no tags within the bound of the case and
+then stay idle, ready must stay low from the illegal keep on, and nothing
+may be written for the channel (no data, status or head write-back). The
+host then posts buffers and sets RUN, and the channel must write back the
+stream up to the illegal keep and halt with cause 8, with no byte past it
+written back. A channel that stays draining fails the test at the bound, so
+the run ends on its own. uc5_c2h_runclear_ahead runs the same case and also
+requires every byte ahead of the illegal keep to be written back before the
+halt, as the specification's section "DMA registers" states for the run
+after the drain.
 
 uc5_continuity counts idle port cycles that the FIFO sizes rule out. An H2C
 port's ready is held low until its FIFO must be full, and then the port must
 give a beat in every cycle for the bytes it holds, across descriptor, buffer
 and 4 KB boundaries with descriptors back to back. A C2H port must keep
 ready high for the first FIFO-size bytes of a burst into an empty FIFO.
+
+The stream cases hold the FIFO ports to the figures that the specification
+gives for a port alone, over the whole stream, with each port run after the
+other. uc5_c2h_stream sends 96 KB a port in bursts of 24 KB into 1 KB
+buffers at any address without WB_EN, and uc5_c2h_stream_800 sends 64 KB a
+port in bursts of 16 KB into 800-byte buffers with WB_EN
+(uc5_c2h_stream_800_nowb without it). Every cycle in which the source
+presents a beat and ready is low fails the test.
+uc5_h2c_stream reads 96 descriptors of 800 bytes at any address on each
+H2C port, and each time the channel has read ahead as far as it can, ready
+rises and the next 16 KB must be taken one beat a cycle, the bytes read
+after ready rose included. uc5_h2c_stream_quota does the same with QUOTA at
+32 and windows of 24 KB, once the table load and the records are done.
 
 uc5_msix programs the MSI-X table over BAR0 and checks every message's
 address and data against it. Each message must follow on RQ the head

@@ -57,7 +57,7 @@ ARGS_unit_wt_dma_engine := +seed=1
 TESTS += unit_wt_dma
 TOP_unit_wt_dma := tb_wt_dma
 SRC_unit_wt_dma := $(PKG) rtl/wt_ram_1r1w.sv rtl/wt_dma_eng_pkg.sv rtl/wt_dma_eng_req.sv rtl/wt_dma_eng_tags.sv \
-  rtl/wt_dma_eng_cpl.sv rtl/wt_dma_eng_drain.sv rtl/wt_dma_engine.sv rtl/wt_dma_ring.sv rtl/wt_dma_fifo.sv \
+  rtl/wt_dma_eng_cpl.sv rtl/wt_dma_eng_drain.sv rtl/wt_dma_engine.sv rtl/wt_dma_ring.sv rtl/wt_dma_fifo.sv rtl/wt_dma_hold.sv \
   rtl/wt_dma_narrow.sv rtl/wt_dma_gather.sv rtl/wt_dma_irq.sv rtl/wt_dma_h2c.sv rtl/wt_dma_c2h.sv \
   rtl/wt_dma_msix.sv rtl/wt_dma_regs.sv rtl/wt_dma.sv dv/unit/tb_wt_dma.sv
 ARGS_unit_wt_dma := +seed=1
@@ -82,12 +82,39 @@ SRC_unit_wt_dma_perf_c2h2 := $(SRC_unit_wt_dma)
 BIN_unit_wt_dma_perf_c2h2 := unit_wt_dma
 ARGS_unit_wt_dma_perf_c2h2 := +seed=1 +mode=perf_c2h2
 
+# one FIFO port streaming alone at 1 us read latency: C2H2 into 1 KB buffers and into the smallest
+# buffers of the specification, H2C1 from the shortest descriptors of the specification at the
+# reset value of QUOTA and at 32
+TESTS += unit_wt_dma_stream_c2h2
+TOP_unit_wt_dma_stream_c2h2 := tb_wt_dma
+SRC_unit_wt_dma_stream_c2h2 := $(SRC_unit_wt_dma)
+BIN_unit_wt_dma_stream_c2h2 := unit_wt_dma
+ARGS_unit_wt_dma_stream_c2h2 := +seed=1 +mode=stream_c2h2 +buffer=1024 +stream=24576
+
+TESTS += unit_wt_dma_stream_c2h2_800
+TOP_unit_wt_dma_stream_c2h2_800 := tb_wt_dma
+SRC_unit_wt_dma_stream_c2h2_800 := $(SRC_unit_wt_dma)
+BIN_unit_wt_dma_stream_c2h2_800 := unit_wt_dma
+ARGS_unit_wt_dma_stream_c2h2_800 := +seed=1 +mode=stream_c2h2 +buffer=800 +stream=16384 +wb=1
+
+TESTS += unit_wt_dma_stream_h2c1
+TOP_unit_wt_dma_stream_h2c1 := tb_wt_dma
+SRC_unit_wt_dma_stream_h2c1 := $(SRC_unit_wt_dma)
+BIN_unit_wt_dma_stream_h2c1 := unit_wt_dma
+ARGS_unit_wt_dma_stream_h2c1 := +seed=1 +mode=stream_h2c1 +len=800 +descs=21 +quota=16
+
+TESTS += unit_wt_dma_stream_h2c1_q32
+TOP_unit_wt_dma_stream_h2c1_q32 := tb_wt_dma
+SRC_unit_wt_dma_stream_h2c1_q32 := $(SRC_unit_wt_dma)
+BIN_unit_wt_dma_stream_h2c1_q32 := unit_wt_dma
+ARGS_unit_wt_dma_stream_h2c1_q32 := +seed=1 +mode=stream_h2c1 +len=800 +descs=32 +quota=32
+
 KNOWN_FAIL :=
 
 # DMA channel side against the behavioural engine of the testbench
 TESTS += unit_wt_dma_chan
 TOP_unit_wt_dma_chan := tb_wt_dma_chan
-SRC_unit_wt_dma_chan := $(PKG) rtl/wt_ram_1r1w.sv rtl/wt_dma_ring.sv rtl/wt_dma_fifo.sv rtl/wt_dma_narrow.sv \
+SRC_unit_wt_dma_chan := $(PKG) rtl/wt_ram_1r1w.sv rtl/wt_dma_ring.sv rtl/wt_dma_fifo.sv rtl/wt_dma_hold.sv rtl/wt_dma_narrow.sv \
   rtl/wt_dma_gather.sv rtl/wt_dma_irq.sv rtl/wt_dma_h2c.sv rtl/wt_dma_c2h.sv rtl/wt_dma_msix.sv rtl/wt_dma_regs.sv rtl/wt_dma.sv \
   dv/unit/tb_wt_dma_engine_model.sv dv/unit/tb_wt_dma_chan.sv
 ARGS_unit_wt_dma_chan := +seed=1

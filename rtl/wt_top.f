@@ -27,6 +27,7 @@ rtl/wt_scan_engine.sv
 rtl/wt_scan_copy.sv
 rtl/wt_scan_result.sv
 rtl/wt_scan_slice.sv
+rtl/wt_scan_feed.sv
 rtl/wt_scan.sv
 rtl/wt_eq.sv
 rtl/wt_rule_group.sv
@@ -53,6 +54,7 @@ rtl/wt_csr_capture.sv
 rtl/wt_csr.sv
 rtl/wt_dma_ring.sv
 rtl/wt_dma_fifo.sv
+rtl/wt_dma_hold.sv
 rtl/wt_dma_narrow.sv
 rtl/wt_dma_gather.sv
 rtl/wt_dma_irq.sv

@@ -31,6 +31,7 @@ struct PcieSettings {
   int posted_data = 512;        // 16-byte units
   int nonposted_hdr = 32;
   int timeout_cycles = 50 * 250;
+  uint32_t fault_after_chans = 0;  // a faulted read of these channels waits for their earlier data reads
   int tick = 250;               // TICK, host cycles of the DMA unit's microsecond
 };
 
@@ -93,6 +94,7 @@ class Pcie {
   const std::vector<Descriptor>& posted(int chan) const { return posted_[chan]; }
   void forget(int chan) { open_[chan].clear(); }
   void retire(int chan) { open_[chan].pop_front(); }
+  void drop_before(int chan, uint64_t offset);   // open descriptors of the stream ahead of offset
 
   // PORTS, as Verilator lays out wide ports in 32-bit words
   void sample(const uint32_t* rq, bool rq_ready, const uint32_t* rc, bool rc_ready, const uint32_t* link);
@@ -107,6 +109,7 @@ class Pcie {
   void error(int chan);         // the channel is in error from now on
   void hold(int chan);          // parts of the channel's data reads wait for release
   void release(int chan);
+  void restart(int chan);       // the halted channel was cleared and runs again
   bool held(int chan) const { return held_since_[chan] >= 0; }
   int64_t error_at(int chan) const { return error_at_[chan]; }
   bool waiting_reissue() const;
@@ -157,6 +160,7 @@ class Pcie {
     int sent = 0;
     bool done = false;
     int fault = -1;             // Fault of this read, -1 when none
+    int64_t after = -1;         // first cycle its earlier data reads were all over
   };
   struct Part {
     int read = -1;
@@ -188,6 +192,7 @@ class Pcie {
   bool pick();
   void delivered(const Part& p);
   bool live(int id) const;
+  bool behind_earlier(int id);
   void apply_fault(int id, const FaultPlan& f);
   int roll(int n) { return static_cast<int>(rng_() % static_cast<uint32_t>(n)); }
 
@@ -296,6 +301,9 @@ class DmaHost {
   uint32_t c2h_chans = 0xC0;    // C2H channels with a source
   uint32_t c2h_buffer = 0;      // C2H2 and C2H3 buffer length, a multiple of a beat, the longest packet when 0
   bool unaligned = false;       // buffers at any byte address, lengths at random
+  bool c2h_anywhere = false;    // C2H2 and C2H3 buffers of c2h_buffer bytes at any byte address
+  bool c2h_no_wb = false;       // C2H2 and C2H3 run without WB_EN
+  bool h2c_anywhere = false;    // FIFO descriptors of fifo_len bytes at any byte address
   int bad_keep_chan = -1;       // C2H channel that is sent an illegal keep
   int cross_percent = 0;        // share of unaligned buffers placed across a 4 KB boundary
   bool continuity = false;      // FIFO ports checked for idle cycles
@@ -339,6 +347,16 @@ class DmaHost {
   int bad_desc_index = 0;       // its n-th descriptor, from 1
   uint32_t bad_desc_len = 0;
   bool msix = false;
+  int64_t stream_delay = -1;    // stream counts on every FIFO port, C2H sources from this many cycles after start
+  bool serial = false;          // one H2C channel after the other, and C2H3 after C2H2
+  int64_t h2c_delay = 0;        // host cycles from the start to the first H2C doorbell, with serial
+  int starve_chan = -1;         // C2H channel given no buffer until it runs again after run_clear
+  int run_clear_chan = -1;      // C2H channel whose RUN is cleared after its illegal keep was taken
+  int64_t run_clear_delay = 0;  // host cycles from the illegal keep to the RUN write
+  int64_t run_clear_bound = 0;  // host cycles from the RUN write by which STATUS must read idle
+  bool run_clear_ahead = false; // the next run must write back every byte ahead of the illegal keep
+  uint32_t restart_chans = 0;   // faulted H2C channels cleared and run again once halted
+  int restart_descs = 8;        // new descriptors of each restart
   std::vector<std::string> log; // STATUS and counter reads for the run's log
   std::vector<BarOp> take_ops();  // each pass of the host's event loop
   std::vector<BarOp> final_ops(); // once the run is idle
@@ -380,6 +398,25 @@ class DmaHost {
   int64_t give_up_ = 250000;    // host cycles, the run ends even if a fault never showed
   bool halted_seen_[kChansHost] = {};
   bool draining_seen_[kChansHost] = {};
+  // RUN cleared on a C2H channel: 0 waiting, 1 polling STATUS, 2 idle and run again, 3 halted, 4 gave up
+  std::vector<BarOp> run_clear_ops();
+  std::deque<RegWrite> serial_doorbells_;
+  int serial_chan_ = -1;        // the H2C channel whose stream runs
+  int64_t serial_from_ = 0;     // host cycle of the first doorbell
+  int run_clear_state_ = 0;
+  int64_t run_clear_at_ = -1;   // host cycle of the RUN write
+  int64_t idle_seen_at_ = -1;   // first STATUS read that showed idle, and the last that did not
+  int64_t draining_seen_at_ = -1;
+  int run_clear_reads_ = 0;
+  int run_clear_pending_ = 0;
+  uint64_t run_clear_written_ = 0;   // stream bytes written back when RUN was set again
+  std::string run_clear_text_;
+  bool restart_on(int chan) const { return (restart_chans >> chan) & 1; }
+  std::vector<BarOp> restart_ops(int chan);
+  int restart_state_[kChansHost] = {};          // 0 halted or running, 1 clearing, 2 running again
+  int64_t restart_deadline_[kChansHost] = {};
+  uint64_t restart_bytes_[kChansHost] = {};
+  std::string restart_text_[kChansHost];
 
   // MSI-X: count and time thresholds, events seen on RQ, messages
   static constexpr int kVectorCount = 9;

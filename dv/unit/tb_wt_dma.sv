@@ -2435,6 +2435,70 @@ module tb_wt_dma;
       pkt_max = 600;
     endtask
 
+    // RUN is cleared while a C2H2 beat with a hole in keep waits in the port FIFO behind beats
+    // that no fetched buffer can take. The channel goes idle at once, and the next run writes the
+    // beats ahead of the bad one into its first buffer, then halts with cause 8.
+    static task automatic test_run_clear_held();
+      int cause;
+      int done_before;
+      longint deadline;
+      longint cleared;
+      enter("RUN cleared with a bad beat held");
+      stop_chan(6);
+      chan_start(6, 8, 1'b0, 1'b1);
+      post(6, 256, 1'b0, 1'b0, $urandom_range(63));
+      doorbell(6);
+      pkt_min = 4096;
+      pkt_max = 4096;
+      c2h_bad_in[2] = 20;
+      c2h_bad_taken[2] = 1'b0;
+      c2h_budget[2] = 1;
+      c2h_on[2] = 1'b1;
+      deadline = cycle + 4000;
+      while (!c2h_bad_taken[2] && cycle < deadline) begin
+        @(posedge clk);
+      end
+      check(c2h_bad_taken[2], "RUN cleared with a bad beat held: the bad beat was not taken");
+      c2h_on[2] = 1'b0;
+      wait_cycles(600);
+      check(done_idx[6] == 1, $sformatf("RUN cleared with a bad beat held: %0d buffers written back before",
+                                        done_idx[6]));
+      wr(creg(6, R_CONTROL), 64'h0);
+      cleared = cycle;
+      wait_state(6, ST_IDLE, 100, cause);
+      check(cause == 0, $sformatf("RUN cleared with a bad beat held: idle with cause %0d", cause));
+      $display("RESULT RUN cleared with a bad C2H2 beat held: idle read back %0d cycles after the write",
+               cycle - cleared);
+
+      // the held beats fill the next run's first buffer up to the bad one
+      broken[6] = 1'b1;
+      done_before = done_idx[6];
+      post(6, 1024, 1'b0, 1'b0, $urandom_range(63));
+      doorbell(6);
+      wr(creg(6, R_CONTROL), CTL_RUN | CTL_WB_EN);
+      wait_state(6, ST_HALTED, 20000, cause);
+      check(cause == 8, $sformatf("RUN cleared with a bad beat held: next run halted with cause %0d", cause));
+      check(done_idx[6] == done_before, "RUN cleared with a bad beat held: buffer of the bad beat written back");
+      c2h_budget[2] = 0;
+      c2h_bad_in[2] = 0;
+      c2h_bad_taken[2] = 1'b0;
+      pkt_min = 1;
+      pkt_max = 600;
+      src_rec[2].delete();
+      c2h_data[2].delete();
+      c2h_end[2].delete();
+      c2h_user[2].delete();
+      restart(6);
+      c2h_on[2] = 1'b1;
+
+      // the halt counted on vector 6 goes out before the MSI-X phase counts its own
+      stop_chan(6);
+      chan_start(6, 8, 1'b1, 1'b1);
+      wait_cycles(600);
+      stop_chan(6);
+      chan_start(6, 8, 1'b0, 1'b1);
+    endtask
+
     static task automatic c2h_events(input int count);
       for (int i = 0; i < count; i++) begin
         post(6, 2048, 1'b1, 1'b0);
@@ -2901,10 +2965,130 @@ module tb_wt_dma;
     end
   endtask
 
+  // STREAMS OF ONE FIFO PORT
+  // C2H2 alone takes one packet into buffers of one length at 1 us read latency, with RQ always
+  // ready and the descriptors fetched ahead. Ready must stay high from the first beat to the last.
+  task automatic run_c2h_stream(input int buffer, input int bytes, input bit wb);
+    longint last = 0;
+    int low = 0;
+    int first_low = -1;
+    int taken = 0;
+    longint first = -1;
+    longint deadline;
+    Tb::enter("C2H2 stream");
+    link.max_read = 3'd2;
+    link.max_payload = 3'd1;
+    latency = 250;
+    desc_latency = 250;
+    split256 = 1'b1;
+    Tb::chan_start(6, 12, 1'b0, wb);
+    for (int i = 0; i <= bytes / buffer; i++) begin
+      Tb::post(6, buffer, 1'b0, 1'b0, $urandom_range(63));
+    end
+    Tb::doorbell(6);
+    Tb::wait_cycles(2000);
+    pkt_min = bytes;
+    pkt_max = bytes;
+    c2h_budget[2] = 1;
+    c2h_on[2] = 1'b1;
+    deadline = cycle + 20 * bytes / 32 + 10000;
+    while (taken < bytes / 32 && cycle < deadline) begin
+      @(posedge clk);
+      if (c2h[2].valid && c2h_ready[2]) begin
+        taken++;
+        last = cycle;
+        if (first < 0) begin
+          first = cycle;
+        end
+      end else if (c2h[2].valid && first >= 0) begin
+        if (low == 0) begin
+          first_low = taken;
+        end
+        low++;
+      end
+    end
+    Tb::wait_done(8'b0100_0000, 100000);
+    $display("RESULT wt_dma C2H2 stream of %0d bytes into %0d-byte buffers, WB_EN %0d: %0d cycles with ready low, the first after %0d beats, %0d beats in %0d cycles",
+             bytes, buffer, wb, low, first_low, taken, last - first + 1);
+    Tb::check(taken >= bytes / 32, $sformatf("C2H2 stream took %0d of %0d beats", taken, bytes / 32));
+    Tb::check(low == 0, $sformatf("C2H2 stream into %0d-byte buffers: %0d cycles with ready low", buffer, low));
+  endtask
+
+  // H2C1 alone reads descriptors of one length at 1 us read latency, with ready low until the
+  // channel has read as far ahead as it can. From the first beat taken with ready high, the port
+  // must present a beat in every cycle to the end of the stream.
+  task automatic run_h2c_stream(input int len, input int descs, input int quota);
+    longint last = 0;
+    int idle = 0;
+    int first_idle = -1;
+    int taken = 0;
+    int newest;
+    int reads;
+    longint quiet_since;
+    longint first = -1;
+    longint deadline;
+    Tb::enter("H2C1 stream");
+    link.max_read = 3'd2;
+    link.max_payload = 3'd1;
+    latency = 250;
+    desc_latency = 250;
+    split256 = 1'b1;
+    Tb::wr(REG_QUOTA, 64'(quota));
+    h2c_hold_low[1] = 1'b1;
+    Tb::chan_start(1, 12, 1'b0, 1'b0);
+    for (int i = 0; i < descs; i++) begin
+      Tb::post(1, len, 1'b0, 1'b1, $urandom_range(63));
+    end
+    Tb::doorbell(1);
+    newest = -1;
+    quiet_since = cycle;
+    deadline = cycle + 100000;
+    while ((cycle < quiet_since + 600 || Tb::live_reads(1) != 0) && cycle < deadline) begin
+      @(posedge clk);
+      if (Tb::newest_read(1, 1'b0) != newest) begin
+        newest = Tb::newest_read(1, 1'b0);
+        quiet_since = cycle;
+      end
+    end
+    reads = 0;
+    foreach (rd[id]) begin
+      if (rd[id].chan == 1 && !rd[id].desc) begin
+        reads += rd[id].bytes;
+      end
+    end
+    h2c_hold_low[1] = 1'b0;
+    deadline = cycle + 20 * descs * (len + 31) / 32 + 10000;
+    while (taken < descs * ((len + 31) / 32) && cycle < deadline) begin
+      @(posedge clk);
+      if (h2c[1].valid && h2c_ready[1]) begin
+        taken++;
+        last = cycle;
+        if (first < 0) begin
+          first = cycle;
+        end
+      end else if (h2c_ready[1] && first >= 0) begin
+        if (idle == 0) begin
+          first_idle = taken;
+        end
+        idle++;
+      end
+    end
+    $display("RESULT wt_dma H2C1 stream of %0d descriptors of %0d bytes, QUOTA %0d, %0d bytes read ahead: %0d idle cycles with ready high, the first after %0d beats, %0d beats in %0d cycles",
+             descs, len, quota, reads, idle, first_idle, taken, last - first + 1);
+    Tb::wait_cycles(16);
+    Tb::check(h2c_exp[1].size() == 0, $sformatf("H2C1 stream: %0d descriptors not sent", h2c_exp[1].size()));
+    Tb::check(idle == 0, $sformatf("H2C1 stream of %0d-byte descriptors: %0d idle cycles with ready high", len, idle));
+  endtask
+
   // MAIN
   initial begin
     int seed;
     int quota;
+    int buffer;
+    int stream;
+    int wb;
+    int desc_len;
+    int descs;
     string mode;
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
@@ -2914,6 +3098,21 @@ module tb_wt_dma;
     end
     if (!$value$plusargs("quota=%d", quota)) begin
       quota = 16;
+    end
+    if (!$value$plusargs("buffer=%d", buffer)) begin
+      buffer = 1024;
+    end
+    if (!$value$plusargs("stream=%d", stream)) begin
+      stream = 65536;
+    end
+    if (!$value$plusargs("wb=%d", wb)) begin
+      wb = 0;
+    end
+    if (!$value$plusargs("len=%d", desc_len)) begin
+      desc_len = 1024;
+    end
+    if (!$value$plusargs("descs=%d", descs)) begin
+      descs = 256;
     end
     void'($urandom(seed));
     trace = $test$plusargs("trace");
@@ -2962,6 +3161,12 @@ module tb_wt_dma;
     end else if (mode == "perf_c2h2") begin
       Tb::setup_after_reset();
       run_perf(8'b0100_0000, quota);
+    end else if (mode == "stream_c2h2") begin
+      Tb::setup_after_reset();
+      run_c2h_stream(buffer, stream, wb);
+    end else if (mode == "stream_h2c1") begin
+      Tb::setup_after_reset();
+      run_h2c_stream(desc_len, descs, quota);
     end else begin
       Tb::test_registers();
       Tb::setup_after_reset();
@@ -2970,6 +3175,7 @@ module tb_wt_dma;
       Tb::test_desc_error();
       Tb::test_keep_error();
       Tb::test_port_fifo();
+      Tb::test_run_clear_held();
       Tb::test_m1();
       Tb::test_m2();
       Tb::test_p1();

@@ -99,8 +99,11 @@ FCS, committed with their generator.
 | `make synth`, `make synth TOP=unit` | full-size or per-unit synthesis at the ASAP7 slow corner with a timing report |
 | `make eqcheck`, `make eqcheck TOP=unit` | each unit's netlist proved equal to its RTL by the equivalence checker (outside CI) |
 | `make gate-sim`, `make gate-sim TOP=unit` | each unit testbench on its unit's netlist, from X, with the flip-flops that hold x after reset listed (outside CI) |
+| `make gate-routed`, `make gate-routed TOP=unit` | each unit testbench on the routed netlists of its unit's layouts, with their tap, fill and decap cells, from X, with the flip-flops that hold x after reset listed (outside CI) |
+| `make gate-xstart TEST=uc1_directed` | the port record of `make xstart` replayed into the full-size netlist from X under the four-state simulator; `GATE_TOP_NETLIST` names the netlist, by default that of `make synth` (outside CI) |
+| `make gate-top TEST=uc1_directed` | a top-level test in its harness around the full-size netlist, in two states, compared with its RTL run (outside CI) |
 | `make xstart` | uc1_directed, uc5_dma and uc5_unaligned replayed into the RTL from X, every output checked against the two-state run and against X (outside CI) |
-| `make pnr TOP=unit`, `make pnr-report` | synthesis of one unit under the layout constraints, placement and routing by the stock OpenROAD flow through detailed route and GDS, and the table of every unit's layout (outside CI) |
+| `make pnr TOP=unit`, `make pnr-report` | synthesis of one unit under the layout constraints, placement and routing by the stock OpenROAD flow through detailed route and GDS, and the table of every unit's layout (outside CI); `PNR_RUN` and `PNR_PARAMETERS` lay a unit out with other parameters |
 | `make eqcheck-routed TOP=unit` | the routed netlist of a finished layout proved equal to the unit's RTL by the equivalence checker (outside CI) |
 | `make model` | Murphi models of the DMA tag protocol (outside CI) |
 
@@ -125,7 +128,7 @@ counts the two apart.
 | use case 2, both lines at line rate with copies, gaps, a gap fill, FCS errors and truncation | passes: 65 stated targets met, 64 first orders all exact, no headline late, no sequence fired twice | no headline dropped or late | `make test` (top-uc2_lines) |
 | rx ports under random line resets, both lines at line rate, MACs that see `tready` a cycle late and hold a refused beat | passes: 15,916 and 15,964 beats transferred, 6 and 2 beats held over a low `tready`, 6 line resets (3 in mid-frame), RX_FRAMES and FCS_BAD exact at every read before a reset; 908 first orders, 803 exact, 105 flagged by collisions | no beat lost, AXI4-Stream handshake at both ports in every test | `make test` (top-uc2_rx_ready) |
 | line 0 idle for 32,800 line cycles, over half the range of the 16-bit stamp, while line 1 carries stories | passes: 374 first orders, 348 exact, 26 flagged by collisions | every first order exact or flagged as the model gives | `make test` (top-uc2_line_idle) |
-| RX_FRAMES0 taken across 2^32 by 32 testbench deposits of 2^32 - 20 into its low half, read through BAR0 whole and in halves before, during and after each carry | passes: 631 reads (404 of them exact, the rest within the values held during the read), 3 whole reads in the carry cycle, final count 137,438,953,531 equal to the model plus the deposits | exact on both halves across the carry | `make test` (top-uc2_counter_carry) |
+| RX_FRAMES0 taken across 2^32 by 32 testbench deposits of 2^32 - 20 into its low half, read through BAR0 whole and in halves before, during and after each carry, and the low half of both frame counters read by the probe in every line cycle | passes: 631 reads (523 of them exact, the rest within the counts due between request and completion), 3 whole reads in the carry cycle, final count 137,438,953,531 equal to the model plus the deposits; 83,496 line cycles sampled with 1,795 changes, none off the count due 4 cycles after `tlast` (with the harness's count cycle moved one cycle either way, 1,763 are off) | exact on both halves across the carry, a frame counted in cycle t+4 of its `tlast` | `make test` (top-uc2_counter_carry) |
 | every register of `sw/wt_regs.h` after power-up, after a line reset alone and after a host reset alone, every writable register set to another value before each reset | passes: 214 registers, 600 reads compared, none differs from its reset value in the header, the other domain's registers keep their written values | reset values as specified | `make test` (top-rst_values) |
 | use case 3, rules, caps and kill pin | passes: 23 stated targets met; last order beat 4 cycles after the kill cycle | within a fixed number of cycles (k + 4) | `make test` (top-uc3_rules) |
 | use case 3, kill by the KILL register | passes: 5 stated targets met, every order cut or dropped | as specified | `make test` (top-uc3_kill_reg) |
@@ -153,6 +156,10 @@ counts the two apart.
 | FIFO ports at unaligned host addresses with odd lengths, on the traffic of uc1_random with completions reordered, split and delayed: H2C1 to H2C3 48 buffers each of 1 to 3,000 bytes at any byte address, C2H2 and C2H3 packets of 1 to 5,000 bytes into buffers at any byte address of up to 2 KB, 30 % of buffers and packets 1 to 64 bytes, ready and valid held low at random | passes: every H2C byte and every C2H buffer written back byte-exact against the host model, every channel running with cause 0 at the end | byte-exact at any length and alignment | `make test` (top-uc5_unaligned) |
 | a C2H2 beat with an illegal keep | passes: C2H2 halted with cause 8 (port keep error) after its tags drained, C2H3 and the H2C ports byte-exact and running | stated outcome, no corruption | `make test` (top-uc5_keep_error) |
 | FIFO ports idle while their FIFO must hold a beat or have room: H2C ports released after their FIFO filled, across 288 descriptor ends and 174 beats over a 4 KB boundary with descriptors back to back; C2H ports in 59 bursts into an empty FIFO, buffers of 32 to 2,048 bytes at any address | passes: idle cycles H2C1 0, H2C2 0, H2C3 0, C2H2 0, C2H3 0 | none | `make test` (top-uc5_continuity) |
+| H2C1 to H2C3 halted by each cause 1 to 7 over three tests, with ready held low over some halts, then CLEAR with RUN low, HEAD moved past the old descriptors, 8 new descriptors and RUN | all three pass: STATUS 0x0 after every CLEAR, the closing beat in the cycle after the held beat, each new stream whole from the first byte of its first descriptor (8,976 to 14,160 bytes a channel), no byte of a failed read, one halt message per channel, every channel running with cause 0 at the end; 31 exact and 2 flagged first orders | next beat after a run the first of a descriptor, no byte of a failed read | `make test` (top-uc5_h2c_restart, top-uc5_h2c_restart_timeout, top-uc5_h2c_restart_descriptor) |
+| RUN cleared on C2H2 with no buffer posted while two 512-byte packets and a beat with an illegal keep wait in its port FIFO, then buffers posted and RUN set | uc5_c2h_runclear passes: STATUS idle with cause 0 15 host cycles after the write (bound 20) and idle from then on, ready low, nothing written for C2H2, halted with cause 8 after RUN, no byte past the illegal keep; uc5_c2h_runclear_ahead fails: 512 data bytes written, no buffer written back before the halt | idle within the bound, then both packets (1,024 bytes) written back and halted with cause 8 | `make test` (top-uc5_c2h_runclear, top-uc5_c2h_runclear_ahead) |
+| C2H2 and then C2H3 alone: 96 KB in bursts of 24 KB into 1 KB buffers without WB_EN, and 64 KB in bursts of 16 KB into 800-byte buffers with and without WB_EN, all at any byte address | without WB_EN both pass with no cycle of ready low under a presented beat (2.04 and 1.48 GB/s over the span of the bursts); with WB_EN into 800-byte buffers 57 such cycles on C2H2 and 43 on C2H3, the first 14,400 bytes into a burst | no such cycle | `make test` (top-uc5_c2h_stream, top-uc5_c2h_stream_800_nowb, top-uc5_c2h_stream_800) |
+| H2C1, H2C2 and H2C3 in turn, 96 descriptors of 800 bytes each at any byte address, ready raised after every full read-ahead, with QUOTA at 16 and at 32 | both pass: no idle cycle on any port over 15 windows of at least 16 KB and 12 of at least 24 KB (7,200 beats each run), 12,224 to 12,832 bytes held when ready rose | a beat in every cycle for 16 KB, 24 KB with QUOTA at 32 | `make test` (top-uc5_h2c_stream, top-uc5_h2c_stream_quota) |
 | use case 6, random traffic across a forward ToD step of 1.5 s, per-second cap | passes: 299 first orders, 256 exact and 43 flagged by collisions | stamps exact to the line cycle | `make test` (top-uc6_stamps) |
 | use case 6, stamps across a second boundary and a ToD step | passes: 162 first orders all exact, 181 event records with every stamp exact | stamps exact to the line cycle | `make test` (top-uc6_exact) |
 | resets in mid-traffic | line reset 6 beats into an order and host reset: all targets met, 92 first orders all exact | every first order exact | `make test` (top-rst_line_order, top-rst_host_traffic) |
@@ -171,6 +178,7 @@ counts the two apart.
 | equivalence of each unit's netlist with its RTL (unit synthesis at the slow corner, RAM macros compared at their pins, every reset input named and held for two clock edges) | equivalent: wt_rx 14 s and its line-1 run 10 s, wt_time 3 s, wt_csr 68 s (control rule off), wt_rule_group 157 s and wt_rule_fire 23 s (the rule unit is only their wiring); equivalent before this release's changes and not repeated: wt_arb 126 s, wt_norm 48 s, wt_disp 411 s, wt_eq 665 s, wt_scan whole 2,807 s; no answer: wt_dma (passed once in 337 s on a quiet machine, then no answer at its 1,800 s budget on a loaded one) and wt_ord (3,000 s wall budget spent, 10 GB) | every unit equivalent | `make eqcheck` |
 | unit testbenches on their units' netlists, four states from X, ASAP7 RVT cell models and the RAM macro models | pass: tb_wt_rx (two netlists, lines 0 and 1) 5 s, tb_wt_rule 39 s, tb_wt_ord 171 s, tb_wt_dma 319 s on the netlist with the registered sideband and the hold rule (before the C2H port FIFO); passed before this release's changes and not repeated: tb_wt_arb, tb_wt_norm, tb_wt_dispeq, tb_wt_time, tb_wt_csr | every unit testbench passes | `make gate-sim` |
 | flip-flops holding x eight clock cycles after the first reset release, in the same gate-level runs | none in wt_rx, wt_rule and wt_ord; earlier runs: none in wt_arb, wt_norm, wt_disp, wt_eq and wt_time; wt_csr 10,217 bits in 13 registers, all FIFO, queue, ring or RAM model entries, RAM read registers, or data fields of output and stage registers whose valid is low; wt_dma 28,218 bits, whose names have not been read | no control register | `make gate-sim` |
+| unit testbenches on the routed netlists of their layouts, with the tap, fill and decap cells, four states from X | pass: tb_wt_time 3 s, tb_wt_rx 3 s (line-0 and line-1 layouts), tb_wt_csr 16 s (layout at the testbench's 3 count and 3 event sources); no flip-flop at x in wt_time and wt_rx, in wt_csr the same 10,217 bits in 13 registers as on its synthesized netlist; the other units not laid out again and not run | every unit testbench passes | `make gate-routed` |
 | uc1_directed, uc5_dma and uc5_unaligned replayed into wt_top from X, only the resets applied, outputs checked before every rising edge after reset release | all pass: 35,120, 85,968 and 96,162 edges checked, no output different from the two-state run, no control output unknown; the data fields of `cc` are unknown while `cc.valid` is low at 13,364, 57 and 57 edges | no x at an output after reset | `make xstart` |
 | Murphi model of the DMA tags | 7,458,992 states, no error, liveness holds | no error | `make model` |
 | Murphi model of the completion pipeline | 4,428,141 states, no error | no error | `make model` |
@@ -190,8 +198,11 @@ at a corner, keeps a DRC or antenna violation, leaves a supply pin off the power
 finished layout.
 
 The scan array is laid out as its repeated slice, `wt_scan_slice` (one table copy and the two
-engines that read it), at full size as copy 0, and the rest of wt_scan as its result buffers
-(`wt_scan_result`). The rule unit is laid out as its rule group, `wt_rule_group` (16 rules with
+engines that read it), at full size as copy 0, its feed, `wt_scan_feed` (window write alignment,
+table write registers and status), and its result buffers (`wt_scan_result`). The window write
+path runs through the feed's logic into the slices' registers, so the constraints give it one
+line period split 30/20/50 between the dispatcher, the feed and the slice (the feed's `spread`
+outputs keep half a period after them and the slice's `spread` inputs half a period before). The rule unit is laid out as its rule group, `wt_rule_group` (16 rules with
 both lanes' keyword lookups, one circuit for all 16 groups), and its fire module,
 `wt_rule_fire`.
 
@@ -221,8 +232,9 @@ Table of `make pnr-report`:
 | wt_dma | +1122.5 / 0.0 | +42.1 / 0.0 | +1581.7 / 0.0 | +15.1 / 0.0 | 156,374 | 43.7 % | 274,537 | 160 | 0 | 0 | connected | met |
 | wt_disp | +15.1 / 0.0 | +46.8 / 0.0 | +481.8 / 0.0 | +21.7 / 0.0 | 50,293 | 60.3 % | 235,844 | 0 | 0 | 0 | connected | met |
 | wt_ord |  |  |  |  |  |  |  |  |  |  |  | missed (not laid out) |
-| wt_scan_slice | +38.0 / 0.0 | +21.4 / 0.0 | +399.7 / 0.0 | +25.0 / 0.0 | 116,509 | 31.9 % | 50,969 | 96 | 0 | 0 | connected | met |
+| wt_scan_slice | +36.8 / 0.0 | +40.7 / 0.0 | +390.7 / 0.0 | +20.6 / 0.0 | 116,509 | 32.1 % | 53,472 | 96 | 0 | 0 | connected | met |
 | wt_scan_result |  |  |  |  |  |  |  |  |  |  |  | missed (not finished, stopped in 5_2_route) |
+| wt_scan_feed | +125.7 / 0.0 | +18.1 / 0.0 | +311.4 / 0.0 | +10.1 / 0.0 | 4,714 | 16.0 % | 8,298 | 0 | 0 | 0 | connected | met |
 | wt_rule_group | +401.8 / 0.0 | +37.9 / 0.0 | +631.0 / 0.0 | +9.4 / 0.0 | 18,481 | 54.9 % | 77,444 | 0 | 0 | 0 | connected | met |
 | wt_rule_fire | +328.5 / 0.0 | +27.8 / 0.0 | +586.3 / 0.0 | +16.1 / 0.0 | 5,299 | 56.0 % | 26,944 | 0 | 0 | 0 | connected | met |
 
@@ -236,7 +248,8 @@ Table of `make pnr-report`:
 | wt_eq | +165.9 | release_beat[1051]$_DFF_PN0_ | release_beat[1051] (output port clocked by clk_line_ports) |
 | wt_dma | +1122.5 | g_h2c[3].g_fifo.u_h2c.skid_count[1]$_DFF_PN0_ | h2c[715] (output port clocked by clk_host_ports) |
 | wt_disp | +15.1 | g_lane[1].u_lane.u_plan.win_write[355]$_DFF_PN0_ | win_write[847] (output port clocked by clk_line_ports) |
-| wt_scan_slice | +38.0 | u_copy.g_list_image[0].g_list_engine[0].u_ram.g_macro.g_read_row.read_row[2]$_DFFE_PN0P_ | result_outs[12] (output port clocked by clk_line_ports) |
+| wt_scan_slice | +36.8 | u_copy.g_list_image[0].g_list_engine[1].u_ram.g_macro.g_read_row.read_row[1]$_DFFE_PN0P_ | result_outs[39] (output port clocked by clk_line_ports) |
+| wt_scan_feed | +125.7 | win_write[646] (input port clocked by clk_line_ports) | spread[2051] (output port clocked by clk_line_ports) |
 | wt_rule_group | +401.8 | oneshot[18]$_DFF_PN0_ | oneshot[18] (output port clocked by clk_line_ports) |
 | wt_rule_fire | +328.5 | twr_q[64]$_DFF_PN0_ | write_valid[15] (output port clocked by clk_line_ports) |
 
@@ -247,15 +260,16 @@ sideband, the hold rule and the C2H port FIFO. wt_rule_fire has 5,175 ports, so 
 clock tree with a larger buffer share, because its inputs go straight to 4,466 registers.
 
 Run times and peak memory of the finished layouts, on 3 cores of a shared machine: wt_time and
-wt_rx 2 minutes (0.4 GB), wt_rule_fire 2 minutes (0.5 GB), wt_csr 9 minutes (1.7 GB), wt_rule_group
-10 minutes (2.2 GB), wt_scan_slice 10 minutes (2.0 GB), wt_dma 17 minutes (4.6 GB) in its earlier
+wt_rx 2 minutes (0.4 GB), wt_rule_fire 2 minutes (0.5 GB), wt_scan_feed 2 minutes (0.4 GB),
+wt_csr 9 minutes (1.7 GB), wt_rule_group 10 minutes (2.2 GB), wt_scan_slice 8 minutes (1.9 GB), wt_dma 17 minutes (4.6 GB) in its earlier
 form. wt_arb, wt_norm, wt_eq, the present wt_dma (33 minutes, 5.2 GB) and wt_disp (53 minutes)
-were laid out on 2 cores beside other jobs. The routed wt_disp has not been checked for
-equivalence.
+were laid out on 2 cores beside other jobs. The feed has 4,830 port bits, so its die is sized by its
+pins at 12 % utilization, with pins on M4 to M7.
 
 The routed netlists are proved equal to their RTL by `make eqcheck-routed TOP=unit`: wt_time 5 s,
 wt_rx 9 s, wt_arb 136 s, wt_norm 84 s, wt_eq 531 s, wt_csr 108 s (control rule off, two clocks),
-wt_scan_slice 44 s, wt_rule_group 62 s and wt_rule_fire 7 s pass. The routed wt_dma of its earlier
+wt_disp 1,202 s (3.4 GB), wt_scan_slice 28 s, wt_scan_feed 20 s, wt_rule_group 62 s and
+wt_rule_fire 7 s pass. The routed wt_dma of its earlier
 form gave no answer in 1,552 s, and that of its present form has not been checked.
 
 ## Known issues
@@ -292,36 +306,40 @@ stands.
 - tb_wt_dma_chan cannot drive a netlist, because it replaces the DMA engine inside wt_dma with a
   behavioural model. The wt_dma netlist runs tb_wt_dma only. The scan array's testbench is a C++
   harness around a two-state model and has no gate-level run.
-- The full-size wt_top netlist has not run uc1_directed. Its synthesis (`make synth`) took 29
-  minutes on 6 threads with a peak of 14.9 GB, and no gate-level run of it was started.
-  Extrapolated from the rate of the wt_dma gate-level run (124,319 cells over 141,901 clock cycles
-  in 80 s), its 2.9 million cells over the 35,108 clock edges of uc1_directed would simulate in
-  about 7 minutes. This is an estimate from another netlist, not a measurement.
+- The full-size wt_top netlist has not run a top-level test in its harness. The build of the
+  harness around it (`make gate-top`) did not finish on the shared machine. One build was ended by
+  the kernel at 9.3 GB and one was stopped at 12.2 GB, and scaled from the wt_dma netlist it would
+  need some 24 GB. The port record of uc1_directed replayed into that
+  netlist from X (`make gate-xstart`) passed in 23 min 30 s with a peak of 7.3 GB, with no output
+  different from the RTL run. That netlist was lost with its build folder, and neither target has
+  been run on a netlist of the present RTL.
 - The replay of `make xstart` compares ports at rising edges only. Flip-flops are checked for x at
   the gate level only, per unit, at one moment eight clock cycles after the first reset release, and
   not on wt_scan or on the whole design. The data fields of `cc` are not reset and stay unknown
   until the first completion.
-- The routed netlists of wt_time, wt_rx, wt_arb, wt_norm, wt_eq, wt_csr, wt_scan_slice,
-  wt_rule_group and wt_rule_fire are proved equal to their RTL (`make eqcheck-routed`). That of
-  wt_dma gave no answer in its earlier form and has not been checked in its present form. No
-  gate-level run of a routed netlist has been made.
+- The routed netlists of wt_time, wt_rx, wt_arb, wt_norm, wt_eq, wt_csr, wt_disp, wt_scan_slice,
+  wt_scan_feed, wt_rule_group and wt_rule_fire are proved equal to their RTL (`make eqcheck-routed`).
+  That of wt_dma gave no answer in its earlier form and has not been checked in its present form.
+  Only the routed netlists of wt_time, wt_rx (both lines) and wt_csr (at the testbench's parameters)
+  have run their unit testbenches (`make gate-routed`). The layouts of the other units have not
+  been made again for these runs.
 - The DMA unit meets the host clock in `make synth TOP=wt_dma` by 56 ps on ideal clocks and 210 ps
   in the layout estimate. Its worst path runs inside the unit, from the engine's completion stage
   through its error mask and the request pick into C2H0's output FIFO. No path runs from `link` or
   `credit` past their boundary registers.
-- The C2H2 and C2H3 ports keep ready high while their 64-beat port FIFO has room, which
-  uc5_continuity checks for the first 2 KB of every burst. Descriptors are still fetched four at a
-  time into an 8-entry ring, so a long stream into small buffers (about 1 KB) can fill the port
-  FIFO while the next descriptors are in flight and then drop ready (uc5_continuity counts 1,376 and
-  871 such cycles outside its checked windows). A deeper ring has not been tried.
-- If RUN is cleared while a C2H2 or C2H3 beat with an illegal keep waits in the port FIFO behind
-  beats that have no fetched buffer, the channel stays draining until ABORT. No test covers it.
-- The H2C continuity check counts idle cycles only while a port drains data already read into its
-  FIFO, not while the FIFO refills in steady streaming. The H2C channels read ahead at most 16
-  descriptors, so with short descriptors the FIFO holds well under its 16 KB.
-- No test clears a halted H2C channel and checks its first beat after CLEAR and RUN.
-- The counter carry test (uc2_counter_carry) assumes a frame is counted within 64 line cycles of
-  its `tlast`, which the specification does not state.
+- uc5_c2h_stream_800 fails. C2H2 and then C2H3 alone send 64 KB in bursts of 16 KB into
+  800-byte buffers at any byte address with WB_EN set. The specification ("Prefetch and
+  read-ahead") requires ready high in every cycle of such a burst. Ready is low under a presented
+  beat in 57 cycles on C2H2 and 43 on C2H3, first at 14,400 bytes into a burst. The same stream
+  without WB_EN (uc5_c2h_stream_800_nowb) and 1 KB buffers without WB_EN (uc5_c2h_stream) pass.
+- uc5_c2h_runclear_ahead fails. RUN is cleared on C2H2 with no buffer posted while two packets
+  of 512 bytes and a beat with an illegal keep wait in its port FIFO, and buffers are then posted
+  and RUN set. The specification ("DMA registers") requires the run to write back both packets
+  (1,024 bytes) and then halt with cause 8. The channel writes 512 data bytes, writes back no buffer
+  and halts with cause 8. The drain itself ends within its bound, and uc5_c2h_runclear passes.
+- The H2C stream cases require a beat in every cycle only for the 16 KB (24 KB with QUOTA at 32)
+  that follow a full read-ahead, the figure the specification gives. A longer stream is measured
+  only as throughput (uc5_throughput_h2c1).
 - The use-case-4 cases other than uc4_apply, uc4_apply_settings and uc4_apply_filter keep gaps
   without headers around their commits. The three apply cases aim their headers with fixed delays
   from a commit's due cycle to its apply cycle over BAR0 (21 line cycles, 51 for a settings
@@ -346,14 +364,13 @@ stands.
   the error and gap records read, because the harness sees a record only when C2H0 writes it, after
   the event FIFO has counted it.
 - Layout (`make pnr TOP=unit`) has not reached every unit. wt_time, wt_rx, wt_arb, wt_norm, wt_disp,
-  wt_eq, wt_csr, wt_dma, wt_scan_slice, wt_rule_group and wt_rule_fire meet setup and hold at both corners with no DRC or
+  wt_eq, wt_csr, wt_dma, wt_scan_slice, wt_scan_feed, wt_rule_group and wt_rule_fire meet setup and hold at both corners with no DRC or
   antenna violation and every supply pin on the grid. Not finished:
   - wt_ord (389,545 cells after synthesis) has not been laid out in its present form.
   - wt_scan_result (377,042 cells) reached detailed route after global route without antenna
     violations, with a peak of 5.2 GB, and was stopped there. It has no layout figure.
   - The whole rule unit is laid out only as its group and its fire module, and the scan array only
-    as its slice and its result buffers. The window write alignment, the table write registers and
-    the status logic of wt_scan, which feed the slices directly, have no layout of their own.
+    as its slice, its feed and its result buffers.
   - The whole design was not started at full size in this release. Its synthesis alone took 29
     minutes with a peak of 14.9 GB on this machine of 8 cores and 23 GB, and it is 2.6 times the
     size of the rule unit, whose layout ran out of memory before it was split.
