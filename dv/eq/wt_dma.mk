@@ -7,11 +7,11 @@ EQ_BOXES_wt_dma := wt_dma_regs wt_dma_msix wt_dma_engine wt_dma_h2c0 wt_dma_h2c1
 EQ_TOP_wt_dma_h2c0 := wt_dma_h2c
 EQ_PARAMS_wt_dma_h2c0 := out_t=wt_pkg::wt_stream_t CHAN=0 FIFO_WORDS=128
 EQ_TOP_wt_dma_h2c1 := wt_dma_h2c
-EQ_PARAMS_wt_dma_h2c1 := CHAN=1
+EQ_PARAMS_wt_dma_h2c1 := CHAN=1 DESC_DEPTH=16
 EQ_TOP_wt_dma_h2c2 := wt_dma_h2c
-EQ_PARAMS_wt_dma_h2c2 := CHAN=2
+EQ_PARAMS_wt_dma_h2c2 := CHAN=2 DESC_DEPTH=16
 EQ_TOP_wt_dma_h2c3 := wt_dma_h2c
-EQ_PARAMS_wt_dma_h2c3 := CHAN=3
+EQ_PARAMS_wt_dma_h2c3 := CHAN=3 DESC_DEPTH=16
 
 # C2H channels
 EQ_TOP_wt_dma_c2h0 := wt_dma_c2h
@@ -19,6 +19,6 @@ EQ_PARAMS_wt_dma_c2h0 := in_t=wt_pkg::wt_stream_t CHAN=0
 EQ_TOP_wt_dma_c2h1 := wt_dma_c2h
 EQ_PARAMS_wt_dma_c2h1 := in_t=wt_pkg::wt_stream_t CHAN=1
 EQ_TOP_wt_dma_c2h2 := wt_dma_c2h
-EQ_PARAMS_wt_dma_c2h2 := CHAN=2
+EQ_PARAMS_wt_dma_c2h2 := CHAN=2 DESC_DEPTH=16
 EQ_TOP_wt_dma_c2h3 := wt_dma_c2h
-EQ_PARAMS_wt_dma_c2h3 := CHAN=3
+EQ_PARAMS_wt_dma_c2h3 := CHAN=3 DESC_DEPTH=16
