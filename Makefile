@@ -254,12 +254,12 @@ EQ_INPUT_wt_csr_tb := $(BUILD)/synth/wt_csr_tb/wt_csr.v
 
 # Units checked by their parts: each part alone against its RTL, with the parameters that the
 # unit gives it, and the unit's own logic in a run (UNIT_boxed) that reads stand-ins in place of
-# the parts. dv/eq/UNIT.mk names the part runs, the module of each and its parameters, and
-# dv/eq/standins.py writes the stand-ins and boxes from the ports of the parts into $(BUILD)/eq/UNIT,
-# so a change of a part's ports or parameters needs no file to be written again. A stand-in has
-# the part's parameters and ports, stops the run unless its parameters are those of one part run,
-# and hands every port to that run's box. The unit passes only if every run passes and every box
-# has exactly the ports of its part.
+# the parts. dv/eq/UNIT.mk names the part runs, the module of each and its parameters.
+# dv/eq/standins.py writes the stand-ins and boxes into $(BUILD)/eq/UNIT from the RTL of the
+# parts, so a change of a part's ports or parameter defaults needs no file to be written again. A
+# stand-in has the part's parameters and ports, stops the run unless its parameters are those of
+# one part run, and hands every port to that run's box. The unit passes only if every run passes
+# and every box has exactly the ports of its part.
 EQ_SPLIT := wt_ord wt_dma
 include $(EQ_SPLIT:%=dv/eq/%.mk)
 EQ_PARTS = $(1)_boxed $(EQ_BOXES_$(1))
