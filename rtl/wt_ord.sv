@@ -302,16 +302,18 @@ module wt_ord
       .lost(unret_lost)
   );
 
-  // REARM
+  // REARM AND BUSY
+  // The queue and the stream give busy a cycle ahead, so the register shows the busy of
+  // this cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rearm <= '0;
+      busy  <= '0;
     end else begin
       rearm <= queue_rearm | stream_rearm;
+      busy  <= queue_busy | stream_busy;
     end
   end
-
-  assign busy = queue_busy | stream_busy;
 
   // EVENTS
   // The records of a cycle are registered before they are queued and counted, because

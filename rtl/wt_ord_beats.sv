@@ -192,17 +192,79 @@ module wt_ord_beats
   end
 
   // OUTPUT BUFFER
+  // The beat on the port is a copy of the buffer entry at the read index, loaded from the
+  // next state of the buffer, so the port pins see registers alone. Only ord_tready picks
+  // between the beat behind the head and the one held.
   wt_ord_beat_t [OutDepth-1:0] out_beats;
   logic [OutW-1:0] out_read;
   logic [OutW-1:0] out_write;
   logic [OutW:0] out_count;
   logic error_pending;
   logic pop;
+  logic written_valid;
+  wt_ord_beat_t written;  // beat entering the buffer
+  wt_ord_beat_t behind;  // next state of the entry behind the head
+  wt_ord_beat_t advance;  // head after a pop
+  wt_ord_beat_t stay;  // head without a pop
+  logic shown_next;
+
+  function automatic wt_ord_beat_t aged(input wt_ord_beat_t beat,
+                                        input logic [WT_ORD_RECORDS-1:0] cut, input logic issued,
+                                        input logic [WT_ORD_RECORD_W-1:0] issued_record);
+    wt_ord_beat_t result;
+    result = beat;
+    if (beat.owned) begin
+      if (cut[beat.record] && beat.newest) begin
+        result.last = 1'b1;
+        result.user = 1'b1;
+      end
+      if (issued && (beat.record == issued_record)) begin
+        result.newest = 1'b0;
+      end
+    end
+    return result;
+  endfunction
 
   assign credit = (32'(out_count) + 32'(meta.valid)) < OutDepth;
-  assign head_shown = (out_count != '0);
-  assign head = out_beats[out_read];
   assign pop = head_shown && ord_tready;
+
+  // The first beat after reset closes an order the reset may have cut.
+  always_comb begin
+    written_valid = meta.valid || error_pending;
+    if (meta.valid) begin
+      written = patched;
+    end else begin
+      written = '{
+          data: '0,
+          keep: 8'hff,
+          last: 1'b1,
+          user: 1'b1,
+          owned: 1'b0,
+          record: '0,
+          first: 1'b0,
+          newest: 1'b0
+      };
+    end
+  end
+
+  // HEAD
+  always_comb begin
+    behind = aged(out_beats[out_read+1'b1], end_now, issue, issue_record);
+    advance = (out_count == (OutW + 1)'(1)) ? written : behind;
+    stay = (head_shown || !written_valid) ? head : written;
+    shown_next = written_valid || (out_count > (OutW + 1)'(1)) ||
+        ((out_count == (OutW + 1)'(1)) && !ord_tready);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_shown <= 1'b0;
+      head <= '0;
+    end else begin
+      head_shown <= shown_next;
+      head <= pop ? advance : stay;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -237,22 +299,11 @@ module wt_ord_beats
       if (pop) begin
         out_read <= out_read + 1'b1;
       end
-      // The first beat after reset closes an order the reset may have cut.
-      if (meta.valid) begin
-        out_beats[out_write] <= patched;
+      if (written_valid) begin
+        out_beats[out_write] <= written;
         out_write <= out_write + 1'b1;
-      end else if (error_pending) begin
-        out_beats[out_write] <= '{
-            data: '0,
-            keep: 8'hff,
-            last: 1'b1,
-            user: 1'b1,
-            owned: 1'b0,
-            record: '0,
-            first: 1'b0,
-            newest: 1'b0
-        };
-        out_write <= out_write + 1'b1;
+      end
+      if (!meta.valid) begin
         error_pending <= 1'b0;
       end
       out_count <= out_count + (OutW + 1)'(meta.valid || error_pending) - (OutW + 1)'(pop);
@@ -278,6 +329,14 @@ module wt_ord_beats
       ord_tuser
   ))
   else $error("wt_ord_beats: beat changed or lost while tready was low");
+
+  a_head_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) head_shown |-> head == out_beats[out_read])
+  else $error("wt_ord_beats: port beat differs from the buffer head");
+
+  a_head_shown :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |-> head_shown == (out_count != '0))
+  else $error("wt_ord_beats: port valid differs from the buffer level");
 
   a_out_depth :
   assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |-> (32'(out_count) <= OutDepth))

@@ -35,7 +35,7 @@ module wt_ord_expand
     output logic      [WT_LANES-1:0] overflow_valid,
     output wt_event_t [WT_LANES-1:0] overflow_event,
     output logic      [WT_RULES-1:0] rearm,
-    output wt_busy_t                 busy
+    output wt_busy_t                 busy  // of the next cycle
 );
 
   localparam int unsigned FurtherShare = CFG.order_queue - WT_ORD_FIRST_SHARE;
@@ -325,23 +325,57 @@ module wt_ord_expand
   end
 
   // BUSY
+  // Busy is that of the next cycle. A vector that is popped is free and one that is pushed
+  // adds its story.
+  wt_busy_t busy_now;  // busy of this cycle, for the check
+
   always_comb begin
     busy = '0;
     for (int unsigned l = 0; l < WT_LANES; l++) begin
+      logic kept;
+      logic bank;
+      logic tver;
+      kept = (source[l] != SRC_NONE) ? work_more[l] : current_valid[l];
+      bank = (source[l] != SRC_NONE) ? work[l].story.bank : current[l].story.bank;
+      tver = (source[l] != SRC_NONE) ? work[l].story.tver : current[l].story.tver;
+      if (kept) begin
+        busy.rules[bank] = 1'b1;
+        busy.tmpl[tver]  = 1'b1;
+      end
+      for (int unsigned v = 0; v < Vectors; v++) begin
+        if (vector_used[l][v] && !(vector_pop[l] && vector_select[l][v])) begin
+          busy.rules[vectors[l][v].story.bank] = 1'b1;
+          busy.tmpl[vectors[l][v].story.tver]  = 1'b1;
+        end
+      end
+      if (vector_push[l]) begin
+        busy.rules[fresh_vec[l].story.bank] = 1'b1;
+        busy.tmpl[fresh_vec[l].story.tver]  = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    busy_now = '0;
+    for (int unsigned l = 0; l < WT_LANES; l++) begin
       if (current_valid[l]) begin
-        busy.rules[current[l].story.bank] = 1'b1;
-        busy.tmpl[current[l].story.tver]  = 1'b1;
+        busy_now.rules[current[l].story.bank] = 1'b1;
+        busy_now.tmpl[current[l].story.tver]  = 1'b1;
       end
       for (int unsigned v = 0; v < Vectors; v++) begin
         if (vector_used[l][v]) begin
-          busy.rules[vectors[l][v].story.bank] = 1'b1;
-          busy.tmpl[vectors[l][v].story.tver]  = 1'b1;
+          busy_now.rules[vectors[l][v].story.bank] = 1'b1;
+          busy_now.tmpl[vectors[l][v].story.tver]  = 1'b1;
         end
       end
     end
   end
 
   // ASSERTIONS
+  a_busy_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> busy_now == $past(busy))
+  else $error("wt_ord_expand: busy of the next cycle differs from the vectors");
+
   // One implication each, because Verilator does not apply disable iff to implications joined
   // by and, which then fire on the power-up state while reset is held.
   a_work_source :

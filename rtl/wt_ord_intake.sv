@@ -39,7 +39,7 @@ module wt_ord_intake
     output wt_event_t [WT_LANES-1:0] full_event,
 
     output logic     [WT_RULES-1:0] rearm,
-    output wt_busy_t                busy
+    output wt_busy_t                busy  // of the next cycle
 );
 
   localparam int unsigned Slots = 1 << WT_SLOT_W;
@@ -265,26 +265,66 @@ module wt_ord_intake
   assign next_split = intake_split;
 
   // BUSY
+  // Busy is that of the next cycle. A slot closes when its hold runs out, and a story that
+  // starts takes its slot with the versions it was given.
+  wt_busy_t busy_now;  // busy of this cycle, for the check
+
   always_comb begin
     busy = '0;
     for (int unsigned s = 0; s < Slots; s++) begin
+      logic used;
+      logic bank;
+      logic tver;
+      used = slots[s].valid && !(slots[s].closing && (slots[s].hold == '0));
+      bank = slots[s].story.bank;
+      tver = slots[s].story.tver;
+      for (int unsigned l = 0; l < WT_LANES; l++) begin
+        if (story[l].valid && (32'(slot_index_t'(story[l].story)) == s)) begin
+          used = 1'b1;
+          bank = story[l].ver.rules;
+          tver = story[l].ver.tmpl;
+        end
+      end
+      if (used) begin
+        busy.rules[bank] = 1'b1;
+        busy.tmpl[tver]  = 1'b1;
+      end
+    end
+    for (int unsigned l = 0; l < WT_LANES; l++) begin
+      if (intake_created[l]) begin
+        busy.tmpl[intake_first[l].story.tver] = 1'b1;
+      end
+      if (intake_vec_valid[l]) begin
+        busy.rules[intake_vec[l].story.bank] = 1'b1;
+        busy.tmpl[intake_vec[l].story.tver]  = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    busy_now = '0;
+    for (int unsigned s = 0; s < Slots; s++) begin
       if (slots[s].valid) begin
-        busy.rules[slots[s].story.bank] = 1'b1;
-        busy.tmpl[slots[s].story.tver]  = 1'b1;
+        busy_now.rules[slots[s].story.bank] = 1'b1;
+        busy_now.tmpl[slots[s].story.tver]  = 1'b1;
       end
     end
     for (int unsigned l = 0; l < WT_LANES; l++) begin
       if (held_first_valid[l]) begin
-        busy.tmpl[held_first[l].story.tver] = 1'b1;
+        busy_now.tmpl[held_first[l].story.tver] = 1'b1;
       end
       if (held_vec_valid[l]) begin
-        busy.rules[held_vec[l].story.bank] = 1'b1;
-        busy.tmpl[held_vec[l].story.tver]  = 1'b1;
+        busy_now.rules[held_vec[l].story.bank] = 1'b1;
+        busy_now.tmpl[held_vec[l].story.tver]  = 1'b1;
       end
     end
   end
 
   // ASSERTIONS
+  a_busy_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> busy_now == $past(busy))
+  else $error("wt_ord_intake: busy of the next cycle differs from the slots");
+
   a_first_room :
   assert property (@(posedge clk) disable iff (!rst_n)
       1'b1 |-> 32'(first_count) + 32'(held_first_valid[0]) + 32'(held_first_valid[1]) <= FirstShare)

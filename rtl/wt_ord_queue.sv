@@ -56,7 +56,7 @@ module wt_ord_queue
     output logic                     stale_further_valid,
     output wt_event_t                stale_further_event,
     output logic      [WT_RULES-1:0] rearm,
-    output wt_busy_t                 busy
+    output wt_busy_t                 busy  // of the next cycle
 );
 
   localparam int unsigned FirstShare = WT_ORD_FIRST_SHARE;
@@ -547,16 +547,44 @@ module wt_ord_queue
   // REARM AND BUSY
   assign rearm = intake_rearm | first_rearm | expand_rearm | further_rearm;
 
+  // Busy is that of the next cycle, as in the intake and the expander. An entry that leaves
+  // is free, and each lane that writes adds the entry it writes.
+  wt_busy_t queue_busy;
+  wt_busy_t busy_now;  // busy of this cycle, for the check
+
   always_comb begin
-    busy = intake_busy | expand_busy;
+    queue_busy = '0;
+    for (int unsigned i = 0; i < FirstShare; i++) begin
+      if (first_used[i] && !(first_leave && first_head_select[i])) begin
+        queue_busy.tmpl[first_entries[i].story.tver] = 1'b1;
+      end
+    end
+    for (int unsigned i = 0; i < FurtherShare; i++) begin
+      if (further_used[i] && !(further_leave && further_head_select[i])) begin
+        queue_busy.tmpl[further_entries[i].story.tver] = 1'b1;
+      end
+    end
+    for (int unsigned l = 0; l < WT_LANES; l++) begin
+      if (first_write[l]) begin
+        queue_busy.tmpl[fresh_first[l].story.tver] = 1'b1;
+      end
+      if (further_write[l]) begin
+        queue_busy.tmpl[enqueue_entry[l].story.tver] = 1'b1;
+      end
+    end
+    busy = intake_busy | expand_busy | queue_busy;
+  end
+
+  always_comb begin
+    busy_now = '0;
     for (int unsigned i = 0; i < FirstShare; i++) begin
       if (first_used[i]) begin
-        busy.tmpl[first_entries[i].story.tver] = 1'b1;
+        busy_now.tmpl[first_entries[i].story.tver] = 1'b1;
       end
     end
     for (int unsigned i = 0; i < FurtherShare; i++) begin
       if (further_used[i]) begin
-        busy.tmpl[further_entries[i].story.tver] = 1'b1;
+        busy_now.tmpl[further_entries[i].story.tver] = 1'b1;
       end
     end
   end
@@ -643,6 +671,12 @@ module wt_ord_queue
   a_further_pop :
   assert property (@(posedge clk) disable iff (!rst_n) further_pop |-> further_head_valid)
   else $error("wt_ord_queue: further order popped from an empty queue");
+
+  // The intake and the expander check their own part.
+  a_busy_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) |-> busy_now == $past(queue_busy))
+  else $error("wt_ord_queue: busy of the next cycle differs from the entries");
 
   a_further_take_new :
   assert property (@(posedge clk) disable iff (!rst_n) further_take_new |-> further_new_valid)

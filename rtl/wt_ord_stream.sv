@@ -65,7 +65,7 @@ module wt_ord_stream
     output logic                         replay_stale_valid,
     output wt_event_t                    replay_stale_event,
     output logic          [WT_RULES-1:0] rearm,
-    output wt_busy_t                     busy
+    output wt_busy_t                     busy  // of the next cycle
 );
 
   localparam int unsigned Templates = CFG.templates;
@@ -515,15 +515,41 @@ module wt_ord_stream
     end_event = wt_ord_event(end_pending.kind, end_pending.entry, end_pending.cycle, '0);
   end
 
+  // BUSY
+  // The unit registers busy at its port, so the value here is that of the next cycle, from
+  // the records and the replay as this cycle leaves them. A record whose last beat leaves is
+  // free, and the free record takes the order that starts.
+  wt_busy_t busy_now;  // busy of this cycle, for the check
+  logic leaving;
+
   always_comb begin
+    leaving = pop && head.owned && head.last;
     busy = '0;
     for (int unsigned r = 0; r < Records; r++) begin
-      if (records[r].valid) begin
+      if (records[r].valid && !(leaving && (32'(head.record) == r))) begin
         busy.tmpl[records[r].entry.story.tver] = 1'b1;
       end
     end
-    if (replay.valid) begin
+    if (go) begin
+      busy.tmpl[start.entry.story.tver] = 1'b1;
+    end
+    if (replay.valid && !(((winner == WT_WIN_REPLAY) && can_start) || replay_stale_valid)) begin
       busy.tmpl[replay.entry.story.tver] = 1'b1;
+    end
+    if (!replay.valid && replay_create) begin
+      busy.tmpl[records[current].entry.story.tver] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    busy_now = '0;
+    for (int unsigned r = 0; r < Records; r++) begin
+      if (records[r].valid) begin
+        busy_now.tmpl[records[r].entry.story.tver] = 1'b1;
+      end
+    end
+    if (replay.valid) begin
+      busy_now.tmpl[replay.entry.story.tver] = 1'b1;
     end
   end
 
@@ -595,7 +621,12 @@ module wt_ord_stream
   else $error("wt_ord_stream: template version written while its later words are read");
 
   a_template_write_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) template_write |-> !busy.tmpl[template_bank])
+  assert property (@(posedge clk) disable iff (!rst_n)
+      template_write |-> !busy_now.tmpl[template_bank])
   else $error("wt_ord_stream: template version written while an order uses it");
+
+  a_busy_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> busy_now == $past(busy))
+  else $error("wt_ord_stream: busy of the next cycle differs from the records");
 
 endmodule
