@@ -7,7 +7,7 @@ mid-operation, and recomputed budgets. Each row below is a fault that was
 shown with a failing case, and the plan and the interface specification
 carry every fix. Rows DR-1 to DR-13 come from the first pass over the plan,
 rows RC-1 to RC-6 from a second pass over the plan and the requirements,
-row PT-1 from the top-level throughput test, and rows TC-1 to TC-5 from
+row PT-1 from the top-level throughput test, and rows TC-1 to TC-6 from
 the timing reports of synthesis and layout and a review of the FIFO ports
 against AXI4-Stream.
 The last column names the test or run that shows the case.
@@ -279,3 +279,17 @@ The last column names the test or run that shows the case.
        byte of a failed read reaches the port (interface specification,
        Port hold rule).
      - the top-level H2C sink in every test, with ready held low across the halt in top-uc5_fault_poison; planted fault M49; DMA unit tests (unit_wt_dma, unit_wt_dma_chan)
+   * - TC-6
+     - The order unit drove ``ord_tdata`` from its output buffer through a
+       three-level select on the read index, and ``busy`` through an OR over
+       the fire vectors of its expanders. The unit's clock tree spreads from
+       309 ps to 560 ps while the port clock has one latency, and its layout
+       missed setup by 70 ps and hold by 79 ps on paths that end at its
+       output ports.
+     - high
+     - Every output of the order unit is the output of a register. The
+       presented beat is a register loaded with the next head of the output
+       buffer and held unchanged while ``ord_tready`` is low. The queue and
+       the stream work out ``busy`` for the next cycle from the state they
+       load, and the unit registers it. Every output keeps its cycle.
+     - order unit test with the port beat, valid and busy assertions (unit_wt_ord); top level, uc1_directed, uc1_random, uc1_tready, uc1_errors, uc3_rules, uc3_kill_reg, uc4_template and uc4_apply_settings with their RESULT lines unchanged; make elab (one start point for each output bit of wt_ord); make synth TOP=wt_ord; make gate-sim TOP=wt_ord; the layout (make pnr TOP=wt_ord) has not been run on it

@@ -56,8 +56,9 @@ table is `doc/design_review.rst`; the register header for software is `sw/wt_reg
   channel with a cause of its own. Every port keeps the AXI4-Stream hold rule in every state, a
   halted H2C channel closes its open packet with one error beat, and C2H2 and C2H3 take beats into
   a 64-beat port FIFO whatever their descriptors.
-- Registered ports: every rx input and the host sideband enter registers before any logic, and no
-  combinational path runs from an input port to an output port.
+- Registered ports: every rx input and the host sideband enter registers before any logic, every
+  output of the order unit leaves a register, and no combinational path runs from an input port
+  to an output port.
 
 ## Layout
 
@@ -158,7 +159,7 @@ counts the two apart.
 | resets in mid-traffic | line reset 6 beats into an order and host reset: all targets met, 92 first orders all exact | every first order exact | `make test` (top-rst_line_order, top-rst_host_traffic) |
 | planted faults, 45 rows (28 of the first draw, whose M02, M07 and M09 left with their lines; 5 of the rows drawn from the DMA engine, since M31 and M34 left with their lines; 4 written by hand at the commit boundary; 6 drawn from the widened DMA channels; M48 and M50 drawn in place of M02 and M07; M49 written by hand to withdraw a held H2C beat on halt), all marked as deliberate test bugs | 42 killed, M16 proved equivalent (`make formal-m16`), M14 and M20 waived (listed below); M38 to M41 are killed by top-uc4_apply, M49 by top-uc5_fault_poison, M42 to M47 by unit_wt_dma, M48 by unit_wt_rx and M50 by unit_wt_ord | all killed or shown equivalent, at most two waived | `make mutants` |
 | full-size synthesis, ASAP7 RVT SS, whole design | 2,936,511 cells, 383,212 registers, 977,685 um2, 29 min on 6 threads on a shared machine with a peak of 14.9 GB; clk_host met with 66 ps to spare on ideal clocks (was -187 ps from the `link` sideband); clk_line met with 6 ps to spare in the synthesis layout estimate and -134.6 ps on ideal clocks (was -180 ps on the receivers' checksum part), the ten worst endpoints all in the arbiter's sequence window (`base_hi_next`) fed from the receiver's output beat register; total negative slack -8,303 ps | 2.56 ns and 4 ns met on every register path | `make synth` |
-| synthesis by unit, worst setup slack of clk_line on ideal clocks / in the synthesis layout estimate, 2.56 ns | wt_rx +72 / +110 ps with every port input registered; wt_rule 1,128,008 cells +757 / +80 ps, its rule group (66,587 cells) +537 / +44 ps and fire module +1,184 / +32 ps; wt_ord 389,545 cells +10 / +11 ps with the two-stage order pick and the registered fire port; wt_dma 208,249 cells +56 / +210 ps (4 ns) with `link` and `credit` registered and the C2H port FIFO; measured before these changes and not repeated: wt_arb +69 / +11 ps, wt_norm +543 / +251 ps, wt_eq +62 / +64 ps, wt_time +1,550 / +126 ps, wt_disp +26 / +4 ps, wt_csr +347 / +281 ps with clk_host +1,083 / +1,129 ps | met | `make synth TOP=unit` |
+| synthesis by unit, worst setup slack of clk_line on ideal clocks / in the synthesis layout estimate, 2.56 ns | wt_rx +72 / +110 ps with every port input registered; wt_rule 1,128,008 cells +757 / +80 ps, its rule group (66,587 cells) +537 / +44 ps and fire module +1,184 / +32 ps; wt_ord 390,063 cells +89 / +4 ps with the two-stage order pick, the registered fire port and every output registered; wt_dma 208,249 cells +56 / +210 ps (4 ns) with `link` and `credit` registered and the C2H port FIFO; measured before these changes and not repeated: wt_arb +69 / +11 ps, wt_norm +543 / +251 ps, wt_eq +62 / +64 ps, wt_time +1,550 / +126 ps, wt_disp +26 / +4 ps, wt_csr +347 / +281 ps with clk_host +1,083 / +1,129 ps | met | `make synth TOP=unit` |
 | line-clock units at 2.3 ns, the same figures, to show their margin | wt_rx +12 / +27 ps (and +36 / +25 ps at 2.0 ns) with its port registers; wt_rule's group +285 / +12 ps and fire module +713 / +183 ps at 2.0 ns; before this release's changes and not repeated: wt_arb -42 / +5 ps, wt_norm +410 / +118 ps, wt_eq -30 / +47 ps, wt_time +1,368 / +49 ps, wt_disp -49 / +5 ps; wt_ord and wt_dma not run | none, margin only | `make synth TOP=unit` with a copy of `syn/wt_unit.sdc` at 2,300 or 2,000 ps |
 | order unit's template RAM inputs | 64 fakeregfile_128x64 for the later template words, fed by four registered copies of the inputs (16 macros each), and two word-0 copies of 4 macros; every macro input has at least 514 ps of slack on ideal clocks | 2.56 ns met | `make synth TOP=wt_ord` |
 | RAM macros after least-area tiling | whole design 1,766 macros, 546,039 um2 (1,024 fakeram7_256x32, 682 fakeregfile_128x64, 8 fakeregfile_64x64, 52 fakeregfile_32x46) | least area | `make synth` |
@@ -169,7 +170,7 @@ counts the two apart.
 | formal properties bound into the unit testbenches under the simulator | tb_wt_csr, tb_wt_rule, tb_wt_dispeq, tb_wt_arb and tb_wt_dma_engine pass | every bound property holds | `make formal-sim` |
 | test plan cover points | 99 points: 97 hit by passing top-level tests, 2 listed as not reached with reasons, none missed | every point hit or excluded with a reason | `make top-cover` |
 | equivalence of each unit's netlist with its RTL (unit synthesis at the slow corner, RAM macros compared at their pins, every reset input named and held for two clock edges) | equivalent: wt_rx 14 s and its line-1 run 10 s, wt_time 3 s, wt_csr 68 s (control rule off), wt_rule_group 157 s and wt_rule_fire 23 s (the rule unit is only their wiring); equivalent before this release's changes and not repeated: wt_arb 126 s, wt_norm 48 s, wt_disp 411 s, wt_eq 665 s, wt_scan whole 2,807 s; no answer: wt_dma (passed once in 337 s on a quiet machine, then no answer at its 1,800 s budget on a loaded one) and wt_ord (3,000 s wall budget spent, 10 GB) | every unit equivalent | `make eqcheck` |
-| unit testbenches on their units' netlists, four states from X, ASAP7 RVT cell models and the RAM macro models | pass: tb_wt_rx (two netlists, lines 0 and 1) 5 s, tb_wt_rule 39 s, tb_wt_ord 171 s, tb_wt_dma 319 s on the netlist with the registered sideband and the hold rule (before the C2H port FIFO); passed before this release's changes and not repeated: tb_wt_arb, tb_wt_norm, tb_wt_dispeq, tb_wt_time, tb_wt_csr | every unit testbench passes | `make gate-sim` |
+| unit testbenches on their units' netlists, four states from X, ASAP7 RVT cell models and the RAM macro models | pass: tb_wt_rx (two netlists, lines 0 and 1) 5 s, tb_wt_rule 39 s, tb_wt_ord 110 s on the netlist with every output registered, tb_wt_dma 319 s on the netlist with the registered sideband and the hold rule (before the C2H port FIFO); passed before this release's changes and not repeated: tb_wt_arb, tb_wt_norm, tb_wt_dispeq, tb_wt_time, tb_wt_csr | every unit testbench passes | `make gate-sim` |
 | flip-flops holding x eight clock cycles after the first reset release, in the same gate-level runs | none in wt_rx, wt_rule and wt_ord; earlier runs: none in wt_arb, wt_norm, wt_disp, wt_eq and wt_time; wt_csr 10,217 bits in 13 registers, all FIFO, queue, ring or RAM model entries, RAM read registers, or data fields of output and stage registers whose valid is low; wt_dma 28,218 bits, whose names have not been read | no control register | `make gate-sim` |
 | uc1_directed, uc5_dma and uc5_unaligned replayed into wt_top from X, only the resets applied, outputs checked before every rising edge after reset release | all pass: 35,120, 85,968 and 96,162 edges checked, no output different from the two-state run, no control output unknown; the data fields of `cc` are unknown while `cc.valid` is low at 13,364, 57 and 57 edges | no x at an output after reset | `make xstart` |
 | Murphi model of the DMA tags | 7,458,992 states, no error, liveness holds | no error | `make model` |
@@ -278,8 +279,8 @@ stands.
   (+69 ps on ideal clocks) under the unit budget, so the whole-design run builds that logic
   slower than the unit run. Registering the lane beat at the arbiter's input, or working out the
   window's next base a cycle ahead, would remove it, and has not been done. Alone, wt_ord now
-  meets (+10 ps on ideal clocks, +11 ps in the estimate) with its two-stage pick and registered
-  fire port, and every other unit meets in `make synth TOP=unit`.
+  meets (+89 ps on ideal clocks, +4 ps in the estimate) with its two-stage pick, registered
+  fire port and registered outputs, and every other unit meets in `make synth TOP=unit`.
 - The equivalence check of wt_ord gives no answer (exit 2) and is not counted as a pass. After the
   two-stage order pick it spent a wall budget of 3,000 s with 10 GB of memory. wt_rule is now
   checked as its rule group (one synthesis and one check stand for all 16 groups, which are the
@@ -348,7 +349,7 @@ stands.
 - Layout (`make pnr TOP=unit`) has not reached every unit. wt_time, wt_rx, wt_arb, wt_norm, wt_disp,
   wt_eq, wt_csr, wt_dma, wt_scan_slice, wt_rule_group and wt_rule_fire meet setup and hold at both corners with no DRC or
   antenna violation and every supply pin on the grid. Not finished:
-  - wt_ord (389,545 cells after synthesis) has not been laid out in its present form.
+  - wt_ord (390,063 cells after synthesis) has not been laid out in its present form.
   - wt_scan_result (377,042 cells) reached detailed route after global route without antenna
     violations, with a peak of 5.2 GB, and was stopped there. It has no layout figure.
   - The whole rule unit is laid out only as its group and its fire module, and the scan array only
