@@ -120,9 +120,20 @@ def unfinished_stage(logs):
     return None
 
 
+def design_of(root, run):
+    # A run laid out with parameters has its own folder, named by PNR_RUN, around the design's.
+    designs = sorted(path.name for path in (root / run / "logs" / "asap7").glob("*") if path.is_dir())
+    if run in designs or not designs:
+        return run
+    if len(designs) > 1:
+        raise ReportError(f"{run}: more than one design laid out: {' '.join(designs)}")
+    return designs[0]
+
+
 def read_unit(root, unit):
-    reports = root / unit / "reports" / "asap7" / unit / "base"
-    logs = root / unit / "logs" / "asap7" / unit / "base"
+    design = design_of(root, unit)
+    reports = root / unit / "reports" / "asap7" / design / "base"
+    logs = root / unit / "logs" / "asap7" / design / "base"
     stage = unfinished_stage(logs)
     if stage:
         raise Unfinished(stage)
