@@ -234,7 +234,7 @@ Table of `make pnr-report`:
 | wt_disp | +15.1 / 0.0 | +46.8 / 0.0 | +481.8 / 0.0 | +21.7 / 0.0 | 50,293 | 60.3 % | 235,844 | 0 | 0 | 0 | connected | met |
 | wt_ord |  |  |  |  |  |  |  |  |  |  |  | missed (not laid out) |
 | wt_scan_slice | +36.8 / 0.0 | +40.7 / 0.0 | +390.7 / 0.0 | +20.6 / 0.0 | 116,509 | 32.1 % | 53,472 | 96 | 0 | 0 | connected | met |
-| wt_scan_result |  |  |  |  |  |  |  |  |  |  |  | missed (not finished, stopped in 5_2_route) |
+| wt_scan_result | +26.8 / 0.0 | +36.6 / 0.0 | +491.5 / 0.0 | +12.7 / 0.0 | 113,051 | 58.0 % | 490,025 | 0 | 0 | 0 | connected | met |
 | wt_scan_feed | +125.7 / 0.0 | +18.1 / 0.0 | +311.4 / 0.0 | +10.1 / 0.0 | 4,714 | 16.0 % | 8,298 | 0 | 0 | 0 | connected | met |
 | wt_rule_group | +401.8 / 0.0 | +37.9 / 0.0 | +631.0 / 0.0 | +9.4 / 0.0 | 18,481 | 54.9 % | 77,444 | 0 | 0 | 0 | connected | met |
 | wt_rule_fire | +328.5 / 0.0 | +27.8 / 0.0 | +586.3 / 0.0 | +16.1 / 0.0 | 5,299 | 56.0 % | 26,944 | 0 | 0 | 0 | connected | met |
@@ -250,6 +250,7 @@ Table of `make pnr-report`:
 | wt_dma | +1122.5 | g_h2c[3].g_fifo.u_h2c.skid_count[1]$_DFF_PN0_ | h2c[715] (output port clocked by clk_host_ports) |
 | wt_disp | +15.1 | g_lane[1].u_lane.u_plan.win_write[355]$_DFF_PN0_ | win_write[847] (output port clocked by clk_line_ports) |
 | wt_scan_slice | +36.8 | u_copy.g_list_image[0].g_list_engine[1].u_ram.g_macro.g_read_row.read_row[1]$_DFFE_PN0P_ | result_outs[39] (output port clocked by clk_line_ports) |
+| wt_scan_result | +26.8 | res_data[2182]$_DFFE_PN0P_ | res_data[2182] (output port clocked by clk_line_ports) |
 | wt_scan_feed | +125.7 | win_write[646] (input port clocked by clk_line_ports) | spread[2051] (output port clocked by clk_line_ports) |
 | wt_rule_group | +401.8 | oneshot[18]$_DFF_PN0_ | oneshot[18] (output port clocked by clk_line_ports) |
 | wt_rule_fire | +328.5 | twr_q[64]$_DFF_PN0_ | write_valid[15] (output port clocked by clk_line_ports) |
@@ -265,8 +266,9 @@ wt_rx 2 minutes (0.4 GB), wt_rule_fire 2 minutes (0.5 GB), wt_scan_feed 2 minute
 wt_csr 9 minutes (1.7 GB), wt_rule_group 10 minutes (2.2 GB), wt_scan_slice 8 minutes (1.9 GB),
 wt_dma 17 minutes (4.6 GB) in its earlier form. wt_arb (8 minutes, 1.2 GB), wt_norm, wt_eq, the
 present wt_dma (33 minutes, 5.2 GB) and wt_disp (53 minutes) were laid out on 2 cores beside other
-jobs. The feed has 4,830 port bits, so its die is sized by its
-pins at 12 % utilization, with pins on M4 to M7.
+jobs. wt_scan_result took 1 hour 2 minutes on 4 cores with a peak of 7.9 GB, beside a full-size
+synthesis. The feed has 4,830 port bits, so its die is sized by its pins at 12 % utilization, with
+pins on M4 to M7.
 
 The routed netlists are proved equal to their RTL by `make eqcheck-routed TOP=unit`: wt_time 5 s,
 wt_rx 9 s, wt_arb 110 s, wt_norm 84 s, wt_eq 531 s, wt_csr 108 s (control rule off, two clocks),
@@ -366,11 +368,9 @@ stands.
   the error and gap records read, because the harness sees a record only when C2H0 writes it, after
   the event FIFO has counted it.
 - Layout (`make pnr TOP=unit`) has not reached every unit. wt_time, wt_rx, wt_arb, wt_norm, wt_disp,
-  wt_eq, wt_csr, wt_dma, wt_scan_slice, wt_scan_feed, wt_rule_group and wt_rule_fire meet setup and hold at both corners with no DRC or
+  wt_eq, wt_csr, wt_dma, wt_scan_slice, wt_scan_result, wt_scan_feed, wt_rule_group and wt_rule_fire meet setup and hold at both corners with no DRC or
   antenna violation and every supply pin on the grid. Not finished:
   - wt_ord (390,063 cells after synthesis) has not been laid out in its present form.
-  - wt_scan_result (377,042 cells) reached detailed route after global route without antenna
-    violations, with a peak of 5.2 GB, and was stopped there. It has no layout figure.
   - The whole rule unit is laid out only as its group and its fire module, and the scan array only
     as its slice, its feed and its result buffers.
   - The whole design was not started at full size in this release. Its synthesis alone took 29
