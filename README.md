@@ -272,7 +272,7 @@ pins on M4 to M7.
 
 The routed netlists are proved equal to their RTL by `make eqcheck-routed TOP=unit`: wt_time 5 s,
 wt_rx 9 s, wt_arb 110 s, wt_norm 84 s, wt_eq 531 s, wt_csr 108 s (control rule off, two clocks),
-wt_disp 1,202 s (3.4 GB), wt_scan_slice 28 s, wt_scan_feed 20 s, wt_rule_group 62 s and
+wt_disp 1,202 s (3.4 GB), wt_scan_slice 28 s, wt_scan_result 590 s, wt_scan_feed 20 s, wt_rule_group 62 s and
 wt_rule_fire 7 s pass. The routed wt_dma of its earlier
 form gave no answer in 1,552 s, and that of its present form has not been checked.
 
@@ -322,7 +322,7 @@ stands.
   not on wt_scan or on the whole design. The data fields of `cc` are not reset and stay unknown
   until the first completion.
 - The routed netlists of wt_time, wt_rx, wt_arb, wt_norm, wt_eq, wt_csr, wt_disp, wt_scan_slice,
-  wt_scan_feed, wt_rule_group and wt_rule_fire are proved equal to their RTL (`make eqcheck-routed`).
+  wt_scan_result, wt_scan_feed, wt_rule_group and wt_rule_fire are proved equal to their RTL (`make eqcheck-routed`).
   That of wt_dma gave no answer in its earlier form and has not been checked in its present form.
   Only the routed netlists of wt_time, wt_rx (both lines), wt_arb and wt_csr (at the testbench's
   parameters) have run their unit testbenches (`make gate-routed`). The layouts of the other units have not
