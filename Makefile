@@ -111,8 +111,11 @@ pnr-netlist:
 # make eqcheck-routed TOP=unit proves the routed netlist of a finished layout equal to the unit's
 # RTL, on the reference and job that the layout's own synthesis left beside its netlist. A routed
 # netlist older than that synthesis belongs to another netlist and fails. A layout with parameters
-# is checked with the same PNR_RUN.
+# is checked with the same PNR_RUN. The units of EQ_ROUTED_GATES, by default those checked by
+# their parts, are proved equal to the netlist of the layout's synthesis instead, register by
+# register.
 PNR_SYNTH_DIR = $(patsubst %/,%,$(dir $(PNR_NETLIST)))
+EQ_ROUTED_GATES ?= $(EQ_SPLIT)
 
 .PHONY: eqcheck-routed
 eqcheck-routed:
@@ -122,7 +125,7 @@ eqcheck-routed:
 	  echo "$(TOP) routed: no routed netlist of the current synthesis" | tee $(BUILD)/eqcheck/$(PNR_RUN)_routed.txt
 	  exit 1
 	fi
-	$(call TOOL_EQCHECK_ROUTED,$(PNR_SYNTH_DIR),$(PNR_RESULTS)/6_final.v,$(or $(EQ_BUDGET_$(TOP)),$(EQ_BUDGET)),$(BUILD)/eqcheck/$(PNR_RUN)_routed.txt)
+	$(call $(if $(filter $(TOP),$(EQ_ROUTED_GATES)),TOOL_EQCHECK_GATES,TOOL_EQCHECK_ROUTED),$(PNR_SYNTH_DIR),$(PNR_RESULTS)/6_final.v,$(or $(EQ_BUDGET_$(TOP)),$(EQ_BUDGET)),$(BUILD)/eqcheck/$(PNR_RUN)_routed.txt)
 
 # TESTS
 # Each test is a self-checking testbench that ends with a PASS or FAIL line.
@@ -248,29 +251,67 @@ EQ_BUDGET_wt_rule ?= 3600
 EQ_TB_RUNS := wt_rx_line1 wt_csr_tb
 EQ_INPUT_wt_rx_line1 := $(BUILD)/synth/wt_rx_line1/wt_rx.v
 EQ_INPUT_wt_csr_tb := $(BUILD)/synth/wt_csr_tb/wt_csr.v
+
+# Units checked by their parts: each part alone against its RTL, with the parameters that the
+# unit gives it, and the unit's own logic in a run (UNIT_boxed) that reads stand-ins in place of
+# the parts. dv/eq/UNIT.mk names the part runs, the module of each and its parameters.
+# dv/eq/standins.py writes the stand-ins and boxes into $(BUILD)/eq/UNIT from the RTL of the
+# parts, so a change of a part's ports or parameter defaults needs no file to be written again. A
+# stand-in has the part's parameters and ports, stops the run unless its parameters are those of
+# one part run, and hands every port to that run's box. The unit passes only if every run passes
+# and every box has exactly the ports of its part.
+EQ_SPLIT := wt_ord wt_dma
+include $(EQ_SPLIT:%=dv/eq/%.mk)
+EQ_PARTS = $(1)_boxed $(EQ_BOXES_$(1))
+EQ_MODULE = $(or $(EQ_TOP_$(1)),$(1))
+define EQ_BOXED
+EQ_TOP_$(1)_boxed := $(1)
+EQ_STANDINS_$(1) := $(sort $(foreach part,$(EQ_BOXES_$(1)),$(call EQ_MODULE,$(part))))
+EQ_GENERATED_$(1) := $$(EQ_STANDINS_$(1):%=$(BUILD)/eq/$(1)/%.sv) $(EQ_BOXES_$(1):%=$(BUILD)/eq/$(1)/%_box.sv)
+EQ_FILES_$(1)_boxed := $$(filter-out $$(EQ_STANDINS_$(1):%=rtl/%.sv),$(wildcard rtl/$(1)*.sv)) $$(EQ_GENERATED_$(1))
+$$(EQ_GENERATED_$(1)) &: dv/eq/standins.py dv/eq/$(1).mk $$(EQ_STANDINS_$(1):%=rtl/%.sv)
+	python3 dv/eq/standins.py $(BUILD)/eq/$(1) \
+	  $(foreach part,$(EQ_BOXES_$(1)),"$(strip $(part) $(call EQ_MODULE,$(part)) $(EQ_PARAMS_$(part)))")
+EQ_BLACKBOXES_$(1)_boxed := $(EQ_BOXES_$(1):%=%_box)
+$(foreach part,$(1)_boxed $(EQ_BOXES_$(1)),EQ_UNIT_OF_$(part) := $(1)
+)
+$(foreach part,$(EQ_BOXES_$(1)),EQ_FILES_$(part) := $(wildcard rtl/$(1)*.sv)
+)
+endef
+$(foreach u,$(EQ_SPLIT),$(eval $(call EQ_BOXED,$(u))))
+# what a part run gives synthesis in place of the unit's defaults
+EQ_SYNTH = $(if $(EQ_FILES_$(1)),SYNTH_UNIT_FILES="$(SYNTH_PACKAGES) $(sort $(filter-out $(SYNTH_PACKAGES),\
+  $(EQ_FILES_$(1)) $(SYNTH_SHARED)))" SYNTH_UNIT_SDC=$(call EQ_SDC,$(1)) SYNTH_PARAMETERS="$(EQ_PARAMS_$(1))" \
+  SYNTH_BLACKBOXES="$(EQ_BLACKBOXES_$(1))",SYNTH_PARAMETERS=)
+EQ_SDC = $(firstword $(wildcard syn/$(or $(EQ_UNIT_OF_$(1)),$(1)).sdc) syn/wt_unit.sdc)
+
+EQ_EXPAND = $(foreach u,$(1),$(if $(filter $(EQ_SPLIT),$(u)),$(call EQ_PARTS,$(u)),$(u)))
 EQ_RUN_UNITS = $(if $(filter wt_top,$(TOP)),$(EQ_UNITS) $(EQ_TB_RUNS),$(TOP))
 
 .PHONY: eqcheck
 eqcheck:
 	mkdir -p $(BUILD)/eqcheck
 	fail=0
-	for unit in $(EQ_RUN_UNITS); do
+	for unit in $(call EQ_EXPAND,$(EQ_RUN_UNITS)); do
 	  rm -f $(BUILD)/eqcheck/$$unit.txt
 	  $(MAKE) --no-print-directory eqcheck-$$unit > $(BUILD)/eqcheck/$$unit.make.log 2>&1
 	  cat $(BUILD)/eqcheck/$$unit.txt 2>/dev/null \
 	    || echo "$$unit: no result, the synthesis failed (see $(BUILD)/synth/$$unit.log)"
 	  grep -q ': pass ' $(BUILD)/eqcheck/$$unit.txt 2>/dev/null || fail=1
 	done
+	for unit in $(filter $(EQ_SPLIT),$(EQ_RUN_UNITS)); do
+	  $(MAKE) --no-print-directory eqcheck-parts-$$unit || fail=1
+	done
 	exit $$fail
 
-# $(1) unit, or a run of EQ_TB_RUNS, which the gate-level rules synthesize
+# $(1) unit, part or run of EQ_TB_RUNS, which the gate-level rules synthesize
 define EQ_UNIT
 ifeq ($(EQ_INPUT_$(1)),)
-$(BUILD)/synth/$(1)/eq.yaml: $(SYNTH_PACKAGES) $(SYNTH_SHARED) $(wildcard rtl/$(1)*.sv) \
-  $(firstword $(wildcard syn/$(1).sdc) syn/wt_unit.sdc) tools/synth.tcl
+$(BUILD)/synth/$(1)/eq.yaml: $(SYNTH_PACKAGES) $(SYNTH_SHARED) $(or $(EQ_FILES_$(1)),$(wildcard rtl/$(1)*.sv)) \
+  $(call EQ_SDC,$(1)) tools/synth.tcl $(if $(EQ_FILES_$(1)),dv/eq/$(EQ_UNIT_OF_$(1)).mk)
 	mkdir -p $(BUILD)/synth
-	$(MAKE) --no-print-directory synth TOP=$(1) SYNTH_RUN=$(1) SYNTH_PARAMETERS= > $(BUILD)/synth/$(1).log 2>&1 \
-	  || { tail -20 $(BUILD)/synth/$(1).log; exit 1; }
+	$(MAKE) --no-print-directory synth TOP=$(call EQ_MODULE,$(1)) SYNTH_RUN=$(1) $(call EQ_SYNTH,$(1)) \
+	  > $(BUILD)/synth/$(1).log 2>&1 || { tail -20 $(BUILD)/synth/$(1).log; exit 1; }
 endif
 
 .PHONY: eqcheck-$(1)
@@ -279,7 +320,36 @@ eqcheck-$(1): $(or $(EQ_INPUT_$(1)),$(BUILD)/synth/$(1)/eq.yaml)
 	rm -f $(BUILD)/eqcheck/$(1).txt
 	$$(call TOOL_EQCHECK,$(BUILD)/synth/$(1),$(or $(EQ_BUDGET_$(1)),$(EQ_BUDGET)),$(BUILD)/eqcheck/$(1).txt) || true
 endef
-$(foreach u,$(sort $(EQ_UNITS) $(EQ_TB_RUNS) $(EQ_RUN_UNITS)),$(eval $(call EQ_UNIT,$(u))))
+$(foreach u,$(sort $(EQ_UNITS) $(EQ_TB_RUNS) $(EQ_RUN_UNITS) $(call EQ_EXPAND,$(EQ_SPLIT))),$(eval $(call EQ_UNIT,$(u))))
+
+# The verdict of a unit checked by its parts, from the verdicts of its runs, each newer than a
+# run that is up to date with its sources, and the pins of each box against its part's ports.
+# The line of every run is printed above that of the unit.
+define EQ_SPLIT_UNIT
+.PHONY: eqcheck-parts-$(1)
+eqcheck-parts-$(1):
+	mkdir -p $(BUILD)/eqcheck
+	rm -f $(BUILD)/eqcheck/$(1).txt
+	failed=
+	for part in $(call EQ_PARTS,$(1)); do
+	  result=$(BUILD)/eqcheck/$$$$part.txt
+	  echo "  $$$$(cat $$$$result 2>/dev/null || echo "$$$$part: no result")"
+	  if ! grep -q ': pass ' $$$$result 2>/dev/null; then failed="$$$$failed $$$$part"
+	  elif ! $(MAKE) -q $(BUILD)/synth/$$$$part/eq.yaml || [ $$$$result -ot $(BUILD)/synth/$$$$part/eq.yaml ]; then
+	    failed="$$$$failed $$$$part(older than its sources)"
+	  fi
+	done
+	for pair in $(foreach part,$(EQ_BOXES_$(1)),$(part):$(call EQ_MODULE,$(part))); do
+	  part=$$$${pair%:*}; module=$$$${pair#*:}
+	  $$(call TOOL_EQ_BOX_PINS,$(BUILD)/synth/$(1)_boxed,$$$${part}_box,$(BUILD)/synth/$$$$part,$$$$module) \
+	    || failed="$$$$failed $$$$part(pins)"
+	done
+	if [ -z "$$$$failed" ]; then verdict="pass by its parts $(call EQ_PARTS,$(1))"
+	else verdict="no pass, by its parts:$$$$failed"; fi
+	echo "$(1): $$$$verdict" | tee $(BUILD)/eqcheck/$(1).txt
+	[ -z "$$$$failed" ]
+endef
+$(foreach u,$(EQ_SPLIT),$(eval $(call EQ_SPLIT_UNIT,$(u))))
 
 # GATE-LEVEL SIMULATION
 # Each unit testbench drives its unit's netlist from X, on the platform's cell models and the
