@@ -84,19 +84,23 @@ module wt_ord
 
   // PORT REGISTERS
   // The fire is registered at the port, because its story drives the story-slot and bad-story
-  // lookups over wide fan-out, and the unit's latency counts this cycle. The queue takes the
-  // cycle count from a register loaded with cycle + 1, which equals cycle on the free-running
-  // count and arrives early.
+  // lookups over wide fan-out, and the unit's latency counts this cycle. The queue and the
+  // stream take the cycle count from registers loaded with cycle + 1, which equal cycle on the
+  // free-running count and arrive early. The stream has a copy of its own for the due compares
+  // of the start decision, which carries keep, because synthesis joins equal registers.
   fire_t [WT_LANES-1:0] fire_q;
   wt_stamp_t cycle_q;
+  (* keep *) wt_stamp_t cycle_stream_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fire_q  <= '0;
       cycle_q <= '0;
+      cycle_stream_q <= '0;
     end else begin
       fire_q  <= fire;
       cycle_q <= cycle + 1'b1;
+      cycle_stream_q <= cycle + 1'b1;
     end
   end
 
@@ -241,7 +245,7 @@ module wt_ord
       .kill(kill_now),
       .kill_cut(kill_q),
       .second_tick(second_tick),
-      .cycle(cycle),
+      .cycle(cycle_stream_q),
       .tod_sampled(tod_sampled),
       .newest(newest),
       .first_soon(first_soon),
@@ -525,7 +529,8 @@ module wt_ord
   else $error("wt_ord: free event entries and buffer level disagree");
 
   a_cycle_copy :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> cycle_q == cycle)
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |->
+      (cycle_q == cycle) && (cycle_stream_q == cycle))
   else $error("wt_ord: registered cycle count differs from cycle");
 
   a_kill_order :

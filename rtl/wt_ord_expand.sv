@@ -20,6 +20,7 @@ module wt_ord_expand
     // held stage of the intake
     input logic        [WT_LANES-1:0] held_vec_valid,
     input wt_ord_vec_t [WT_LANES-1:0] fresh_vec,
+    input logic [WT_LANES-1:0][WT_RULE_W-1:0] fresh_rule,  // lowest rule of fresh_vec
     input logic        [WT_LANES-1:0] next_vec_valid,  // held stage of the next cycle
     input wt_ord_vec_t [WT_LANES-1:0] next_vec,
     input wt_ord_split_t [WT_LANES-1:0] next_split,  // of the rules of next_vec
@@ -67,6 +68,7 @@ module wt_ord_expand
   wt_ord_vec_t [WT_LANES-1:0] current;
   wt_ord_vec_t [WT_LANES-1:0][Vectors-1:0] vectors;
   logic [WT_LANES-1:0][Vectors-1:0] vector_used;
+  logic [WT_LANES-1:0][Vectors-1:0][WT_RULE_W-1:0] vector_rule;  // lowest rule of each vector
   logic [WT_LANES-1:0][VectorW-1:0] vector_read;
   logic [WT_LANES-1:0][Vectors-1:0] vector_select;  // one-hot copy of vector_read
   logic [WT_LANES-1:0][VectorW-1:0] vector_write;
@@ -162,7 +164,7 @@ module wt_ord_expand
   always_comb begin
     for (int unsigned l = 0; l < WT_LANES; l++) begin
       wt_ord_vec_t arriving;
-      wt_rule_set_t arriving_first;
+      wt_rule_set_t arriving_first;  // one-hot
       log_valid[l] = (source[l] != SRC_NONE) && !enqueue[l];
       log_pending[l] = work[l].tod_pending;
       // A record retracted before keeps its cycle, and one that a verdict retracts now
@@ -180,7 +182,7 @@ module wt_ord_expand
 
       // a record that finds 4 records waiting is dropped whole
       arriving = fresh_vec[l];
-      arriving_first = wt_ord_first(arriving.rules);
+      arriving_first = wt_rule_set_t'(1) << fresh_rule[l];
       overflow_valid[l] = held_vec_valid[l] && (source[l] != SRC_INTAKE) && !vector_push[l];
       overflow_event[l] = wt_ord_event(
         WT_EV_QUEUE_FULL,
@@ -189,7 +191,7 @@ module wt_ord_expand
             tod_trigger: arriving.tod_trigger,
             tod_pending: arriving.tod_pending,
             stamp: arriving.stamp,
-            rule: wt_ord_index(arriving_first),
+            rule: fresh_rule[l],
             tmpl: wt_ord_pick_tmpl(arriving_first, map_tmpl[arriving.story.bank]),
             oneshot: 1'b0,
             first: 1'b0,
@@ -201,53 +203,176 @@ module wt_ord_expand
     end
   end
 
-  // NEXT WORK
-  // The state of the next cycle, as the registers below will hold it, picks the next vector
-  // in the order of the sources above.
-  source_e [WT_LANES-1:0] source_next;
-  wt_ord_vec_t [WT_LANES-1:0] work_next;
-  wt_ord_split_t [WT_LANES-1:0] split_next;
+  // LOWEST RULE LEFT
+  // The lowest rule left in the work register is searched, and its map entries read, in
+  // groups of 16 rules. The results of each group carry keep, so that synthesis does not
+  // chain the search or the reads over all 256 rules, as it does where it finds time.
+  localparam int unsigned GroupW = 16;
+  localparam int unsigned Groups = WT_RULES / GroupW;
+
+  function automatic logic [GroupW-1:0] lowest_of_group(input logic [GroupW-1:0] bits);
+    logic [GroupW-1:0] below;  // some bit under this one is set
+    below = bits << 1;
+    for (int unsigned shift = 1; shift < GroupW; shift = shift << 1) begin
+      below = below | (below << shift);
+    end
+    return bits & ~below;
+  endfunction
+
+  function automatic logic [$clog2(GroupW)-1:0] index_of_group(input logic [GroupW-1:0] onehot);
+    logic [$clog2(GroupW)-1:0] index;
+    index = '0;
+    for (int unsigned r = 0; r < GroupW; r++) begin
+      if (onehot[r]) begin
+        index = index | ($clog2(GroupW))'(r);
+      end
+    end
+    return index;
+  endfunction
+
+  typedef logic [GroupW-1:0] group_t;
+
+  (* keep *) logic [WT_LANES-1:0][Groups-1:0] rest_group;  // a rule of the group is left
+  (* keep *) logic [WT_LANES-1:0][Groups-1:0] rest_group_first;  // one-hot
+  (* keep *) group_t [WT_LANES-1:0][Groups-1:0] rest_group_lowest;  // one-hot in each group
+  (* keep *) logic [WT_LANES-1:0][1:0][Groups-1:0][WT_TMPL_W-1:0] rest_group_tmpl;  // by bank
+  (* keep *) logic [WT_LANES-1:0][1:0][Groups-1:0] rest_group_oneshot;
+  (* keep *) logic [WT_LANES-1:0][Groups-1:0][$clog2(GroupW)-1:0] rest_group_index;
+  wt_rule_set_t [WT_LANES-1:0] rest_first;  // one-hot
+  wt_ord_split_t [WT_LANES-1:0] current_split;
 
   always_comb begin
     for (int unsigned l = 0; l < WT_LANES; l++) begin
-      logic [Vectors-1:0] read_next;  // one-hot
-      logic [VectorW:0] count_next;
-      wt_ord_vec_t vector_next;
-      wt_ord_split_t current_split;
-      wt_ord_split_t vector_split;
-      read_next = vector_pop[l] ? {vector_select[l][Vectors-2:0], vector_select[l][Vectors-1]} :
-          vector_select[l];
-      count_next = vector_count[l] + (VectorW + 1)'(vector_push[l]) -
+      logic [1:0][WT_TMPL_W-1:0] tmpl;
+      logic [1:0] oneshot;
+      logic [$clog2(GroupW)-1:0] index;
+      for (int unsigned g = 0; g < Groups; g++) begin
+        rest_group[l][g] = work_rest[l][g*GroupW+:GroupW] != '0;
+        rest_group_lowest[l][g] = lowest_of_group(work_rest[l][g*GroupW+:GroupW]);
+        rest_group_index[l][g] = index_of_group(rest_group_lowest[l][g]);
+        for (int unsigned b = 0; b < 2; b++) begin
+          rest_group_tmpl[l][b][g] = '0;
+          for (int unsigned r = 0; r < GroupW; r++) begin
+            rest_group_tmpl[l][b][g] = rest_group_tmpl[l][b][g] |
+                (map_tmpl[b][g*GroupW+r] & {WT_TMPL_W{rest_group_lowest[l][g][r]}});
+          end
+          rest_group_oneshot[l][b][g] =
+              (rest_group_lowest[l][g] & map_oneshot[b][g*GroupW+:GroupW]) != '0;
+        end
+      end
+      rest_group_first[l] = lowest_of_group(rest_group[l]);
+
+      tmpl = '0;
+      oneshot = '0;
+      index = '0;
+      for (int unsigned g = 0; g < Groups; g++) begin
+        rest_first[l][g*GroupW+:GroupW] =
+            rest_group_lowest[l][g] & {GroupW{rest_group_first[l][g]}};
+        for (int unsigned b = 0; b < 2; b++) begin
+          tmpl[b] = tmpl[b] | (rest_group_tmpl[l][b][g] & {WT_TMPL_W{rest_group_first[l][g]}});
+          oneshot[b] = oneshot[b] | (rest_group_oneshot[l][b][g] && rest_group_first[l][g]);
+        end
+        index = index | (rest_group_index[l][g] & {$clog2(GroupW){rest_group_first[l][g]}});
+      end
+      current_split[l] = '{
+          rule: {index_of_group(rest_group_first[l]), index},
+          tmpl: tmpl[work[l].story.bank],
+          oneshot: oneshot[work[l].story.bank],
+          rest: work_rest[l] & ~rest_first[l]
+      };
+    end
+  end
+
+  // NEXT WORK
+  // The state of the next cycle, as the registers below will hold it, picks the next vector
+  // in the order of the sources above.
+  // The waiting vector that the next cycle may take is selected by registers set a cycle
+  // ahead (take_q, and take_fresh_q for the vector pushed now), since a select from the work
+  // register would reach every bit of every vector. Its split looks the map up at the lowest
+  // rule kept with each vector, so that no search over the rules follows the select. Both
+  // selects have a copy of their own for the rules, and the copies carry keep, because
+  // synthesis joins equal registers.
+  source_e [WT_LANES-1:0] source_next;
+  wt_ord_vec_t [WT_LANES-1:0] work_next;
+  wt_ord_split_t [WT_LANES-1:0] split_next;
+  logic [WT_LANES-1:0][Vectors-1:0] read_next;  // one-hot
+  logic [WT_LANES-1:0][VectorW:0] count_next;
+  wt_ord_vec_t [WT_LANES-1:0] vector_next;
+  wt_ord_split_t [WT_LANES-1:0] vector_split;
+  logic [WT_LANES-1:0][Vectors-1:0] take_next;
+  logic [WT_LANES-1:0] take_fresh_next;
+  (* keep *) logic [WT_LANES-1:0][Vectors-1:0] take_q;  // read_next, one-hot
+  (* keep *) logic [WT_LANES-1:0][Vectors-1:0] take_rules_q;
+  (* keep *) logic [WT_LANES-1:0] take_fresh_q;  // read_next is the slot pushed now
+  (* keep *) logic [WT_LANES-1:0] take_fresh_rules_q;
+
+  always_comb begin
+    for (int unsigned l = 0; l < WT_LANES; l++) begin
+      wt_rule_set_t vector_rules;
+      logic [WT_RULE_W-1:0] vector_first;
+      logic vector_bank;
+      wt_rule_set_t first_rule;  // one-hot
+      logic [1:0][WT_TMPL_W-1:0] tmpl;
+      logic [1:0] oneshot;
+      logic [VectorW-1:0] write_next;
+      logic push_next;
+      read_next[l] = vector_pop[l] ?
+          {vector_select[l][Vectors-2:0], vector_select[l][Vectors-1]} : vector_select[l];
+      count_next[l] = vector_count[l] + (VectorW + 1)'(vector_push[l]) -
           (VectorW + 1)'(vector_pop[l]);
-      vector_next = '0;
+
+      // waiting vectors as this cycle leaves them
+      vector_next[l] = '0;
+      vector_rules = '0;
+      vector_first = '0;
+      vector_bank = 1'b0;
       for (int unsigned v = 0; v < Vectors; v++) begin
         wt_ord_vec_t entry;
-        if (vector_push[l] && (32'(vector_write[l]) == v)) begin
-          entry = fresh_vec[l];
-        end else begin
-          entry = wt_ord_resolve_vec(vectors[l][v], hist_tod);
-          if ((entry.mode == WT_VEC_ENQUEUE) && !wt_ord_stale(entry.story.story, newest) &&
-              story_hit(entry.story.story, verdict)) begin
-            entry.mode = WT_VEC_RETRACT;
-            entry.at   = cycle;
-          end
+        entry = wt_ord_resolve_vec(vectors[l][v], hist_tod);
+        if ((entry.mode == WT_VEC_ENQUEUE) && !wt_ord_stale(entry.story.story, newest) &&
+            story_hit(entry.story.story, verdict)) begin
+          entry.mode = WT_VEC_RETRACT;
+          entry.at   = cycle;
         end
-        vector_next = vector_next | (entry & {$bits(wt_ord_vec_t){read_next[v]}});
+        vector_next[l] = vector_next[l] | (entry & {$bits(wt_ord_vec_t){take_q[l][v]}});
+        vector_rules = vector_rules | (vectors[l][v].rules & {WT_RULES{take_rules_q[l][v]}});
+        vector_first = vector_first | (vector_rule[l][v] & {WT_RULE_W{take_rules_q[l][v]}});
+        vector_bank = vector_bank | (vectors[l][v].story.bank && take_rules_q[l][v]);
       end
+      if (take_fresh_q[l]) begin
+        vector_next[l] = fresh_vec[l];
+      end
+      if (take_fresh_rules_q[l]) begin
+        vector_rules = fresh_vec[l].rules;
+        vector_first = fresh_rule[l];
+        vector_bank = fresh_vec[l].story.bank;
+      end
+
+      // the split of a waiting vector from its lowest rule
+      first_rule = wt_rule_set_t'(1) << vector_first;
+      for (int unsigned b = 0; b < 2; b++) begin
+        tmpl[b] = wt_ord_pick_tmpl(first_rule, map_tmpl[b]);
+        oneshot[b] = (first_rule & map_oneshot[b]) != '0;
+      end
+      vector_split[l] = '{
+          rule: vector_first,
+          tmpl: tmpl[vector_bank],
+          oneshot: oneshot[vector_bank],
+          rest: vector_rules & ~first_rule
+      };
+
       // the three splits side by side, and the source only selects
-      current_split = wt_ord_split(work_rest[l], work[l].story.bank, map_tmpl, map_oneshot);
-      vector_split = wt_ord_split(vector_next.rules, vector_next.story.bank, map_tmpl, map_oneshot);
       if ((source[l] != SRC_NONE) && work_more[l]) begin
         source_next[l] = SRC_CURRENT;
-        split_next[l] = current_split;
+        split_next[l] = current_split[l];
         work_next[l] = work[l];
         work_next[l].rules = work_rest[l];
         work_next[l].mode = work_mode[l];
         work_next[l].at = work_at[l];
-      end else if (count_next != '0) begin
+      end else if (count_next[l] != '0) begin
         source_next[l] = SRC_VECTOR;
-        split_next[l] = vector_split;
-        work_next[l] = vector_next;
+        split_next[l] = vector_split[l];
+        work_next[l] = vector_next[l];
       end else if (next_vec_valid[l]) begin
         source_next[l] = SRC_INTAKE;
         split_next[l] = next_split[l];
@@ -257,6 +382,14 @@ module wt_ord_expand
         split_next[l] = next_split[l];
         work_next[l] = next_vec[l];
       end
+
+      // selects of the next cycle, with its pop and push
+      take_next[l] = (source_next[l] == SRC_VECTOR) ?
+          {read_next[l][Vectors-2:0], read_next[l][Vectors-1]} : read_next[l];
+      write_next = vector_write[l] + VectorW'(vector_push[l]);
+      push_next = next_vec_valid[l] && (source_next[l] != SRC_INTAKE) &&
+          ((32'(count_next[l]) < Vectors) || (source_next[l] == SRC_VECTOR));
+      take_fresh_next[l] = push_next && take_next[l][write_next];
     end
   end
 
@@ -265,10 +398,20 @@ module wt_ord_expand
       source_q <= {WT_LANES{SRC_NONE}};
       work_q <= '0;
       split_q <= '0;
+      for (int unsigned l = 0; l < WT_LANES; l++) begin
+        take_q[l] <= (Vectors)'(1);
+        take_rules_q[l] <= (Vectors)'(1);
+      end
+      take_fresh_q <= '0;
+      take_fresh_rules_q <= '0;
     end else begin
       source_q <= source_next;
       work_q <= work_next;
       split_q <= split_next;
+      take_q <= take_next;
+      take_rules_q <= take_next;
+      take_fresh_q <= take_fresh_next;
+      take_fresh_rules_q <= take_fresh_next;
     end
   end
 
@@ -279,6 +422,7 @@ module wt_ord_expand
       current <= '0;
       vectors <= '0;
       vector_used <= '0;
+      vector_rule <= '0;
       vector_read <= '0;
       for (int unsigned l = 0; l < WT_LANES; l++) begin
         vector_select[l] <= (Vectors)'(1);
@@ -315,6 +459,7 @@ module wt_ord_expand
         end
         if (vector_push[l]) begin
           vectors[l][vector_write[l]] <= fresh_vec[l];
+          vector_rule[l][vector_write[l]] <= fresh_rule[l];
           vector_used[l][vector_write[l]] <= 1'b1;
           vector_write[l] <= vector_write[l] + 1'b1;
         end
@@ -371,6 +516,20 @@ module wt_ord_expand
     end
   end
 
+  // Lowest rules kept with the vectors and the push into the selected slot, for the checks
+  logic [WT_LANES-1:0][Vectors-1:0] rule_kept;
+  logic [WT_LANES-1:0] take_fresh_now;
+
+  always_comb begin
+    for (int unsigned l = 0; l < WT_LANES; l++) begin
+      for (int unsigned v = 0; v < Vectors; v++) begin
+        rule_kept[l][v] = !vector_used[l][v] ||
+            ((wt_rule_set_t'(1) << vector_rule[l][v]) == wt_ord_first(vectors[l][v].rules));
+      end
+      take_fresh_now[l] = vector_push[l] && read_next[l][vector_write[l]];
+    end
+  end
+
   // ASSERTIONS
   a_busy_ahead :
   assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> busy_now == $past(busy))
@@ -413,6 +572,35 @@ module wt_ord_expand
       ((source_q[1] == SRC_NONE) ||
        (split_q[1] == wt_ord_split(work_q[1].rules, work_q[1].story.bank, map_tmpl, map_oneshot))))
   else $error("wt_ord_expand: rule split of the work register differs from the map of this cycle");
+
+  a_take_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |->
+      (take_q == read_next) && (take_rules_q == read_next) &&
+      (take_fresh_q == take_fresh_now) && (take_fresh_rules_q == take_fresh_now))
+  else $error("wt_ord_expand: vector select set a cycle ahead differs from the read index");
+
+  a_rest_first :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |->
+      (rest_first[0] == wt_ord_first(work_rest[0])) && (rest_first[1] == wt_ord_first(work_rest[1])))
+  else $error("wt_ord_expand: grouped search for the lowest rule left differs from a plain one");
+
+  a_current_split :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |->
+      (current_split[0] == wt_ord_split(work_rest[0], work[0].story.bank, map_tmpl, map_oneshot)) &&
+      (current_split[1] == wt_ord_split(work_rest[1], work[1].story.bank, map_tmpl, map_oneshot)))
+  else $error("wt_ord_expand: grouped split of the rules left differs from a plain one");
+
+  a_vector_rule :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |-> (rule_kept == '1))
+  else $error("wt_ord_expand: lowest rule kept with a waiting vector differs from its rules");
+
+  a_vector_split :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |->
+      ((count_next[0] == '0) || (vector_split[0] == wt_ord_split(
+          vector_next[0].rules, vector_next[0].story.bank, map_tmpl, map_oneshot))) &&
+      ((count_next[1] == '0) || (vector_split[1] == wt_ord_split(
+          vector_next[1].rules, vector_next[1].story.bank, map_tmpl, map_oneshot))))
+  else $error("wt_ord_expand: split of the next waiting vector differs from a search of its rules");
 
   a_vector_select :
   assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |->

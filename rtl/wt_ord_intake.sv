@@ -30,6 +30,7 @@ module wt_ord_intake
     output wt_ord_entry_t [WT_LANES-1:0] fresh_first,
     output logic          [WT_LANES-1:0] held_vec_valid,
     output wt_ord_vec_t   [WT_LANES-1:0] fresh_vec,
+    output logic [WT_LANES-1:0][WT_RULE_W-1:0] fresh_rule,  // lowest rule of fresh_vec
     output logic          [WT_LANES-1:0] next_vec_valid,  // held stage of the next cycle
     output wt_ord_vec_t   [WT_LANES-1:0] next_vec,
     output wt_ord_split_t [WT_LANES-1:0] next_split,
@@ -201,11 +202,12 @@ module wt_ord_intake
   always_comb begin
     first_soon = 1'b0;
     for (int unsigned l = 0; l < WT_LANES; l++) begin
-      if (intake_created[l] && (fire[l].stamp + wt_stamp_t'(WT_N) == cycle + wt_stamp_t'(3))) begin
+      if (intake_created[l] &&
+          (wt_ord_diff(cycle, fire[l].stamp, wt_stamp_t'(WT_N - 3)) == '0)) begin
         first_soon = 1'b1;
       end
       if (held_first_valid[l] &&
-          (fresh_first[l].stamp + wt_stamp_t'(WT_N) == cycle + wt_stamp_t'(3))) begin
+          (wt_ord_diff(cycle, fresh_first[l].stamp, wt_stamp_t'(WT_N - 3)) == '0)) begin
         first_soon = 1'b1;
       end
     end
@@ -216,6 +218,7 @@ module wt_ord_intake
   logic [WT_LANES-1:0] held_full;
   wt_stamp_t held_cycle;
   wt_ord_vec_t [WT_LANES-1:0] held_vec;
+  logic [WT_LANES-1:0][WT_RULE_W-1:0] held_rule;
   wt_rule_set_t held_rearm;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -226,6 +229,7 @@ module wt_ord_intake
       held_cycle <= '0;
       held_vec_valid <= '0;
       held_vec <= '0;
+      held_rule <= '0;
     end else begin
       held_first_valid <= intake_created;
       held_first <= intake_first;
@@ -233,6 +237,9 @@ module wt_ord_intake
       held_cycle <= cycle;
       held_vec_valid <= intake_vec_valid;
       held_vec <= intake_vec;
+      for (int unsigned l = 0; l < WT_LANES; l++) begin
+        held_rule[l] <= intake_split[l].rule;
+      end
     end
   end
 
@@ -263,6 +270,7 @@ module wt_ord_intake
   assign next_vec_valid = intake_vec_valid;
   assign next_vec = intake_vec;
   assign next_split = intake_split;
+  assign fresh_rule = held_rule;
 
   // BUSY
   // Busy is that of the next cycle. A slot closes when its hold runs out, and a story that

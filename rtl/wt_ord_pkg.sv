@@ -225,17 +225,42 @@ package wt_ord_pkg;
     return resolved;
   endfunction
 
+  // Difference a - b - offset of log depth, as a + ~b + (1 - offset). One carry-save step
+  // takes the constant, and a prefix tree of pairs adds the two rows that are left. It is
+  // written out because the whole design's synthesis builds a plain difference from the time
+  // base as a ripple of full adders.
+  function automatic wt_stamp_t wt_ord_diff(input wt_stamp_t a, input wt_stamp_t b,
+                                            input wt_stamp_t offset);
+    wt_stamp_t constant;
+    wt_stamp_t sum;
+    wt_stamp_t carry;
+    wt_stamp_t generated;  // carry out of the bits up to this one
+    wt_stamp_t passed;  // carry in passed through them
+    constant = wt_stamp_t'(1) - offset;
+    sum = a ^ ~b ^ constant;
+    carry = ((a & ~b) | (a & constant) | (~b & constant)) << 1;
+    generated = sum & carry;
+    passed = sum ^ carry;
+    for (int span = 1; span < WT_STAMP_W; span = span * 2) begin
+      for (int i = WT_STAMP_W - 1; i >= span; i--) begin
+        generated[i] = generated[i] | (passed[i] & generated[i-span]);
+        passed[i] = passed[i] & passed[i-span];
+      end
+    end
+    return sum ^ carry ^ (generated << 1);
+  endfunction
+
   // Story age from the newest story number, stale at WT_ORD_STALE and more
   function automatic logic wt_ord_stale(input wt_story_t number, input wt_story_t newest);
     wt_story_t age;
-    age = newest - number;
+    age = wt_story_t'(wt_ord_diff(wt_stamp_t'(newest), wt_stamp_t'(number), '0));
     return 32'(age) >= WT_ORD_STALE;
   endfunction
 
   // Event cycle minus the due cycle, zero when the event comes first
   function automatic logic [15:0] wt_ord_delay(input wt_stamp_t cycle, input wt_stamp_t stamp);
     wt_stamp_t difference;
-    difference = cycle - stamp - wt_stamp_t'(WT_N);
+    difference = wt_ord_diff(cycle, stamp, wt_stamp_t'(WT_N));
     return difference[WT_STAMP_W-1] ? '0 : 16'(difference);
   endfunction
 

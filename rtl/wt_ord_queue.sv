@@ -152,6 +152,7 @@ module wt_ord_queue
   wt_ord_entry_t [WT_LANES-1:0] fresh_first;
   logic [WT_LANES-1:0] held_vec_valid;
   wt_ord_vec_t [WT_LANES-1:0] fresh_vec;
+  logic [WT_LANES-1:0][WT_RULE_W-1:0] fresh_rule;
   logic [WT_LANES-1:0] next_vec_valid;
   wt_ord_vec_t [WT_LANES-1:0] next_vec;
   wt_ord_split_t [WT_LANES-1:0] next_split;
@@ -197,6 +198,7 @@ module wt_ord_queue
       .fresh_first(fresh_first),
       .held_vec_valid(held_vec_valid),
       .fresh_vec(fresh_vec),
+      .fresh_rule(fresh_rule),
       .next_vec_valid(next_vec_valid),
       .next_vec(next_vec),
       .next_split(next_split),
@@ -220,6 +222,7 @@ module wt_ord_queue
       .map_oneshot(map_oneshot),
       .held_vec_valid(held_vec_valid),
       .fresh_vec(fresh_vec),
+      .fresh_rule(fresh_rule),
       .next_vec_valid(next_vec_valid),
       .next_vec(next_vec),
       .next_split(next_split),
@@ -294,7 +297,7 @@ module wt_ord_queue
   assign stale_event = wt_ord_event(WT_EV_QUEUE_FULL, first_head, cycle, '0);
 
   assign first_soon = intake_soon || (first_head_valid &&
-      (first_head.stamp + wt_stamp_t'(WT_N) == cycle + wt_stamp_t'(3)));
+      (wt_ord_diff(cycle, first_head.stamp, wt_stamp_t'(WT_N - 3)) == '0));
 
   always_comb begin
     first_rearm = '0;
@@ -644,6 +647,12 @@ module wt_ord_queue
   assert property (@(posedge clk) disable iff (!rst_n) first_head_valid |->
       (first_head_q == first_entries[first_read]) && (first_head_shape_q == first_shapes[first_read]))
   else $error("wt_ord_queue: first order head register differs from the entry at the read index");
+
+  a_soon_plain :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |->
+      (wt_ord_diff(cycle, first_head.stamp, wt_stamp_t'(WT_N - 3)) == '0) ==
+      (first_head.stamp + wt_stamp_t'(WT_N) == cycle + wt_stamp_t'(3)))
+  else $error("wt_ord_queue: due test of the first head differs from a plain sum");
 
   a_story_copies :
   assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |->

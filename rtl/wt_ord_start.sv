@@ -238,7 +238,7 @@ module wt_ord_start
       !replay && story_capped_now,
       !replay && second_capped
     );
-    slack = now - entry.stamp - wt_stamp_t'(WT_N - 2);
+    slack = wt_ord_diff(now, entry.stamp, wt_stamp_t'(WT_N - 2));
     outcome.due = !slack[WT_STAMP_W-1];
     outcome.delay = outcome.due ? 16'(slack) : '0;
     outcome.due_cycle = entry.stamp + wt_stamp_t'(WT_N);
@@ -486,6 +486,13 @@ module wt_ord_start
     end
   end
 
+  // Plain differences of the picked entry, for the check
+  wt_stamp_t win_slack_plain;
+  wt_story_t win_age_plain;
+
+  assign win_slack_plain = cycle - win_entry.stamp - wt_stamp_t'(WT_N - 2);
+  assign win_age_plain = newest - win_entry.story.story;
+
   // ASSERTIONS
   a_record_free :
   assert property (@(posedge clk) disable iff (!rst_n) credit |-> record_free)
@@ -525,6 +532,13 @@ module wt_ord_start
       (start.due_cycle == start.entry.stamp + wt_stamp_t'(WT_N)) &&
       (start_event.delay == wt_ord_delay(cycle + wt_stamp_t'(2), start.entry.stamp)))
   else $error("wt_ord_start: due cycle or delay of the start differs from its entry");
+
+  a_outcome_plain :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |->
+      (win_outcome.due == !win_slack_plain[WT_STAMP_W-1]) &&
+      (win_outcome.delay == (win_outcome.due ? 16'(win_slack_plain) : '0)) &&
+      (win_outcome.stale == (32'(win_age_plain) >= WT_ORD_STALE)))
+  else $error("wt_ord_start: due test, delay or age of the pick differs from a plain difference");
 
   a_outcome_verdict :
   assert property (@(posedge clk) disable iff (!rst_n) go |->
