@@ -7,7 +7,7 @@ mid-operation, and recomputed budgets. Each row below is a fault that was
 shown with a failing case, and the plan and the interface specification
 carry every fix. Rows DR-1 to DR-13 come from the first pass over the plan,
 rows RC-1 to RC-6 from a second pass over the plan and the requirements,
-row PT-1 from the top-level throughput test, and rows TC-1 to TC-6 from
+row PT-1 from the top-level throughput test, and rows TC-1 to TC-7 from
 the timing reports of synthesis and layout and a review of the FIFO ports
 against AXI4-Stream.
 The last column names the test or run that shows the case.
@@ -293,3 +293,19 @@ The last column names the test or run that shows the case.
        the stream work out ``busy`` for the next cycle from the state they
        load, and the unit registers it. Every output keeps its cycle.
      - order unit test with the port beat, valid and busy assertions (unit_wt_ord); top level, uc1_directed, uc1_random, uc1_tready, uc1_errors, uc3_rules, uc3_kill_reg, uc4_template and uc4_apply_settings with their RESULT lines unchanged; make elab (one start point for each output bit of wt_ord); make synth TOP=wt_ord; make gate-sim TOP=wt_ord; the layout (make pnr TOP=wt_ord) has not been run on it
+   * - TC-7
+     - The full-size synthesis missed the line clock by 85.5 ps on ideal
+       clocks, in the order unit alone. An expander selected its next fire
+       vector over a net of fan-out 242 and then searched the vector's
+       rules for the lowest one in a chain of about 12 gates, and the due
+       test of the start decision subtracted each candidate's stamp from
+       the time base in a ripple of about 12 full adders.
+     - high
+     - The next vector is selected by registers set a cycle ahead, and
+       each waiting vector keeps its lowest rule, found by the intake, so
+       no search follows the select. The rule after the current one is
+       searched, and its map entries read, in groups of 16 rules. The
+       stream takes the cycle count from a register of its own, and the
+       due test, the delays, the story ages and the first-soon tests use a
+       difference of log depth. Every output keeps its cycle.
+     - order unit test with assertions that compare each select, kept rule, split and difference with its plain form (unit_wt_ord); top level, uc1_directed, uc1_random, uc1_tready, uc1_errors, uc3_rules, uc3_kill_reg, uc4_template and uc4_apply_settings with their RESULT lines unchanged; make synth TOP=wt_ord; the full-size synthesis has not been run on it

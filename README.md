@@ -166,9 +166,9 @@ counts the two apart.
 | resets in mid-traffic | line reset 6 beats into an order and host reset: all targets met, 92 first orders all exact | every first order exact | `make test` (top-rst_line_order, top-rst_host_traffic) |
 | planted faults, 45 rows (28 of the first draw, whose M02, M07 and M09 left with their lines; 5 of the rows drawn from the DMA engine, since M31 and M34 left with their lines; 4 written by hand at the commit boundary; 6 drawn from the widened DMA channels; M48 and M50 drawn in place of M02 and M07; M49 written by hand to withdraw a held H2C beat on halt), all marked as deliberate test bugs | 42 killed, M16 proved equivalent (`make formal-m16`), M14 and M20 waived (listed below); M38 to M41 are killed by top-uc4_apply, M49 by top-uc5_fault_poison, M42 to M47 by unit_wt_dma, M48 by unit_wt_rx and M50 by unit_wt_ord | all killed or shown equivalent, at most two waived | `make mutants` |
 | full-size synthesis, ASAP7 RVT SS, whole design | 2,936,511 cells, 383,212 registers, 977,685 um2, 29 min on 6 threads on a shared machine with a peak of 14.9 GB; clk_host met with 66 ps to spare on ideal clocks (was -187 ps from the `link` sideband); clk_line met with 6 ps to spare in the synthesis layout estimate and -134.6 ps on ideal clocks (was -180 ps on the receivers' checksum part), the ten worst endpoints all in the arbiter's sequence window (`base_hi_next`) fed from the receiver's output beat register; total negative slack -8,303 ps | 2.56 ns and 4 ns met on every register path | `make synth` |
-| synthesis by unit, worst setup slack of clk_line on ideal clocks / in the synthesis layout estimate, 2.56 ns | wt_rx +72 / +110 ps with every port input registered; wt_arb 56,545 cells +41 / +17 ps with its window compares looked up from the base registers; wt_rule 1,128,008 cells +757 / +80 ps, its rule group (66,587 cells) +537 / +44 ps and fire module +1,184 / +32 ps; wt_ord 390,063 cells +89 / +4 ps with the two-stage order pick, the registered fire port and every output registered; wt_dma 208,249 cells +56 / +210 ps (4 ns) with `link` and `credit` registered and the C2H port FIFO; measured before these changes and not repeated: wt_norm +543 / +251 ps, wt_eq +62 / +64 ps, wt_time +1,550 / +126 ps, wt_disp +26 / +4 ps, wt_csr +347 / +281 ps with clk_host +1,083 / +1,129 ps | met | `make synth TOP=unit` |
+| synthesis by unit, worst setup slack of clk_line on ideal clocks / in the synthesis layout estimate, 2.56 ns | wt_rx +72 / +110 ps with every port input registered; wt_arb 56,545 cells +41 / +17 ps with its window compares looked up from the base registers; wt_rule 1,128,008 cells +757 / +80 ps, its rule group (66,587 cells) +537 / +44 ps and fire module +1,184 / +32 ps; wt_ord 388,476 cells +88 / +6 ps with the two-stage order pick, the registered fire port, every output registered, the expanders' vector select set a cycle ahead and the due tests of log depth; wt_dma 208,249 cells +56 / +210 ps (4 ns) with `link` and `credit` registered and the C2H port FIFO; measured before these changes and not repeated: wt_norm +543 / +251 ps, wt_eq +62 / +64 ps, wt_time +1,550 / +126 ps, wt_disp +26 / +4 ps, wt_csr +347 / +281 ps with clk_host +1,083 / +1,129 ps | met | `make synth TOP=unit` |
 | line-clock units at 2.3 ns, the same figures, to show their margin | wt_rx +12 / +27 ps (and +36 / +25 ps at 2.0 ns) with its port registers; wt_rule's group +285 / +12 ps and fire module +713 / +183 ps at 2.0 ns; before this release's changes and not repeated: wt_arb -42 / +5 ps, wt_norm +410 / +118 ps, wt_eq -30 / +47 ps, wt_time +1,368 / +49 ps, wt_disp -49 / +5 ps; wt_ord and wt_dma not run | none, margin only | `make synth TOP=unit` with a copy of `syn/wt_unit.sdc` at 2,300 or 2,000 ps |
-| order unit's template RAM inputs | 64 fakeregfile_128x64 for the later template words, fed by four registered copies of the inputs (16 macros each), and two word-0 copies of 4 macros; every macro input has at least 514 ps of slack on ideal clocks | 2.56 ns met | `make synth TOP=wt_ord` |
+| order unit's template RAM inputs | 64 fakeregfile_128x64 for the later template words, fed by four registered copies of the inputs (16 macros each), and two word-0 copies of 4 macros; every macro input has at least 766 ps of slack on ideal clocks | 2.56 ns met | `make synth TOP=wt_ord` |
 | RAM macros after least-area tiling | whole design 1,766 macros, 546,039 um2 (1,024 fakeram7_256x32, 682 fakeregfile_128x64, 8 fakeregfile_64x64, 52 fakeregfile_32x46) | least area | `make synth` |
 | RAM wrappers' macro branch on the macro models | unit_wt_ram_macro (with a one-row two-clock RAM) and uc1_directed pass with the order unit's registered template read; uc1_directed gives the same 31 exact and 2 flagged first orders as on the behavioural RAMs; scan-test-macro passed before the one-row change of the wrappers and has not been run since | runs | `make test` (unit_wt_ram_macro), `make scan-test-macro`, `make top-macro-uc1_directed` |
 | elaboration with the chip rules | no latch, loop, undriven or multiply driven net, no out-of-range read | none | `make elab` |
@@ -294,8 +294,10 @@ stands.
   (+69 ps on ideal clocks) under the unit budget, so the whole-design run builds that logic
   slower than the unit run. Registering the lane beat at the arbiter's input, or working out the
   window's next base a cycle ahead, would remove it, and has not been done. Alone, wt_ord now
-  meets (+89 ps on ideal clocks, +4 ps in the estimate) with its two-stage pick, registered
-  fire port and registered outputs, and every other unit meets in `make synth TOP=unit`.
+  meets (+88 ps on ideal clocks, +6 ps in the estimate) with its two-stage pick, registered
+  fire port, registered outputs, vector select set a cycle ahead and due tests of log depth,
+  and every other unit meets in `make synth TOP=unit`. The full-size synthesis has not been run
+  on this form of wt_ord.
 - The equivalence check of wt_ord gives no answer (exit 2) and is not counted as a pass. After the
   two-stage order pick it spent a wall budget of 3,000 s with 10 GB of memory. wt_rule is now
   checked as its rule group (one synthesis and one check stand for all 16 groups, which are the
