@@ -2637,8 +2637,10 @@ keeps one descriptor unused.
   ``last`` has 1 to 32. A beat with any other ``keep`` (zero, a hole, or
   fewer than 32 bytes without ``last``) is a port keep error. It is taken
   and discarded, and the port takes no further beat. The beats taken
-  before it fill buffers as usual. When the bad beat reaches the buffer
-  step, the channel halts with cause 8 as for a descriptor error. Its tags
+  before it fill buffers as usual. Once the bad beat has reached the buffer
+  step, the channel first issues every write queued ahead of it, so the
+  buffers ended before it are written back with their head write-backs. It
+  then halts with cause 8 as for a descriptor error. Its tags
   drain first, then STATUS and the interrupt report it. The data of the
   open buffer and the beats still held are discarded. Writes
   of that buffer already issued may have reached host memory, but its

@@ -439,8 +439,12 @@ module wt_dma_c2h
   // One of three steps a cycle: take a beat, end the buffer before a record that does not fit,
   // or end it because RUN was cleared or the log went quiet. A port beat with a bad keep is
   // taken and halts the channel, but not while it is idle, since it must still be held for the
-  // next run.
-  assign port_error = !RECORDS && (in_count != '0) && beat.bad && !chan_stop && (active || graceful);
+  // next run. The halt waits for the writes queued ahead of it, because beats held in the port
+  // FIFO can end buffers just before it and those must still be written back.
+  logic writes_left;  // a queued job, a request or its beats, or a head write-back
+
+  assign port_error = !RECORDS && (in_count != '0) && beat.bad && !chan_stop && (active || graceful)
+      && !writes_left;
   assign accept = buf_valid && (in_count != '0) && !beat.bad && (!record_start || fits) && room
       && !chan_stop;
   assign too_big = buf_valid && (in_count != '0) && record_start && !fits && (buf_fill == '0)
@@ -801,8 +805,8 @@ module wt_dma_c2h
   logic drain_requests;
 
   assign keep_held = !buf_valid && !desc_valid && !((in_count != '0) && beat.bad);
-  assign drain_requests = (job_count != '0) || wr_req.valid || (beats_left != '0) || wb_pending
-      || (outstanding != '0) || rd_req.valid;
+  assign writes_left = (job_count != '0) || wr_req.valid || (beats_left != '0) || wb_pending;
+  assign drain_requests = writes_left || (outstanding != '0) || rd_req.valid;
   assign quiet = (keep_held || (in_empty && !wide_busy)) && (!buf_valid || (buf_fill == '0))
       && !drain_requests;
 
