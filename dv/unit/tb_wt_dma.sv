@@ -2499,6 +2499,63 @@ module tb_wt_dma;
       chan_start(6, 8, 1'b0, 1'b1);
     endtask
 
+    // Two whole packets and the start of a third wait in the C2H2 port FIFO with no buffer, and a
+    // beat with a hole in keep follows them. Buffers are then posted, so the packets end their
+    // buffers in the cycles just before the bad beat reaches the buffer step. Both buffers must be
+    // written back before the halt with cause 8.
+    static task automatic test_keep_after_packets();
+      int cause;
+      int done_before;
+      longint deadline;
+      enter("bad beat behind held packets");
+      stop_chan(6);
+      chan_start(6, 8, 1'b0, 1'b1);
+      done_before = done_idx[6];
+      pkt_min = 256;
+      pkt_max = 256;
+      c2h_bad_in[2] = 21;
+      c2h_bad_taken[2] = 1'b0;
+      c2h_budget[2] = 3;
+      c2h_on[2] = 1'b1;
+      deadline = cycle + 2000;
+      while (!c2h_bad_taken[2] && cycle < deadline) begin
+        @(posedge clk);
+      end
+      check(c2h_bad_taken[2], "bad beat behind held packets: the bad beat was not taken");
+      c2h_on[2] = 1'b0;
+      wait_cycles(100);
+      check(done_idx[6] == done_before, "bad beat behind held packets: written back with no buffer");
+
+      broken[6] = 1'b1;
+      for (int i = 0; i < 3; i++) begin
+        post(6, 1024, 1'b0, 1'b0, $urandom_range(63));
+      end
+      doorbell(6);
+      wait_state(6, ST_HALTED, 20000, cause);
+      check(cause == 8, $sformatf("bad beat behind held packets: halted with cause %0d", cause));
+      check(done_idx[6] == done_before + 2,
+            $sformatf("bad beat behind held packets: %0d of the 2 ended buffers written back",
+                      done_idx[6] - done_before));
+      c2h_budget[2] = 0;
+      c2h_bad_in[2] = 0;
+      c2h_bad_taken[2] = 1'b0;
+      pkt_min = 1;
+      pkt_max = 600;
+      src_rec[2].delete();
+      c2h_data[2].delete();
+      c2h_end[2].delete();
+      c2h_user[2].delete();
+      restart(6);
+      c2h_on[2] = 1'b1;
+
+      // the halt counted on vector 6 goes out before the MSI-X phase counts its own
+      stop_chan(6);
+      chan_start(6, 8, 1'b1, 1'b1);
+      wait_cycles(600);
+      stop_chan(6);
+      chan_start(6, 8, 1'b0, 1'b1);
+    endtask
+
     static task automatic c2h_events(input int count);
       for (int i = 0; i < count; i++) begin
         post(6, 2048, 1'b1, 1'b0);
@@ -3176,6 +3233,7 @@ module tb_wt_dma;
       Tb::test_keep_error();
       Tb::test_port_fifo();
       Tb::test_run_clear_held();
+      Tb::test_keep_after_packets();
       Tb::test_m1();
       Tb::test_m2();
       Tb::test_p1();
