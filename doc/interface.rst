@@ -2675,7 +2675,8 @@ Requests
   write in the cycle of the last beat of the one before, so writes of one
   channel follow each other on RQ without an idle cycle.
 - H2C1 to H2C3 reserve up to 16 KB of read data and H2C0 4 KB, and C2H
-  channels hold 2 KB of data packed for their writes. C2H2 and C2H3 also
+  channels hold 2 KB of data packed for their writes, in up to 16 queued
+  writes on C2H2 and C2H3 and 8 on C2H0 and C2H1. C2H2 and C2H3 also
   hold 64 port beats (2 KB) that wait for a buffer. One H2C channel alone
   is then limited by its tag quota, 8 KB in flight at the reset value of
   QUOTA.
@@ -2716,10 +2717,11 @@ stream starts.
 - **C2H2, C2H3.** Every buffer costs RQ a status write-back beat beside its
   data, one more beat when it starts inside a 32-byte word, and a
   descriptor read every four buffers (a head write-back too with WB_EN).
-  At one beat a cycle the port FIFO takes up this excess, and ready stays
-  high in every cycle of a stream of up to 16 KB into buffers of 800 bytes
-  or more at any address, and of up to 24 KB into buffers of 1 KB or more
-  without WB_EN. Over a longer stream without WB_EN the port takes about
+  At one beat a cycle the port FIFO and the data held for the writes take
+  up this excess, and ready stays high in every cycle of a stream of up to
+  16 KB into buffers of 800 bytes or more at any address, and of up to
+  24 KB into buffers of 1 KB or more without WB_EN, with packets of 4 KB
+  or more. Over a longer stream without WB_EN the port takes about
   0.9 beats a cycle into 1 KB buffers and 0.97 into 4 KB buffers.
 - **H2C1 to H2C3.** Once ready rises on a channel that has read ahead as
   far as it can, the port presents a beat in every cycle for at least

@@ -45,6 +45,10 @@ module wt_dma
   // At one beat a cycle a FIFO port needs 12 descriptors of 800 bytes in hand or in flight to
   // cover a 1 us fetch, and room for the next fetch of four beside them.
   localparam int unsigned FIFO_DESC_DEPTH = 16;
+  // With 256-byte writes a C2H FIFO port writes a buffer of 800 bytes at any address in four or
+  // five writes, so a queue of 8 writes holds less than its data FIFO and a 16 KB burst into such
+  // buffers with WB_EN dropped ready. With 16 the data FIFO fills first.
+  localparam int unsigned FIFO_JOB_DEPTH = 16;
 
   // HOST SIDEBAND
   // Credits and link settings are registered here, so no input port reaches the tag entries or
@@ -305,6 +309,7 @@ module wt_dma
       wt_dma_c2h #(
           .in_t(fifo_t),
           .CHAN(c),
+          .JOB_DEPTH(FIFO_JOB_DEPTH),
           .DESC_DEPTH(FIFO_DESC_DEPTH)
       ) u_c2h (
           .clk(clk),
