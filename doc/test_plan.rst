@@ -1,7 +1,7 @@
 Test plan
 =========
 
-Walleye-T2T is verified at two levels. Unit testbenches check the hardest
+Walleye-T2T is tested at two levels. Unit testbenches check the hardest
 units alone, and the top-level tests run ``wt_top`` in the C++ harness
 against the transaction-level reference model, cycle by cycle on the order
 port and record by record on the event log. For each use case of the

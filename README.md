@@ -14,7 +14,7 @@ host memory.
  rx1 --> wt_rx --+   seq per feed    +--> lane B --> wt_norm --+        |              |
                                                                beat map |              | result buffers
                                                                         v              v
- tod --> wt_time (stamps, ToD history)                        wt_eq (release at trigger + 74, seen vectors)
+ tod --> wt_time (stamps, ToD history)                        wt_eq (release at trigger + 73, seen vectors)
                                                                         |
  kill --------------------------------------------------------> wt_rule (2 evaluators) --> wt_ord --> order stream
  ...................................... clock crossing ..............................................
