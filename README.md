@@ -72,9 +72,11 @@ table is `doc/design_review.rst`; the register header for software is `sw/wt_reg
 | `dv/tests/cases/` | test inputs the project writes itself, with their generator |
 | `dv/mutants/` | planted-fault table and its scripts |
 | `dv/coverage/`, `dv/formal/` | coverage settings and report, formal properties |
+| `dv/gate/` | gate-level wrappers and probes, and the port recorder and replay bench of the X-start runs |
+| `dv/eq/` | the part tables of the units checked by their parts, and the generator of their stand-ins |
 | `model/` | Murphi models of the DMA tag protocol |
 | `doc/` | specification, design review and test plan with its cover points |
-| `syn/` | constraints |
+| `syn/` | constraints, the layout settings and hooks, and the script that reads the layout reports |
 | `sw/` | register header |
 | `tools/` | the flow's tool settings and scripts, with their versions (see `tools/README.rst`) |
 
@@ -82,13 +84,13 @@ table is `doc/design_review.rst`; the register header for software is `sw/wt_reg
 
 The test command is `make ci`, which runs `lint`, `elab`, `coverage` (every test of `test`, built and
 run once with coverage on), `top-cover`, `formal`, `formal-sim` and `mutants`. `.ci/run` installs the
-packages the tests use and runs it. The test inputs are Scapy-built pcap files with zlib's CRC-32 as
+packages that the tests need beyond the flow's tools (the zlib headers and Scapy) and runs it. The test inputs are Scapy-built pcap files with zlib's CRC-32 as
 FCS, committed with their generator.
 
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the shipped build |
-| `make elab` | synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets and out-of-range reads, and fails on any combinational path from an input port to an output port of the design or of a unit |
+| `make elab` | synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets and out-of-range reads, and fails on any combinational path from an input port to an output port of the design, of a unit, or of the scan array's slice and result buffers; the scan array's feed, whose window write alignment joins `win_write` to `spread` through logic alone, and the rule unit's group and fire module are checked only inside their units |
 | `make test` | unit tests, scan-core tests and top-level tests, fixed seeds, random initial state, assertions on |
 | `make coverage` | `make test` with line and branch coverage, merged and reported per file and unit; fails under 90 % or on a failing test |
 | `make top-cover` | the cover points of `doc/test_plan.rst` against the COVER lines of the top-level test logs; fails when a planned point is hit by no passing test |
@@ -164,7 +166,7 @@ counts the two apart.
 | use case 6, random traffic across a forward ToD step of 1.5 s, per-second cap | passes: 299 first orders, 256 exact and 43 flagged by collisions | stamps exact to the line cycle | `make test` (top-uc6_stamps) |
 | use case 6, stamps across a second boundary and a ToD step | passes: 162 first orders all exact, 181 event records with every stamp exact | stamps exact to the line cycle | `make test` (top-uc6_exact) |
 | resets in mid-traffic | line reset 6 beats into an order and host reset: all targets met, 92 first orders all exact | every first order exact | `make test` (top-rst_line_order, top-rst_host_traffic) |
-| planted faults, 45 rows (28 of the first draw, whose M02, M07 and M09 left with their lines; 5 of the rows drawn from the DMA engine, since M31 and M34 left with their lines; 4 written by hand at the commit boundary; 6 drawn from the widened DMA channels; M48 and M50 drawn in place of M02 and M07; M49 written by hand to withdraw a held H2C beat on halt), all marked as deliberate test bugs | 42 killed, M16 proved equivalent (`make formal-m16`), M14 and M20 waived (listed below); M38 to M41 are killed by top-uc4_apply, M49 by top-uc5_fault_poison, M42 to M47 by unit_wt_dma, M48 by unit_wt_rx and M50 by unit_wt_ord | all killed or shown equivalent, at most two waived | `make mutants` |
+| planted faults, 45 rows (27 of the first draw, whose M02, M07 and M09 left with their lines; 5 of the rows drawn from the DMA engine, since M31 and M34 left with their lines; 4 written by hand at the commit boundary; 6 drawn from the widened DMA channels; M48 and M50 drawn in place of M02 and M07; M49 written by hand to withdraw a held H2C beat on halt), all marked as deliberate test bugs | 42 killed, M16 proved equivalent (`make formal-m16`), M14 and M20 waived (listed below); M38 to M41 are killed by top-uc4_apply, M49 by top-uc5_fault_poison, M42 to M47 by unit_wt_dma, M48 by unit_wt_rx and M50 by unit_wt_ord | all killed or shown equivalent, at most two waived | `make mutants` |
 | full-size synthesis, ASAP7 RVT SS, whole design | 2,936,511 cells, 383,212 registers, 977,685 um2, 29 min on 6 threads on a shared machine with a peak of 14.9 GB; clk_host met with 66 ps to spare on ideal clocks (was -187 ps from the `link` sideband); clk_line met with 6 ps to spare in the synthesis layout estimate and -134.6 ps on ideal clocks (was -180 ps on the receivers' checksum part), the ten worst endpoints all in the arbiter's sequence window (`base_hi_next`) fed from the receiver's output beat register; total negative slack -8,303 ps | 2.56 ns and 4 ns met on every register path | `make synth` |
 | synthesis by unit, worst setup slack of clk_line on ideal clocks / in the synthesis layout estimate, 2.56 ns | wt_rx +72 / +110 ps with every port input registered; wt_arb 56,545 cells +41 / +17 ps with its window compares looked up from the base registers; wt_rule 1,128,008 cells +757 / +80 ps, its rule group (66,587 cells) +537 / +44 ps and fire module +1,184 / +32 ps; wt_ord 388,476 cells +88 / +6 ps with the two-stage order pick, the registered fire port, every output registered, the expanders' vector select set a cycle ahead and the due tests of log depth; wt_dma 208,249 cells +56 / +210 ps (4 ns) with `link` and `credit` registered and the C2H port FIFO; measured before these changes and not repeated: wt_norm +543 / +251 ps, wt_eq +62 / +64 ps, wt_time +1,550 / +126 ps, wt_disp +26 / +4 ps, wt_csr +347 / +281 ps with clk_host +1,083 / +1,129 ps | met | `make synth TOP=unit` |
 | line-clock units at 2.3 ns, the same figures, to show their margin | wt_rx +12 / +27 ps (and +36 / +25 ps at 2.0 ns) with its port registers; wt_rule's group +285 / +12 ps and fire module +713 / +183 ps at 2.0 ns; before this release's changes and not repeated: wt_arb -42 / +5 ps, wt_norm +410 / +118 ps, wt_eq -30 / +47 ps, wt_time +1,368 / +49 ps, wt_disp -49 / +5 ps; wt_ord and wt_dma not run | none, margin only | `make synth TOP=unit` with a copy of `syn/wt_unit.sdc` at 2,300 or 2,000 ps |
