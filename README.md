@@ -121,7 +121,7 @@ counts the two apart.
 | figure | result | target | measured by |
 |---|---|---|---|
 | CI run, `.ci/run` on a clean clone, eight cores | lint, elab with the port-path check, coverage of every test (49 top-level tests, all passing), 99 cover points, formal proofs and bound properties under the simulator pass in 24 min 42 s on a machine that also ran two layouts and equivalence checks; the planted-fault run then failed on the five rows that build the top-level harness, because its copy of the tree lacked the register header. With the header copied those five rows were run again and are killed; the whole run has not been repeated | half an hour | `make ci` |
-| unit tests | 14 unit testbenches pass on seed 1 with random initial state and assertions on | all pass | `make test` |
+| unit tests | 20 unit tests (12 testbenches, the DMA unit's in several modes) pass on seed 1 with random initial state and assertions on | all pass | `make test` |
 | scan array, full and reduced size | every position of 8,521 windows checked against brute-force search (139,276 hits) | all hits | `make test` (scan-test) |
 | result of position 15 of a dense full window | 62 to 63 cycles after the window write of its last symbol | 64 (2 + 1 + 59 + 2) | `make test` (scan-test) |
 | contexts and result buffers in use, back-to-back 256-byte headlines on both lanes | 51 of 64 contexts, 60 of 128 buffers | 64 and 128 | `make test` (scan-test) |
@@ -153,6 +153,7 @@ counts the two apart.
 | use case 5, CONTROL.ABORT on H2C1 while its reads are held, and a descriptor of length 0 on H2C2 | passes: H2C1 read as draining until the held reads completed, then halted with cause 1, with no packet open and no closing beat; H2C2 halted with cause 7 after 2,048 bytes and its closing beat; no byte of the held reads or of the bad descriptor on either port; 31 exact and 2 flagged first orders | as above | `make test` (top-uc5_fault_abort) |
 | use case 5, MSI-X with count thresholds of 1 to 4, a 20-tick time threshold at TICK 100, an entry mask and the function mask | passes: 69 messages (0, 1, 5, 3, 15, 31, 3, 8 and 3 on vectors 0 to 8), each on RQ after the head write-backs of its count threshold of events; 24 of thresholds above 1; 3 by the time threshold, none early or late; the masked vector pending in the PBA and sent on unmask; C2H3 held by the function mask and sent when it cleared, at most one message after the mask rose; 3 messages on vector 8 for 5 error and gap records; PBA clear at the end | every message after the writes it signals, none while masked | `make test` (top-uc5_msix) |
 | DMA throughput at the transaction interface, 1 us read latency, 512-byte reads, MPS 256, completions split at 256 bytes, both directions at once | H2C 8.00 GB/s, C2H 7.46 GB/s | 6.80 GB/s each | `make test` (unit_wt_dma_perf) |
+| one FIFO port alone at the unit's transaction interface, 1 us read latency: C2H2 24 KB into 1 KB buffers and 16 KB into 800-byte buffers with WB_EN, H2C1 from 800-byte descriptors at QUOTA 16 and 32 | no cycle of ready low under a presented beat on C2H2 (768 beats in 768 cycles, 512 in 512) and no idle cycle on H2C1 (525 beats in 525 cycles, 800 in 800); alone C2H2 7.93 GB/s and H2C1 7.04 GB/s | a beat in every cycle for 16 KB (24 KB at QUOTA 32 or into 1 KB buffers), 6.80 GB/s | `make test` (unit_wt_dma_stream_*, unit_wt_dma_perf_c2h2, unit_wt_dma_perf_h2c1) |
 | DMA throughput at the top-level ports, every channel of each direction at once with the traffic of uc1_random, over 20,000 host cycles from 2,000 after the first FIFO port beat | H2C 7.94 GB/s (H2C0 0.67, H2C1 2.51, H2C2 2.42, H2C3 2.33), C2H 7.26 GB/s (C2H0 1.22, C2H1 0.63, C2H2 2.71, C2H3 2.71), RQ busy in every cycle | 6.80 GB/s each, each FIFO port at least 90 % of the mean of its direction | `make test` (top-uc5_throughput) |
 | DMA throughput of one FIFO port alone at the top level, over the same window | H2C1 7.04 GB/s; C2H2 7.55 GB/s with RQ busy in 98.6 % of the cycles | 6.80 GB/s | `make test` (top-uc5_throughput_h2c1, top-uc5_throughput_c2h2) |
 | DMA throughput while each H2C port in turn holds ready low for 8,000 host cycles | the other two H2C ports carry 6.74 to 7.81 GB/s during the stretches, no channel halts | other channels unaffected | `make test` (top-uc5_ready_low) |
@@ -160,8 +161,8 @@ counts the two apart.
 | a C2H2 beat with an illegal keep | passes: C2H2 halted with cause 8 (port keep error) after its tags drained, C2H3 and the H2C ports byte-exact and running | stated outcome, no corruption | `make test` (top-uc5_keep_error) |
 | FIFO ports idle while their FIFO must hold a beat or have room: H2C ports released after their FIFO filled, across 288 descriptor ends and 174 beats over a 4 KB boundary with descriptors back to back; C2H ports in 59 bursts into an empty FIFO, buffers of 32 to 2,048 bytes at any address | passes: idle cycles H2C1 0, H2C2 0, H2C3 0, C2H2 0, C2H3 0 | none | `make test` (top-uc5_continuity) |
 | H2C1 to H2C3 halted by each cause 1 to 7 over three tests, with ready held low over some halts, then CLEAR with RUN low, HEAD moved past the old descriptors, 8 new descriptors and RUN | all three pass: STATUS 0x0 after every CLEAR, the closing beat in the cycle after the held beat, each new stream whole from the first byte of its first descriptor (8,976 to 14,160 bytes a channel), no byte of a failed read, one halt message per channel, every channel running with cause 0 at the end; 31 exact and 2 flagged first orders | next beat after a run the first of a descriptor, no byte of a failed read | `make test` (top-uc5_h2c_restart, top-uc5_h2c_restart_timeout, top-uc5_h2c_restart_descriptor) |
-| RUN cleared on C2H2 with no buffer posted while two 512-byte packets and a beat with an illegal keep wait in its port FIFO, then buffers posted and RUN set | uc5_c2h_runclear passes: STATUS idle with cause 0 15 host cycles after the write (bound 20) and idle from then on, ready low, nothing written for C2H2, halted with cause 8 after RUN, no byte past the illegal keep; uc5_c2h_runclear_ahead fails: 512 data bytes written, no buffer written back before the halt | idle within the bound, then both packets (1,024 bytes) written back and halted with cause 8 | `make test` (top-uc5_c2h_runclear, top-uc5_c2h_runclear_ahead) |
-| C2H2 and then C2H3 alone: 96 KB in bursts of 24 KB into 1 KB buffers without WB_EN, and 64 KB in bursts of 16 KB into 800-byte buffers with and without WB_EN, all at any byte address | without WB_EN both pass with no cycle of ready low under a presented beat (2.04 and 1.48 GB/s over the span of the bursts); with WB_EN into 800-byte buffers 57 such cycles on C2H2 and 43 on C2H3, the first 14,400 bytes into a burst | no such cycle | `make test` (top-uc5_c2h_stream, top-uc5_c2h_stream_800_nowb, top-uc5_c2h_stream_800) |
+| RUN cleared on C2H2 with no buffer posted while two 512-byte packets and a beat with an illegal keep wait in its port FIFO, then buffers posted and RUN set | both pass: STATUS idle with cause 0 15 host cycles after the write (the test allows 20) and idle 50 cycles later, ready low, nothing written for C2H2 while RUN was low; after RUN both packets written (1,024 bytes) and written back, then halted with cause 8, no byte past the illegal keep | idle in bounded time, then both packets (1,024 bytes) written back and halted with cause 8 | `make test` (top-uc5_c2h_runclear, top-uc5_c2h_runclear_ahead) |
+| C2H2 and then C2H3 alone, packets of 4 KB: 96 KB in bursts of 24 KB into 1 KB buffers without WB_EN, and 64 KB in bursts of 16 KB into 800-byte buffers with and without WB_EN, all at any byte address | all three pass with no cycle of ready low under a presented beat on either port (2.04, 1.48 and 1.48 GB/s over the span of the bursts, which includes the gaps between them); with WB_EN 65,536 bytes a port into 136 buffers, 54 of 272 buffers crossing 4 KB | no such cycle | `make test` (top-uc5_c2h_stream, top-uc5_c2h_stream_800_nowb, top-uc5_c2h_stream_800) |
 | H2C1, H2C2 and H2C3 in turn, 96 descriptors of 800 bytes each at any byte address, ready raised after every full read-ahead, with QUOTA at 16 and at 32 | both pass: no idle cycle on any port over 15 windows of at least 16 KB and 12 of at least 24 KB (7,200 beats each run), 12,224 to 12,832 bytes held when ready rose | a beat in every cycle for 16 KB, 24 KB with QUOTA at 32 | `make test` (top-uc5_h2c_stream, top-uc5_h2c_stream_quota) |
 | use case 6, random traffic across a forward ToD step of 1.5 s, per-second cap | passes: 299 first orders, 256 exact and 43 flagged by collisions | stamps exact to the line cycle | `make test` (top-uc6_stamps) |
 | use case 6, stamps across a second boundary and a ToD step | passes: 162 first orders all exact, 181 event records with every stamp exact | stamps exact to the line cycle | `make test` (top-uc6_exact) |
@@ -340,16 +341,6 @@ stands.
   in the layout estimate. Its worst path runs inside the unit, from the engine's completion stage
   through its error mask and the request pick into C2H0's output FIFO. No path runs from `link` or
   `credit` past their boundary registers.
-- uc5_c2h_stream_800 fails. C2H2 and then C2H3 alone send 64 KB in bursts of 16 KB into
-  800-byte buffers at any byte address with WB_EN set. The specification ("Prefetch and
-  read-ahead") requires ready high in every cycle of such a burst. Ready is low under a presented
-  beat in 57 cycles on C2H2 and 43 on C2H3, first at 14,400 bytes into a burst. The same stream
-  without WB_EN (uc5_c2h_stream_800_nowb) and 1 KB buffers without WB_EN (uc5_c2h_stream) pass.
-- uc5_c2h_runclear_ahead fails. RUN is cleared on C2H2 with no buffer posted while two packets
-  of 512 bytes and a beat with an illegal keep wait in its port FIFO, and buffers are then posted
-  and RUN set. The specification ("DMA registers") requires the run to write back both packets
-  (1,024 bytes) and then halt with cause 8. The channel writes 512 data bytes, writes back no buffer
-  and halts with cause 8. The drain itself ends within its bound, and uc5_c2h_runclear passes.
 - The H2C stream cases require a beat in every cycle only for the 16 KB (24 KB with QUOTA at 32)
   that follow a full read-ahead, the figure the specification gives. A longer stream is measured
   only as throughput (uc5_throughput_h2c1).
