@@ -19,6 +19,6 @@ EQ_PARAMS_wt_dma_c2h0 := in_t=wt_pkg::wt_stream_t CHAN=0
 EQ_TOP_wt_dma_c2h1 := wt_dma_c2h
 EQ_PARAMS_wt_dma_c2h1 := in_t=wt_pkg::wt_stream_t CHAN=1
 EQ_TOP_wt_dma_c2h2 := wt_dma_c2h
-EQ_PARAMS_wt_dma_c2h2 := CHAN=2 DESC_DEPTH=16
+EQ_PARAMS_wt_dma_c2h2 := CHAN=2 JOB_DEPTH=16 DESC_DEPTH=16
 EQ_TOP_wt_dma_c2h3 := wt_dma_c2h
-EQ_PARAMS_wt_dma_c2h3 := CHAN=3 DESC_DEPTH=16
+EQ_PARAMS_wt_dma_c2h3 := CHAN=3 JOB_DEPTH=16 DESC_DEPTH=16
