@@ -179,9 +179,9 @@ counts the two apart.
 | formal proofs at small sizes | crossing FIFO order and gray pointers, one-shot rule exclusivity, the dispatcher's event queue keeping every no-context record (any context pick, headlines of a lane at least 9 idle cycles apart), the DMA tag protocol at 4 tags (no tag retired twice, every tag retired once its timeout has run out, no index reissued while held or quarantined, completion data only in a slot its channel holds, each channel drained in issue order; 132 s on one core): unbounded; release timing: 9 cycles; sequence wins on the split arbiter with bad FCS, revert and close: 9 cycles (147 s on one core); all pass, 7 min 9 s one file after another | proved | `make formal` |
 | formal properties bound into the unit testbenches under the simulator | tb_wt_csr, tb_wt_rule, tb_wt_dispeq, tb_wt_arb and tb_wt_dma_engine pass | every bound property holds | `make formal-sim` |
 | test plan cover points | 99 points: 97 hit by passing top-level tests, 2 listed as not reached with reasons, none missed | every point hit or excluded with a reason | `make top-cover` |
-| equivalence of each unit's netlist with its RTL (unit synthesis at the slow corner, RAM macros compared at their pins, every reset input named and held for two clock edges) | equivalent: wt_rx 14 s and its line-1 run 10 s, wt_time 3 s, wt_csr 68 s (control rule off), wt_rule_group 157 s and wt_rule_fire 23 s (the rule unit is only their wiring), wt_arb 95 s; equivalent before this release's changes and not repeated: wt_norm 48 s, wt_disp 411 s, wt_eq 665 s, wt_scan whole 2,807 s; by their parts, each part's netlist against its RTL and the rest of the unit with the parts as boxes: wt_dma 652 s in 12 runs (the engine 466 s, 1.6 GB, the largest) and wt_ord 813 s in 4 runs (the stream 314 s, 3.6 GB, the largest), all equivalent; the flat netlist of these two units is not proved against their RTL (whole-unit runs gave no answer: wt_dma at its 1,800 s budget on a loaded machine, wt_ord at 3,000 s and 10 GB) | every unit equivalent | `make eqcheck` |
-| unit testbenches on their units' netlists, four states from X, ASAP7 RVT cell models and the RAM macro models | pass: tb_wt_rx (two netlists, lines 0 and 1) 5 s, tb_wt_rule 39 s, tb_wt_arb 10 s, tb_wt_ord 110 s on the netlist with every output registered, tb_wt_dma 319 s on the netlist with the registered sideband and the hold rule (before the C2H port FIFO); passed before this release's changes and not repeated: tb_wt_norm, tb_wt_dispeq, tb_wt_time, tb_wt_csr | every unit testbench passes | `make gate-sim` |
-| flip-flops holding x eight clock cycles after the first reset release, in the same gate-level runs | none in wt_rx, wt_arb, wt_rule and wt_ord; earlier runs: none in wt_norm, wt_disp, wt_eq and wt_time; wt_csr 10,217 bits in 13 registers, all FIFO, queue, ring or RAM model entries, RAM read registers, or data fields of output and stage registers whose valid is low; wt_dma 28,218 bits, whose names have not been read | no control register | `make gate-sim` |
+| equivalence of each unit's netlist with its RTL (unit synthesis at the slow corner, RAM macros compared at their pins, every reset input named and held for two clock edges) | equivalent: wt_rx 14 s and its line-1 run 10 s, wt_time 3 s, wt_csr 68 s (control rule off), wt_rule_group 157 s and wt_rule_fire 23 s (the rule unit is only their wiring), wt_arb 95 s; equivalent before this release's changes and not repeated: wt_norm 48 s, wt_disp 411 s, wt_eq 665 s, wt_scan whole 2,807 s; by their parts, each part's netlist against its RTL and the rest of the unit with the parts as boxes: wt_dma 624 s in 12 runs (the engine 438 s, 1.6 GB, the largest) and wt_ord 665 s in 4 runs (the queue 276 s, the stream 238 s and 3.6 GB), all equivalent; the flat netlist of these two units is not proved against their RTL (whole-unit runs gave no answer: wt_dma at its 1,800 s budget on a loaded machine, wt_ord at 3,000 s and 10 GB) | every unit equivalent | `make eqcheck` |
+| unit testbenches on their units' netlists, four states from X, ASAP7 RVT cell models and the RAM macro models | pass: tb_wt_rx (two netlists, lines 0 and 1) 5 s, tb_wt_rule 39 s, tb_wt_arb 10 s, tb_wt_ord 38 s (388,476 cells), tb_wt_dma 104 s (229,605 cells); passed before this release's changes and not repeated: tb_wt_norm, tb_wt_dispeq, tb_wt_time, tb_wt_csr | every unit testbench passes | `make gate-sim` |
+| flip-flops holding x eight clock cycles after the first reset release, in the same gate-level runs | none in wt_rx, wt_arb, wt_rule and wt_ord; earlier runs: none in wt_norm, wt_disp, wt_eq and wt_time; wt_csr 10,217 bits in 13 registers, all FIFO, queue, ring or RAM model entries, RAM read registers, or data fields of output and stage registers whose valid is low; wt_dma 35,890 bits in 57 registers, all queue, FIFO or ring entries (C2H write queues, ring stores, port FIFO windows, the H2C output skid) or data fields under a low valid (H2C stage data, the drain's output data, the narrowing buffer), none a control register | no control register | `make gate-sim` |
 | unit testbenches on the routed netlists of their layouts, with the tap, fill and decap cells, four states from X | pass: tb_wt_time 3 s, tb_wt_rx 3 s (line-0 and line-1 layouts), tb_wt_arb 10 s, tb_wt_csr 16 s (layout at the testbench's 3 count and 3 event sources); no flip-flop at x in wt_time, wt_rx and wt_arb, in wt_csr the same 10,217 bits in 13 registers as on its synthesized netlist; the other units not laid out again and not run | every unit testbench passes | `make gate-routed` |
 | uc1_directed, uc5_dma and uc5_unaligned replayed into wt_top from X, only the resets applied, outputs checked before every rising edge after reset release | all pass: 35,120, 85,968 and 96,162 edges checked, no output different from the two-state run, no control output unknown; the data fields of `cc` are unknown while `cc.valid` is low at 13,364, 57 and 57 edges | no x at an output after reset | `make xstart` |
 | Murphi model of the DMA tags | 7,458,992 states, no error, liveness holds | no error | `make model` |
