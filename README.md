@@ -126,7 +126,7 @@ counts the two apart.
 | result of position 15 of a dense full window | 62 to 63 cycles after the window write of its last symbol | 64 (2 + 1 + 59 + 2) | `make test` (scan-test) |
 | contexts and result buffers in use, back-to-back 256-byte headlines on both lanes | 51 of 64 contexts, 60 of 128 buffers | 64 and 128 | `make test` (scan-test) |
 | release of a beat's keywords | exactly at its stamp + 73 in every unit-test release (the order unit registers its fire port and takes 4 cycles) | stamp + 73 | `make test` (unit_wt_dispeq) |
-| use case 1, ten top-level tests (directed, two random, errors, line reset, host reset, `ord_tready` low 8 % of cycles, replays, story-number wrap, truncation) | all pass; 3,222 first orders, 2,387 exact, 835 flagged late (687 by collisions, 148 by a low `ord_tready`); latency 80 to 97 cycles, and up to 467 only behind a 5,000-cycle `ord_tready` stall | every first order exact or flagged | `make test` (top-uc1_*) |
+| use case 1, ten top-level tests (directed, two random, errors, line reset, host reset, `ord_tready` low 8 % of cycles, replays, story-number wrap, truncation) | all pass; 3,222 first orders, 2,377 exact, 845 flagged late (685 by collisions, 160 by a low `ord_tready`); latency 80 to 98 cycles, and up to 467 only behind a 5,000-cycle `ord_tready` stall | every first order exact or flagged | `make test` (top-uc1_*) |
 | use case 1 with concurrent DMA | the traffic of uc1_random with every DMA path running: the same 711 exact and 109 flagged first orders as without DMA | no variation | `make test` (top-uc5_dma) |
 | use case 2, both lines at line rate with copies, gaps, a gap fill, FCS errors and truncation | passes: 65 stated targets met, 64 first orders all exact, no headline late, no sequence fired twice | no headline dropped or late | `make test` (top-uc2_lines) |
 | rx ports under random line resets, both lines at line rate, MACs that see `tready` a cycle late and hold a refused beat | passes: 15,916 and 15,964 beats transferred, 6 and 2 beats held over a low `tready`, 6 line resets (3 in mid-frame), RX_FRAMES and FCS_BAD exact at every read before a reset; 908 first orders, 803 exact, 105 flagged by collisions | no beat lost, AXI4-Stream handshake at both ports in every test | `make test` (top-uc2_rx_ready) |
@@ -137,7 +137,7 @@ counts the two apart.
 | use case 3, kill by the KILL register | passes: 5 stated targets met, every order cut or dropped | as specified | `make test` (top-uc3_kill_reg) |
 | use case 4, the same tables reloaded and committed twice during traffic, a line reset in a third load | passes: 225 first orders all exact, 2 commits | every story under one image | `make test` (top-uc4_reload) |
 | use case 4, image, map, rule bank and templates committed while 256-byte headlines straddle the commit on both lines at line rate, back again, a settings-only commit, a commit behind writes that wait for copies in use, replays across a commit | passes: 120 stated targets met (template version of all 112 stories read from their orders, rules of 8 straddling stories), 5 commits applied 7 to 37 line cycles after their issue and 144 behind waiting writes, stream identical to the model | every story scanned wholly by one image, no order mixing two template versions | `make test` (top-uc4_image) |
-| use case 4, template 200 reloaded with new data and length while older stories' orders are queued, sent and replayed, then rewritten into the copy those orders still read, with ARM writes and a re-arm by retraction | passes: 50 stated targets met; commits applied 7 and 133 line cycles after their issue; after the first commit 25 old orders started (6 replays), after the second was issued 6 (1 replay), after it was counted none; every order byte-exact to its story's template version; 39 first orders, 12 exact, 27 flagged (9 by collisions, 18 by a low `ord_tready`), latency 80 to 88 | no order mixes two template versions or uses one newer than its story | `make test` (top-uc4_template) |
+| use case 4, template 200 reloaded with new data and length while older stories' orders are queued, sent and replayed, then rewritten into the copy those orders still read, with ARM writes and a re-arm by retraction | passes: 50 stated targets met; commits applied 7 and 135 line cycles after their issue; after the first commit 25 old orders started (6 replays), after the second was issued 6 (1 replay), after it was counted none; every order byte-exact to its story's template version; 39 first orders, 13 exact, 26 flagged (5 by collisions, 21 by a low `ord_tready`), latency 80 to 96 | no order mixes two template versions or uses one newer than its story | `make test` (top-uc4_template) |
 | use case 4, map reload and settings commits during traffic (filter entry off, caps of 2 per story and 40 per second, new order ID base) | passes: 44 stated targets met; the client order ID restarts at the first commit only; 24 first orders all exact, 6 CAP_STORY, 8 CAP_SECOND | every story under one map and one set of settings | `make test` (top-uc4_map) |
 | use case 4, headers decided in the cycle before, of and after the apply cycle of an image, a map, a rule-bank and a template commit on both lines, and an ARM write among releases of the one-shot rule it arms | passes: headers before, at and after an apply cycle 4, 2 and 2 (4 on each line); releases of the armed rule in the fire cycle before, of and after the first one that sees the ARM write 1, 1 and 2; commits applied 7 line cycles after their issue; stream identical to the model | every story under the tables active in its header's decision cycle | `make test` (top-uc4_apply) |
 | use case 4, settings commits of a new ORDER_ID with a first order picked in the cycle before, of and after the apply cycle | passes: 3 stated targets met, the order picked before the apply cycle carries the old base and the others the new one; 3 first orders all exact | the client order ID restarts at the commit's apply cycle | `make test` (top-uc4_apply_settings) |
