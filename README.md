@@ -122,7 +122,7 @@ counts the two apart.
 |---|---|---|---|
 | CI run, `.ci/run` on a clean clone, eight cores | lint, elab with the port-path check, coverage of every test (49 top-level tests, all passing), 99 cover points, formal proofs and bound properties under the simulator pass in 24 min 42 s on a machine that also ran two layouts and equivalence checks; the planted-fault run then failed on the five rows that build the top-level harness, because its copy of the tree lacked the register header. With the header copied those five rows were run again and are killed; the whole run has not been repeated | half an hour | `make ci` |
 | unit tests | 20 unit tests (12 testbenches, the DMA unit's in several modes) pass on seed 1 with random initial state and assertions on | all pass | `make test` |
-| scan array, full and reduced size | every position of 8,521 windows checked against brute-force search (139,276 hits) | all hits | `make test` (scan-test) |
+| scan array, full and reduced size | every position of 8,521 windows at full size and 6,831 at reduced size checked against brute-force search (139,276 and 77,714 hits) | all hits | `make test` (scan-test) |
 | result of position 15 of a dense full window | 62 to 63 cycles after the window write of its last symbol | 64 (2 + 1 + 59 + 2) | `make test` (scan-test) |
 | contexts and result buffers in use, back-to-back 256-byte headlines on both lanes | 51 of 64 contexts, 60 of 128 buffers | 64 and 128 | `make test` (scan-test) |
 | release of a beat's keywords | exactly at its stamp + 73 in every unit-test release (the order unit registers its fire port and takes 4 cycles) | stamp + 73 | `make test` (unit_wt_dispeq) |
@@ -131,32 +131,32 @@ counts the two apart.
 | use case 2, both lines at line rate with copies, gaps, a gap fill, FCS errors and truncation | passes: 65 stated targets met, 64 first orders all exact, no headline late, no sequence fired twice | no headline dropped or late | `make test` (top-uc2_lines) |
 | rx ports under random line resets, both lines at line rate, MACs that see `tready` a cycle late and hold a refused beat | passes: 15,916 and 15,964 beats transferred, 6 and 2 beats held over a low `tready`, 6 line resets (3 in mid-frame), RX_FRAMES and FCS_BAD exact at every read before a reset; 908 first orders, 803 exact, 105 flagged by collisions | no beat lost, AXI4-Stream handshake at both ports in every test | `make test` (top-uc2_rx_ready) |
 | line 0 idle for 32,800 line cycles, over half the range of the 16-bit stamp, while line 1 carries stories | passes: 374 first orders, 348 exact, 26 flagged by collisions | every first order exact or flagged as the model gives | `make test` (top-uc2_line_idle) |
-| RX_FRAMES0 taken across 2^32 by 32 testbench deposits of 2^32 - 20 into its low half, read through BAR0 whole and in halves before, during and after each carry, and the low half of both frame counters read by the probe in every line cycle | passes: 631 reads (523 of them exact, the rest within the counts due between request and completion), 3 whole reads in the carry cycle, final count 137,438,953,531 equal to the model plus the deposits; 83,496 line cycles sampled with 1,795 changes, none off the count due 4 cycles after `tlast` (with the harness's count cycle moved one cycle either way, 1,763 are off) | exact on both halves across the carry, a frame counted in cycle t+4 of its `tlast` | `make test` (top-uc2_counter_carry) |
+| RX_FRAMES0 taken across 2^32 by 32 testbench deposits of 2^32 - 20 into its low half, read through BAR0 whole and in halves before, during and after each carry, and the low half of both frame counters read by the probe in every line cycle | passes: 631 reads (523 of them exact, the rest within the counts due between request and completion), 3 whole reads in the carry cycle, final count 137,438,953,493 equal to the model plus the deposits; 83,496 line cycles sampled with 1,795 changes, none off the count due 4 cycles after `tlast` (with the harness's count cycle moved one cycle either way, 1,763 are off) | exact on both halves across the carry, a frame counted in cycle t+4 of its `tlast` | `make test` (top-uc2_counter_carry) |
 | every register of `sw/wt_regs.h` after power-up, after a line reset alone and after a host reset alone, every writable register set to another value before each reset | passes: 214 registers, 600 reads compared, none differs from its reset value in the header, the other domain's registers keep their written values | reset values as specified | `make test` (top-rst_values) |
 | use case 3, rules, caps and kill pin | passes: 23 stated targets met; last order beat 4 cycles after the kill cycle | within a fixed number of cycles (k + 4) | `make test` (top-uc3_rules) |
 | use case 3, kill by the KILL register | passes: 5 stated targets met, every order cut or dropped | as specified | `make test` (top-uc3_kill_reg) |
 | use case 4, the same tables reloaded and committed twice during traffic, a line reset in a third load | passes: 225 first orders all exact, 2 commits | every story under one image | `make test` (top-uc4_reload) |
-| use case 4, image, map, rule bank and templates committed while 256-byte headlines straddle the commit on both lines at line rate, back again, a settings-only commit, a commit behind writes that wait for copies in use, replays across a commit | passes: 120 stated targets met (template version of all 112 stories read from their orders, rules of 8 straddling stories), 5 commits applied 7 to 37 line cycles after their issue and 144 behind waiting writes, stream identical to the model | every story scanned wholly by one image, no order mixing two template versions | `make test` (top-uc4_image) |
+| use case 4, image, map, rule bank and templates committed while 256-byte headlines straddle the commit on both lines at line rate, back again, a settings-only commit, a commit behind writes that wait for copies in use, replays across a commit | passes: 120 stated targets met (template version of all 112 stories read from their orders, rules of 8 straddling stories), 5 commits applied 7 to 37 line cycles after their issue and 142 behind waiting writes, stream identical to the model | every story scanned wholly by one image, no order mixing two template versions | `make test` (top-uc4_image) |
 | use case 4, template 200 reloaded with new data and length while older stories' orders are queued, sent and replayed, then rewritten into the copy those orders still read, with ARM writes and a re-arm by retraction | passes: 50 stated targets met; commits applied 7 and 135 line cycles after their issue; after the first commit 25 old orders started (6 replays), after the second was issued 6 (1 replay), after it was counted none; every order byte-exact to its story's template version; 39 first orders, 13 exact, 26 flagged (5 by collisions, 21 by a low `ord_tready`), latency 80 to 96 | no order mixes two template versions or uses one newer than its story | `make test` (top-uc4_template) |
 | use case 4, map reload and settings commits during traffic (filter entry off, caps of 2 per story and 40 per second, new order ID base) | passes: 44 stated targets met; the client order ID restarts at the first commit only; 24 first orders all exact, 6 CAP_STORY, 8 CAP_SECOND | every story under one map and one set of settings | `make test` (top-uc4_map) |
-| use case 4, headers decided in the cycle before, of and after the apply cycle of an image, a map, a rule-bank and a template commit on both lines, and an ARM write among releases of the one-shot rule it arms | passes: headers before, at and after an apply cycle 4, 2 and 2 (4 on each line); releases of the armed rule in the fire cycle before, of and after the first one that sees the ARM write 1, 1 and 2; commits applied 7 line cycles after their issue; stream identical to the model | every story under the tables active in its header's decision cycle | `make test` (top-uc4_apply) |
+| use case 4, headers decided in the cycle before, of and after the apply cycle of an image, a map, a rule-bank and a template commit on both lines, and an ARM write among releases of the one-shot rule it arms | passes: headers before, at and after an apply cycle 4, 2 and 2 (4 on each line); releases of the armed rule in the fire cycle before, of and after the first one that sees the ARM write 1, 2 and 2; commits applied 7 line cycles after their issue; stream identical to the model | every story under the tables active in its header's decision cycle | `make test` (top-uc4_apply) |
 | use case 4, settings commits of a new ORDER_ID with a first order picked in the cycle before, of and after the apply cycle | passes: 3 stated targets met, the order picked before the apply cycle carries the old base and the others the new one; 3 first orders all exact | the client order ID restarts at the commit's apply cycle | `make test` (top-uc4_apply_settings) |
 | use case 4, frames whose filter step (the cycle after the beat that ends the UDP header) falls in the cycle before, of and after the apply cycle of settings commits that turn a filter entry off and on | passes: DROP_FILTER 0 and 2 on lines 0 and 1, as the model gives | every frame filtered with the settings active in its filter step | `make test` (top-uc4_apply_filter) |
-| use case 5, tables over H2C0, events over C2H0, captures over C2H1, H2C1 timing out, H2C2 poisoned, H2C3 whole, completions split, reordered and delayed | passes: 343 reads, 1,154 completions, 5 reads dropped to time out, channels halted with causes 2 and 3, the others uncorrupted | every tag retired once, no completion in another channel's buffer | `make test` (top-uc5_dma) |
+| use case 5, tables over H2C0, events over C2H0, captures over C2H1, H2C1 timing out, H2C2 poisoned, H2C3 whole, completions split, reordered and delayed | passes: 348 reads, 1,147 completions, 4 reads dropped to time out, channels halted with causes 2 and 3, the others uncorrupted | every tag retired once, no completion in another channel's buffer | `make test` (top-uc5_dma) |
 | use case 5, host reset in mid-traffic from two random initial states | passes | first access after the reset served | `make test` (top-uc5_host_reset, top-uc5_host_reset2) |
-| use cases 4 and 5, the loads and commits of uc4_image and uc4_template over H2C0 with completions reordered, split and delayed | both pass: 120 and 46 stated targets met, commits applied 1,025 to 1,999 and 1,463 to 1,765 line cycles after their issue | as over BAR0 | `make test` (top-uc5_image, top-uc5_template) |
+| use cases 4 and 5, the loads and commits of uc4_image and uc4_template over H2C0 with completions reordered, split and delayed | both pass: 120 and 46 stated targets met, commits applied 1,199 to 2,248 and 1,227 to 1,820 line cycles after their issue | as over BAR0 | `make test` (top-uc5_image, top-uc5_template) |
 | use case 5, captures of truncated headlines and bad FCS verdicts over C2H1 | passes | capture records carry the truncated and FCS bad bits | `make test` (top-uc5_capture) |
-| use case 5, UR on a read of H2C1 and CA on one of H2C2, on the traffic of uc1_directed with every DMA path running | passes: halted with causes 4 and 5, each read as draining with tags in flight first and halted only once none of its reads could be live; POISONED 2, CPL_DROPPED 0, TIMEOUTS 0 as the host model counts; one halt message per channel; 512 bytes taken on each port before the failed read, then the closing beat; every other channel byte-exact; 31 exact and 2 flagged first orders, the model's figures for the same traffic without faults | halted only after the channel's own tags drained, every tag retired once, no completion in another channel's buffer, no byte of a failed read on a port | `make test` (top-uc5_fault_ur) |
-| use case 5, a completion with a wrong byte count on H2C1 and one with a wrong lower address on H2C2, the rest of each read still sent | passes: both halted with cause 6 after draining; 224 and 512 bytes taken, then the closing beat; the parts sent after the faults dropped; 31 exact and 2 flagged first orders | as above | `make test` (top-uc5_fault_malformed) |
+| use case 5, UR on a read of H2C1 and CA on one of H2C2, on the traffic of uc1_directed with every DMA path running | passes: halted with causes 4 and 5, each read as draining with tags in flight first and halted only once none of its reads could be live; POISONED 2, CPL_DROPPED 0, TIMEOUTS 0 as the host model counts; one halt message per channel; no byte taken on H2C1, which had no packet open, and 1,024 bytes on H2C2 before the failed read, then its closing beat; every other channel byte-exact; 31 exact and 2 flagged first orders, the model's figures for the same traffic without faults | halted only after the channel's own tags drained, every tag retired once, no completion in another channel's buffer, no byte of a failed read on a port | `make test` (top-uc5_fault_ur) |
+| use case 5, a completion with a wrong byte count on H2C1 and one with a wrong lower address on H2C2, the rest of each read still sent | passes: both halted with cause 6 after draining; no byte taken on either port, no packet open and no closing beat; the parts sent after the faults dropped; 31 exact and 2 flagged first orders | as above | `make test` (top-uc5_fault_malformed) |
 | use case 5, a poisoned part on H2C1 and a read of H2C2 timing out, both ports holding ready low from the start until 100 cycles after the halt | passes: halted with causes 3 and 2; POISONED 1, TIMEOUTS 1; a beat on each port at the fault, held unchanged through the halt and taken, then the closing beat; 31 exact and 2 flagged first orders | a presented beat held until taken | `make test` (top-uc5_fault_poison) |
-| use case 5, late completions: H2C1's missing parts 10 us after the timeout, H2C2's once the tag index was issued again | passes: both halted with cause 2; 4 parts inside the quarantine and 2 after the reissue, all dropped and counted in CPL_DROPPED (6), TIMEOUTS 2; 584 and 4,016 bytes taken, then the closing beat, no late byte on any port; 31 exact and 2 flagged first orders | late completions dropped and counted | `make test` (top-uc5_fault_late) |
-| use case 5, CONTROL.ABORT on H2C1 while its reads are held, and a descriptor of length 0 on H2C2 | passes: H2C1 read as draining until the held reads completed, then halted with cause 1, with no packet open and no closing beat; H2C2 halted with cause 7 after 2,048 bytes and its closing beat; no byte of the held reads or of the bad descriptor on either port; 31 exact and 2 flagged first orders | as above | `make test` (top-uc5_fault_abort) |
+| use case 5, late completions: H2C1's missing parts 10 us after the timeout, H2C2's once the tag index was issued again | passes: both halted with cause 2; 2 parts inside the quarantine and 2 after the reissue, all dropped and counted in CPL_DROPPED (4), TIMEOUTS 2; 584 and 5,800 bytes taken, then the closing beat, no late byte on any port; 31 exact and 2 flagged first orders | late completions dropped and counted | `make test` (top-uc5_fault_late) |
+| use case 5, CONTROL.ABORT on H2C1 while its reads are held, and a descriptor of length 0 on H2C2 | passes: H2C1 read as draining until the held reads completed, then halted with cause 1, with no packet open and no closing beat; H2C2 halted with cause 7 after 2,480 bytes and its closing beat; no byte of the held reads or of the bad descriptor on either port; 31 exact and 2 flagged first orders | as above | `make test` (top-uc5_fault_abort) |
 | use case 5, MSI-X with count thresholds of 1 to 4, a 20-tick time threshold at TICK 100, an entry mask and the function mask | passes: 69 messages (0, 1, 5, 3, 15, 31, 3, 8 and 3 on vectors 0 to 8), each on RQ after the head write-backs of its count threshold of events; 24 of thresholds above 1; 3 by the time threshold, none early or late; the masked vector pending in the PBA and sent on unmask; C2H3 held by the function mask and sent when it cleared, at most one message after the mask rose; 3 messages on vector 8 for 5 error and gap records; PBA clear at the end | every message after the writes it signals, none while masked | `make test` (top-uc5_msix) |
 | DMA throughput at the transaction interface, 1 us read latency, 512-byte reads, MPS 256, completions split at 256 bytes, both directions at once | H2C 8.00 GB/s, C2H 7.46 GB/s | 6.80 GB/s each | `make test` (unit_wt_dma_perf) |
 | one FIFO port alone at the unit's transaction interface, 1 us read latency: C2H2 24 KB into 1 KB buffers and 16 KB into 800-byte buffers with WB_EN, H2C1 from 800-byte descriptors at QUOTA 16 and 32 | no cycle of ready low under a presented beat on C2H2 (768 beats in 768 cycles, 512 in 512) and no idle cycle on H2C1 (525 beats in 525 cycles, 800 in 800); alone C2H2 7.93 GB/s and H2C1 7.04 GB/s | a beat in every cycle for 16 KB (24 KB at QUOTA 32 or into 1 KB buffers), 6.80 GB/s | `make test` (unit_wt_dma_stream_*, unit_wt_dma_perf_c2h2, unit_wt_dma_perf_h2c1) |
-| DMA throughput at the top-level ports, every channel of each direction at once with the traffic of uc1_random, over 20,000 host cycles from 2,000 after the first FIFO port beat | H2C 7.94 GB/s (H2C0 0.67, H2C1 2.51, H2C2 2.42, H2C3 2.33), C2H 7.26 GB/s (C2H0 1.22, C2H1 0.63, C2H2 2.71, C2H3 2.71), RQ busy in every cycle | 6.80 GB/s each, each FIFO port at least 90 % of the mean of its direction | `make test` (top-uc5_throughput) |
+| DMA throughput at the top-level ports, every channel of each direction at once with the traffic of uc1_random, over 20,000 host cycles from 2,000 after the first FIFO port beat | H2C 7.94 GB/s (H2C0 0.68, H2C1 2.51, H2C2 2.43, H2C3 2.32), C2H 7.27 GB/s (C2H0 1.22, C2H1 0.63, C2H2 2.71, C2H3 2.71), RQ busy in every cycle | 6.80 GB/s each, each FIFO port at least 90 % of the mean of its direction | `make test` (top-uc5_throughput) |
 | DMA throughput of one FIFO port alone at the top level, over the same window | H2C1 7.04 GB/s; C2H2 7.55 GB/s with RQ busy in 98.6 % of the cycles | 6.80 GB/s | `make test` (top-uc5_throughput_h2c1, top-uc5_throughput_c2h2) |
-| DMA throughput while each H2C port in turn holds ready low for 8,000 host cycles | the other two H2C ports carry 6.74 to 7.81 GB/s during the stretches, no channel halts | other channels unaffected | `make test` (top-uc5_ready_low) |
+| DMA throughput while each H2C port in turn holds ready low for 8,000 host cycles | the other two H2C ports carry 6.67 to 7.88 GB/s during the stretches, no channel halts | other channels unaffected | `make test` (top-uc5_ready_low) |
 | FIFO ports at unaligned host addresses with odd lengths, on the traffic of uc1_random with completions reordered, split and delayed: H2C1 to H2C3 48 buffers each of 1 to 3,000 bytes at any byte address, C2H2 and C2H3 packets of 1 to 5,000 bytes into buffers at any byte address of up to 2 KB, 30 % of buffers and packets 1 to 64 bytes, ready and valid held low at random | passes: every H2C byte and every C2H buffer written back byte-exact against the host model, every channel running with cause 0 at the end | byte-exact at any length and alignment | `make test` (top-uc5_unaligned) |
 | a C2H2 beat with an illegal keep | passes: C2H2 halted with cause 8 (port keep error) after its tags drained, C2H3 and the H2C ports byte-exact and running | stated outcome, no corruption | `make test` (top-uc5_keep_error) |
 | FIFO ports idle while their FIFO must hold a beat or have room: H2C ports released after their FIFO filled, across 288 descriptor ends and 174 beats over a 4 KB boundary with descriptors back to back; C2H ports in 59 bursts into an empty FIFO, buffers of 32 to 2,048 bytes at any address | passes: idle cycles H2C1 0, H2C2 0, H2C3 0, C2H2 0, C2H3 0 | none | `make test` (top-uc5_continuity) |
