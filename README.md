@@ -233,7 +233,7 @@ Table of `make pnr-report`:
 | wt_rule |  |  |  |  |  |  |  |  |  |  |  | missed (not laid out) |
 | wt_csr | +155.5 / 0.0 | +62.6 / 0.0 | +546.0 / 0.0 | +14.1 / 0.0 | 40,853 | 49.8 % | 113,664 | 20 | 0 | 0 | connected | met |
 | wt_eq | +165.9 / 0.0 | +30.3 / 0.0 | +541.5 / 0.0 | +23.9 / 0.0 | 31,698 | 57.8 % | 146,495 | 0 | 0 | 0 | connected | met |
-| wt_dma | +1122.5 / 0.0 | +42.1 / 0.0 | +1581.7 / 0.0 | +15.1 / 0.0 | 156,374 | 43.7 % | 274,537 | 160 | 0 | 0 | connected | met |
+| wt_dma | +1045.4 / 0.0 | +49.6 / 0.0 | +1539.1 / 0.0 | +19.6 / 0.0 | 163,500 | 43.9 % | 301,406 | 160 | 0 | 0 | connected | met |
 | wt_disp | +15.1 / 0.0 | +46.8 / 0.0 | +481.8 / 0.0 | +21.7 / 0.0 | 50,293 | 60.3 % | 235,844 | 0 | 0 | 0 | connected | met |
 | wt_ord |  |  |  |  |  |  |  |  |  |  |  | missed (not laid out) |
 | wt_scan_slice | +36.8 / 0.0 | +40.7 / 0.0 | +390.7 / 0.0 | +20.6 / 0.0 | 116,509 | 32.1 % | 53,472 | 96 | 0 | 0 | connected | met |
@@ -250,7 +250,7 @@ Table of `make pnr-report`:
 | wt_norm | +360.4 | sym[171]$_DFF_PN0_ | sym[171] (output port clocked by clk_line_ports) |
 | wt_csr | +155.5 | u_line.settings[271]$_DFFE_PN0P_ | settings[271] (output port clocked by clk_line_ports) |
 | wt_eq | +165.9 | release_beat[1051]$_DFF_PN0_ | release_beat[1051] (output port clocked by clk_line_ports) |
-| wt_dma | +1122.5 | g_h2c[3].g_fifo.u_h2c.skid_count[1]$_DFF_PN0_ | h2c[715] (output port clocked by clk_host_ports) |
+| wt_dma | +1045.4 | reg_req[87] (input port clocked by clk_host_ports) | u_msix.masked[4]$_DFFE_PN1P_ |
 | wt_disp | +15.1 | g_lane[1].u_lane.u_plan.win_write[355]$_DFF_PN0_ | win_write[847] (output port clocked by clk_line_ports) |
 | wt_scan_slice | +36.8 | u_copy.g_list_image[0].g_list_engine[1].u_ram.g_macro.g_read_row.read_row[1]$_DFFE_PN0P_ | result_outs[39] (output port clocked by clk_line_ports) |
 | wt_scan_result | +26.8 | res_data[2182]$_DFFE_PN0P_ | res_data[2182] (output port clocked by clk_line_ports) |
@@ -259,25 +259,26 @@ Table of `make pnr-report`:
 | wt_rule_fire | +328.5 | twr_q[64]$_DFF_PN0_ | write_valid[15] (output port clocked by clk_line_ports) |
 
 Cells count every logic cell after repair, without fill and tap cells, and utilization is their
-area with the macros over the core area. The wt_dma row is its present form, with the registered
-sideband, the hold rule and the C2H port FIFO. wt_rule_fire has 5,175 ports, so it is laid out at
+area with the macros over the core area. The wt_dma row is its present form, with the 16-deep C2H2 and
+C2H3 write queues and the C2H halt behind queued writes. wt_rule_fire has 5,175 ports, so it is laid out at
 30 % utilization with pins on M4 to M7, and `syn/pnr_hold.tcl` repairs its hold again after the
 clock tree with a larger buffer share, because its inputs go straight to 4,466 registers.
 
 Run times and peak memory of the finished layouts, on 3 cores of a shared machine: wt_time and
 wt_rx 2 minutes (0.4 GB), wt_rule_fire 2 minutes (0.5 GB), wt_scan_feed 2 minutes (0.4 GB),
-wt_csr 9 minutes (1.7 GB), wt_rule_group 10 minutes (2.2 GB), wt_scan_slice 8 minutes (1.9 GB),
-wt_dma 17 minutes (4.6 GB) in its earlier form. wt_arb (8 minutes, 1.2 GB), wt_norm, wt_eq, the
-present wt_dma (33 minutes, 5.2 GB) and wt_disp (53 minutes) were laid out on 2 cores beside other
-jobs. wt_scan_result took 1 hour 2 minutes on 4 cores with a peak of 7.9 GB, beside a full-size
+wt_csr 9 minutes (1.7 GB), wt_rule_group 10 minutes (2.2 GB), wt_scan_slice 8 minutes (1.9 GB).
+wt_arb (8 minutes, 1.2 GB), wt_norm, wt_eq, wt_dma (26 minutes, 4.7 GB) and wt_disp (53 minutes)
+were laid out on 2 cores beside other jobs. wt_scan_result took 1 hour 2 minutes on 4 cores with a peak of 7.9 GB, beside a full-size
 synthesis. The feed has 4,830 port bits, so its die is sized by its pins at 12 % utilization, with
 pins on M4 to M7.
 
 The routed netlists are proved equal to their RTL by `make eqcheck-routed TOP=unit`: wt_time 5 s,
 wt_rx 9 s, wt_arb 110 s, wt_norm 84 s, wt_eq 531 s, wt_csr 108 s (control rule off, two clocks),
 wt_disp 1,202 s (3.4 GB), wt_scan_slice 28 s, wt_scan_result 590 s, wt_scan_feed 20 s, wt_rule_group 62 s and
-wt_rule_fire 7 s pass. The routed wt_dma of its earlier
-form gave no answer in 1,552 s, and that of its present form has not been checked.
+wt_rule_fire 7 s pass. The units checked by their parts are proved register by register against
+the netlist of their layout's own synthesis, whose parts `make eqcheck` proves: the routed wt_dma
+passes in 37 s. The routed tb_wt_dma run (`make gate-routed TOP=wt_dma`) passes in 138 s with the
+same 35,890 bits at x as on the synthesized netlist.
 
 ## Known issues
 
