@@ -157,8 +157,12 @@ module wt_rx
   logic               fragment;
   logic               protocol_udp;
   logic        [31:0] group;
-  logic        [ 6:0] l2_bytes;
+  logic               vlan_next;
+  logic        [ 3:0] ihl_next;
+  logic        [ 6:0] udp_start_next;
   logic        [ 6:0] udp_start;  // byte position of the UDP header
+  logic        [ 6:0] udp_last;  // byte position of its last byte
+  logic        [ 6:0] message_start;
   logic        [63:0] ip_word;
   beat_index_t        ip_base;
   logic        [15:0] outer_type;
@@ -169,40 +173,32 @@ module wt_rx
 
   assign outer_type = be16(p1_data, 4);
   assign inner_type = be16(p1_data, 0);
-  assign l2_bytes = vlan ? L2_TAGGED : L2_PLAIN;
   assign ip_word = vlan ? shift_two : shift_six;
   assign ip_base = vlan ? beat_index_t'(3) : beat_index_t'(2);
-  assign udp_start = l2_bytes + {1'b0, ihl, 2'b00};
   assign ip0_good = ip0_known && (ip_version == IP_VERSION) && (ihl >= IHL_MIN) && !fragment;
   assign ip2_here = capture && (index == ip_base + beat_index_t'(2));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      vlan <= 1'b0;
       type_known <= 1'b0;
       type_ok <= 1'b0;
       ip0_known <= 1'b0;
       ip1_known <= 1'b0;
       ip2_known <= 1'b0;
       ip_version <= '0;
-      ihl <= '0;
       fragment <= 1'b0;
       protocol_udp <= 1'b0;
       group <= '0;
     end else if (frame_first) begin
-      vlan <= 1'b0;
       type_known <= 1'b0;
       type_ok <= 1'b0;
       ip0_known <= 1'b0;
       ip1_known <= 1'b0;
       ip2_known <= 1'b0;
     end else if (capture) begin
-      if (index == beat_index_t'(1)) begin
-        vlan <= (outer_type == ETHERTYPE_VLAN);
-        if (outer_type != ETHERTYPE_VLAN) begin
-          type_known <= 1'b1;
-          type_ok <= (outer_type == ETHERTYPE_IPV4);
-        end
+      if ((index == beat_index_t'(1)) && (outer_type != ETHERTYPE_VLAN)) begin
+        type_known <= 1'b1;
+        type_ok <= (outer_type == ETHERTYPE_IPV4);
       end
       if ((index == beat_index_t'(2)) && vlan) begin
         type_known <= 1'b1;
@@ -211,7 +207,6 @@ module wt_rx
       if (index == ip_base) begin
         ip0_known <= 1'b1;
         ip_version <= ip_word[7:4];
-        ihl <= ip_word[3:0];
         fragment <= ip_word[53] || (ip_word[52:48] != '0) || (ip_word[63:56] != '0);
       end
       if (index == ip_base + 1'b1) begin
@@ -222,6 +217,30 @@ module wt_rx
         ip2_known <= 1'b1;
         group <= be32(ip_word, 0);
       end
+    end
+  end
+
+  // UDP HEADER POSITION
+  // udp_start and the bounds taken from it are registers written with vlan and ihl, rather than
+  // sums of them, so the checksum and headline paths that read them start at a register.
+  assign vlan_next = (capture && (index == beat_index_t'(1))) ? (outer_type == ETHERTYPE_VLAN)
+      : vlan && !frame_first;
+  assign ihl_next = (capture && (index == ip_base)) ? ip_word[3:0] : ihl;
+  assign udp_start_next = (vlan_next ? L2_TAGGED : L2_PLAIN) + {1'b0, ihl_next, 2'b00};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vlan <= 1'b0;
+      ihl <= '0;
+      udp_start <= L2_PLAIN;
+      udp_last <= L2_PLAIN + 7'(UDP_HDR_BYTES) - 1'b1;
+      message_start <= L2_PLAIN + 7'(UDP_HDR_BYTES);
+    end else begin
+      vlan <= vlan_next;
+      ihl <= ihl_next;
+      udp_start <= udp_start_next;
+      udp_last <= udp_start_next + 7'(UDP_HDR_BYTES) - 1'b1;
+      message_start <= udp_start_next + 7'(UDP_HDR_BYTES);
     end
   end
 
@@ -304,27 +323,52 @@ module wt_rx
   end
 
   // IPV4 CHECKSUM PARTIAL SUMS
-  logic [17:0] checksum_part;
+  // The lane pairs of a beat that hold the IPv4 header are marked in its cycle and added up in the
+  // next. The output register holds the beat's data in that cycle, so the words are read there.
+  logic [3:0] header_pairs;
   pos_t ip_start;
   pos_t ip_end;
+  logic pick_valid;
+  logic pick_first;
+  logic [3:0] pick_pairs;
+  logic [17:0] checksum_part;
 
   assign vlan_now = (index == beat_index_t'(1)) ? (outer_type == ETHERTYPE_VLAN) : vlan;
   assign ip_start = vlan_now ? pos_t'(L2_TAGGED) : pos_t'(L2_PLAIN);
   assign ip_end   = pos_t'(udp_start);
 
   always_comb begin
-    checksum_part = '0;
     for (int pair = 0; pair < 4; pair++) begin
       pos_t position;
       position = {index, 3'(2 * pair)};
-      if ((position >= ip_start) && (!ip0_known || (position < ip_end))) begin
-        checksum_part = checksum_part + 18'(be16(p1_data, 2 * pair));
+      header_pairs[pair] = (position >= ip_start) && (!ip0_known || (position < ip_end));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_valid <= 1'b0;
+      pick_first <= 1'b0;
+      pick_pairs <= '0;
+    end else begin
+      pick_valid <= frame_beat;
+      pick_first <= frame_first;
+      pick_pairs <= header_pairs;
+    end
+  end
+
+  always_comb begin
+    checksum_part = '0;
+    for (int pair = 0; pair < 4; pair++) begin
+      if (pick_pairs[pair]) begin
+        checksum_part = checksum_part + 18'(be16(beat.data, 2 * pair));
       end
     end
   end
 
-  // The partial sum of a beat is registered before it is added up. The header checksum ends at
-  // least five beats before the beat that decides the header, so the sum is complete in time.
+  // The partial sum of a beat is registered before it is added up, so a beat reaches checksum_ok
+  // four cycles after it was in the port register. The last header word is in the fifth beat
+  // before the one that decides the header, so the check is ready at least a cycle early.
   logic part_valid;
   logic part_first;
   logic [17:0] part_sum;
@@ -335,8 +379,8 @@ module wt_rx
       part_first <= 1'b0;
       part_sum   <= '0;
     end else begin
-      part_valid <= frame_beat;
-      part_first <= frame_first;
+      part_valid <= pick_valid;
+      part_first <= pick_first;
       part_sum   <= checksum_part;
     end
   end
@@ -399,8 +443,8 @@ module wt_rx
     end
   end
 
-  assign hl_first_pos = pos_t'(udp_start) + pos_t'(UDP_HDR_BYTES) + pos_t'(hl_offset_now);
-  assign hl_last_pos = hl_first_pos + pos_t'(hl_length_now) - 1'b1;
+  assign hl_first_pos = pos_t'(message_start) + pos_t'(hl_offset_now);
+  assign hl_last_pos = pos_t'(udp_last) + pos_t'(hl_offset_now) + pos_t'(hl_length_now);
   assign hl_message_end = 17'(hl_offset_now) + 17'(hl_length_now) + 17'(UDP_HDR_BYTES);
   assign checksum_fold = 17'(checksum_sum[15:0]) + 17'(checksum_sum[20:16]);
   assign checksum_total = checksum_fold[15:0] + 16'(checksum_fold[16]);
@@ -576,6 +620,13 @@ module wt_rx
   a_line_param :
   assert property (@(posedge clk) LINE < CFG.lines)
   else $error("wt_rx: LINE out of range");
+
+  a_udp_position :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (udp_start == (vlan ? L2_TAGGED : L2_PLAIN) + {1'b0, ihl, 2'b00})
+      && (udp_last == udp_start + 7'(UDP_HDR_BYTES) - 1'b1)
+      && (message_start == udp_start + 7'(UDP_HDR_BYTES)))
+  else $error("wt_rx: UDP header position differs from the tag and IHL");
 
   // source rules at the port
   // The MAC cannot hold a beat, so one presented while tready is low is lost rather than held,
