@@ -309,3 +309,17 @@ The last column names the test or run that shows the case.
        due test, the delays, the story ages and the first-soon tests use a
        difference of log depth. Every output keeps its cycle.
      - order unit test with assertions that compare each select, kept rule, split and difference with its plain form (unit_wt_ord); top level, uc1_directed, uc1_random, uc1_tready, uc1_errors, uc3_rules, uc3_kill_reg, uc4_template and uc4_apply_settings with their RESULT lines unchanged; make synth TOP=wt_ord; the full-size synthesis has not been run on it
+   * - TC-8
+     - The full-size synthesis then missed the line clock by 313 ps on
+       ideal clocks in the receivers. The VLAN flag drove some 80 loads,
+       and through it the UDP header position fed the checksum's pair
+       masks and a four-word ripple add, and the two adds of the headline
+       bounds, in one cycle.
+     - high
+     - The UDP header position and its two offsets are registers written
+       from the next values of the VLAN flag and the IHL, and an
+       assertion compares them with the sum in every cycle. The pair masks
+       of the checksum are registered and the four words added a cycle
+       later, so the header checksum is complete one cycle before the beat
+       that decides the header. Every output keeps its cycle.
+     - receive test with the position assertion (unit_wt_rx); top level, uc1_directed, uc1_errors, uc2_lines, uc2_rx_ready and uc2_counter_carry; the former RTL proved equal to the new netlist at both lines; make synth TOP=wt_rx; make synth
