@@ -169,7 +169,7 @@ counts the two apart.
 | resets in mid-traffic | line reset 6 beats into an order and host reset: all targets met, 92 first orders all exact | every first order exact | `make test` (top-rst_line_order, top-rst_host_traffic) |
 | planted faults, 45 rows (27 of the first draw, whose M02, M07 and M09 left with their lines; 5 of the rows drawn from the DMA engine, since M31 and M34 left with their lines; 4 written by hand at the commit boundary; 6 drawn from the widened DMA channels; M48 and M50 drawn in place of M02 and M07; M49 written by hand to withdraw a held H2C beat on halt), all marked as deliberate test bugs | 42 killed, M16 proved equivalent (`make formal-m16`), M14 and M20 waived (listed below); M38 to M41 are killed by top-uc4_apply, M49 by top-uc5_fault_poison, M42 to M47 by unit_wt_dma, M48 by unit_wt_rx and M50 by unit_wt_ord | all killed or shown equivalent, at most two waived | `make mutants` |
 | full-size synthesis, ASAP7 RVT SS, whole design | 2,936,511 cells, 383,212 registers, 977,685 um2, 29 min on 6 threads on a shared machine with a peak of 14.9 GB; clk_host met with 66 ps to spare on ideal clocks (was -187 ps from the `link` sideband); clk_line met with 6 ps to spare in the synthesis layout estimate and -134.6 ps on ideal clocks (was -180 ps on the receivers' checksum part), the ten worst endpoints all in the arbiter's sequence window (`base_hi_next`) fed from the receiver's output beat register; total negative slack -8,303 ps | 2.56 ns and 4 ns met on every register path | `make synth` |
-| synthesis by unit, worst setup slack of clk_line on ideal clocks / in the synthesis layout estimate, 2.56 ns | wt_rx +650 / +594 ps with every port input registered and the UDP header position kept in registers; wt_arb 56,545 cells +41 / +17 ps with its window compares looked up from the base registers; wt_rule 1,128,008 cells +757 / +80 ps, its rule group (66,587 cells) +537 / +44 ps and fire module +1,184 / +32 ps; wt_ord 388,476 cells +88 / +6 ps with the two-stage order pick, the registered fire port, every output registered, the expanders' vector select set a cycle ahead and the due tests of log depth; wt_dma 208,249 cells +56 / +210 ps (4 ns) with `link` and `credit` registered and the C2H port FIFO; measured before these changes and not repeated: wt_norm +543 / +251 ps, wt_eq +62 / +64 ps, wt_time +1,550 / +126 ps, wt_disp +26 / +4 ps, wt_csr +347 / +281 ps with clk_host +1,083 / +1,129 ps | met | `make synth TOP=unit` |
+| synthesis by unit, worst setup slack of clk_line on ideal clocks / in the synthesis layout estimate, 2.56 ns | wt_rx +650 / +594 ps with every port input registered and the UDP header position kept in registers; wt_arb 56,545 cells +41 / +17 ps with its window compares looked up from the base registers; wt_rule 1,128,008 cells +757 / +80 ps, its rule group (66,587 cells) +537 / +44 ps and fire module +1,184 / +32 ps; wt_ord 388,476 cells +88 / +6 ps with the two-stage order pick, the registered fire port, every output registered, the expanders' vector select set a cycle ahead and the due tests of log depth; wt_dma 229,605 cells +200 / +246 ps (4 ns) with `link` and `credit` registered, the C2H port FIFO and the 16-deep C2H2 and C2H3 write queues; measured before these changes and not repeated: wt_norm +543 / +251 ps, wt_eq +62 / +64 ps, wt_time +1,550 / +126 ps, wt_disp +26 / +4 ps, wt_csr +347 / +281 ps with clk_host +1,083 / +1,129 ps | met | `make synth TOP=unit` |
 | line-clock units at 2.3 ns, the same figures, to show their margin | wt_rx +147 / +93 ps at 2.0 ns; wt_rule's group +285 / +12 ps and fire module +713 / +183 ps at 2.0 ns; before this release's changes and not repeated: wt_arb -42 / +5 ps, wt_norm +410 / +118 ps, wt_eq -30 / +47 ps, wt_time +1,368 / +49 ps, wt_disp -49 / +5 ps; wt_ord and wt_dma not run | none, margin only | `make synth TOP=unit` with a copy of `syn/wt_unit.sdc` at 2,300 or 2,000 ps |
 | order unit's template RAM inputs | 64 fakeregfile_128x64 for the later template words, fed by four registered copies of the inputs (16 macros each), and two word-0 copies of 4 macros; every macro input has at least 766 ps of slack on ideal clocks | 2.56 ns met | `make synth TOP=wt_ord` |
 | RAM macros after least-area tiling | whole design 1,766 macros, 546,039 um2 (1,024 fakeram7_256x32, 682 fakeregfile_128x64, 8 fakeregfile_64x64, 52 fakeregfile_32x46) | least area | `make synth` |
@@ -338,10 +338,10 @@ stands.
   Only the routed netlists of wt_time, wt_rx (both lines), wt_arb and wt_csr (at the testbench's
   parameters) have run their unit testbenches (`make gate-routed`). The layouts of the other units have not
   been made again for these runs.
-- The DMA unit meets the host clock in `make synth TOP=wt_dma` by 56 ps on ideal clocks and 210 ps
-  in the layout estimate. Its worst path runs inside the unit, from the engine's completion stage
-  through its error mask and the request pick into C2H0's output FIFO. No path runs from `link` or
-  `credit` past their boundary registers.
+- The DMA unit meets the host clock in `make synth TOP=wt_dma` by 200 ps on ideal clocks and 246 ps
+  in the layout estimate, with a margin of 5 %. Its worst path runs inside C2H2's channel, from
+  the port FIFO's read pointer (25 loads) into the segment address of the write being packed. No
+  path runs from `link` or `credit` past their boundary registers.
 - The H2C stream cases require a beat in every cycle only for the 16 KB (24 KB with QUOTA at 32)
   that follow a full read-ahead, the figure the specification gives. A longer stream is measured
   only as throughput (uc5_throughput_h2c1).
