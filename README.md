@@ -338,10 +338,6 @@ stands.
   Only the routed netlists of wt_time, wt_rx (both lines), wt_arb and wt_csr (at the testbench's
   parameters) have run their unit testbenches (`make gate-routed`). The layouts of the other units have not
   been made again for these runs.
-- The DMA unit meets the host clock in `make synth TOP=wt_dma` by 200 ps on ideal clocks and 246 ps
-  in the layout estimate, with a margin of 5 %. Its worst path runs inside C2H2's channel, from
-  the port FIFO's read pointer (25 loads) into the segment address of the write being packed. No
-  path runs from `link` or `credit` past their boundary registers.
 - The H2C stream cases require a beat in every cycle only for the 16 KB (24 KB with QUOTA at 32)
   that follow a full read-ahead, the figure the specification gives. A longer stream is measured
   only as throughput (uc5_throughput_h2c1).
