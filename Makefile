@@ -65,8 +65,9 @@ synth:
 # redoes the stages whose inputs changed. make pnr-report reads the reports of every unit laid out.
 # PNR_PARAMETERS (NAME=VALUE ..) lays out the unit with other parameters, and PNR_RUN then names
 # its folder, as for a gate-level testbench's configuration (make pnr TOP=wt_rx PNR_RUN=wt_rx_line1
-# PNR_PARAMETERS=LINE=1).
-PNR_UNITS := wt_time wt_rx wt_arb wt_norm wt_rule wt_csr wt_eq wt_dma wt_disp wt_ord wt_scan_slice \
+# PNR_PARAMETERS=LINE=1). The scan array and the rule unit are laid out as their parts: the scan
+# array's slice, feed and result buffers, and the rule unit's group and fire module.
+PNR_UNITS := wt_time wt_rx wt_arb wt_norm wt_csr wt_eq wt_dma wt_disp wt_ord wt_scan_slice \
   wt_scan_result wt_scan_feed wt_rule_group wt_rule_fire
 PNR_CORES ?= 3
 PNR_RUN ?= $(TOP)
