@@ -35,7 +35,13 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(WT_EXTRA_BC_LIBS
 WT_UTILIZATION = 50
 WT_UTILIZATION_wt_scan_slice = 30
 WT_UTILIZATION_wt_ord = 40
+WT_UTILIZATION_wt_top = 40
 WT_DENSITY = 0.60
+# The order unit's outputs leave registers, and at the fast corner their hold is checked against a
+# port clock with one latency for both corners (571 ps), where the fast tree reaches the output
+# registers in some 320 ps. Hold repair padded them but found the rows around 789 of those ends
+# packed and undid its fixes to keep setup, so the unit is placed less densely.
+WT_DENSITY_wt_ord = 0.50
 
 WT_UTILIZATION_wt_csr = 40
 WT_UTILIZATION_wt_dma = 40
@@ -74,9 +80,9 @@ export MACRO_PLACE_HALO = $(or $(WT_HALO_$(DESIGN_NAME)),2 2)
 export POST_PDN_TCL = $(WT_SYN_DIR)/pnr_macros.tcl
 
 # The million cells of the rule unit ran out of memory in timing-driven global placement (11.3 GB
-# at its second repair) on a machine shared by other jobs, so they are placed without the timing
-# and routability loops.
-ifeq ($(DESIGN_NAME),wt_rule)
+# at its second repair) on a machine shared by other jobs, so they and the whole design are placed
+# without the timing and routability loops.
+ifneq ($(filter wt_rule wt_top,$(DESIGN_NAME)),)
 export GPL_TIMING_DRIVEN = 0
 export GPL_ROUTABILITY_DRIVEN = 0
 endif
