@@ -2,6 +2,7 @@
 module wt_arb_cmp
   import wt_pkg::*;
 #(
+    parameter  int unsigned PAST   = 48,
     localparam int unsigned WINDOW = 64,
     localparam int unsigned LO_W   = $clog2(WINDOW),
     localparam int unsigned HI_W   = WT_SEQ_W - LO_W,
@@ -17,9 +18,6 @@ module wt_arb_cmp
     input logic [WT_LANES-1:0][LO_W-1:0] mark_index,
     input logic [WT_FEEDS-1:0][WINDOW-1:0] slide_mask,
     input logic [WT_FEEDS-1:0][WINDOW-1:0] ahead_mask,
-    input logic [WT_FEEDS-1:0][WINDOW-1:0] below_at,
-    input logic [WT_FEEDS-1:0][WINDOW-1:0] slide_at,
-    input logic [WT_FEEDS-1:0][WINDOW-1:0] carry_at,
     input logic [PROVS-1:0] prov_held,
     input logic [WT_SEQ_W-1:0] prov_seq[PROVS],
     output logic [WT_LANES-1:0][WT_FEEDS-1:0] feed_in_window,
@@ -31,7 +29,8 @@ module wt_arb_cmp
     output logic [WT_LANES-1:0][WT_FEEDS-1:0] feed_ahead,
     output logic [WT_LANES-1:0][WT_FEEDS-1:0] feed_slide,  // offset at or past PAST
     output logic [WT_LANES-1:0][WT_FEEDS-1:0] feed_below,  // low part below the low base
-    output logic [WT_LANES-1:0][WT_FEEDS-1:0][LO_W-1:0] feed_offset
+    output logic [WT_LANES-1:0][WT_FEEDS-1:0][LO_W-1:0] feed_offset,
+    output logic [WT_LANES-1:0][WT_FEEDS-1:0][LO_W-1:0] feed_shift  // offset + 1 - PAST
 );
 
   typedef logic [HI_W-1:0] hi_t;
@@ -75,6 +74,24 @@ module wt_arb_cmp
     end
   end
 
+  // LOW BASE LOOKUPS
+  // Compares of the low part against the low base are worked out for every entry from the
+  // base register, so a header only indexes them and no compare follows its subtract.
+  logic [WT_FEEDS-1:0][WINDOW-1:0] slide_at;
+  logic [WT_FEEDS-1:0][WINDOW-1:0] below_at;
+  logic [WT_FEEDS-1:0][WINDOW-1:0] carry_at;
+
+  always_comb begin
+    for (int g = 0; g < WT_FEEDS; g++) begin
+      for (int i = 0; i < WINDOW; i++) begin
+        slide_at[g][i] = lo_t'(lo_t'(i) - base_lo[g]) >= lo_t'(PAST);
+        below_at[g][i] = lo_t'(i) < base_lo[g];
+        // A slide to this entry wraps the low base if the new low base is below the old one
+        carry_at[g][i] = lo_t'(lo_t'(i) + lo_t'(1) - lo_t'(PAST)) < base_lo[g];
+      end
+    end
+  end
+
   // COMPARES
   // Each header is compared against every feed and the feed field picks the results late, so
   // the feed does not steer the wide base registers.
@@ -91,6 +108,7 @@ module wt_arb_cmp
         feed_start_hit[l][g] = hdr_seq[l] == {base_hi[g], base_lo[g]};
         feed_above[l][g] = greater(seq_hi, base_hi[g]);
         feed_offset[l][g] = seq_lo - base_lo[g];
+        feed_shift[l][g] = lo_t'(seq_lo + lo_t'(1) - lo_t'(PAST)) - base_lo[g];
         feed_ahead[l][g] = ahead_mask[g][seq_lo];
         feed_slide[l][g] = slide_at[g][seq_lo];
         feed_carry[l][g] = carry_at[g][seq_lo];

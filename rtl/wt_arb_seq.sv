@@ -106,9 +106,6 @@ module wt_arb_seq
   lo_t [WT_LANES-1:0] mark_index;
   logic [WT_FEEDS-1:0][WINDOW-1:0] slide_mask;
   logic [WT_FEEDS-1:0][WINDOW-1:0] ahead_mask;
-  logic [WT_FEEDS-1:0][WINDOW-1:0] below_at;
-  logic [WT_FEEDS-1:0][WINDOW-1:0] slide_at;
-  logic [WT_FEEDS-1:0][WINDOW-1:0] carry_at;
 
   // HEADER COMPARES
   logic [WT_LANES-1:0][WT_FEEDS-1:0] feed_in_window;
@@ -121,6 +118,7 @@ module wt_arb_seq
   logic [WT_LANES-1:0][WT_FEEDS-1:0] feed_slide;
   logic [WT_LANES-1:0][WT_FEEDS-1:0] feed_below;
   lo_t [WT_LANES-1:0][WT_FEEDS-1:0] feed_offset;
+  lo_t [WT_LANES-1:0][WT_FEEDS-1:0] feed_shift;
   logic [PROVS-1:0] prov_held;
 
   always_comb begin
@@ -129,7 +127,9 @@ module wt_arb_seq
     end
   end
 
-  wt_arb_cmp u_cmp (
+  wt_arb_cmp #(
+      .PAST(PAST)
+  ) u_cmp (
       .hdr_seq(hdr_seq),
       .base_hi(base_hi),
       .base_hi_next(base_hi_next),
@@ -140,9 +140,6 @@ module wt_arb_seq
       .mark_index(mark_index),
       .slide_mask(slide_mask),
       .ahead_mask(ahead_mask),
-      .below_at(below_at),
-      .slide_at(slide_at),
-      .carry_at(carry_at),
       .prov_held(prov_held),
       .prov_seq(prov_seq),
       .feed_in_window(feed_in_window),
@@ -154,7 +151,8 @@ module wt_arb_seq
       .feed_ahead(feed_ahead),
       .feed_slide(feed_slide),
       .feed_below(feed_below),
-      .feed_offset(feed_offset)
+      .feed_offset(feed_offset),
+      .feed_shift(feed_shift)
   );
 
   // HEADER DECISION
@@ -162,6 +160,7 @@ module wt_arb_seq
   logic [WT_LANES-1:0] above;
   logic [WT_LANES-1:0] ahead;
   lo_t  [WT_LANES-1:0] offset;
+  lo_t  [WT_LANES-1:0] shift;
   logic [WT_LANES-1:0] slide;
   logic [WT_LANES-1:0] below;
   logic [WT_LANES-1:0] later;  // offset above the other lane's, on one feed
@@ -186,6 +185,7 @@ module wt_arb_seq
       in_window[l] = feed_in_window[l][feed];
       above[l] = !in_window[l] && feed_above[l][feed];
       offset[l] = feed_offset[l][feed];
+      shift[l] = feed_shift[l][feed];
       slide[l] = feed_slide[l][feed];
       below[l] = feed_below[l][feed];
       ahead[l] = feed_ahead[l][feed];
@@ -391,6 +391,7 @@ module wt_arb_seq
       .win_window(win_window),
       .ahead_win(ahead_win),
       .offset(offset),
+      .shift(shift),
       .slide(slide),
       .far_is_b(later[1]),
       .hdr_carry(hdr_carry),
@@ -426,10 +427,7 @@ module wt_arb_seq
       .mark_feed(mark_feed),
       .mark_index(mark_index),
       .slide_mask(slide_mask),
-      .ahead_mask(ahead_mask),
-      .below_at(below_at),
-      .slide_at(slide_at),
-      .carry_at(carry_at)
+      .ahead_mask(ahead_mask)
   );
 
   // STORY OPEN ON EACH LANE

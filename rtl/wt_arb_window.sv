@@ -20,6 +20,7 @@ module wt_arb_window
     input logic [WT_LANES-1:0] win_window,
     input logic [WT_LANES-1:0] ahead_win,  // window winner at or past next expected
     input logic [WT_LANES-1:0][LO_W-1:0] offset,
+    input logic [WT_LANES-1:0][LO_W-1:0] shift,  // offset + 1 - PAST
     input logic [WT_LANES-1:0] slide,  // offset at or past PAST
     input logic far_is_b,  // lane B's offset above lane A's, when both are on one feed
     input logic [WT_LANES-1:0] hdr_carry,  // a slide to this header wraps the low base
@@ -55,19 +56,13 @@ module wt_arb_window
     output wt_feed_t [WT_LANES-1:0] mark_feed,
     output logic [WT_LANES-1:0][LO_W-1:0] mark_index,
     output logic [WT_FEEDS-1:0][WINDOW-1:0] slide_mask,
-    output logic [WT_FEEDS-1:0][WINDOW-1:0] ahead_mask,
-    output logic [WT_FEEDS-1:0][WINDOW-1:0] below_at,  // entry below the low base
-    output logic [WT_FEEDS-1:0][WINDOW-1:0] slide_at,  // entry at or past PAST
-    output logic [WT_FEEDS-1:0][WINDOW-1:0] carry_at  // a slide to this entry wraps the low base
+    output logic [WT_FEEDS-1:0][WINDOW-1:0] ahead_mask
 );
 
   // WIDTHS AND STATES
   typedef logic [HI_W-1:0] hi_t;
   typedef logic [LO_W-1:0] lo_t;
   typedef logic [OFF_W-1:0] off_t;
-  typedef logic [WINDOW-1:0] entries_t;
-
-  localparam int unsigned REACH = WINDOW - PAST;
 
   typedef enum logic [1:0] {
     SEQ_MISSING  = 2'd0,
@@ -86,20 +81,6 @@ module wt_arb_window
     return value ^ ones;
   endfunction
 
-  function automatic entries_t below_index(input lo_t value);
-    entries_t entries;
-    for (int i = 0; i < WINDOW; i++) begin
-      entries[i] = lo_t'(i) < value;
-    end
-    return entries;
-  endfunction
-
-  // Entries from one low index up to another, wrapping past the top when the second is lower
-  function automatic entries_t span(input entries_t from_below, input entries_t to_below,
-                                    input logic wraps);
-    return wraps ? to_below | ~from_below : to_below & ~from_below;
-  endfunction
-
   function automatic hi_t increment_two(input hi_t value);
     hi_t half;
     half = increment({1'b0, value[HI_W-1:1]});
@@ -116,14 +97,8 @@ module wt_arb_window
   logic [WT_FEEDS-1:0] wrap_pending;  // low base wrapped last cycle
   logic [WT_FEEDS-1:0] move_pending;  // moved last cycle, base still in the placement registers
   seq_state_e state[WT_FEEDS][WINDOW];
+  off_t [WT_FEEDS-1:0] slide_count;
   lo_t [WT_FEEDS-1:0] slide_from;
-  logic [WT_FEEDS-1:0] slid;  // low base slid last cycle, from slide_from
-
-  // Next expected is also kept as its low part, with a flag for a sum of base and next_off
-  // below WINDOW. The entry lookups then need only decodes of registers and a gate, and no
-  // subtract and compare lies between the base and the decision that replaces it.
-  lo_t [WT_FEEDS-1:0] next_lo;
-  logic [WT_FEEDS-1:0] next_unwrapped;
 
   // UPPER BASE
   always_comb begin
@@ -141,28 +116,13 @@ module wt_arb_window
     end
   end
 
-  // LOW BASE LOOKUPS
-  // Entries at or past next expected, past PAST, below the base or cleared by a slide, looked
-  // up by a header instead of subtracting its offset
-  entries_t [WT_FEEDS-1:0] base_below;
-  entries_t [WT_FEEDS-1:0] next_below;
-
+  // PENDING SLIDE AND NEXT EXPECTED
+  // Entries at or past next expected, looked up by a header instead of subtracting its offset
   always_comb begin
     for (int g = 0; g < WT_FEEDS; g++) begin
-      base_below[g] = below_index(base_lo[g]);
-      next_below[g] = below_index(next_lo[g]);
-      slide_mask[g] = slid[g] ? span(below_index(slide_from[g]), base_below[g],
-                                     base_lo[g] < slide_from[g]) : '0;
       for (int i = 0; i < WINDOW; i++) begin
-        below_at[g][i] = base_below[g][i];
-        carry_at[g][i] = base_below[g][lo_t'(i+1-PAST)];
-        if (i + REACH < WINDOW) begin
-          slide_at[g][i] = base_below[g][i] && !base_below[g][i+REACH];
-        end else begin
-          slide_at[g][i] = base_below[g][i] || !base_below[g][i+REACH-WINDOW];
-        end
-        ahead_mask[g][i] = next_unwrapped[g] ? !next_below[g][i] || base_below[g][i] :
-            !next_below[g][i] && base_below[g][i];
+        slide_mask[g][i] = {1'b0, lo_t'(i) - slide_from[g]} < slide_count[g];
+        ahead_mask[g][i] = {1'b0, lo_t'(i) - base_lo[g]} >= next_off[g];
         missing[g][i] = state[g][i] == SEQ_MISSING;
       end
     end
@@ -210,37 +170,23 @@ module wt_arb_window
   // slide is worked out before the decision, which then only picks one.
   off_t [WT_LANES-1:0] cand_next;
   logic [WT_LANES-1:0] cand_slide;
+  off_t [WT_LANES-1:0] cand_shift;
   lo_t  [WT_LANES-1:0] cand_lo;
   off_t                adv_next;
   off_t                adv_shift;
   off_t                adv_lo_sum;
-  lo_t  [WT_LANES-1:0] hdr_next_lo;
-  logic [WT_LANES-1:0] cand_unwrapped;
-  logic [WT_LANES-1:0] hdr_unwrapped;
-  logic                adv_unwrapped;
-  lo_t                 move_next_lo;
-  logic                move_unwrapped;
 
   always_comb begin
     for (int l = 0; l < WT_LANES; l++) begin
       cand_next[l] = {1'b0, offset[l]} + off_t'(1);
       cand_slide[l] = slide[l];
+      cand_shift[l] = {1'b0, shift[l]};
       cand_lo[l] = hdr_seq[l][LO_W-1:0] + lo_t'(1) - lo_t'(PAST);
     end
 
     adv_next   = {1'b0, adv_offset} + off_t'(1);
     adv_shift  = adv_next - off_t'(PAST);
     adv_lo_sum = {1'b0, base_lo[adv_feed]} + adv_shift;
-
-    // Next expected after each candidate, just above its winner
-    for (int l = 0; l < WT_LANES; l++) begin
-      hdr_next_lo[l] = hdr_seq[l][LO_W-1:0] + lo_t'(1);
-      cand_unwrapped[l] = {1'b0, cand_lo[l]} + off_t'(PAST) < off_t'(WINDOW);
-      hdr_unwrapped[l] = hdr_seq[l][LO_W-1:0] != lo_t'(WINDOW - 1);
-    end
-    adv_unwrapped = {1'b0, adv_lo_sum[LO_W-1:0]} + off_t'(PAST) < off_t'(WINDOW);
-    move_next_lo = adv_move_lo + lo_t'(PAST);
-    move_unwrapped = {1'b0, adv_move_lo} + off_t'(PAST) < off_t'(WINDOW);
   end
 
   // FEED UPDATE
@@ -251,9 +197,7 @@ module wt_arb_window
   logic       [WT_FEEDS-1:0] move_d;
   lo_t        [WT_FEEDS-1:0] base_lo_d;
   off_t       [WT_FEEDS-1:0] next_off_d;
-  logic       [WT_FEEDS-1:0] slid_d;
-  lo_t        [WT_FEEDS-1:0] next_lo_d;
-  logic       [WT_FEEDS-1:0] next_unwrapped_d;
+  off_t       [WT_FEEDS-1:0] slide_count_d;
   logic       [WT_FEEDS-1:0] feed_init_d;
   seq_state_e                state_d         [WT_FEEDS][WINDOW];
 
@@ -262,8 +206,6 @@ module wt_arb_window
       logic [WT_LANES-1:0] on;
       logic                pick_b;
       logic                move_here;
-      logic [WT_LANES-1:0] step_unwrapped;
-      logic                adv_step_unwrapped;
 
       base_hi_d[g] = base_hi[g];
       base_hi_next_d[g] = base_hi_next[g];
@@ -279,9 +221,7 @@ module wt_arb_window
       move_d[g] = 1'b0;
       base_lo_d[g] = base_lo[g];
       next_off_d[g] = next_off[g];
-      slid_d[g] = 1'b0;
-      next_lo_d[g] = next_lo[g];
-      next_unwrapped_d[g] = next_unwrapped[g];
+      slide_count_d[g] = '0;
       feed_init_d[g] = feed_init[g];
       if (feed_starting[g]) begin
         base_hi_next_d[g]  = increment(stored_hi[g]);
@@ -293,36 +233,23 @@ module wt_arb_window
         on[l] = ahead_win[l] && hdr_feed[l] == wt_feed_t'(g);
       end
       pick_b = on[1] && (!on[0] || far_is_b);
-
-      // A step without a slide keeps the base, so next expected wraps when its winner did
-      for (int l = 0; l < WT_LANES; l++) begin
-        step_unwrapped[l] = hdr_seq[l][LO_W-1:0] >= base_lo[g] && hdr_unwrapped[l];
-      end
-      adv_step_unwrapped = {1'b0, base_lo[g]} + adv_next < off_t'(WINDOW);
-
       if (on[0] || on[1]) begin
-        next_lo_d[g] = hdr_next_lo[pick_b];
         if (cand_slide[pick_b]) begin
           next_off_d[g] = off_t'(PAST);
-          slid_d[g] = 1'b1;
+          slide_count_d[g] = cand_shift[pick_b];
           base_lo_d[g] = cand_lo[pick_b];
-          next_unwrapped_d[g] = cand_unwrapped[pick_b];
           wrap_d[g] = hdr_carry[pick_b];
         end else begin
           next_off_d[g] = cand_next[pick_b];
-          next_unwrapped_d[g] = step_unwrapped[pick_b];
         end
       end else if (adv_ahead && adv_feed == wt_feed_t'(g)) begin
-        next_lo_d[g] = adv_index + lo_t'(1);
         if (adv_next > off_t'(PAST)) begin
           next_off_d[g] = off_t'(PAST);
-          slid_d[g] = 1'b1;
+          slide_count_d[g] = adv_shift;
           base_lo_d[g] = adv_lo_sum[LO_W-1:0];
-          next_unwrapped_d[g] = adv_unwrapped;
           wrap_d[g] = adv_lo_sum[LO_W];
         end else begin
           next_off_d[g] = adv_next;
-          next_unwrapped_d[g] = adv_step_unwrapped;
         end
       end
 
@@ -334,8 +261,6 @@ module wt_arb_window
           base_hi_d[g]   = hdr_seq[l][WT_SEQ_W-1:LO_W];
           base_lo_d[g]   = hdr_seq[l][LO_W-1:0];
           next_off_d[g]  = off_t'(1);
-          next_lo_d[g]   = hdr_next_lo[l];
-          next_unwrapped_d[g] = hdr_unwrapped[l];
         end
       end
 
@@ -346,8 +271,6 @@ module wt_arb_window
         move_d[g] = 1'b1;
         base_lo_d[g] = adv_move_lo;
         next_off_d[g] = off_t'(PAST);
-        next_lo_d[g] = move_next_lo;
-        next_unwrapped_d[g] = move_unwrapped;
       end
 
       // Entries: forwarded marks and slide, then writes, then a move
@@ -390,10 +313,8 @@ module wt_arb_window
       move_pending    <= '0;
       base_lo         <= '0;
       next_off        <= '0;
-      slid            <= '0;
+      slide_count     <= '0;
       slide_from      <= '0;
-      next_lo         <= '0;
-      next_unwrapped  <= '1;
       mark_valid      <= '0;
       mark_feed       <= '0;
       mark_index      <= '0;
@@ -412,10 +333,8 @@ module wt_arb_window
       move_pending    <= move_d;
       base_lo         <= base_lo_d;
       next_off        <= next_off_d;
-      slid            <= slid_d;
+      slide_count     <= slide_count_d;
       slide_from      <= base_lo;
-      next_lo         <= next_lo_d;
-      next_unwrapped  <= next_unwrapped_d;
       for (int l = 0; l < WT_LANES; l++) begin
         mark_valid[l] <= fresh[l] || win_window[l];
         mark_feed[l]  <= hdr_feed[l];
@@ -433,7 +352,8 @@ module wt_arb_window
   for (genvar l = 0; l < WT_LANES; l++) begin : g_lane_assert
     a_slide_lookup :
     assert property (@(posedge clk) disable iff (!rst_n)
-      slide[l] == (cand_next[l] > off_t'(PAST)))
+      slide[l] == (cand_next[l] > off_t'(PAST)) &&
+      (!slide[l] || cand_shift[l] == cand_next[l] - off_t'(PAST)))
     else $error("wt_arb_window: lane %0d slide lookup differs from its offset", l);
 
     // A marked entry was missing before the mark, so no sequence wins twice
@@ -467,18 +387,6 @@ module wt_arb_window
         adv_move_hi_next2
     ))
     else $error("wt_arb_window: feed %0d move lost its base before it was applied", g);
-
-    a_next_decoded :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      next_lo[g] == lo_t'(base_lo[g] + next_off[g]) &&
-      next_unwrapped[g] == ({1'b0, base_lo[g]} + next_off[g] < off_t'(WINDOW)))
-    else $error("wt_arb_window: feed %0d next expected differs from base and offset", g);
-
-    // A slide clears up to the current base, so no first header or move replaced its base
-    a_slide_alone :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      slid[g] |-> !move_pending[g] && !feed_starting[g])
-    else $error("wt_arb_window: feed %0d slid in the cycle of a first header or move", g);
 
     a_next_in_window :
     assert property (@(posedge clk) disable iff (!rst_n)
