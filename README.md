@@ -169,8 +169,8 @@ counts the two apart.
 | resets in mid-traffic | line reset 6 beats into an order and host reset: all targets met, 92 first orders all exact | every first order exact | `make test` (top-rst_line_order, top-rst_host_traffic) |
 | planted faults, 45 rows (27 of the first draw, whose M02, M07 and M09 left with their lines; 5 of the rows drawn from the DMA engine, since M31 and M34 left with their lines; 4 written by hand at the commit boundary; 6 drawn from the widened DMA channels; M48 and M50 drawn in place of M02 and M07; M49 written by hand to withdraw a held H2C beat on halt), all marked as deliberate test bugs | 42 killed, M16 proved equivalent (`make formal-m16`), M14 and M20 waived (listed below); M38 to M41 are killed by top-uc4_apply, M49 by top-uc5_fault_poison, M42 to M47 by unit_wt_dma, M48 by unit_wt_rx and M50 by unit_wt_ord | all killed or shown equivalent, at most two waived | `make mutants` |
 | full-size synthesis, ASAP7 RVT SS, whole design | 2,936,511 cells, 383,212 registers, 977,685 um2, 29 min on 6 threads on a shared machine with a peak of 14.9 GB; clk_host met with 66 ps to spare on ideal clocks (was -187 ps from the `link` sideband); clk_line met with 6 ps to spare in the synthesis layout estimate and -134.6 ps on ideal clocks (was -180 ps on the receivers' checksum part), the ten worst endpoints all in the arbiter's sequence window (`base_hi_next`) fed from the receiver's output beat register; total negative slack -8,303 ps | 2.56 ns and 4 ns met on every register path | `make synth` |
-| synthesis by unit, worst setup slack of clk_line on ideal clocks / in the synthesis layout estimate, 2.56 ns | wt_rx +650 / +594 ps with every port input registered and the UDP header position kept in registers; wt_arb 55,887 cells +61 / +7 ps with its window lookups decoded from registers (the window base's own update path +70 ps); wt_rule 1,128,008 cells +757 / +80 ps, its rule group (66,587 cells) +537 / +44 ps and fire module +1,184 / +32 ps; wt_ord 388,476 cells +88 / +6 ps with the two-stage order pick, the registered fire port, every output registered, the expanders' vector select set a cycle ahead and the due tests of log depth; wt_dma 229,605 cells +200 / +246 ps (4 ns) with `link` and `credit` registered, the C2H port FIFO and the 16-deep C2H2 and C2H3 write queues; measured before these changes and not repeated: wt_norm +543 / +251 ps, wt_eq +62 / +64 ps, wt_time +1,550 / +126 ps, wt_disp +26 / +4 ps, wt_csr +347 / +281 ps with clk_host +1,083 / +1,129 ps | met | `make synth TOP=unit` |
-| line-clock units at 2.3 ns, the same figures, to show their margin | wt_rx +147 / +93 ps at 2.0 ns; wt_rule's group +285 / +12 ps and fire module +713 / +183 ps at 2.0 ns; wt_arb +57 / 0 ps at 2.3 ns and -39 / -30 ps at 2.0 ns; before this release's changes and not repeated: wt_norm +410 / +118 ps, wt_eq -30 / +47 ps, wt_time +1,368 / +49 ps, wt_disp -49 / +5 ps; wt_ord and wt_dma not run | none, margin only | `make synth TOP=unit` with a copy of `syn/wt_unit.sdc` at 2,300 or 2,000 ps |
+| synthesis by unit, worst setup slack of clk_line on ideal clocks / in the synthesis layout estimate, 2.56 ns | wt_rx +650 / +594 ps with every port input registered and the UDP header position kept in registers; wt_arb 56,545 cells +41 / +17 ps with its window compares looked up from the base registers; wt_rule 1,128,008 cells +757 / +80 ps, its rule group (66,587 cells) +537 / +44 ps and fire module +1,184 / +32 ps; wt_ord 388,476 cells +88 / +6 ps with the two-stage order pick, the registered fire port, every output registered, the expanders' vector select set a cycle ahead and the due tests of log depth; wt_dma 229,605 cells +200 / +246 ps (4 ns) with `link` and `credit` registered, the C2H port FIFO and the 16-deep C2H2 and C2H3 write queues; measured before these changes and not repeated: wt_norm +543 / +251 ps, wt_eq +62 / +64 ps, wt_time +1,550 / +126 ps, wt_disp +26 / +4 ps, wt_csr +347 / +281 ps with clk_host +1,083 / +1,129 ps | met | `make synth TOP=unit` |
+| line-clock units at 2.3 ns, the same figures, to show their margin | wt_rx +147 / +93 ps at 2.0 ns; wt_rule's group +285 / +12 ps and fire module +713 / +183 ps at 2.0 ns; before this release's changes and not repeated: wt_arb -42 / +5 ps, wt_norm +410 / +118 ps, wt_eq -30 / +47 ps, wt_time +1,368 / +49 ps, wt_disp -49 / +5 ps; wt_ord and wt_dma not run | none, margin only | `make synth TOP=unit` with a copy of `syn/wt_unit.sdc` at 2,300 or 2,000 ps |
 | order unit's template RAM inputs | 64 fakeregfile_128x64 for the later template words, fed by four registered copies of the inputs (16 macros each), and two word-0 copies of 4 macros; every macro input has at least 766 ps of slack on ideal clocks | 2.56 ns met | `make synth TOP=wt_ord` |
 | RAM macros after least-area tiling | whole design 1,766 macros, 546,039 um2 (1,024 fakeram7_256x32, 682 fakeregfile_128x64, 8 fakeregfile_64x64, 52 fakeregfile_32x46) | least area | `make synth` |
 | RAM wrappers' macro branch on the macro models | unit_wt_ram_macro (with a one-row two-clock RAM) and uc1_directed pass with the order unit's registered template read; uc1_directed gives the same 31 exact and 2 flagged first orders as on the behavioural RAMs; scan-test-macro passed before the one-row change of the wrappers and has not been run since | runs | `make test` (unit_wt_ram_macro), `make scan-test-macro`, `make top-macro-uc1_directed` |
@@ -179,10 +179,10 @@ counts the two apart.
 | formal proofs at small sizes | crossing FIFO order and gray pointers, one-shot rule exclusivity, the dispatcher's event queue keeping every no-context record (any context pick, headlines of a lane at least 9 idle cycles apart), the DMA tag protocol at 4 tags (no tag retired twice, every tag retired once its timeout has run out, no index reissued while held or quarantined, completion data only in a slot its channel holds, each channel drained in issue order; 132 s on one core): unbounded; release timing: 9 cycles; sequence wins on the split arbiter with bad FCS, revert and close: 9 cycles (147 s on one core); all pass, 7 min 9 s one file after another | proved | `make formal` |
 | formal properties bound into the unit testbenches under the simulator | tb_wt_csr, tb_wt_rule, tb_wt_dispeq, tb_wt_arb and tb_wt_dma_engine pass | every bound property holds | `make formal-sim` |
 | test plan cover points | 99 points: 97 hit by passing top-level tests, 2 listed as not reached with reasons, none missed | every point hit or excluded with a reason | `make top-cover` |
-| equivalence of each unit's netlist with its RTL (unit synthesis at the slow corner, RAM macros compared at their pins, every reset input named and held for two clock edges) | equivalent: wt_rx 4 s and its line-1 run 5 s, wt_time 3 s, wt_csr 68 s (control rule off), wt_rule_group 157 s and wt_rule_fire 23 s (the rule unit is only their wiring), wt_arb 65 s; equivalent before this release's changes and not repeated: wt_norm 48 s, wt_disp 411 s, wt_eq 665 s, wt_scan whole 2,807 s; by their parts, each part's netlist against its RTL and the rest of the unit with the parts as boxes: wt_dma 624 s in 12 runs (the engine 438 s, 1.6 GB, the largest) and wt_ord 665 s in 4 runs (the queue 276 s, the stream 238 s and 3.6 GB), all equivalent; the flat netlist of these two units is not proved against their RTL (whole-unit runs gave no answer: wt_dma at its 1,800 s budget on a loaded machine, wt_ord at 3,000 s and 10 GB) | every unit equivalent | `make eqcheck` |
+| equivalence of each unit's netlist with its RTL (unit synthesis at the slow corner, RAM macros compared at their pins, every reset input named and held for two clock edges) | equivalent: wt_rx 4 s and its line-1 run 5 s, wt_time 3 s, wt_csr 68 s (control rule off), wt_rule_group 157 s and wt_rule_fire 23 s (the rule unit is only their wiring), wt_arb 95 s; equivalent before this release's changes and not repeated: wt_norm 48 s, wt_disp 411 s, wt_eq 665 s, wt_scan whole 2,807 s; by their parts, each part's netlist against its RTL and the rest of the unit with the parts as boxes: wt_dma 624 s in 12 runs (the engine 438 s, 1.6 GB, the largest) and wt_ord 665 s in 4 runs (the queue 276 s, the stream 238 s and 3.6 GB), all equivalent; the flat netlist of these two units is not proved against their RTL (whole-unit runs gave no answer: wt_dma at its 1,800 s budget on a loaded machine, wt_ord at 3,000 s and 10 GB) | every unit equivalent | `make eqcheck` |
 | unit testbenches on their units' netlists, four states from X, ASAP7 RVT cell models and the RAM macro models | pass: tb_wt_rx (two netlists, lines 0 and 1) 2 s, tb_wt_rule 39 s, tb_wt_arb 10 s, tb_wt_ord 38 s (388,476 cells), tb_wt_dma 104 s (229,605 cells); passed before this release's changes and not repeated: tb_wt_norm, tb_wt_dispeq, tb_wt_time, tb_wt_csr | every unit testbench passes | `make gate-sim` |
 | flip-flops holding x eight clock cycles after the first reset release, in the same gate-level runs | none in wt_rx, wt_arb, wt_rule and wt_ord; earlier runs: none in wt_norm, wt_disp, wt_eq and wt_time; wt_csr 10,217 bits in 13 registers, all FIFO, queue, ring or RAM model entries, RAM read registers, or data fields of output and stage registers whose valid is low; wt_dma 35,890 bits in 57 registers, all queue, FIFO or ring entries (C2H write queues, ring stores, port FIFO windows, the H2C output skid) or data fields under a low valid (H2C stage data, the drain's output data, the narrowing buffer), none a control register | no control register | `make gate-sim` |
-| unit testbenches on the routed netlists of their layouts, with the tap, fill and decap cells, four states from X | pass: tb_wt_time 3 s, tb_wt_rx 1 s (line-0 and line-1 layouts), tb_wt_arb 8 s, tb_wt_csr 16 s (layout at the testbench's 3 count and 3 event sources); no flip-flop at x in wt_time, wt_rx and wt_arb, in wt_csr the same 10,217 bits in 13 registers as on its synthesized netlist; the other units not laid out again and not run | every unit testbench passes | `make gate-routed` |
+| unit testbenches on the routed netlists of their layouts, with the tap, fill and decap cells, four states from X | pass: tb_wt_time 3 s, tb_wt_rx 1 s (line-0 and line-1 layouts), tb_wt_arb 10 s, tb_wt_csr 16 s (layout at the testbench's 3 count and 3 event sources); no flip-flop at x in wt_time, wt_rx and wt_arb, in wt_csr the same 10,217 bits in 13 registers as on its synthesized netlist; the other units not laid out again and not run | every unit testbench passes | `make gate-routed` |
 | uc1_directed, uc5_dma and uc5_unaligned replayed into wt_top from X, only the resets applied, outputs checked before every rising edge after reset release | all pass: 35,120, 85,968 and 96,162 edges checked, no output different from the two-state run, no control output unknown; the data fields of `cc` are unknown while `cc.valid` is low at 13,364, 57 and 57 edges | no x at an output after reset | `make xstart` |
 | Murphi model of the DMA tags | 7,458,992 states, no error, liveness holds | no error | `make model` |
 | Murphi model of the completion pipeline | 4,428,141 states, no error | no error | `make model` |
@@ -228,7 +228,7 @@ Table of `make pnr-report`:
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
 | wt_time | +257.7 / 0.0 | +39.7 / 0.0 | +488.6 / 0.0 | +12.1 / 0.0 | 1,242 | 56.9 % | 1,459 | 2 | 0 | 0 | connected | met |
 | wt_rx | +548.5 / 0.0 | +39.7 / 0.0 | +688.4 / 0.0 | +10.7 / 0.0 | 1,376 | 62.6 % | 6,503 | 0 | 0 | 0 | connected | met |
-| wt_arb | +351.2 / 0.0 | +56.9 / 0.0 | +613.2 / 0.0 | +15.0 / 0.0 | 16,462 | 57.8 % | 71,744 | 0 | 0 | 0 | connected | met |
+| wt_arb | +369.5 / 0.0 | +38.9 / 0.0 | +617.9 / 0.0 | +16.4 / 0.0 | 16,552 | 57.5 % | 71,790 | 0 | 0 | 0 | connected | met |
 | wt_norm | +360.4 / 0.0 | +30.9 / 0.0 | +618.9 / 0.0 | +18.1 / 0.0 | 23,313 | 53.9 % | 82,097 | 0 | 0 | 0 | connected | met |
 | wt_csr | +155.5 / 0.0 | +62.6 / 0.0 | +546.0 / 0.0 | +14.1 / 0.0 | 40,853 | 49.8 % | 113,664 | 20 | 0 | 0 | connected | met |
 | wt_eq | +165.9 / 0.0 | +30.3 / 0.0 | +541.5 / 0.0 | +23.9 / 0.0 | 31,698 | 57.8 % | 146,495 | 0 | 0 | 0 | connected | met |
@@ -245,7 +245,7 @@ Table of `make pnr-report`:
 |---|---|---|---|
 | wt_time | +257.7 | g_port[0].bypass$_DFF_PN0_ | hist_tod[11] (output port clocked by clk_line_ports) |
 | wt_rx | +548.5 | count[4]$_DFF_PN0_ | count[4] (output port clocked by clk_line_ports) |
-| wt_arb | +351.2 | u_events.event_out[146]$_DFF_PN0_ | event_out[146] (output port clocked by clk_line_ports) |
+| wt_arb | +369.5 | trunc_event[1][324]$_DFF_PN0_ | lane_beat[104] (output port clocked by clk_line_ports) |
 | wt_norm | +360.4 | sym[171]$_DFF_PN0_ | sym[171] (output port clocked by clk_line_ports) |
 | wt_csr | +155.5 | u_line.settings[271]$_DFFE_PN0P_ | settings[271] (output port clocked by clk_line_ports) |
 | wt_eq | +165.9 | release_beat[1051]$_DFF_PN0_ | release_beat[1051] (output port clocked by clk_line_ports) |
@@ -266,13 +266,13 @@ clock tree with a larger buffer share, because its inputs go straight to 4,466 r
 Run times and peak memory of the finished layouts, on 3 cores of a shared machine: wt_time and
 wt_rx 2 minutes (0.4 GB), wt_rule_fire 2 minutes (0.5 GB), wt_scan_feed 2 minutes (0.4 GB),
 wt_csr 9 minutes (1.7 GB), wt_rule_group 10 minutes (2.2 GB), wt_scan_slice 8 minutes (1.9 GB).
-wt_arb (7 minutes, 1.2 GB), wt_norm, wt_eq, wt_dma (26 minutes, 4.7 GB) and wt_disp (53 minutes)
+wt_arb (8 minutes, 1.2 GB), wt_norm, wt_eq, wt_dma (26 minutes, 4.7 GB) and wt_disp (53 minutes)
 were laid out on 2 cores beside other jobs. wt_scan_result took 1 hour 2 minutes on 4 cores with a peak of 7.9 GB, beside a full-size
 synthesis. The feed has 4,830 port bits, so its die is sized by its pins at 12 % utilization, with
 pins on M4 to M7.
 
 The routed netlists are proved equal to their RTL by `make eqcheck-routed TOP=unit`: wt_time 5 s,
-wt_rx 4 s and its line-1 layout 5 s, wt_arb 66 s, wt_norm 84 s, wt_eq 531 s, wt_csr 108 s (control rule off, two clocks),
+wt_rx 4 s and its line-1 layout 5 s, wt_arb 110 s, wt_norm 84 s, wt_eq 531 s, wt_csr 108 s (control rule off, two clocks),
 wt_disp 1,202 s (3.4 GB), wt_scan_slice 28 s, wt_scan_result 590 s, wt_scan_feed 20 s, wt_rule_group 62 s and
 wt_rule_fire 7 s pass. The units checked by their parts are proved register by register against
 the netlist of their layout's own synthesis, whose parts `make eqcheck` proves: the routed wt_dma
