@@ -323,18 +323,3 @@ The last column names the test or run that shows the case.
        later, so the header checksum is complete one cycle before the beat
        that decides the header. Every output keeps its cycle.
      - receive test with the position assertion (unit_wt_rx); top level, uc1_directed, uc1_errors, uc2_lines, uc2_rx_ready and uc2_counter_carry; the former RTL proved equal to the new netlist at both lines; make synth TOP=wt_rx; make synth
-   * - TC-9
-     - In the same run the arbiter's window missed the line clock by 25 ps,
-       from the low base back into itself. Every lookup of the window
-       (below the base, past the window, carry, ahead of the next
-       expected number, cleared by a slide) subtracted the base and
-       compared, some 13 levels ahead of the 64-way lookup and the pick
-       of the next base.
-     - medium
-     - The window also keeps the next expected number's low index, a flag
-       that it lies above the base without a wrap, and a one-bit slide
-       flag, each loaded from its own candidate beside the base. Every
-       lookup is then a decode of a 6-bit register, and assertions compare
-       the new registers with the base and offset in every cycle. Every
-       output keeps its cycle.
-     - arbiter test with the decode assertions (unit_wt_arb), and the former and new arbiter run side by side over 20 seeds with every output equal; top level, uc1_directed, uc1_random, uc1_line_reset, uc2_lines, uc2_rx_ready and uc2_line_idle; sequence-win proof (make formal); make synth TOP=wt_arb; make synth
