@@ -292,7 +292,7 @@ The last column names the test or run that shows the case.
        buffer and held unchanged while ``ord_tready`` is low. The queue and
        the stream work out ``busy`` for the next cycle from the state they
        load, and the unit registers it. Every output keeps its cycle.
-     - order unit test with the port beat, valid and busy assertions (unit_wt_ord); top level, uc1_directed, uc1_random, uc1_tready, uc1_errors, uc3_rules, uc3_kill_reg, uc4_template and uc4_apply_settings with their RESULT lines unchanged; make elab (one start point for each output bit of wt_ord); make synth TOP=wt_ord; make gate-sim TOP=wt_ord; the layout (make pnr TOP=wt_ord) has not been run on it
+     - order unit test with the port beat, valid and busy assertions (unit_wt_ord); top level, uc1_directed, uc1_random, uc1_tready, uc1_errors, uc3_rules, uc3_kill_reg, uc4_template and uc4_apply_settings with their RESULT lines unchanged; make elab (one start point for each output bit of wt_ord); make synth TOP=wt_ord; make gate-sim TOP=wt_ord; make pnr TOP=wt_ord, which meets setup at both corners and misses hold at the fast corner on the output ports
    * - TC-7
      - The full-size synthesis missed the line clock by 85.5 ps on ideal
        clocks, in the order unit alone. An expander selected its next fire
@@ -308,7 +308,7 @@ The last column names the test or run that shows the case.
        stream takes the cycle count from a register of its own, and the
        due test, the delays, the story ages and the first-soon tests use a
        difference of log depth. Every output keeps its cycle.
-     - order unit test with assertions that compare each select, kept rule, split and difference with its plain form (unit_wt_ord); top level, uc1_directed, uc1_random, uc1_tready, uc1_errors, uc3_rules, uc3_kill_reg, uc4_template and uc4_apply_settings with their RESULT lines unchanged; make synth TOP=wt_ord; the full-size synthesis has not been run on it
+     - order unit test with assertions that compare each select, kept rule, split and difference with its plain form (unit_wt_ord); top level, uc1_directed, uc1_random, uc1_tready, uc1_errors, uc3_rules, uc3_kill_reg, uc4_template and uc4_apply_settings with their RESULT lines unchanged; make synth TOP=wt_ord; make synth
    * - TC-8
      - The full-size synthesis then missed the line clock by 313 ps on
        ideal clocks in the receivers. The VLAN flag drove some 80 loads,
