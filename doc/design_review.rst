@@ -7,7 +7,7 @@ mid-operation, and recomputed budgets. Each row below is a fault that was
 shown with a failing case, and the plan and the interface specification
 carry every fix. Rows DR-1 to DR-13 come from the first pass over the plan,
 rows RC-1 to RC-6 from a second pass over the plan and the requirements,
-row PT-1 from the top-level throughput test, and rows TC-1 to TC-7 from
+row PT-1 from the top-level throughput test, and rows TC-1 to TC-8 from
 the timing reports of synthesis and layout and a review of the FIFO ports
 against AXI4-Stream.
 The last column names the test or run that shows the case.

@@ -170,8 +170,8 @@ counts the two apart.
 | resets in mid-traffic | line reset 6 beats into an order and host reset: all targets met, 92 first orders all exact | every first order exact | `make test` (top-rst_line_order, top-rst_host_traffic) |
 | planted faults, 45 rows (27 of the first draw, whose M02, M07 and M09 left with their lines; 5 of the rows drawn from the DMA engine, since M31 and M34 left with their lines; 4 written by hand at the commit boundary; 6 drawn from the widened DMA channels; M48 and M50 drawn in place of M02 and M07; M49 written by hand to withdraw a held H2C beat on halt), all marked as deliberate test bugs | 42 killed, M16 proved equivalent (`make formal-m16`), M14 and M20 waived (listed below); M38 to M41 are killed by top-uc4_apply, M49 by top-uc5_fault_poison, M42 to M47 by unit_wt_dma, M48 by unit_wt_rx and M50 by unit_wt_ord | all killed or shown equivalent, at most two waived | `make mutants` |
 | full-size synthesis, ASAP7 RVT SS, whole design | 2,956,168 cells, 388,908 registers, 977,354 um2, 26 min on 4 threads beside a layout, with a peak of 15.9 GB; clk_host met with 136 ps to spare on ideal clocks; clk_line met with 3 ps to spare in the synthesis layout estimate and -7.0 ps on ideal clocks (total negative slack -9.7 ps, two endpoints), in the order unit's expander from its registered fire vector (`fire_q`) through a chain of some 25 AND gates into `split_q` | 2.56 ns and 4 ns met on every register path | `make synth` |
-| synthesis by unit, worst setup slack of clk_line on ideal clocks / in the synthesis layout estimate, 2.56 ns | wt_rx +650 / +594 ps with every port input registered and the UDP header position kept in registers; wt_arb 56,545 cells +41 / +17 ps with its window compares looked up from the base registers; wt_rule 1,128,008 cells +757 / +80 ps, its rule group (66,587 cells) +537 / +44 ps and fire module +1,184 / +32 ps; wt_ord 388,476 cells +88 / +6 ps with the two-stage order pick, the registered fire port, every output registered, the expanders' vector select set a cycle ahead and the due tests of log depth; wt_dma 229,605 cells +200 / +246 ps (4 ns) with `link` and `credit` registered, the C2H port FIFO and the 16-deep C2H2 and C2H3 write queues; measured before these changes and not repeated: wt_norm +543 / +251 ps, wt_eq +62 / +64 ps, wt_time +1,550 / +126 ps, wt_disp +26 / +4 ps, wt_csr +347 / +281 ps with clk_host +1,083 / +1,129 ps | met | `make synth TOP=unit` |
-| line-clock units at 2.3 ns, the same figures, to show their margin | wt_rx +147 / +93 ps at 2.0 ns; wt_rule's group +285 / +12 ps and fire module +713 / +183 ps at 2.0 ns; wt_arb +75 / +10 ps (and +0.4 / +11 ps at 2.0 ns); before this release's changes and not repeated: wt_norm +410 / +118 ps, wt_eq -30 / +47 ps, wt_time +1,368 / +49 ps, wt_disp -49 / +5 ps; wt_ord and wt_dma not run | none, margin only | `make synth TOP=unit` with a copy of `syn/wt_unit.sdc` at 2,300 or 2,000 ps |
+| synthesis by unit, worst setup slack on ideal clocks / in the synthesis layout estimate, clk_line at 2.56 ns and clk_host at 4 ns for wt_dma | wt_rx +650 / +594 ps with every port input registered and the UDP header position kept in registers; wt_arb 56,545 cells +41 / +17 ps with its window compares looked up from the base registers; wt_rule 1,128,008 cells +757 / +80 ps, its rule group (66,587 cells) +537 / +44 ps and fire module +1,184 / +32 ps; wt_ord 388,476 cells +88 / +6 ps with the two-stage order pick, the registered fire port, every output registered, the expanders' vector select set a cycle ahead and the due tests of log depth; wt_dma 229,605 cells +200 / +246 ps (4 ns) with `link` and `credit` registered, the C2H port FIFO and the 16-deep C2H2 and C2H3 write queues; measured before these changes and not repeated: wt_norm +543 / +251 ps, wt_eq +62 / +64 ps, wt_time +1,550 / +126 ps, wt_disp +26 / +4 ps, wt_csr +347 / +281 ps with clk_host +1,083 / +1,129 ps | met | `make synth TOP=unit` |
+| line-clock units at 2.3 ns or 2.0 ns, the same figures, to show their margin (synthesis trades spare time for area, so a unit can show more slack at a shorter period) | wt_rx +147 / +93 ps at 2.0 ns; wt_rule's group +285 / +12 ps and fire module +713 / +183 ps at 2.0 ns; wt_arb +75 / +10 ps (and +0.4 / +11 ps at 2.0 ns); before this release's changes and not repeated: wt_norm +410 / +118 ps, wt_eq -30 / +47 ps, wt_time +1,368 / +49 ps, wt_disp -49 / +5 ps; wt_ord and wt_dma not run | none, margin only | `make synth TOP=unit` with a copy of `syn/wt_unit.sdc` at 2,300 or 2,000 ps |
 | order unit's template RAM inputs | 64 fakeregfile_128x64 for the later template words, fed by four registered copies of the inputs (16 macros each), and two word-0 copies of 4 macros; every macro input has at least 766 ps of slack on ideal clocks | 2.56 ns met | `make synth TOP=wt_ord` |
 | RAM macros after least-area tiling | whole design 1,766 macros, 546,039 um2 (1,024 fakeram7_256x32, 682 fakeregfile_128x64, 8 fakeregfile_64x64, 52 fakeregfile_32x46) | least area | `make synth` |
 | RAM wrappers' macro branch on the macro models | unit_wt_ram_macro (with a one-row two-clock RAM) and uc1_directed pass with the order unit's registered template read; uc1_directed gives the same 31 exact and 2 flagged first orders as on the behavioural RAMs; scan-test-macro passed before the one-row change of the wrappers and has not been run since | runs | `make test` (unit_wt_ram_macro), `make scan-test-macro`, `make top-macro-uc1_directed` |
@@ -183,7 +183,7 @@ counts the two apart.
 | equivalence of each unit's netlist with its RTL (unit synthesis at the slow corner, RAM macros compared at their pins, every reset input named and held for two clock edges) | equivalent on the present RTL: wt_rx 4 s and its line-1 run 5 s, wt_time 3 s, wt_norm 78 s, wt_csr 75 s (control rule off), wt_rule_group 78 s and wt_rule_fire 6 s (the rule unit is only their wiring), wt_arb 78 s, wt_disp 422 s (3.9 GB), wt_eq 212 s; the whole scan array was equivalent before this release's changes (2,807 s), and on the present RTL its check gave no answer at its memory budget (192 s, 5.7 GB); by their parts, each part's netlist against its RTL and the rest of the unit with the parts as boxes: wt_dma 624 s in 12 runs (the engine 438 s, 1.6 GB, the largest) and wt_ord 665 s in 4 runs (the queue 276 s, the stream 238 s and 3.6 GB), all equivalent; the flat netlist of these two units is not proved against their RTL (whole-unit runs gave no answer: wt_dma at its 1,800 s budget on a loaded machine, wt_ord at 3,000 s and 10 GB) | every unit equivalent | `make eqcheck` |
 | unit testbenches on their units' netlists, four states from X, ASAP7 RVT cell models and the RAM macro models | pass: tb_wt_rx (two netlists, lines 0 and 1) 2 s, tb_wt_rule 39 s, tb_wt_arb 10 s, tb_wt_ord 38 s (388,476 cells), tb_wt_dma 104 s (229,605 cells); passed before this release's changes and not repeated: tb_wt_norm, tb_wt_dispeq, tb_wt_time, tb_wt_csr | every unit testbench passes | `make gate-sim` |
 | flip-flops holding x eight clock cycles after the first reset release, in the same gate-level runs | none in wt_rx, wt_arb, wt_rule and wt_ord; earlier runs: none in wt_norm, wt_disp, wt_eq and wt_time; wt_csr 10,217 bits in 13 registers, all FIFO, queue, ring or RAM model entries, RAM read registers, or data fields of output and stage registers whose valid is low; wt_dma 35,890 bits in 57 registers, all queue, FIFO or ring entries (C2H write queues, ring stores, port FIFO windows, the H2C output skid) or data fields under a low valid (H2C stage data, the drain's output data, the narrowing buffer), none a control register | no control register | `make gate-sim` |
-| unit testbenches on the routed netlists of their layouts, with the tap, fill and decap cells, four states from X | pass: tb_wt_time 3 s, tb_wt_rx 1 s (line-0 and line-1 layouts), tb_wt_arb 10 s, tb_wt_csr 16 s (layout at the testbench's 3 count and 3 event sources), tb_wt_dma 138 s; no flip-flop at x in wt_time, wt_rx and wt_arb, in wt_csr and wt_dma the same bits as on their synthesized netlists (10,217 and 35,890); the other units not laid out again and not run | every unit testbench passes | `make gate-routed` |
+| unit testbenches on the routed netlists of their layouts, with the tap, fill and decap cells, four states from X | pass: tb_wt_time 3 s, tb_wt_rx 1 s (line-0 and line-1 layouts), tb_wt_arb 10 s, tb_wt_csr 16 s (layout at the testbench's 3 count and 3 event sources), tb_wt_dma 138 s; no flip-flop at x in wt_time, wt_rx and wt_arb, in wt_csr and wt_dma the same bits as on their synthesized netlists (10,217 and 35,890); the other units not run | every unit testbench passes | `make gate-routed` |
 | uc1_directed, uc5_dma and uc5_unaligned replayed into wt_top from X, only the resets applied, outputs checked before every rising edge after reset release | all pass: 35,120, 85,968 and 96,162 edges checked, no output different from the two-state run, no control output unknown; the data fields of `cc` are unknown while `cc.valid` is low at 13,364, 57 and 57 edges | no x at an output after reset | `make xstart` |
 | the port record of uc1_directed replayed into the full-size netlist of `make synth` from X, four states, ASAP7 RVT cell models and the RAM macro models | passes: 35,120 edges checked after reset release, no output different from the RTL run, the data fields of `cc` unknown while `cc.valid` is low at 13,364 edges; 22 min 17 s with a peak of 4.6 GB | no x at an output after reset | `make gate-xstart TEST=uc1_directed` |
 | Murphi model of the DMA tags | 7,458,992 states, no error, liveness holds | no error | `make model` |
@@ -284,8 +284,7 @@ same 35,890 bits at x as on the synthesized netlist.
 
 ## Known issues
 
-Each line gives the issue and its reason. The block is not ready for release while any of them
-stands.
+Each line gives the issue and its reason. The release section names those that hold the release.
 
 - Across a host reset the top-level harness accepts the loss of event records from the last 1,000
   line periods before it when events go over C2H0 (300 otherwise), because records that C2H0 has
@@ -305,6 +304,10 @@ stands.
   (-313 ps). Every unit meets alone in `make synth TOP=unit`. A form of the arbiter's window with
   every lookup decoded from registers gained 30 ps on its own loop alone, but the full-size run
   with it missed clk_line by 48.2 ps in the arbiter's event queue, so it was not kept.
+- The whole scan array (`make eqcheck TOP=wt_scan`) gave no answer on the present RTL: it stopped
+  at its memory budget after 192 s with 5.7 GB. Before this release's last changes to the feed it
+  was proved in 2,807 s. Its slice, feed and result buffers are each proved by their routed
+  netlists (`make eqcheck-routed`).
 - wt_ord and wt_dma are proved equivalent by their parts (`make eqcheck TOP=wt_ord`, `TOP=wt_dma`):
   each part's netlist against its RTL, and the unit's RTL against its netlist with the parts kept
   as boxes, whose stand-ins are written from the parts' ports. No netlist of the whole unit, as
@@ -404,8 +407,9 @@ stands.
   the 30/70 port budget, so the joined unit has not been laid out. The whole-unit synthesis meets
   (+757 ps on ideal clocks, +80 ps in the estimate); if a joined layout misses, a copy of those
   registers per group is the fix.
-- Some branches stay uncovered in the order unit, the DMA channels, the capture, the release unit,
-  the rule unit and the sequence window; `dv/coverage/README.rst` lists them by file and line.
+- Some branches stay uncovered in the order unit, the DMA channels, requester and MSI-X unit, the
+  event FIFO, the capture, the release unit, the rule unit, the scan array's result buffers and
+  the dispatcher's plan. `dv/coverage/README.rst` lists them by file and line.
 - Planted faults that survive their test (`MUTANT_KNOWN` and `MUTANT_EQUIVALENT` of the Makefile):
   - M14 (dispatcher, delayed buffer free) is waived. It only changes which free result buffer a
     window gets in the first cycles after a reset, and any free buffer is correct. The unit test
@@ -428,7 +432,7 @@ Release 1.0 is held. The ID register keeps its version, and the block is not rel
 of these targets of the requirements is missed:
 
 - Timing at the slow corner on ideal clocks: `make synth` misses clk_line by 7.0 ps in the order
-  unit's expander, the best figure after three structural changes in this release. clk_host, the layout estimate of both clocks and every unit alone meet.
+  unit's expander, the best figure after three structural changes in this release. clk_host, the line clock in the layout estimate and every unit alone meet.
 - Layout (`make pnr TOP=unit`): wt_ord misses hold at the fast corner by 53.9 ps on its output
   ports, the better of two finished layouts. Every other unit and part meets setup and hold at
   both corners with no DRC or antenna violation.
