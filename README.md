@@ -263,7 +263,7 @@ Table of `make pnr-report`:
 Cells count every logic cell after repair, without fill and tap cells, and utilization is their
 area with the macros over the core area. The wt_dma row is its present form, with the 16-deep C2H2 and
 C2H3 write queues and the C2H halt behind queued writes. wt_rule_fire has 5,175 ports, so it is laid out at
-30 % utilization with pins on M4 to M7, and `syn/pnr_hold.tcl` repairs its hold again after the
+a utilization setting of 30 % with pins on M4 to M7, and `syn/pnr_hold.tcl` repairs its hold again after the
 clock tree with a larger buffer share, because its inputs go straight to 4,466 registers.
 
 Run times and peak memory of the finished layouts, on 3 cores of a shared machine: wt_time and
@@ -271,7 +271,7 @@ wt_rx 2 minutes (0.4 GB), wt_rule_fire 2 minutes (0.5 GB), wt_scan_feed 2 minute
 wt_csr 9 minutes (1.7 GB), wt_rule_group 10 minutes (2.2 GB), wt_scan_slice 8 minutes (1.9 GB).
 wt_arb (8 minutes, 1.2 GB), wt_norm, wt_eq, wt_dma (26 minutes, 4.7 GB) and wt_disp (53 minutes)
 were laid out on 2 cores beside other jobs. wt_scan_result took 1 hour 2 minutes on 4 cores with a peak of 7.9 GB, and wt_ord 54 minutes on
-3 cores with a peak of 8.1 GB, each beside a full-size synthesis. The feed has 4,830 port bits, so its die is sized by its pins at 12 % utilization, with
+3 cores with a peak of 8.1 GB, each beside a full-size synthesis. The feed has 4,830 port bits, so its die is sized by its pins with a utilization setting of 12 %, with
 pins on M4 to M7.
 
 The routed netlists are proved equal to their RTL by `make eqcheck-routed TOP=unit`: wt_time 5 s,
