@@ -180,7 +180,7 @@ counts the two apart.
 | formal proofs at small sizes | crossing FIFO order and gray pointers, one-shot rule exclusivity, the dispatcher's event queue keeping every no-context record (any context pick, headlines of a lane at least 9 idle cycles apart), the DMA tag protocol at 4 tags (no tag retired twice, every tag retired once its timeout has run out, no index reissued while held or quarantined, completion data only in a slot its channel holds, each channel drained in issue order; 132 s on one core): unbounded; release timing: 9 cycles; sequence wins on the split arbiter with bad FCS, revert and close: 9 cycles (147 s on one core); all pass, 7 min 9 s one file after another | proved | `make formal` |
 | formal properties bound into the unit testbenches under the simulator | tb_wt_csr, tb_wt_rule, tb_wt_dispeq, tb_wt_arb and tb_wt_dma_engine pass | every bound property holds | `make formal-sim` |
 | test plan cover points | 99 points: 97 hit by passing top-level tests, 2 listed as not reached with reasons, none missed | every point hit or excluded with a reason | `make top-cover` |
-| equivalence of each unit's netlist with its RTL (unit synthesis at the slow corner, RAM macros compared at their pins, every reset input named and held for two clock edges) | equivalent on the present RTL: wt_rx 4 s and its line-1 run 5 s, wt_time 3 s, wt_norm 78 s, wt_csr 75 s (control rule off), wt_rule_group 78 s and wt_rule_fire 6 s (the rule unit is only their wiring), wt_arb 78 s, wt_disp 422 s (3.9 GB), wt_eq 212 s; the whole scan array was equivalent before this release's changes (2,807 s), and on the present RTL its check gave no answer at its memory budget (192 s, 5.7 GB); by their parts, each part's netlist against its RTL and the rest of the unit with the parts as boxes: wt_dma 624 s in 12 runs (the engine 438 s, 1.6 GB, the largest) and wt_ord 665 s in 4 runs (the queue 276 s, the stream 238 s and 3.6 GB), all equivalent; the flat netlist of these two units is not proved against their RTL (whole-unit runs gave no answer: wt_dma at its 1,800 s budget on a loaded machine, wt_ord at 3,000 s and 10 GB) | every unit equivalent | `make eqcheck` |
+| equivalence of each unit's netlist with its RTL (unit synthesis at the slow corner, RAM macros compared at their pins, every reset input named and held for two clock edges) | equivalent on the present RTL: wt_rx 4 s and its line-1 run 5 s, wt_time 3 s, wt_norm 78 s, wt_csr 75 s (control rule off), wt_rule_group 78 s and wt_rule_fire 6 s (the rule unit is only their wiring), wt_arb 78 s, wt_disp 422 s (3.9 GB), wt_eq 212 s, the whole scan array 946 s (706,452 cells, 1,536 RAM macros compared at their pins, 6.8 GB) with a memory budget of 8 GB (`EQ_RSS_GB=8`); by their parts, each part's netlist against its RTL and the rest of the unit with the parts as boxes: wt_dma 624 s in 12 runs (the engine 438 s, 1.6 GB, the largest) and wt_ord 665 s in 4 runs (the queue 276 s, the stream 238 s and 3.6 GB), all equivalent; the flat netlist of these two units is not proved against their RTL (whole-unit runs gave no answer: wt_dma at its 1,800 s budget on a loaded machine, wt_ord at 3,000 s and 10 GB) | every unit equivalent | `make eqcheck` |
 | unit testbenches on their units' netlists, four states from X, ASAP7 RVT cell models and the RAM macro models | pass: tb_wt_rx (two netlists, lines 0 and 1) 2 s, tb_wt_rule 39 s, tb_wt_arb 10 s, tb_wt_ord 38 s (388,476 cells), tb_wt_dma 104 s (229,605 cells); passed before this release's changes and not repeated: tb_wt_norm, tb_wt_dispeq, tb_wt_time, tb_wt_csr | every unit testbench passes | `make gate-sim` |
 | flip-flops holding x eight clock cycles after the first reset release, in the same gate-level runs | none in wt_rx, wt_arb, wt_rule and wt_ord; earlier runs: none in wt_norm, wt_disp, wt_eq and wt_time; wt_csr 10,217 bits in 13 registers, all FIFO, queue, ring or RAM model entries, RAM read registers, or data fields of output and stage registers whose valid is low; wt_dma 35,890 bits in 57 registers, all queue, FIFO or ring entries (C2H write queues, ring stores, port FIFO windows, the H2C output skid) or data fields under a low valid (H2C stage data, the drain's output data, the narrowing buffer), none a control register | no control register | `make gate-sim` |
 | unit testbenches on the routed netlists of their layouts, with the tap, fill and decap cells, four states from X | pass: tb_wt_time 3 s, tb_wt_rx 1 s (line-0 and line-1 layouts), tb_wt_arb 10 s, tb_wt_csr 16 s (layout at the testbench's 3 count and 3 event sources), tb_wt_dma 138 s; no flip-flop at x in wt_time, wt_rx and wt_arb, in wt_csr and wt_dma the same bits as on their synthesized netlists (10,217 and 35,890); the other units not run | every unit testbench passes | `make gate-routed` |
@@ -304,10 +304,9 @@ Each line gives the issue and its reason. The release section names those that h
   (-313 ps). Every unit meets alone in `make synth TOP=unit`. A form of the arbiter's window with
   every lookup decoded from registers gained 30 ps on its own loop alone, but the full-size run
   with it missed clk_line by 48.2 ps in the arbiter's event queue, so it was not kept.
-- The whole scan array (`make eqcheck TOP=wt_scan`) gave no answer on the present RTL: it stopped
-  at its memory budget after 192 s with 5.7 GB. Before this release's last changes to the feed it
-  was proved in 2,807 s. Its slice, feed and result buffers are each proved by their routed
-  netlists (`make eqcheck-routed`).
+- The whole scan array needs a memory budget of 8 GB in `make eqcheck TOP=wt_scan EQ_RSS_GB=8`,
+  where it passes in 946 s. At the default budget of 6 GB it gives no answer (192 s, 5.7 GB), so a
+  plain `make eqcheck` fails on it.
 - wt_ord and wt_dma are proved equivalent by their parts (`make eqcheck TOP=wt_ord`, `TOP=wt_dma`):
   each part's netlist against its RTL, and the unit's RTL against its netlist with the parts kept
   as boxes, whose stand-ins are written from the parts' ports. No netlist of the whole unit, as
@@ -437,8 +436,8 @@ of these targets of the requirements is missed:
   ports, the better of two finished layouts. Every other unit and part meets setup and hold at
   both corners with no DRC or antenna violation.
 - Equivalence: wt_ord and wt_dma are proved by their parts, and their flat netlists have not
-  been proved against their RTL. The whole scan array gave no answer on the present RTL. Every
-  other unit's netlist is proved equivalent.
+  been proved against their RTL. Every other unit's netlist is proved equivalent on the present
+  RTL.
 
 The use-case tests pass at the top level with exact or flagged first orders and the throughput
 figures above, and `top-rst_values` reads every register's reset value against `sw/wt_regs.h`.
