@@ -386,13 +386,18 @@ Each line gives the issue and its reason. The release section names those that h
     netlist is proved equal to the netlist of its synthesis (`make eqcheck-routed`, 69 s).
   - The rule unit is laid out as its group and its fire module, and the scan array as its slice,
     its feed and its result buffers. The joined units have not been laid out.
-  - The whole design does not fit this machine of 8 cores and 23 GB. `make pnr TOP=wt_top`, from
-    the netlist of `make synth` (2,955,843 instances on a die of 1,577 um square at 40 %
-    utilization, placed without the timing and routability loops), was ended by the kernel out of
-    memory after 12 minutes, in the floorplan step's setup repair, with a peak of 19.1 GB. That
-    repair works on wire-load estimates of the unbuffered netlist, where it found 276,724
-    endpoints to repair. The CI run, the gate-level replay and equivalence checks shared the
-    machine during that run.
+  - The whole design has not been laid out to the end. `make pnr TOP=wt_top` ran from the
+    netlist of `make synth` (2,955,843 instances on a die of 1,577 um square at 40 % utilization,
+    placed without the timing and routability loops) with nothing else running on this machine
+    of 8 cores and 23 GB. The floorplan took 3 min 37 s with a peak of 21.9 GB, most of it in the
+    setup repair of the unbuffered netlist, macro placement 5 min 8 s (11.2 GB), and tap cells and
+    the power grid 1 min 37 s (6.5 GB). Each stage's database takes some 2 GB of disk, and the run
+    stopped once when the disk filled and was continued from the power grid. Global placement
+    reached an overflow of 0.14 after 180 iterations at 16.4 GB, and the run was stopped there
+    after 38 minutes of flow time, short of the two hours, to end the release's runs. The clock
+    tree, hold repair and routing of 389,000 registers were not reached, so it is not known
+    whether they fit. An earlier run beside the CI run was ended by the kernel out of memory in
+    the floorplan at 19.1 GB.
   - The rows of the table were each written by `make pnr-report` from the unit's last layout in
     this release. The build folders of the earlier layouts are not kept, so one call does not
     give them all.
@@ -441,5 +446,6 @@ of these targets of the requirements is missed:
 
 The use-case tests pass at the top level with exact or flagged first orders and the throughput
 figures above, and `top-rst_values` reads every register's reset value against `sw/wt_regs.h`.
-Two limits of this machine do not hold the release: the whole design could not be laid out in one
-run (see Known issues), and the undecided unbounded proofs are stated with their bounded depths.
+Two limits do not hold the release: the whole design has not been laid out to the end on this
+machine (see Known issues), and the undecided unbounded proofs are stated with their bounded
+depths.
