@@ -225,6 +225,8 @@ report_design_area > [file join $out_dir area.rpt]
 report_cell_usage > [file join $out_dir cells.rpt]
 report_estimate -path_count 4 > [file join $out_dir estimate.rpt]
 report_checks -path_count 20 > [file join $out_dir timing.rpt]
+# every endpoint within 100 ps of its clock, one line each, to find the paths near the period
+report_checks -slack_max 100 -path_count 5000 -format end > [file join $out_dir near.rpt]
 
 # worst setup slack of each clock, read from the first path of its own report
 proc first_slack {path} {
