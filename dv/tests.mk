@@ -97,6 +97,26 @@ SRC_unit_wt_dma_stream_c2h2_800 := $(SRC_unit_wt_dma)
 BIN_unit_wt_dma_stream_c2h2_800 := unit_wt_dma
 ARGS_unit_wt_dma_stream_c2h2_800 := +seed=1 +mode=stream_c2h2 +buffer=800 +stream=16384 +wb=1
 
+# C2H2 alone, 256 KB in 4 KB packets at 1 us read latency into buffers of 256, 512 and 1,024 bytes.
+# The rate is printed and not checked, and the data and write-backs are checked as in every mode.
+TESTS += unit_wt_dma_perf_c2h2_small
+TOP_unit_wt_dma_perf_c2h2_small := tb_wt_dma
+SRC_unit_wt_dma_perf_c2h2_small := $(SRC_unit_wt_dma)
+BIN_unit_wt_dma_perf_c2h2_small := unit_wt_dma
+ARGS_unit_wt_dma_perf_c2h2_small := +seed=1 +mode=perf_c2h2_small +buffer=256 +stream=262144
+
+TESTS += unit_wt_dma_perf_c2h2_small_512
+TOP_unit_wt_dma_perf_c2h2_small_512 := tb_wt_dma
+SRC_unit_wt_dma_perf_c2h2_small_512 := $(SRC_unit_wt_dma)
+BIN_unit_wt_dma_perf_c2h2_small_512 := unit_wt_dma
+ARGS_unit_wt_dma_perf_c2h2_small_512 := +seed=1 +mode=perf_c2h2_small +buffer=512 +stream=262144
+
+TESTS += unit_wt_dma_perf_c2h2_small_1k
+TOP_unit_wt_dma_perf_c2h2_small_1k := tb_wt_dma
+SRC_unit_wt_dma_perf_c2h2_small_1k := $(SRC_unit_wt_dma)
+BIN_unit_wt_dma_perf_c2h2_small_1k := unit_wt_dma
+ARGS_unit_wt_dma_perf_c2h2_small_1k := +seed=1 +mode=perf_c2h2_small +buffer=1024 +stream=262144
+
 TESTS += unit_wt_dma_stream_h2c1
 TOP_unit_wt_dma_stream_h2c1 := tb_wt_dma
 SRC_unit_wt_dma_stream_h2c1 := $(SRC_unit_wt_dma)

@@ -3071,6 +3071,77 @@ module tb_wt_dma;
     Tb::check(low == 0, $sformatf("C2H2 stream into %0d-byte buffers: %0d cycles with ready low", buffer, low));
   endtask
 
+  // C2H2 alone takes a long stream of 4 KB packets into short buffers at 1 us read latency. Below
+  // 800 bytes the descriptor queue cannot keep up, so the rate and the cycles of ready low are
+  // printed and not checked. Every byte and every write-back is checked as in the other modes.
+  task automatic run_c2h_small(input int buffer, input int bytes, input bit wb);
+    longint first = -1;
+    longint last = 0;
+    longint deadline;
+    int taken = 0;
+    int low = 0;
+    int first_low = -1;
+    int rq_busy = 0;
+    int buffers = bytes / buffer;
+    real gbps;
+    Tb::enter("C2H2 small buffers");
+    Tb::check(bytes % 4096 == 0 && 4096 % buffer == 0 && buffer % 32 == 0,
+              $sformatf("stream of %0d bytes into %0d-byte buffers is not whole packets and buffers", bytes, buffer));
+    link.max_read = 3'd2;
+    link.max_payload = 3'd1;
+    latency = 250;
+    desc_latency = 250;
+    split256 = 1'b1;
+    Tb::chan_start(6, 12, 1'b0, wb);
+
+    // one buffer more than the stream fills, which must stay open
+    for (int i = 0; i <= buffers; i++) begin
+      Tb::post(6, buffer, 1'b0, 1'b0, $urandom_range(63));
+    end
+    Tb::doorbell(6);
+    Tb::wait_cycles(2000);
+
+    // stream
+    pkt_min = 4096;
+    pkt_max = 4096;
+    c2h_budget[2] = bytes / 4096;
+    c2h_on[2] = 1'b1;
+    deadline = cycle + 20 * bytes / 32 + 10000;
+    while (taken < bytes / 32 && cycle < deadline) begin
+      @(posedge clk);
+      if (c2h[2].valid && c2h_ready[2]) begin
+        taken++;
+        last = cycle;
+        if (first < 0) begin
+          first = cycle;
+        end
+      end else if (c2h[2].valid) begin
+        if (low == 0) begin
+          first_low = taken;
+        end
+        low++;
+      end
+      if (first >= 0 && rq.valid && rq_ready) begin
+        rq_busy++;
+      end
+    end
+
+    // every byte written back, one buffer a descriptor, nothing more
+    Tb::wait_done(8'b0100_0000, 100000);
+    Tb::wait_cycles(500);
+    Tb::check(taken == bytes / 32, $sformatf("C2H2 took %0d of %0d beats", taken, bytes / 32));
+    Tb::check(posted[6].size() == 1, $sformatf("C2H2 wrote back %0d of %0d buffers, %0d expected", buffers + 1 -
+                                               posted[6].size(), buffers + 1, buffers));
+    Tb::expect_reg(Tb::creg(6, R_HEAD), 64'(buffers), "C2H2 HEAD after the stream");
+    Tb::check_state(6, ST_RUNNING, 0, "after the stream");
+    Tb::counters_check("after the stream");
+
+    // bytes per 4 ns cycle give GB/s at 250 MHz
+    gbps = (first < 0) ? 0.0 : real'(32 * taken) / real'(last - first + 1) / 4.0;
+    $display("RESULT wt_dma C2H2 stream of %0d bytes in 4 KB packets into %0d %0d-byte buffers, WB_EN %0d: %.2f GB/s over the %0d cycles from the first beat taken to the last, %0d cycles with ready low under a presented beat, the first after %0d beats, RQ busy in %0d cycles",
+             bytes, buffers, buffer, wb, gbps, last - first + 1, low, first_low, rq_busy);
+  endtask
+
   // H2C1 alone reads descriptors of one length at 1 us read latency, with ready low until the
   // channel has read as far ahead as it can. From the first beat taken with ready high, the port
   // must present a beat in every cycle to the end of the stream.
@@ -3221,6 +3292,9 @@ module tb_wt_dma;
     end else if (mode == "stream_c2h2") begin
       Tb::setup_after_reset();
       run_c2h_stream(buffer, stream, wb);
+    end else if (mode == "perf_c2h2_small") begin
+      Tb::setup_after_reset();
+      run_c2h_small(buffer, stream, wb);
     end else if (mode == "stream_h2c1") begin
       Tb::setup_after_reset();
       run_h2c_stream(desc_len, descs, quota);
