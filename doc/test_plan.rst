@@ -753,3 +753,811 @@ cover check reports them as excluded instead of failing.
    * - ``err.no_context``
      - The latency budget rules out dropped windows, so a record marks a
        design fault, as for ``err.late_hit``.
+
+Results
+-------
+
+Every figure below was measured by the make target named in its row, on the present RTL unless the
+row says otherwise. The figures that decide the release, with the targets of the requirements, are
+in the results table of ``README.md`` and are not repeated here. Runs outside CI mostly shared the
+machine with other jobs, so their run times are long and vary.
+
+Tests and checks
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 50 16
+
+   * - case
+     - result
+     - make target
+   * - CI run, ``.ci/run`` on a clean clone, eight cores, beside a layout of the whole design, a
+       gate-level replay of the full-size netlist and equivalence checks
+     - passes: lint, elab with the port-path check, coverage of every test with the scan-core runs
+       and 57 top-level tests all passing, cover points, formal proofs, bound properties under the
+       simulator and planted faults
+     - ``make ci``
+   * - unit tests
+     - 20 unit tests (12 testbenches, the DMA unit's in several modes) pass on seed 1 with random
+       initial state and assertions on
+     - ``make test``
+   * - elaboration with the chip rules
+     - no latch, loop, undriven or multiply driven net, no out-of-range read. About 6 s on the full
+       file list, and the port-path check about 30 s on wt_top and a few seconds a unit
+     - ``make elab``
+   * - line and branch coverage over the unit, scan-core and top-level tests
+     - 5,894 of 5,931 lines and 1,882 of 1,917 branches, every unit at least 98.2 % and 95.4 % (the
+       order unit), with assertion code and 4 excluded constant functions left out
+     - ``make coverage``
+   * - formal proofs at small sizes
+     - all pass, 7 min 9 s one file after another. Unbounded: crossing FIFO order and gray pointers,
+       one-shot rule exclusivity, the dispatcher's event queue keeping every no-context record (any
+       context pick, headlines of a lane at least 9 idle cycles apart), and the DMA tag protocol at
+       4 tags (no tag retired twice, every tag retired once its timeout has run out, no index
+       reissued while held or quarantined, completion data only in a slot its channel holds, each
+       channel drained in issue order, 132 s on one core). Bounded: release timing, and sequence
+       wins on the split arbiter with bad FCS, revert and close (147 s on one core)
+     - ``make formal``
+   * - formal properties bound into the unit testbenches under the simulator
+     - tb_wt_csr, tb_wt_rule, tb_wt_dispeq, tb_wt_arb and tb_wt_dma_engine pass
+     - ``make formal-sim``
+   * - planted faults, all marked as deliberate test bugs
+     - The rows are 27 of the first draw (M02, M07 and M09 left with their lines), 5 drawn from the
+       DMA engine (M31 and M34 left with their lines), 4 written by hand at the commit boundary, 6
+       drawn from the widened DMA channels, M48 and M50 drawn in place of M02 and M07, and M49
+       written by hand to withdraw a held H2C beat on halt. M38 to M41 are killed by top-uc4_apply,
+       M49 by top-uc5_fault_poison, M42 to M47 by unit_wt_dma, M48 by unit_wt_rx and M50 by
+       unit_wt_ord
+     - ``make mutants``
+   * - M16 on the dispatcher and on a copy with the row applied
+     - every no-context record is queued and at most four are held, for any context pick and
+       headlines of a lane at least 9 idle cycles apart. With 8 idle cycles the changed branch is
+       reachable
+     - ``make formal-m16``
+   * - Murphi model of the DMA tags
+     - 7,458,992 states, no error, liveness holds
+     - ``make model``
+   * - Murphi model of the completion pipeline
+     - 4,428,141 states, no error
+     - ``make model``
+
+Scan core and units
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 50 16
+
+   * - case
+     - result
+     - make target
+   * - scan array, full and reduced size
+     - every position of 8,521 windows at full size and 6,831 at reduced size checked against
+       brute-force search (139,276 and 77,714 hits)
+     - ``make test`` (scan-test)
+   * - result of position 15 of a dense full window (budget 64 = 2 + 1 + 59 + 2)
+     - 62 to 63 cycles after the window write of its last symbol
+     - ``make test`` (scan-test)
+   * - contexts and result buffers in use, back-to-back 256-byte headlines on both lanes
+     - 51 of 64 contexts, 60 of 128 buffers
+     - ``make test`` (scan-test)
+   * - release of a beat's keywords
+     - exactly at its stamp + 73 in every unit-test release (the order unit registers its fire port
+       and takes 4 cycles)
+     - ``make test`` (unit_wt_dispeq)
+   * - RAM wrappers' macro branch on the macro models
+     - unit_wt_ram_macro (with a one-row two-clock RAM) and uc1_directed pass with the order unit's
+       registered template read, and uc1_directed gives the same 31 exact and 2 late first orders as
+       on the behavioural RAMs. scan-test-macro passed before the one-row change of the wrappers and
+       has not been run since
+     - ``make test`` (unit_wt_ram_macro), ``make scan-test-macro``, ``make top-macro-uc1_directed``
+
+Top-level tests
+~~~~~~~~~~~~~~~
+
+A first order is exact when it leaves exactly N = 80 line cycles after its trigger beat, and late
+otherwise. Each test's RESULT line counts late orders by cause: a collision with another first order
+or a replay on the order stream, or a low ``ord_tready``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 50 16
+
+   * - case
+     - result
+     - make target
+   * - use case 1, ten tests (directed, two random, errors, line reset, host reset, ``ord_tready``
+       low 8 % of cycles, replays, story-number wrap, truncation)
+     - all pass. Latency 80 to 98 cycles, and up to 467 only behind a 5,000-cycle ``ord_tready``
+       stall
+     - ``make test`` (top-uc1_*)
+   * - use case 1 with every DMA path running, on the traffic of uc1_random
+     - the same 711 exact and 109 late first orders as without DMA
+     - ``make test`` (top-uc5_dma)
+   * - use case 2, both lines at line rate with copies, gaps, a gap fill, FCS errors and truncation
+     - passes, 65 stated targets met, 64 first orders all exact
+     - ``make test`` (top-uc2_lines)
+   * - rx ports under random line resets, both lines at line rate, MACs that see ``tready`` a cycle
+       late and hold a refused beat
+     - passes. 15,916 and 15,964 beats transferred, 6 and 2 beats held over a low ``tready``, 6 line
+       resets (3 in mid-frame), RX_FRAMES and FCS_BAD exact at every read before a reset. 908 first
+       orders, 803 exact, 105 late by collisions
+     - ``make test`` (top-uc2_rx_ready)
+   * - line 0 idle for 32,800 line cycles, over half the range of the 16-bit stamp, while line 1
+       carries stories
+     - passes. 374 first orders, 348 exact, 26 late by collisions
+     - ``make test`` (top-uc2_line_idle)
+   * - RX_FRAMES0 taken across 2^32 by 32 testbench deposits of 2^32 - 20 into its low half, read
+       through BAR0 whole and in halves before, during and after each carry, and the low half of
+       both frame counters read by the probe in every line cycle
+     - passes. 631 reads (523 of them exact, the rest within the counts due between request and
+       completion), 3 whole reads in the carry cycle, final count 137,438,953,493 equal to the model
+       plus the deposits. 83,496 line cycles sampled with 1,795 changes, none off the count due
+       4 cycles after ``tlast`` (with the harness's count cycle moved one cycle either way, 1,763
+       are off)
+     - ``make test`` (top-uc2_counter_carry)
+   * - every register of ``sw/wt_regs.h`` after power-up, after a line reset alone and after a host
+       reset alone, every writable register set to another value before each reset
+     - passes. 214 registers, 600 reads compared, none differs from its reset value in the header,
+       and the other domain's registers keep their written values
+     - ``make test`` (top-rst_values)
+   * - resets in mid-traffic, a line reset 6 beats into an order and a host reset
+     - all targets met, 92 first orders all exact
+     - ``make test`` (top-rst_line_order, top-rst_host_traffic)
+   * - use case 3, rules, caps and kill pin
+     - passes, 23 stated targets met
+     - ``make test`` (top-uc3_rules)
+   * - use case 3, kill by the KILL register
+     - passes, 5 stated targets met, every order cut or dropped
+     - ``make test`` (top-uc3_kill_reg)
+   * - use case 4, the same tables reloaded and committed twice during traffic, a line reset in a
+       third load
+     - passes. 225 first orders all exact, 2 commits
+     - ``make test`` (top-uc4_reload)
+   * - use case 4, image, map, rule bank and templates committed while 256-byte headlines straddle
+       the commit on both lines at line rate, back again, a settings-only commit, a commit behind
+       writes that wait for copies in use, replays across a commit
+     - passes. 120 stated targets met (template version of all 112 stories read from their orders,
+       rules of 8 straddling stories), 5 commits applied 7 to 37 line cycles after their issue and
+       142 behind waiting writes, stream identical to the model
+     - ``make test`` (top-uc4_image)
+   * - use case 4, template 200 reloaded with new data and length while older stories' orders are
+       queued, sent and replayed, then rewritten into the copy those orders still read, with ARM
+       writes and a re-arm by retraction
+     - passes. 50 stated targets met, commits applied 7 and 135 line cycles after their issue. After
+       the first commit 25 old orders started (6 replays), after the second was issued 6 (1 replay),
+       after it was counted none. Every order byte-exact to its story's template version. 39 first
+       orders, 13 exact, 26 late (5 by collisions, 21 by a low ``ord_tready``), latency 80 to 96
+     - ``make test`` (top-uc4_template)
+   * - use case 4, map reload and settings commits during traffic (filter entry off, caps of 2 per
+       story and 40 per second, new order ID base)
+     - passes. 44 stated targets met, the client order ID restarts at the first commit only, 24
+       first orders all exact, 6 CAP_STORY, 8 CAP_SECOND
+     - ``make test`` (top-uc4_map)
+   * - use case 4, headers decided in the cycle before, of and after the apply cycle of an image, a
+       map, a rule-bank and a template commit on both lines, and an ARM write among releases of the
+       one-shot rule it arms
+     - passes. Headers before, at and after an apply cycle 4, 2 and 2 (4 on each line), releases of
+       the armed rule in the fire cycle before, of and after the first one that sees the ARM write
+       1, 2 and 2, commits applied 7 line cycles after their issue, stream identical to the model
+     - ``make test`` (top-uc4_apply)
+   * - use case 4, settings commits of a new ORDER_ID with a first order picked in the cycle before,
+       of and after the apply cycle
+     - passes. 3 stated targets met, the order picked before the apply cycle carries the old base
+       and the others the new one, 3 first orders all exact
+     - ``make test`` (top-uc4_apply_settings)
+   * - use case 4, frames whose filter step (the cycle after the beat that ends the UDP header)
+       falls in the cycle before, of and after the apply cycle of settings commits that turn a
+       filter entry off and on
+     - passes. DROP_FILTER 0 and 2 on lines 0 and 1, as the model gives
+     - ``make test`` (top-uc4_apply_filter)
+   * - use cases 4 and 5, the loads and commits of uc4_image and uc4_template over H2C0 with
+       completions reordered, split and delayed
+     - both pass. 120 and 46 stated targets met, commits applied 1,199 to 2,248 and 1,227 to 1,820
+       line cycles after their issue
+     - ``make test`` (top-uc5_image, top-uc5_template)
+   * - use case 6, random traffic across a forward ToD step of 1.5 s, per-second cap
+     - passes. 299 first orders, 256 exact and 43 late by collisions
+     - ``make test`` (top-uc6_stamps)
+   * - use case 6, stamps across a second boundary and a ToD step
+     - passes. 162 first orders all exact, 181 event records
+     - ``make test`` (top-uc6_exact)
+
+Host path
+~~~~~~~~~
+
+The fault and restart cases run on the traffic of uc1_directed with every DMA path running, and each
+gives 31 exact and 2 late first orders, the model's figures for the same traffic without faults.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 50 16
+
+   * - case
+     - result
+     - make target
+   * - use case 5, tables over H2C0, events over C2H0, captures over C2H1, H2C1 timing out, H2C2
+       poisoned, H2C3 whole, completions split, reordered and delayed
+     - passes. 348 reads, 1,147 completions, 4 reads dropped to time out, channels halted with
+       causes 2 and 3, the others uncorrupted
+     - ``make test`` (top-uc5_dma)
+   * - use case 5, host reset in mid-traffic from two random initial states
+     - both pass, the first access after the reset served
+     - ``make test`` (top-uc5_host_reset, top-uc5_host_reset2)
+   * - use case 5, captures of truncated headlines and bad FCS verdicts over C2H1
+     - passes, capture records carry the truncated and FCS bad bits
+     - ``make test`` (top-uc5_capture)
+   * - UR on a read of H2C1 and CA on one of H2C2
+     - passes. Halted with causes 4 and 5, each read as draining with tags in flight first and
+       halted only once none of its reads could be live. POISONED 2, CPL_DROPPED 0, TIMEOUTS 0 as
+       the host model counts, one halt message per channel. No byte taken on H2C1, which had no
+       packet open, and 1,024 bytes on H2C2 before the failed read, then its closing beat. Every
+       other channel byte-exact
+     - ``make test`` (top-uc5_fault_ur)
+   * - a completion with a wrong byte count on H2C1 and one with a wrong lower address on H2C2, the
+       rest of each read still sent
+     - passes. Both halted with cause 6 after draining, no byte taken on either port, no packet open
+       and no closing beat, the parts sent after the faults dropped
+     - ``make test`` (top-uc5_fault_malformed)
+   * - a poisoned part on H2C1 and a read of H2C2 timing out, both ports holding ready low from the
+       start until 100 cycles after the halt
+     - passes. Halted with causes 3 and 2, POISONED 1, TIMEOUTS 1, a beat on each port at the fault,
+       held unchanged through the halt and taken, then the closing beat
+     - ``make test`` (top-uc5_fault_poison)
+   * - late completions, H2C1's missing parts 10 us after the timeout, H2C2's once the tag index was
+       issued again
+     - passes. Both halted with cause 2. 2 parts inside the quarantine and 2 after the reissue, all
+       dropped and counted in CPL_DROPPED (4), TIMEOUTS 2. 584 and 5,800 bytes taken, then the
+       closing beat, no late byte on any port
+     - ``make test`` (top-uc5_fault_late)
+   * - CONTROL.ABORT on H2C1 while its reads are held, and a descriptor of length 0 on H2C2
+     - passes. H2C1 read as draining until the held reads completed, then halted with cause 1, with
+       no packet open and no closing beat. H2C2 halted with cause 7 after 2,480 bytes and its
+       closing beat. No byte of the held reads or of the bad descriptor on either port
+     - ``make test`` (top-uc5_fault_abort)
+   * - H2C1 to H2C3 halted by each cause 1 to 7 over three tests, with ready held low over some
+       halts, then CLEAR with RUN low, HEAD moved past the old descriptors, 8 new descriptors and
+       RUN
+     - all three pass. STATUS 0x0 after every CLEAR, the closing beat in the cycle after the held
+       beat, each new stream whole from the first byte of its first descriptor (8,976 to
+       14,160 bytes a channel), no byte of a failed read, one halt message per channel, every
+       channel running with cause 0 at the end
+     - ``make test`` (top-uc5_h2c_restart, top-uc5_h2c_restart_timeout,
+       top-uc5_h2c_restart_descriptor)
+   * - a C2H2 beat with an illegal keep
+     - passes. C2H2 halted with cause 8 (port keep error) after its tags drained, C2H3 and the H2C
+       ports byte-exact and running
+     - ``make test`` (top-uc5_keep_error)
+   * - RUN cleared on C2H2 with no buffer posted while two 512-byte packets and a beat with an
+       illegal keep wait in its port FIFO, then buffers posted and RUN set
+     - both pass. STATUS idle with cause 0 15 host cycles after the write (the test allows 20) and
+       idle 50 cycles later, ready low, nothing written for C2H2 while RUN was low. After RUN both
+       packets written (1,024 bytes) and written back, then halted with cause 8, no byte past the
+       illegal keep
+     - ``make test`` (top-uc5_c2h_runclear, top-uc5_c2h_runclear_ahead)
+   * - MSI-X with count thresholds of 1 to 4, a 20-tick time threshold at TICK 100, an entry mask
+       and the function mask
+     - passes. 69 messages (0, 1, 5, 3, 15, 31, 3, 8 and 3 on vectors 0 to 8), each on RQ after the
+       head write-backs of its count threshold of events, 24 of thresholds above 1, 3 by the time
+       threshold, none early or late. The masked vector pending in the PBA and sent on unmask, C2H3
+       held by the function mask and sent when it cleared, at most one message after the mask rose.
+       3 messages on vector 8 for 5 error and gap records, PBA clear at the end
+     - ``make test`` (top-uc5_msix)
+   * - FIFO ports at unaligned host addresses with odd lengths, on the traffic of uc1_random with
+       completions reordered, split and delayed. H2C1 to H2C3 48 buffers each of 1 to 3,000 bytes at
+       any byte address, C2H2 and C2H3 packets of 1 to 5,000 bytes into buffers at any byte address
+       of up to 2 KB, 30 % of buffers and packets 1 to 64 bytes, ready and valid held low at random
+     - passes. Every H2C byte and every C2H buffer written back byte-exact against the host model,
+       every channel running with cause 0 at the end
+     - ``make test`` (top-uc5_unaligned)
+
+DMA throughput
+~~~~~~~~~~~~~~
+
+Throughput is measured at 1 us read latency with 512-byte reads, MPS 256 and completions split at
+256 bytes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 50 16
+
+   * - case
+     - result
+     - make target
+   * - both directions at once at the DMA unit's transaction interface
+     - H2C 8.00 GB/s, C2H 7.46 GB/s
+     - ``make test`` (unit_wt_dma_perf)
+   * - one FIFO port alone at the unit's transaction interface. C2H2 24 KB into 1 KB buffers and
+       16 KB into 800-byte buffers with WB_EN, H2C1 from 800-byte descriptors at QUOTA 16 and 32
+     - no cycle of ready low under a presented beat on C2H2 (768 beats in 768 cycles, 512 in 512)
+       and no idle cycle on H2C1 (525 beats in 525 cycles, 800 in 800). Alone C2H2 7.93 GB/s and
+       H2C1 7.04 GB/s
+     - ``make test`` (unit_wt_dma_stream_*, unit_wt_dma_perf_c2h2, unit_wt_dma_perf_h2c1)
+   * - every channel of each direction at once at the top-level ports with the traffic of
+       uc1_random, over 20,000 host cycles from 2,000 after the first FIFO port beat
+     - H2C0 0.68, H2C1 2.51, H2C2 2.43, H2C3 2.32 GB/s, C2H0 1.22, C2H1 0.63, C2H2 2.71,
+       C2H3 2.71 GB/s, RQ busy in every cycle
+     - ``make test`` (top-uc5_throughput)
+   * - one FIFO port alone at the top level, over the same window
+     - H2C1 7.04 GB/s, C2H2 7.55 GB/s with RQ busy in 98.6 % of the cycles
+     - ``make test`` (top-uc5_throughput_h2c1, top-uc5_throughput_c2h2)
+   * - each H2C port in turn holding ready low for 8,000 host cycles
+     - the other two H2C ports carry 6.67 to 7.88 GB/s during the stretches, no channel halts
+     - ``make test`` (top-uc5_ready_low)
+   * - FIFO ports idle while their FIFO must hold a beat or have room. H2C ports released after
+       their FIFO filled, across 288 descriptor ends and 174 beats over a 4 KB boundary with
+       descriptors back to back. C2H ports in 59 bursts into an empty FIFO, buffers of 32 to
+       2,048 bytes at any address
+     - passes with no idle cycle on H2C1, H2C2, H2C3, C2H2 or C2H3
+     - ``make test`` (top-uc5_continuity)
+   * - C2H2 and then C2H3 alone, packets of 4 KB. 96 KB in bursts of 24 KB into 1 KB buffers without
+       WB_EN, and 64 KB in bursts of 16 KB into 800-byte buffers with and without WB_EN, all at any
+       byte address
+     - all three pass with no cycle of ready low under a presented beat on either port (2.04, 1.48
+       and 1.48 GB/s over the span of the bursts, which includes the gaps between them). With WB_EN
+       65,536 bytes a port into 136 buffers, 54 of 272 buffers crossing 4 KB
+     - ``make test`` (top-uc5_c2h_stream, top-uc5_c2h_stream_800_nowb, top-uc5_c2h_stream_800)
+   * - H2C1, H2C2 and H2C3 in turn, 96 descriptors of 800 bytes each at any byte address, ready
+       raised after every full read-ahead, with QUOTA at 16 and at 32
+     - both pass. No idle cycle on any port over 15 windows of at least 16 KB and 12 of at least
+       24 KB (7,200 beats each run), 12,224 to 12,832 bytes held when ready rose
+     - ``make test`` (top-uc5_h2c_stream, top-uc5_h2c_stream_quota)
+
+Synthesis
+~~~~~~~~~
+
+``make synth`` synthesizes the whole design at the ASAP7 slow corner (RVT, SS). The run of this
+release took 25 min 49 s of wall clock on 4 threads (2,862 s of processor time) with a peak of
+15.9 GB, beside a layout. It gave 2,956,168 cells, 388,908 of them registers, and 977,354 um2. The
+latest path of the layout estimate runs from the time unit's cycle counter ``u_time.cycle[0]`` to a
+table lookup register of scan copy 1. On ideal clocks the line clock misses on two endpoints,
+``u_ord.u_queue.u_expand.split_q[534]`` and ``[533]``, from ``u_ord.fire_q[282]``, with a total
+negative slack of -9.7 ps. After least-area tiling the design holds 1,766 RAM macros of 546,039 um2
+(1,024 fakeram7_256x32, 682 fakeregfile_128x64, 8 fakeregfile_64x64 and 52 fakeregfile_32x46).
+
+The worst paths of the earlier full-size runs were removed by structure. Each run below is given
+with the change that removed its worst path.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - full-size run
+     - change
+   * - -180 ps on the line clock in the checksum part of wt_rx, fed from the rx data ports, and
+       -187 ps on the host clock from the ``link`` sideband to the tag entries of the DMA engine.
+       2,895,317 cells, 870 s on 8 threads, 21.1 GB
+     - registered receiver ports, and registered ``link`` and ``credit`` sidebands
+   * - -134.6 ps in the arbiter's window (``base_hi_next`` from ``u_rx0.beat[255]``), 29 min 20 s on
+       6 threads, 14.9 GB
+     - the arbiter's window compares looked up from the base registers
+   * - -85.5 ps in the order unit's expander and stream start
+     - the expanders' vector select set a cycle ahead and due tests of log depth
+   * - -313.0 ps in the receivers (``part_sum`` from the ``vlan`` register, 39 and 39 loads, through
+       a ripple add), 26 min 12 s on 4 threads, 13.1 GB
+     - the UDP header position kept in registers and a split checksum add
+   * - -48.2 ps in ``u_arb.u_events`` with every lookup of the arbiter's window decoded from
+       registers, which gained 30 ps on its own loop alone, 25 min 38 s, 14.0 GB
+     - not kept
+
+Each unit is synthesized alone by ``make synth TOP=unit`` with ``syn/wt_unit.sdc`` (line clock
+2,560 ps), or with its own constraints where it has a host clock of 4,000 ps (wt_csr, wt_dma). The
+slacks are the worst setup slack on ideal clocks and in the layout estimate of synthesis. Synthesis
+spends the spare time of a met clock on area, so the margin is shown by a run with a copy of the
+constraints at a shorter period. Rows marked earlier were measured before this release's changes and
+not repeated.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 26 26 34
+
+   * - unit
+     - ideal clocks / estimate at the clock
+     - at a shorter period
+     - notes
+   * - wt_rx
+     - +650 / +594 ps
+     - +147 / +93 ps at 2,000 ps
+     - every port input registered and the UDP header position kept in registers
+   * - wt_arb
+     - +41 / +17 ps
+     - +75 / +10 ps at 2,300 ps, +0.4 / +11 ps at 2,000 ps
+     - 56,545 cells, with its window compares looked up from the base registers
+   * - wt_norm
+     - +543 / +251 ps
+     - +410 / +118 ps at 2,300 ps
+     - earlier, 71,679 cells, 16,708 registers, 11,686 um2
+   * - wt_disp
+     - +26 / +4 ps
+     - -49 / +5 ps
+     - earlier
+   * - wt_eq
+     - +62 / +64 ps
+     - -30 / +47 ps at 2,300 ps, met in the estimate at 2,000 ps
+     - earlier, 115,299 cells, 14,264 registers, 15,889 um2, 36 s
+   * - wt_time
+     - +1,550 / +126 ps
+     - +1,368 / +49 ps at 2,300 ps
+     - earlier, 412 cells, 84 registers, 616 um2, +115 ps on the port clock
+   * - wt_csr
+     - +347 / +281 ps, host clock +1,083 / +1,129 ps
+     - not run
+     - earlier
+   * - wt_rule
+     - +757 / +80 ps, port clock +423 ps on ideal clocks
+     - not run
+     - 1,128,008 cells, 65,768 registers (of the run before the split into rule groups),
+       157,097 um2, 348 s, 3.7 GB, and 19 min at 5.5 GB before the split
+   * - wt_rule_group
+     - +537 / +44 ps, port clock +671 ps on ideal clocks
+     - +285 / +12 ps at 2,000 ps, port clock +503 ps
+     - 66,587 cells, 3,936 registers, 9,269 um2, 51 s, 0.5 GB
+   * - wt_rule_fire
+     - +1,184 / +32 ps, port clock +247 ps on ideal clocks
+     - +713 / +183 ps at 2,000 ps, port clock +244 ps
+     - 9,632 cells, 2,792 registers, 1,601 um2, 4 s, 0.1 GB
+   * - wt_ord
+     - +88 / +6 ps
+     - not run
+     - 388,476 cells, with the two-stage order pick, the registered fire port, every output
+       registered, the expanders' vector select set a cycle ahead and the due tests of log depth
+   * - wt_dma
+     - +200 / +246 ps on the host clock
+     - not run
+     - 229,605 cells, with ``link`` and ``credit`` registered, the C2H port FIFO and the 16-deep
+       C2H2 and C2H3 write queues
+   * - wt_scan
+     - +18 / +6 ps
+     - met in the estimate at 2,000 ps
+     - earlier run of 701,678 cells, 121,698 registers and 631,140 um2, of which 528,361 um2 are
+       1,536 fakeram7_256x32, 377 s. The run that ``make eqcheck`` proves ran out of memory while it
+       wrote its timing reports and has no slack report
+
+The latest path of the rule group runs from the lane's bank select through the keyword reads to a
+candidate register, and that of the fire module from the stage-two registers to the ``busy`` output.
+In ``make synth TOP=wt_ord`` the order unit's template RAM is 64 fakeregfile_128x64 for the later
+template words, fed by four registered copies of the inputs (16 macros each), and two word-0 copies
+of 4 macros, and every macro input has at least 766 ps of slack on ideal clocks.
+
+Equivalence
+~~~~~~~~~~~
+
+``make eqcheck TOP=unit`` proves the netlist of each unit's synthesis at the slow corner against its
+RTL, with the RAM macros compared at their pins and every reset input named and held for two clock
+edges. The times are the checker's wall time on 3 threads unless a row says otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 20 62
+
+   * - unit
+     - cells / registers
+     - result
+   * - wt_rx
+     - 4,486 / 896
+     - pass, 4 s, and 5 s for the line-1 run, with the UDP header position in registers. The RTL
+       before that change was proved equal to the new netlist in 457 s and 288 s
+   * - wt_time
+     - 412 / 84
+     - pass, 3 s
+   * - wt_arb
+     - 56,545 / 8,595
+     - pass, 78 s
+   * - wt_norm
+     - 71,679 / 16,708
+     - pass, 78 s
+   * - wt_disp
+     - 172,802 / 22,089
+     - pass, 422 s on 2 threads, 3.9 GB
+   * - wt_eq
+     - 116,079 / 14,136
+     - pass, 212 s
+   * - wt_csr
+     - 70,201 / 20,566
+     - pass, 75 s on 2 threads with both resets named and the control rule off. The testbench's run
+       (66,974 cells) passed in 32 s in an earlier run
+   * - wt_rule_group
+     - 66,587 / 3,936
+     - pass, 78 s, one group of 16 rules for the 16 identical groups
+   * - wt_rule_fire
+     - 9,632 / 2,792
+     - pass, 6 s
+   * - wt_scan
+     - 706,452 / 121,720
+     - pass, 946 s, the whole unit with 1,536 macros compared at their pins, at a memory budget of
+       8 GB (6.8 GB). No answer at the default 6 GB (192 s, 5.7 GB), and 2,807 s at 7 GB before the
+       feed moved
+   * - wt_dma, by its parts
+     - see below
+     - pass, 624 s of checker time in 12 runs (12 min 17 s for the whole target)
+   * - wt_ord, by its parts
+     - see below
+     - pass, 665 s of checker time in 4 runs (13 min 59 s for the whole target)
+
+The parts of wt_ord and wt_dma were checked on the present RTL with 2 synthesis and 2 checker
+threads, beside a full-size synthesis and two layouts. Each synthesis run took at most 64 s and
+0.9 GB (wt_ord_queue). C2H2 and C2H3 are checked with the 16-deep write queue that the unit gives
+them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15 15 20 20
+
+   * - part run
+     - cells
+     - registers
+     - result
+     - peak memory
+   * - wt_dma_boxed
+     - 121
+     - 54
+     - pass, 2 s
+     - 250 MB
+   * - wt_dma_regs
+     - 6,323
+     - 1,570
+     - pass, 5 s
+     - 295 MB
+   * - wt_dma_msix
+     - 5,966
+     - 1,259
+     - pass, 4 s
+     - 277 MB
+   * - wt_dma_engine
+     - 27,083
+     - 4,769
+     - pass, 438 s
+     - 1,556 MB
+   * - wt_dma_h2c0
+     - 20,592
+     - 4,520
+     - pass, 16 s
+     - 789 MB
+   * - wt_dma_h2c1
+     - 23,172
+     - 4,902
+     - pass, 23 s
+     - 879 MB
+   * - wt_dma_h2c2
+     - 22,758
+     - 4,902
+     - pass, 20 s
+     - 888 MB
+   * - wt_dma_h2c3
+     - 22,803
+     - 4,902
+     - pass, 21 s
+     - 871 MB
+   * - wt_dma_c2h0
+     - 20,981
+     - 4,220
+     - pass, 21 s
+     - 897 MB
+   * - wt_dma_c2h1
+     - 20,993
+     - 4,220
+     - pass, 22 s
+     - 825 MB
+   * - wt_dma_c2h2
+     - 31,825
+     - 6,792
+     - pass, 24 s
+     - 1,162 MB
+   * - wt_dma_c2h3
+     - 31,883
+     - 6,792
+     - pass, 28 s
+     - 1,144 MB
+   * - wt_ord_boxed
+     - 76,143
+     - 12,925
+     - pass, 92 s
+     - 1,644 MB
+   * - wt_ord_queue
+     - 159,510
+     - 26,465
+     - pass, 276 s
+     - 3,215 MB
+   * - wt_ord_stream
+     - 139,023
+     - 22,245
+     - pass, 238 s
+     - 3,581 MB
+   * - wt_ord_unret
+     - 35,099
+     - 10,192
+     - pass, 59 s
+     - 1,062 MB
+
+The whole units were checked before they were checked by their parts:
+
+- wt_dma passed in 229 s on 2 threads at 197,793 cells and 40,410 registers, with the 256-bit
+  FIFO ports. With the registered host sideband (198,688 cells, 40,890 registers) and the reset
+  named it passed once in 337 s, gave no answer at its 1,800 s budget in a second run under a load
+  of about 15, and a third run with a budget of 3,600 s was stopped without a verdict after
+  1,250 s. At 208,249 cells and 43,062 registers it gave no answer at the 1,800 s budget under a
+  load of about 30, after 853 s of processor time and 4.7 GB.
+- wt_ord gave no answer at the 1,800 s budget with 6 GB (348,423 cells, 67,451 registers), and in
+  another run at 3,000 s with 10 GB.
+- wt_rule (1,076,355 cells) gave no answer before its split into rule groups, with the memory
+  budget of 9 GB spent after 2,237 s (6 GB after 243 s).
+
+``make eqcheck-routed TOP=unit`` proves the routed netlist of each finished layout equal to its RTL.
+Every check passes: wt_time 5 s, wt_rx 4 s and its line-1 layout 5 s, wt_arb 110 s, wt_norm 84 s,
+wt_eq 531 s, wt_csr 108 s (control rule off, two clocks), wt_disp 1,202 s (3.4 GB), wt_scan_slice
+28 s, wt_scan_result 590 s, wt_scan_feed 20 s, wt_rule_group 62 s, wt_rule_fire 7 s, and the layout
+of wt_csr at the testbench's parameters 80 s. The routed wt_dma and wt_ord are proved register by
+register against the netlist of their layout's own synthesis, in 37 s and 69 s. On copies of
+finished layouts this register-by-register form passed on wt_rx in 7 s on 1 thread (883 registers
+paired, 3,700 compare points, where the form against the RTL took 15 s) and on wt_dma in 60 s on
+3 threads (43,062 registers paired, 132,669 compare points, 160 RAM macros as boxes).
+
+Gate level
+~~~~~~~~~~
+
+``make gate-sim`` runs each unit testbench on its unit's netlist in four states from X, with the
+ASAP7 RVT cell models and the RAM macro models. The flip-flop bits at x are those of a dump eight
+clock cycles after the first reset release. Rows marked earlier ran on the netlists before this
+release's changes and were not repeated.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - testbench
+     - result
+     - flip-flop bits at x
+   * - tb_wt_rx, lines 0 and 1
+     - pass, 2 s
+     - none
+   * - tb_wt_arb
+     - pass, 10 s
+     - none
+   * - tb_wt_rule
+     - pass, 39 s (764 s before the split into rule groups)
+     - none
+   * - tb_wt_ord
+     - pass, 38 s on 388,476 cells
+     - none
+   * - tb_wt_dma
+     - pass, 104 s on 229,605 cells
+     - 35,890 bits in 57 registers, all queue, FIFO or ring entries (C2H write queues, ring stores,
+       port FIFO windows, the H2C output skid) or data fields under a low valid (H2C stage data, the
+       drain's output data, the narrowing buffer), none a control register
+   * - tb_wt_norm, earlier
+     - pass, 19 s
+     - none
+   * - tb_wt_dispeq on the wt_disp and wt_eq netlists, earlier
+     - pass, 20 s
+     - none
+   * - tb_wt_time, earlier
+     - pass, 3 s
+     - none
+   * - tb_wt_csr, earlier
+     - pass, 7 s, and 13 s when run again beside its routed run
+     - 10,217 bits in 13 registers, all FIFO, queue, ring or RAM model entries, RAM read registers,
+       or data fields of output and stage registers whose valid is low
+
+``make gate-routed`` runs the same testbenches on the routed netlists of the layouts, with their
+tap, fill and decap cells. tb_wt_time passes in 3 s, tb_wt_rx in 1 s on the line-0 and line-1
+layouts, tb_wt_arb in 10 s, tb_wt_csr in 16 s and tb_wt_dma in 138 s. No flip-flop is at x in
+wt_time, wt_rx and wt_arb, and wt_csr and wt_dma hold the same bits at x as on their synthesized
+netlists. tb_wt_csr runs on a layout at the testbench's 3 count and 3 event sources, which took
+563 s with a peak of 1,685 MB and met at +212.3 ps WC setup and +10.3 ps BC hold, with 106,005 cells
+(35,190 buffers, 2,932 tie cells), 19,765 registers and 112,218 physical-only cells. Its target took
+29 s with the copy and the probe run, at 502 MB. The routed wt_time netlist holds 873 buffers, 151
+tie cells, 84 registers and 1,904 physical-only cells. One XOR2x2 replaced by XNOR2x2 in copies of
+the routed wt_time and line-1 wt_rx netlists made tb_wt_time fail with 68,980 errors and tb_wt_rx
+with 30,291.
+
+``make xstart`` replays uc1_directed, uc5_dma and uc5_unaligned into wt_top (RTL) from X with only
+the resets applied, and checks the outputs before every rising edge after reset release. All pass
+with 35,120, 85,968 and 96,162 edges checked, no output different from the two-state run and no
+control output unknown. The data fields of ``cc`` are unknown while ``cc.valid`` is low at 13,364,
+57 and 57 edges.
+
+``make gate-xstart TEST=uc1_directed`` replays the same port record into the full-size netlist of
+``make synth`` from X, in four states with the ASAP7 RVT cell models and the RAM macro models. It
+checks the same edges with the same unknown ``cc`` data fields as the RTL replay, and passed in
+22 min 17 s with a peak of 4.6 GB, the replay itself 688 s. A run on the netlist before the
+receiver's and the order unit's last changes passed in 23 min 30 s with a peak of 7.0 GB in one
+process and 7.3 GB in all. Flip-flops left at x were not listed, because a dump of the whole netlist
+was not made.
+
+``make gate-top`` has not finished its build of the harness around the full-size netlist, because
+the simulator needs more memory than the shared machine leaves it while it compiles the design:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - run
+     - how it ended
+   * - 1, with 13 GB available at the start
+     - ended by the kernel after 1 min 46 s at 9.3 GB, when other jobs had taken the rest
+   * - 2, with 16 GB available at the start
+     - stopped after 137 s at 12.2 GB, past the limit of 10 GB set for it
+   * - the same step on the wt_dma netlist (198,000 cells)
+     - 93 s and 1.6 GB with 3 jobs or 1, and an archive of 896 MB
+   * - Verilator on the wt_dma netlist
+     - still verilating after 12 minutes at 2.8 GB, stopped
+   * - the simulator's fallback build under a virtual memory limit, on the wt_dma netlist
+     - out of memory at 1.5 and 2.0 GB, crashed at 3.0 GB without writing its image
+
+Scaled by the cell count from wt_dma, the full netlist would need some 24 GB and a 13 GB archive.
+
+Layout
+~~~~~~
+
+Each unit is synthesized with the constraints of ``syn/wt_pnr.sdc`` and placed and routed on ASAP7
+by the stock OpenROAD flow with ``syn/config.mk``, through detailed route, extraction and the GDS
+merge (``make pnr TOP=unit``). A line port leaves 30 % of the 2,560 ps period to the neighbour on an
+input and 70 % on an output, a host port 40 % of the 4,000 ps period on either side, and every
+minimum delay is 0. The port delays are given on virtual clocks that follow the clock tree. Without
+that, hold repair on wt_time padded every input against a tree latency of some 170 ps and still left
+84 endpoints failing. ``make pnr-report`` reads the flow's reports into the table of ``README.md``.
+It fails on a report, section or line it cannot read, and returns 2 when a unit misses setup or hold
+at a corner, keeps a DRC or antenna violation, leaves a supply pin off the power grid or has no
+finished layout. Each row comes from the unit's last layout in this release.
+
+The scan array is laid out as its repeated slice, ``wt_scan_slice`` (one table copy and the two
+engines that read it), at full size as copy 0, its feed, ``wt_scan_feed`` (window write alignment,
+table write registers and status), and its result buffers (``wt_scan_result``). The window write
+path runs through the feed's logic into the slices' registers, so the constraints give it one line
+period split 30/20/50 between the dispatcher, the feed and the slice. The feed's ``spread`` outputs
+keep half a period after them and the slice's ``spread`` inputs half a period before. The rule unit
+is laid out as its rule group, ``wt_rule_group`` (16 rules with both lanes' keyword lookups, one
+circuit for all 16 groups), and its fire module, ``wt_rule_fire``.
+
+Cells count every logic cell after repair, without fill and tap cells, and utilization is their area
+with the macros over the core area. The wt_dma row is its present form, with the 16-deep C2H2 and
+C2H3 write queues and the C2H halt behind queued writes. wt_rule_fire has 5,175 ports, so it is laid
+out at a utilization setting of 30 % with pins on M4 to M7, and ``syn/pnr_hold.tcl`` repairs its
+hold again after the clock tree with a larger buffer share, because its inputs go straight to
+4,466 registers. The feed has 4,830 port bits, so its die is sized by its pins with a utilization
+setting of 12 %, with pins on M4 to M7.
+
+The M4 spacing faults that the register unit, the DMA unit and the scan slice kept beside their
+macros came from ``fakeregfile_128x64``. Its LEF leaves the first 100 nm of M4 at each pin edge
+unobstructed, and its M4 supply stripes start 24 nm behind its 24 nm pins, where M4's wide-metal
+spacing is 72 nm. The router dropped vias from M5 onto those pins, and the via's M4 enclosure and
+area patch reached past the pin toward the stripe. In the scan slice 3,206 of 3,210 faults lay at
+its 32 ``fakeregfile_128x64`` and none at its 64 ``fakeram7_256x32``, whose obstruction covers the
+pins. The macro pins lie on the M4 tracks, so placement off the grid was ruled out.
+``syn/pnr_macros.tcl`` blocks V4 over every macro pin after the power grid is built, so each pin is
+entered by a straight M4 wire, and removes the blockages before the final DEF. Every unit with
+macros now routes with no violation, and the power grid check of ``syn/pnr_corners.tcl`` finds no
+unconnected supply pin.
+
+Run times and peak memory of the finished layouts, on 3 cores of a shared machine: wt_time and wt_rx
+2 minutes (0.4 GB), wt_rule_fire 2 minutes (0.5 GB), wt_scan_feed 2 minutes (0.4 GB), wt_csr
+9 minutes (1.7 GB), wt_rule_group 10 minutes (2.2 GB), wt_scan_slice 8 minutes (1.9 GB). wt_arb
+(8 minutes, 1.2 GB), wt_norm, wt_eq, wt_dma (26 minutes, 4.7 GB) and wt_disp (53 minutes) were laid
+out on 2 cores beside other jobs. wt_scan_result took 1 hour 2 minutes on 4 cores with a peak of
+7.9 GB, and wt_ord 54 minutes on 3 cores with a peak of 8.1 GB, each beside a full-size synthesis.
+
+wt_ord misses hold at the fast corner on 789 paths from its output registers to its output ports. It
+meets setup at both corners and hold at WC. Its clock tree reaches the registers in some 320 ps at
+BC and 600 ps at WC, and the port clock takes one latency for both corners (571 ps in the BC check),
+so an output launched from an early leaf must be padded by some 250 ps. Hold repair found the rows
+around those ends packed and undid its padding to keep setup. Two layouts were finished, at
+placement density 0.60 (-62.6 ps, total -30,751 ps) and at 0.50, the one in the table. A timing mode
+per corner, which gives the port clock the fast tree's latency at BC, or a layout of the order unit
+by its parts, so that each tree is shallower, are the next steps.
+
+``make pnr TOP=wt_top`` ran from the netlist of ``make synth`` (2,955,843 instances on a die of
+1,577 um square at 40 % utilization, placed without the timing and routability loops) with nothing
+else running on the machine. The floorplan took 3 min 37 s with a peak of 21.9 GB, most of it in the
+setup repair of the unbuffered netlist, macro placement 5 min 8 s (11.2 GB), and tap cells and the
+power grid 1 min 37 s (6.5 GB). Each stage's database takes some 2 GB of disk, and the run stopped
+once when the disk filled and was continued from the power grid. Global placement reached an
+overflow of 0.14 after 180 iterations at 16.4 GB, and the run was stopped there after 38 minutes of
+flow time, short of the two hours, to end the release's runs. The clock tree, hold repair and
+routing of 389,000 registers were not reached, so it is not known whether they fit. An earlier run
+beside the CI run was ended by the kernel out of memory in the floorplan at 19.1 GB.
+
+The rule groups take stage one's registers as a broadcast. The bank-select bit of each lane reaches
+every stored rule bit of the 16 groups, about 31,000 loads. A group laid out alone sees the 30/70
+port budget, so the joined unit has not been laid out. If a joined layout misses, a copy of those
+registers per group is the fix.
