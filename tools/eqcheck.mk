@@ -2,7 +2,7 @@
 
 EQCHECK ?= eqcheck
 EQ_THREADS ?= 3
-# memory budget of one check in GB, on a machine that others share
+# memory budget of one check in GB, on a machine that others share, where a caller gives none
 EQ_RSS_GB ?= 6
 
 # the verdict of the exit code in the shell variable code
@@ -12,13 +12,14 @@ EQ_VERDICT = case $$code in \
     124) verdict="no answer, stopped at the budget" ;; *) verdict="eqcheck could not run" ;; \
   esac
 
-# $(1) run folder of the unit ($(BUILD)/synth/UNIT), $(2) wall budget in seconds, $(3) result file.
+# $(1) run folder of the unit ($(BUILD)/synth/UNIT), $(2) wall budget in seconds, $(3) result file,
+# $(4) memory budget in GB (EQ_RSS_GB if empty).
 # eqcheck runs in the real folder of the run on the inputs of eq/. The result file gets one line:
 # the unit, its verdict, the exit code, the wall time and the peak memory of the report
 # (peak_rss_mb of eq/report.json, "unknown" where the run wrote no report); only exit 0 is a pass.
 # A run cut by the timeout, a little past the budget, counts as no answer.
 TOOL_EQCHECK = dir=$$(realpath $(1)); unit=$$(basename $$dir); \
-  { cat $$dir/eq.yaml; echo "budget_wall_s: $(2)"; echo "threads: $(EQ_THREADS)"; echo "budget_rss_gb: $(EQ_RSS_GB)"; \
+  { cat $$dir/eq.yaml; echo "budget_wall_s: $(2)"; echo "threads: $(EQ_THREADS)"; echo "budget_rss_gb: $(or $(4),$(EQ_RSS_GB))"; \
     echo "log_file: 'eq/eqcheck.log'"; } > $$dir/eq_run.yaml; \
   rm -f $$dir/eq/report.json; start=$$(date +%s); \
   ( cd $$dir && timeout $$(( $(2) + 300 )) $(EQCHECK) --config eq_run.yaml > eq/run.log 2>&1 ); code=$$?; \
@@ -32,14 +33,15 @@ TOOL_EQCHECK = dir=$$(realpath $(1)); unit=$$(basename $$dir); \
 TOOL_GATE_SIM = $(POPPY) sim -nospecify -f $(1) --top $(2) --seed $(3)
 
 # $(1) run folder of the unit's layout synthesis, $(2) the routed netlist, $(3) wall budget in
-# seconds, $(4) result file. The job is the synthesis run's own with the routed netlist, copied
-# into eq/, as the second design. The flow writes that netlist without its physical-only cells
-# (tap, fill and decap cells, which have no Liberty view), and every other cell must be in the
-# job's Liberty files, or eqcheck refuses the netlist. Verdicts as for TOOL_EQCHECK.
+# seconds, $(4) result file, $(5) memory budget in GB (EQ_RSS_GB if empty). The job is the
+# synthesis run's own with the routed netlist, copied into eq/, as the second design. The flow
+# writes that netlist without its physical-only cells (tap, fill and decap cells, which have no
+# Liberty view), and every other cell must be in the job's Liberty files, or eqcheck refuses the
+# netlist. Verdicts as for TOOL_EQCHECK.
 TOOL_EQCHECK_ROUTED = dir=$$(realpath $(1)); unit=$$(basename $$dir); \
   cp $(2) $$dir/eq/routed.v; \
   { sed -e "s|'eq/$$unit.v'|'eq/routed.v'|" -e "s|'eq/report.json'|'eq/routed_report.json'|" $$dir/eq.yaml; \
-    echo "budget_wall_s: $(3)"; echo "threads: $(EQ_THREADS)"; echo "budget_rss_gb: $(EQ_RSS_GB)"; \
+    echo "budget_wall_s: $(3)"; echo "threads: $(EQ_THREADS)"; echo "budget_rss_gb: $(or $(5),$(EQ_RSS_GB))"; \
     echo "log_file: 'eq/routed_eqcheck.log'"; } > $$dir/eq_routed.yaml; \
   grep -q "'eq/routed.v'" $$dir/eq_routed.yaml || { echo "$$unit: job without the routed netlist" | tee $(4); exit 1; }; \
   start=$$(date +%s); \
@@ -59,10 +61,10 @@ TOOL_EQ_BOX_PINS = pins() { awk -v name="$$1" '$$1 == "module" { inside = index(
   [ -n "$$box_pins" ] && [ "$$box_pins" = "$$part_pins" ] || { echo "$(2): its pins differ from the ports of $(4)"; false; }
 
 # $(1) run folder of the unit's layout synthesis, $(2) the routed netlist, $(3) wall budget in
-# seconds, $(4) result file. The gate form of the routed check, for units whose RTL is proved by
-# parts: the netlist of the synthesis run is the golden and the routed netlist the candidate,
-# register by register (mode strict), because the layout adds buffers and resizes cells but
-# moves no register. Verdicts as for TOOL_EQCHECK.
+# seconds, $(4) result file, $(5) memory budget in GB (EQ_RSS_GB if empty). The gate form of the
+# routed check, for units whose RTL is proved by parts: the netlist of the synthesis run is the
+# golden and the routed netlist the candidate, register by register (mode strict), because the
+# layout adds buffers and resizes cells but moves no register. Verdicts as for TOOL_EQCHECK.
 TOOL_EQCHECK_GATES = dir=$$(realpath $(1)); unit=$$(basename $$dir); \
   cmp -s $$dir/$$unit.v $$dir/eq/$$unit.v || { echo "$$unit routed: eq/$$unit.v is not the run's netlist" | tee $(4); exit 1; }; \
   cp $(2) $$dir/eq/routed.v; \
@@ -70,7 +72,7 @@ TOOL_EQCHECK_GATES = dir=$$(realpath $(1)); unit=$$(basename $$dir); \
     grep -E '^(verilog_design[12]_top|liberty_files|clock|control_rule):' $$dir/eq.yaml; \
     echo "mode: strict"; echo "registers: paired"; echo "coarse_cells: false"; \
     echo "report_json: 'eq/gates_report.json'"; echo "budget_wall_s: $(3)"; echo "threads: $(EQ_THREADS)"; \
-    echo "budget_rss_gb: $(EQ_RSS_GB)"; echo "log_file: 'eq/gates_eqcheck.log'"; } > $$dir/eq_gates.yaml; \
+    echo "budget_rss_gb: $(or $(5),$(EQ_RSS_GB))"; echo "log_file: 'eq/gates_eqcheck.log'"; } > $$dir/eq_gates.yaml; \
   start=$$(date +%s); \
   ( cd $$dir && timeout $$(( $(3) + 300 )) $(EQCHECK) --config eq_gates.yaml > eq/gates_run.log 2>&1 ); code=$$?; \
   $(EQ_VERDICT); \
