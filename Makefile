@@ -126,7 +126,7 @@ eqcheck-routed:
 	  echo "$(TOP) routed: no routed netlist of the current synthesis" | tee $(BUILD)/eqcheck/$(PNR_RUN)_routed.txt
 	  exit 1
 	fi
-	$(call $(if $(filter $(TOP),$(EQ_ROUTED_GATES)),TOOL_EQCHECK_GATES,TOOL_EQCHECK_ROUTED),$(PNR_SYNTH_DIR),$(PNR_RESULTS)/6_final.v,$(or $(EQ_BUDGET_$(TOP)),$(EQ_BUDGET)),$(BUILD)/eqcheck/$(PNR_RUN)_routed.txt)
+	$(call $(if $(filter $(TOP),$(EQ_ROUTED_GATES)),TOOL_EQCHECK_GATES,TOOL_EQCHECK_ROUTED),$(PNR_SYNTH_DIR),$(PNR_RESULTS)/6_final.v,$(or $(EQ_BUDGET_$(TOP)),$(EQ_BUDGET)),$(BUILD)/eqcheck/$(PNR_RUN)_routed.txt,$(EQ_RSS_GB_$(TOP)))
 
 # TESTS
 # Each test is a self-checking testbench that ends with a PASS or FAIL line.
@@ -242,11 +242,13 @@ mutants:
 # EQUIVALENCE
 # Each unit's netlist against its RTL, outside CI. make eqcheck checks every unit and fails
 # unless all pass; make eqcheck TOP=unit checks one. A unit whose run is missing or older than
-# its sources is synthesized first. EQ_BUDGET is the wall budget of one unit in seconds.
+# its sources is synthesized first. EQ_BUDGET is the wall budget of one unit in seconds and
+# EQ_RSS_GB its memory budget in GB, and EQ_BUDGET_unit and EQ_RSS_GB_unit set them for one unit.
 EQ_UNITS := wt_rx wt_arb wt_norm wt_disp wt_eq wt_rule wt_ord wt_time wt_csr wt_dma wt_scan wt_scan_feed \
   wt_rule_group wt_rule_fire
 EQ_BUDGET ?= 1800
 EQ_BUDGET_wt_scan ?= 5400
+EQ_RSS_GB_wt_scan ?= 8
 EQ_BUDGET_wt_rule ?= 3600
 # the runs that the gate-level testbenches drive in place of the full-size unit
 EQ_TB_RUNS := wt_rx_line1 wt_csr_tb
@@ -319,7 +321,7 @@ endif
 eqcheck-$(1): $(or $(EQ_INPUT_$(1)),$(BUILD)/synth/$(1)/eq.yaml)
 	mkdir -p $(BUILD)/eqcheck
 	rm -f $(BUILD)/eqcheck/$(1).txt
-	$$(call TOOL_EQCHECK,$(BUILD)/synth/$(1),$(or $(EQ_BUDGET_$(1)),$(EQ_BUDGET)),$(BUILD)/eqcheck/$(1).txt) || true
+	$$(call TOOL_EQCHECK,$(BUILD)/synth/$(1),$(or $(EQ_BUDGET_$(1)),$(EQ_BUDGET)),$(BUILD)/eqcheck/$(1).txt,$(EQ_RSS_GB_$(1))) || true
 endef
 $(foreach u,$(sort $(EQ_UNITS) $(EQ_TB_RUNS) $(EQ_RUN_UNITS) $(call EQ_EXPAND,$(EQ_SPLIT))),$(eval $(call EQ_UNIT,$(u))))
 

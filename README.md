@@ -304,9 +304,9 @@ Each line gives the issue and its reason. The release section names those that h
   (-313 ps). Every unit meets alone in `make synth TOP=unit`. A form of the arbiter's window with
   every lookup decoded from registers gained 30 ps on its own loop alone, but the full-size run
   with it missed clk_line by 48.2 ps in the arbiter's event queue, so it was not kept.
-- The whole scan array needs a memory budget of 8 GB in `make eqcheck TOP=wt_scan EQ_RSS_GB=8`,
-  where it passes in 946 s. At the default budget of 6 GB it gives no answer (192 s, 5.7 GB), so a
-  plain `make eqcheck` fails on it.
+- The whole scan array needs a memory budget of 8 GB, which the Makefile gives it
+  (`EQ_RSS_GB_wt_scan`), and then passes in 946 s. At the default budget of 6 GB it gives no
+  answer (192 s, 5.7 GB).
 - wt_ord and wt_dma are proved equivalent by their parts (`make eqcheck TOP=wt_ord`, `TOP=wt_dma`):
   each part's netlist against its RTL, and the unit's RTL against its netlist with the parts kept
   as boxes, whose stand-ins are written from the parts' ports. No netlist of the whole unit, as
