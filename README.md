@@ -165,8 +165,6 @@ The Release section names the issues that hold the release.
 - wt_ord and wt_dma are proved only by their parts, as whole-unit checks gave no answer in budget.
   That each part takes the unit's clock and reset and closes no loop was read in the RTL only.
 - wt_rule is proved as its rule group and fire module, which it only wires, and not as a whole.
-- The scan array passes `make eqcheck TOP=wt_scan EQ_RSS_GB=8` only with an 8 GB memory budget, so a
-  plain `make eqcheck` gives no answer on it at the default 6 GB and fails.
 - wt_csr is checked with the control rule off because it has two clocks, so clock glitches and the
   crossings are not checked. Units whose RTL holds x are proved with that x free.
 - The layout table gathers each unit's last layout of this release. They were not all re-run under
