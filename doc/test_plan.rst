@@ -1265,9 +1265,9 @@ edges. The times are the checker's wall time on 3 threads unless a row says othe
      - pass, 6 s
    * - wt_scan
      - 706,452 / 121,720
-     - pass, 946 s, the whole unit with 1,536 macros compared at their pins, at a memory budget of
-       8 GB (6.8 GB). No answer at the default 6 GB (192 s, 5.7 GB), and 2,807 s at 7 GB before the
-       feed moved
+     - pass, 854 s, the whole unit with 1,536 macros compared at their pins, at the memory budget
+       of 8 GB that the Makefile gives it (peak 7.0 GB). No answer at the default 6 GB (192 s,
+       5.7 GB)
    * - wt_dma, by its parts
      - see below
      - pass, 624 s of checker time in 12 runs (12 min 17 s for the whole target)
