@@ -60,8 +60,9 @@ synth:
 	$(TOOL_SYNTH) wt_top $(RTL_F) syn/wt_top.sdc $(BUILD)/synth $(ASAP7_SLOW_LIBS)
 
 # LAYOUT
-# make pnr TOP=unit synthesizes the unit with the layout constraints of syn/wt_pnr.sdc and takes
-# it through the stock flow with syn/config.mk to GDS, in $(BUILD)/pnr/unit. A second call only
+# make pnr TOP=unit synthesizes the unit with the layout constraints of syn/wt_pnr.sdc, or joins
+# the proved netlists of a unit checked by its parts (LAYOUT NETLISTS), and takes it through the
+# stock flow with syn/config.mk to GDS, in $(BUILD)/pnr/unit. A second call only
 # redoes the stages whose inputs changed. make pnr-report reads the reports of every unit laid out.
 # PNR_PARAMETERS (NAME=VALUE ..) lays out the unit with other parameters, and PNR_RUN then names
 # its folder, as for a gate-level testbench's configuration (make pnr TOP=wt_rx PNR_RUN=wt_rx_line1
@@ -81,10 +82,7 @@ PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$
 
 .PHONY: pnr pnr-report
 
-$(PNR_NETLIST): $(RTL_FILES) $(RTL_F) syn/wt_pnr.sdc
-	DESIGN_NAME=$(TOP) $(MAKE) --no-print-directory synth TOP=$(TOP) BUILD=$(PNR_DIR) \
-	  SYNTH_THREADS=$(PNR_CORES) SYNTH_UNIT_SDC=syn/wt_pnr.sdc SYNTH_UNIT_FILES="$(RTL_FILES)" \
-	  SYNTH_PARAMETERS="$(PNR_PARAMETERS)"
+# The rules of the netlist that the layout reads follow the part runs (LAYOUT NETLISTS).
 
 # The flow copies the netlist in its synthesis stage, which it would redo on every call, so
 # a copy that is up to date is kept with -o.
@@ -114,7 +112,9 @@ pnr-netlist:
 # netlist older than that synthesis belongs to another netlist and fails. A layout with parameters
 # is checked with the same PNR_RUN. The units of EQ_ROUTED_GATES, by default those checked by
 # their parts, are proved equal to the netlist of the layout's synthesis instead, register by
-# register.
+# register. Where that netlist joins the part runs (PNR_JOINED), the check first requires the pass
+# of the unit by its parts and that the netlist laid out is still the join of the part netlists
+# that the pass is about, so that the chain runs from the RTL to the routed netlist.
 PNR_SYNTH_DIR = $(patsubst %/,%,$(dir $(PNR_NETLIST)))
 EQ_ROUTED_GATES ?= $(EQ_SPLIT)
 
@@ -125,6 +125,12 @@ eqcheck-routed:
 	if ! [ -f $(PNR_RESULTS)/6_final.v ] || [ $(PNR_RESULTS)/6_final.v -ot $(PNR_NETLIST) ]; then
 	  echo "$(TOP) routed: no routed netlist of the current synthesis" | tee $(BUILD)/eqcheck/$(PNR_RUN)_routed.txt
 	  exit 1
+	fi
+	if [ -n "$(PNR_JOINED)" ]; then
+	  $(MAKE) --no-print-directory eqcheck-parts-$(TOP) \
+	    || { echo "$(TOP) routed: the parts of the netlist laid out do not pass" | tee $(BUILD)/eqcheck/$(PNR_RUN)_routed.txt; exit 1; }
+	  ( $(call PNR_JOIN,$(TOP)) ) | cmp -s - $(PNR_NETLIST) \
+	    || { echo "$(TOP) routed: the netlist laid out is not the join of the part runs" | tee $(BUILD)/eqcheck/$(PNR_RUN)_routed.txt; exit 1; }
 	fi
 	$(call $(if $(filter $(TOP),$(EQ_ROUTED_GATES)),TOOL_EQCHECK_GATES,TOOL_EQCHECK_ROUTED),$(PNR_SYNTH_DIR),$(PNR_RESULTS)/6_final.v,$(or $(EQ_BUDGET_$(TOP)),$(EQ_BUDGET)),$(BUILD)/eqcheck/$(PNR_RUN)_routed.txt)
 
@@ -351,6 +357,53 @@ eqcheck-parts-$(1):
 	[ -z "$$$$failed" ]
 endef
 $(foreach u,$(EQ_SPLIT),$(eval $(call EQ_SPLIT_UNIT,$(u))))
+
+# LAYOUT NETLISTS
+# A unit is laid out as synthesized flat under syn/wt_pnr.sdc, except a unit checked by its parts
+# and laid out without PNR_PARAMETERS. That one is laid out as the netlists that make eqcheck
+# proves, kept apart: the netlist of the boxed run with each box RUN_box replaced by the module
+# RUN, and the netlist of every part run with its module renamed RUN, because two runs of one part
+# share the part's name. The part runs keep the constraints of their check, and the layout times
+# and repairs the joined design under syn/wt_pnr.sdc. Beside the netlist go its copy in eq/, the
+# boxes of the runs other than those of the parts in eq/ref.v.boxes (the RAM macros are cells of
+# the libraries) and, in eq.yaml, the tops, libraries and clocks of the boxed run's job, which the
+# gate form of make eqcheck-routed reads.
+PNR_JOINED = $(if $(PNR_PARAMETERS),,$(filter $(EQ_SPLIT),$(TOP)))
+
+# $(1) unit: the joined netlist on standard output. Fails where a part run's netlist holds other
+# than one module.
+PNR_JOIN = boxes="$(EQ_BOXES_$(1))"; \
+  sed -E "s/^  ($${boxes// /|})_box /  \1 /" $(BUILD)/synth/$(1)_boxed/eq/$(1).v; \
+  for pair in $(foreach part,$(EQ_BOXES_$(1)),$(part):$(call EQ_MODULE,$(part))); do \
+    run=$${pair%:*}; module=$${pair\#*:}; netlist=$(BUILD)/synth/$$run/eq/$$module.v; \
+    [ "$$(grep -c '^module ' $$netlist)" = 1 ] || { echo "$$netlist: not one module" >&2; exit 1; }; \
+    sed -E "s/^module $$module\(/module $$run(/" $$netlist; \
+  done
+
+ifeq ($(PNR_JOINED),)
+$(PNR_NETLIST): $(RTL_FILES) $(RTL_F) syn/wt_pnr.sdc
+	DESIGN_NAME=$(TOP) $(MAKE) --no-print-directory synth TOP=$(TOP) BUILD=$(PNR_DIR) \
+	  SYNTH_THREADS=$(PNR_CORES) SYNTH_UNIT_SDC=syn/wt_pnr.sdc SYNTH_UNIT_FILES="$(RTL_FILES)" \
+	  SYNTH_PARAMETERS="$(PNR_PARAMETERS)"
+else
+$(PNR_NETLIST): $(foreach run,$(call EQ_PARTS,$(TOP)),$(BUILD)/synth/$(run)/eq.yaml)
+	mkdir -p $(@D)/eq
+	( $(call PNR_JOIN,$(TOP)) ) > $@.tmp || exit 1
+	for run in $(EQ_BOXES_$(TOP)); do
+	  grep -qE "^  $$run " $@.tmp || { echo "$(TOP): no instance of the part run $$run"; exit 1; }
+	done
+	if grep -qE '^  [A-Za-z0-9_]+_box ' $@.tmp; then echo "$(TOP): a box of no part run is left"; exit 1; fi
+	cat $(foreach run,$(call EQ_PARTS,$(TOP)),$(BUILD)/synth/$(run)/eq/ref.v.boxes) \
+	  | awk '/^\(\* blackbox \*\)/ { attribute = $$0; next } \
+	    /^module / { name = $$2; sub(/\(.*/, "", name); keep = !(name in seen) && name !~ /_box$$/; seen[name] = 1; \
+	      if (keep && attribute != "") print attribute; attribute = "" } \
+	    keep { print } /^endmodule/ { keep = 0 }' > $(@D)/eq/ref.v.boxes
+	grep -E '^(verilog_design[12]_top|liberty_files|clock|control_rule):' $(BUILD)/synth/$(TOP)_boxed/eq.yaml \
+	  > $(@D)/eq.yaml
+	cp $@.tmp $(@D)/eq/$(TOP).v
+	mv $@.tmp $@
+	echo "$(TOP): laid out as the netlists of $(call EQ_PARTS,$(TOP)), $$(grep -c '^module ' $@) modules"
+endif
 
 # GATE-LEVEL SIMULATION
 # Each unit testbench drives its unit's netlist from X, on the platform's cell models and the
