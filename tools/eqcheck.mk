@@ -60,9 +60,10 @@ TOOL_EQ_BOX_PINS = pins() { awk -v name="$$1" '$$1 == "module" { inside = index(
 
 # $(1) run folder of the unit's layout synthesis, $(2) the routed netlist, $(3) wall budget in
 # seconds, $(4) result file. The gate form of the routed check, for units whose RTL is proved by
-# parts: the netlist of the synthesis run is the golden and the routed netlist the candidate,
-# register by register (mode strict), because the layout adds buffers and resizes cells but
-# moves no register. Verdicts as for TOOL_EQCHECK.
+# parts: the netlist that the layout read (its synthesis run, or the join of the part runs) is the
+# golden and the routed netlist the candidate, register by register (mode strict), because the
+# layout adds buffers and resizes cells but moves no register. A hierarchical golden is compared
+# on its flat names, which are those that the router writes. Verdicts as for TOOL_EQCHECK.
 TOOL_EQCHECK_GATES = dir=$$(realpath $(1)); unit=$$(basename $$dir); \
   cmp -s $$dir/$$unit.v $$dir/eq/$$unit.v || { echo "$$unit routed: eq/$$unit.v is not the run's netlist" | tee $(4); exit 1; }; \
   cp $(2) $$dir/eq/routed.v; \
