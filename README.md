@@ -107,8 +107,8 @@ FCS, committed with their generator.
 | `make gate-xstart TEST=uc1_directed` | the port record of `make xstart` replayed into the full-size netlist from X under the four-state simulator; `GATE_TOP_NETLIST` names the netlist, by default that of `make synth` (outside CI) |
 | `make gate-top TEST=uc1_directed` | a top-level test in its harness around the full-size netlist, in two states, compared with its RTL run (outside CI) |
 | `make xstart` | uc1_directed, uc5_dma and uc5_unaligned replayed into the RTL from X, every output checked against the two-state run and against X (outside CI) |
-| `make pnr TOP=unit`, `make pnr-report` | synthesis of one unit under the layout constraints, placement and routing by the stock OpenROAD flow through detailed route and GDS, and the table of every unit's layout (outside CI); `PNR_RUN` and `PNR_PARAMETERS` lay a unit out with other parameters |
-| `make eqcheck-routed TOP=unit` | the routed netlist of a finished layout proved equal to the unit's RTL by the equivalence checker (outside CI) |
+| `make pnr TOP=unit`, `make pnr-report` | synthesis of one unit under the layout constraints (for wt_ord and wt_dma, the join of the netlists of their proved parts), placement and routing by the stock OpenROAD flow through detailed route and GDS, and the table of every unit's layout (outside CI); `PNR_RUN` and `PNR_PARAMETERS` lay a unit out with other parameters |
+| `make eqcheck-routed TOP=unit` | the routed netlist of a finished layout proved equal to the unit's RTL by the equivalence checker, for wt_ord and wt_dma through the pass by their parts (outside CI) |
 | `make model` | Murphi models of the DMA tag protocol (outside CI) |
 
 ## Measured results
@@ -278,8 +278,10 @@ The routed netlists are proved equal to their RTL by `make eqcheck-routed TOP=un
 wt_rx 4 s and its line-1 layout 5 s, wt_arb 110 s, wt_norm 84 s, wt_eq 531 s, wt_csr 108 s (control rule off, two clocks),
 wt_disp 1,202 s (3.4 GB), wt_scan_slice 28 s, wt_scan_result 590 s, wt_scan_feed 20 s, wt_rule_group 62 s and
 wt_rule_fire 7 s pass. The units checked by their parts are proved register by register against
-the netlist of their layout's own synthesis, whose parts `make eqcheck` proves: the routed wt_dma
-passes in 37 s and the routed wt_ord in 69 s. The routed tb_wt_dma run (`make gate-routed TOP=wt_dma`) passes in 138 s with the
+the flat netlist of their layout's own synthesis: the routed wt_dma passes in 37 s and the routed
+wt_ord in 69 s. No check links that flat netlist to the RTL, so these two layouts now read the
+join of the netlists that `make eqcheck` proves (Tool settings, The layout of a unit checked by
+its parts), and neither has been laid out again since. The routed tb_wt_dma run (`make gate-routed TOP=wt_dma`) passes in 138 s with the
 same 35,890 bits at x as on the synthesized netlist.
 
 ## Known issues
@@ -309,9 +311,11 @@ Each line gives the issue and its reason. The release section names those that h
   plain `make eqcheck` fails on it.
 - wt_ord and wt_dma are proved equivalent by their parts (`make eqcheck TOP=wt_ord`, `TOP=wt_dma`):
   each part's netlist against its RTL, and the unit's RTL against its netlist with the parts kept
-  as boxes, whose stand-ins are written from the parts' ports. No netlist of the whole unit, as
-  synthesis and the layout build it, is proved against its RTL, and the whole-unit checks gave no
-  answer within their budgets (wt_ord 3,000 s with 10 GB). That every part takes the unit's own
+  as boxes, whose stand-ins are written from the parts' ports. The flat netlists of `make synth`
+  are not proved against their RTL, and the whole-unit checks gave no answer within their budgets
+  (wt_ord 3,000 s with 10 GB). The layout reads the join of the proved part netlists instead, and
+  `make eqcheck-routed` proves the routed netlist equal to that join register by register, which
+  closes the chain from the RTL. No layout of a joined netlist has been run yet. That every part takes the unit's own
   clock and reset, and that the boxes close no loop, was read in the RTL and is checked by no
   tool. `tools/README.rst` says what a pass proves. wt_rule is now
   checked as its rule group (one synthesis and one check stand for all 16 groups, which are the
@@ -336,7 +340,7 @@ Each line gives the issue and its reason. The release section names those that h
   until the first completion.
 - The routed netlist of every finished layout is proved equal to the RTL that its layout's
   synthesis read (`make eqcheck-routed`), and those of wt_dma and wt_ord register by register
-  against the netlist of that synthesis, which `make eqcheck` proves by its parts. Each unit's
+  against the flat netlist of that synthesis, which no check links to the RTL. Each unit's
   last layout is the one in the table, and the layouts were not repeated for this check. Only the routed netlists of wt_time, wt_rx
   (both lines), wt_arb, wt_csr (at the testbench's parameters) and wt_dma have run their unit
   testbenches (`make gate-routed`).
@@ -441,7 +445,8 @@ of these targets of the requirements is missed:
   ports, the better of two finished layouts. Every other unit and part meets setup and hold at
   both corners with no DRC or antenna violation.
 - Equivalence: wt_ord and wt_dma are proved by their parts, and their flat netlists have not
-  been proved against their RTL. Every other unit's netlist is proved equivalent on the present
+  been proved against their RTL. Their layouts now read the joined part netlists, and no layout of
+  those has been run to close the chain to the routed netlist. Every other unit's netlist is proved equivalent on the present
   RTL.
 
 The use-case tests pass at the top level with exact or flagged first orders and the throughput
