@@ -191,8 +191,9 @@ counts the two apart.
 
 ### Layout
 
-Each unit is synthesized with the constraints of `syn/wt_pnr.sdc` and placed and routed on ASAP7
-by the stock OpenROAD flow with `syn/config.mk`, through detailed route, extraction and the GDS
+Each unit is synthesized with the constraints of `syn/wt_pnr.sdc`, or for wt_ord and wt_dma
+joined from the netlists of their proved parts, and placed and routed on ASAP7 by the stock
+OpenROAD flow with `syn/config.mk`, through detailed route, extraction and the GDS
 merge (`make pnr TOP=unit`, in `build/pnr/unit`). The line clock is 2,560 ps and the host clock
 4,000 ps. A line port leaves 30 % of the period to the neighbour on an input and 70 % on an output,
 a host port 40 % on either side, and every minimum delay is 0. The port delays are given on
