@@ -692,10 +692,20 @@ gate-xstart: $(XSTART_DIR)/$(TEST).rec $(XSTART_BENCH) $(GATE_TOP_NETLIST)
 
 # CI
 # Coverage runs every test with coverage on. The cover-point check reads the logs of the
-# top-level tests, so it runs after them.
-.PHONY: ci ci-coverage
-ci: TOP_JOBS := 6
-ci: lint elab ci-coverage formal formal-sim mutants
+# top-level tests, so it runs after them. The steps run side by side, each in a make of its own
+# that writes its wall time, and the times are printed at the end.
+CI_STEPS := lint elab ci-coverage formal formal-sim mutants
+
+.PHONY: ci ci-coverage $(CI_STEPS:%=ci-step-%)
+ci: $(CI_STEPS:%=ci-step-%)
+	cat $(CI_STEPS:%=$(BUILD)/ci/%.time)
+
+$(CI_STEPS:%=ci-step-%): ci-step-%:
+	mkdir -p $(BUILD)/ci
+	rm -f $(BUILD)/ci/$*.time
+	start=$$(date +%s)
+	$(MAKE) --no-print-directory $* TOP_JOBS=6 || { echo "ci step $*: failed"; exit 1; }
+	echo "ci step $*: $$(( $$(date +%s) - start )) s" > $(BUILD)/ci/$*.time
 
 ci-coverage: coverage
 	$(MAKE) --no-print-directory top-cover TEST_COVERAGE=1
