@@ -40,7 +40,7 @@ SYNTH_SHARED = rtl/wt_ram_sp.sv rtl/wt_ram_1r1w.sv rtl/wt_ram_2clk.sv rtl/wt_syn
   rtl/wt_rst_sync.sv $(wildcard rtl/wt_cdc_*.sv)
 SYNTH_PACKAGES = rtl/wt_pkg.sv $(filter-out rtl/wt_pkg.sv,$(wildcard rtl/*_pkg.sv))
 SYNTH_UNIT_FILES = $(SYNTH_PACKAGES) \
-  $(sort $(filter-out $(SYNTH_PACKAGES),$(wildcard rtl/$(TOP)*.sv) $(SYNTH_SHARED)))
+  $(sort $(filter-out $(SYNTH_PACKAGES),$(wildcard rtl/$(TOP)*.sv) $(SYNTH_SHARED) $(SYNTH_PARTS_$(TOP))))
 SYNTH_UNIT_SDC = $(firstword $(wildcard syn/$(TOP).sdc) syn/wt_unit.sdc)
 # SYNTH_PARAMETERS (NAME=VALUE ..) sets parameters of the unit, and SYNTH_RUN then names its folder.
 # SYNTH_BLACKBOXES names modules of the unit that stay boxes, for a check of the logic around them.
