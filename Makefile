@@ -54,6 +54,8 @@ elab:
 	exit $$fail
 
 # SYNTH
+# modules of a unit whose files do not begin with the unit's name
+SYNTH_PARTS_wt_scan_slice := rtl/wt_scan_engine.sv rtl/wt_scan_copy.sv
 .PHONY: synth
 synth:
 	mkdir -p $(BUILD)/synth
