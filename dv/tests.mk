@@ -58,7 +58,7 @@ TESTS += unit_wt_dma
 TOP_unit_wt_dma := tb_wt_dma
 SRC_unit_wt_dma := $(PKG) rtl/wt_ram_1r1w.sv rtl/wt_dma_eng_pkg.sv rtl/wt_dma_eng_req.sv rtl/wt_dma_eng_tags.sv \
   rtl/wt_dma_eng_cpl.sv rtl/wt_dma_eng_drain.sv rtl/wt_dma_engine.sv rtl/wt_dma_ring.sv rtl/wt_dma_fifo.sv rtl/wt_dma_hold.sv \
-  rtl/wt_dma_narrow.sv rtl/wt_dma_gather.sv rtl/wt_dma_irq.sv rtl/wt_dma_h2c.sv rtl/wt_dma_c2h.sv \
+  rtl/wt_dma_narrow.sv rtl/wt_dma_gather.sv rtl/wt_dma_irq.sv rtl/wt_dma_h2c.sv rtl/wt_dma_c2h_fill.sv rtl/wt_dma_c2h.sv \
   rtl/wt_dma_msix.sv rtl/wt_dma_regs.sv rtl/wt_dma.sv dv/unit/tb_wt_dma.sv
 ARGS_unit_wt_dma := +seed=1
 
@@ -115,8 +115,8 @@ KNOWN_FAIL :=
 TESTS += unit_wt_dma_chan
 TOP_unit_wt_dma_chan := tb_wt_dma_chan
 SRC_unit_wt_dma_chan := $(PKG) rtl/wt_ram_1r1w.sv rtl/wt_dma_ring.sv rtl/wt_dma_fifo.sv rtl/wt_dma_hold.sv rtl/wt_dma_narrow.sv \
-  rtl/wt_dma_gather.sv rtl/wt_dma_irq.sv rtl/wt_dma_h2c.sv rtl/wt_dma_c2h.sv rtl/wt_dma_msix.sv rtl/wt_dma_regs.sv rtl/wt_dma.sv \
-  dv/unit/tb_wt_dma_engine_model.sv dv/unit/tb_wt_dma_chan.sv
+  rtl/wt_dma_gather.sv rtl/wt_dma_irq.sv rtl/wt_dma_h2c.sv rtl/wt_dma_c2h_fill.sv rtl/wt_dma_c2h.sv rtl/wt_dma_msix.sv \
+  rtl/wt_dma_regs.sv rtl/wt_dma.sv dv/unit/tb_wt_dma_engine_model.sv dv/unit/tb_wt_dma_chan.sv
 ARGS_unit_wt_dma_chan := +seed=1
 TESTS += unit_wt_ram
 TOP_unit_wt_ram := tb_wt_ram

@@ -44,7 +44,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/wt_ord_stream.sv" -match "*'resolved'*"
 
 // Each DMA unit reads only the link fields it needs: the payload size, the read size, the
 // link and bus-master state, or the MSI-X enable and mask.
-lint_off -rule UNUSEDSIGNAL -file "*/wt_dma_c2h.sv" -match "*'link'*"
+lint_off -rule UNUSEDSIGNAL -file "*/wt_dma_c2h_fill.sv" -match "*'link'*"
 lint_off -rule UNUSEDSIGNAL -file "*/wt_dma_h2c.sv" -match "*'link'*"
 lint_off -rule UNUSEDSIGNAL -file "*/wt_dma_msix.sv" -match "*'link'*"
 lint_off -rule UNUSEDSIGNAL -file "*/wt_dma_eng_req.sv" -match "*'link'*"
@@ -54,8 +54,12 @@ lint_off -rule UNUSEDSIGNAL -file "*/wt_dma_h2c.sv" -match "*'wb_addr'*"
 // The skid count qualifies a held C2H beat, so its valid bit is not read. A C2H record ends
 // on the stream's last beat, so the descriptor EOP flag is not read. Only C2H writes a status
 // record per descriptor, so H2C does not read the descriptor index.
-lint_off -rule UNUSEDSIGNAL -file "*/wt_dma_c2h.sv" -match "*'beat'*"
+lint_off -rule UNUSEDSIGNAL -file "*/wt_dma_c2h_fill.sv" -match "*'beat'*"
 lint_off -rule UNUSEDSIGNAL -file "*/wt_dma_c2h.sv" -match "*'desc_eop'*"
+// The channel state and RUN reach C2H buffer filling for the port assertions of C2H2 and C2H3
+// alone, so the record channels leave them unread.
+lint_off -rule UNUSEDSIGNAL -file "*/wt_dma_c2h_fill.sv" -match "*'run'*"
+lint_off -rule UNUSEDSIGNAL -file "*/wt_dma_c2h_fill.sv" -match "*'state'*"
 lint_off -rule UNUSEDSIGNAL -file "*/wt_dma_h2c.sv" -match "*'desc_index'*"
 // A completion looks up a tag's state, generation, owner and progress, not its drain flag or timer.
 lint_off -rule UNUSEDSIGNAL -file "*/wt_dma_eng_cpl.sv" -match "*'s1_entry'*"

@@ -59,6 +59,7 @@ rtl/wt_dma_narrow.sv
 rtl/wt_dma_gather.sv
 rtl/wt_dma_irq.sv
 rtl/wt_dma_h2c.sv
+rtl/wt_dma_c2h_fill.sv
 rtl/wt_dma_c2h.sv
 rtl/wt_dma_msix.sv
 rtl/wt_dma_regs.sv
