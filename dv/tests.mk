@@ -16,8 +16,8 @@ ARGS_unit_wt_rule := +seed=1
 TESTS += unit_wt_ord
 TOP_unit_wt_ord := tb_wt_ord
 SRC_unit_wt_ord := $(PKG) rtl/wt_sync.sv rtl/wt_ram_1r1w.sv rtl/wt_ord_pkg.sv rtl/wt_ord_map.sv \
-  rtl/wt_ord_intake.sv rtl/wt_ord_expand.sv rtl/wt_ord_queue.sv rtl/wt_ord_start.sv rtl/wt_ord_beats.sv \
-  rtl/wt_ord_stream.sv rtl/wt_ord_unret.sv rtl/wt_ord.sv dv/unit/tb_wt_ord.sv
+  rtl/wt_ord_lowest.sv rtl/wt_ord_intake.sv rtl/wt_ord_expand.sv rtl/wt_ord_queue.sv rtl/wt_ord_start.sv \
+  rtl/wt_ord_beats.sv rtl/wt_ord_stream.sv rtl/wt_ord_unret.sv rtl/wt_ord.sv dv/unit/tb_wt_ord.sv
 ARGS_unit_wt_ord := +seed=1
 
 TESTS += unit_wt_time

@@ -204,82 +204,34 @@ module wt_ord_expand
   end
 
   // LOWEST RULE LEFT
-  // The lowest rule left in the work register is searched, and its map entries read, in
-  // groups of 16 rules. The results of each group carry keep, so that synthesis does not
-  // chain the search or the reads over all 256 rules, as it does where it finds time.
-  localparam int unsigned GroupW = 16;
-  localparam int unsigned Groups = WT_RULES / GroupW;
-
-  function automatic logic [GroupW-1:0] lowest_of_group(input logic [GroupW-1:0] bits);
-    logic [GroupW-1:0] below;  // some bit under this one is set
-    below = bits << 1;
-    for (int unsigned shift = 1; shift < GroupW; shift = shift << 1) begin
-      below = below | (below << shift);
-    end
-    return bits & ~below;
-  endfunction
-
-  function automatic logic [$clog2(GroupW)-1:0] index_of_group(input logic [GroupW-1:0] onehot);
-    logic [$clog2(GroupW)-1:0] index;
-    index = '0;
-    for (int unsigned r = 0; r < GroupW; r++) begin
-      if (onehot[r]) begin
-        index = index | ($clog2(GroupW))'(r);
-      end
-    end
-    return index;
-  endfunction
-
-  typedef logic [GroupW-1:0] group_t;
-
-  (* keep *) logic [WT_LANES-1:0][Groups-1:0] rest_group;  // a rule of the group is left
-  (* keep *) logic [WT_LANES-1:0][Groups-1:0] rest_group_first;  // one-hot
-  (* keep *) group_t [WT_LANES-1:0][Groups-1:0] rest_group_lowest;  // one-hot in each group
-  (* keep *) logic [WT_LANES-1:0][1:0][Groups-1:0][WT_TMPL_W-1:0] rest_group_tmpl;  // by bank
-  (* keep *) logic [WT_LANES-1:0][1:0][Groups-1:0] rest_group_oneshot;
-  (* keep *) logic [WT_LANES-1:0][Groups-1:0][$clog2(GroupW)-1:0] rest_group_index;
-  wt_rule_set_t [WT_LANES-1:0] rest_first;  // one-hot
+  // The lowest rule left in the work register and its map entries come from the search tree,
+  // whose levels carry keep, so that synthesis does not chain the search or the reads over all
+  // 256 rules, as it does where it finds time.
+  wt_ord_pick_t  [WT_LANES-1:0] rest_lowest;
+  wt_rule_set_t  [WT_LANES-1:0] rest_after;  // without the lowest rule left
   wt_ord_split_t [WT_LANES-1:0] current_split;
+
+  for (genvar l = 0; l < WT_LANES; l++) begin : g_lowest
+    wt_ord_lowest #(
+        .SECOND(1'b0)
+    ) u_lowest (
+        .rules(work_rest[l]),
+        .map_tmpl(map_tmpl),
+        .map_oneshot(map_oneshot),
+        .first(rest_lowest[l]),
+        .first_rest(rest_after[l]),
+        /* verilator lint_off PINCONNECTEMPTY */
+        .any(),
+        .two(),
+        .second(),
+        .second_rest()
+        /* verilator lint_on PINCONNECTEMPTY */
+    );
+  end
 
   always_comb begin
     for (int unsigned l = 0; l < WT_LANES; l++) begin
-      logic [1:0][WT_TMPL_W-1:0] tmpl;
-      logic [1:0] oneshot;
-      logic [$clog2(GroupW)-1:0] index;
-      for (int unsigned g = 0; g < Groups; g++) begin
-        rest_group[l][g] = work_rest[l][g*GroupW+:GroupW] != '0;
-        rest_group_lowest[l][g] = lowest_of_group(work_rest[l][g*GroupW+:GroupW]);
-        rest_group_index[l][g] = index_of_group(rest_group_lowest[l][g]);
-        for (int unsigned b = 0; b < 2; b++) begin
-          rest_group_tmpl[l][b][g] = '0;
-          for (int unsigned r = 0; r < GroupW; r++) begin
-            rest_group_tmpl[l][b][g] = rest_group_tmpl[l][b][g] |
-                (map_tmpl[b][g*GroupW+r] & {WT_TMPL_W{rest_group_lowest[l][g][r]}});
-          end
-          rest_group_oneshot[l][b][g] =
-              (rest_group_lowest[l][g] & map_oneshot[b][g*GroupW+:GroupW]) != '0;
-        end
-      end
-      rest_group_first[l] = lowest_of_group(rest_group[l]);
-
-      tmpl = '0;
-      oneshot = '0;
-      index = '0;
-      for (int unsigned g = 0; g < Groups; g++) begin
-        rest_first[l][g*GroupW+:GroupW] =
-            rest_group_lowest[l][g] & {GroupW{rest_group_first[l][g]}};
-        for (int unsigned b = 0; b < 2; b++) begin
-          tmpl[b] = tmpl[b] | (rest_group_tmpl[l][b][g] & {WT_TMPL_W{rest_group_first[l][g]}});
-          oneshot[b] = oneshot[b] | (rest_group_oneshot[l][b][g] && rest_group_first[l][g]);
-        end
-        index = index | (rest_group_index[l][g] & {$clog2(GroupW){rest_group_first[l][g]}});
-      end
-      current_split[l] = '{
-          rule: {index_of_group(rest_group_first[l]), index},
-          tmpl: tmpl[work[l].story.bank],
-          oneshot: oneshot[work[l].story.bank],
-          rest: work_rest[l] & ~rest_first[l]
-      };
+      current_split[l] = wt_ord_split_of(rest_lowest[l], rest_after[l], work[l].story.bank);
     end
   end
 
@@ -579,16 +531,11 @@ module wt_ord_expand
       (take_fresh_q == take_fresh_now) && (take_fresh_rules_q == take_fresh_now))
   else $error("wt_ord_expand: vector select set a cycle ahead differs from the read index");
 
-  a_rest_first :
-  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |->
-      (rest_first[0] == wt_ord_first(work_rest[0])) && (rest_first[1] == wt_ord_first(work_rest[1])))
-  else $error("wt_ord_expand: grouped search for the lowest rule left differs from a plain one");
-
   a_current_split :
   assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |->
       (current_split[0] == wt_ord_split(work_rest[0], work[0].story.bank, map_tmpl, map_oneshot)) &&
       (current_split[1] == wt_ord_split(work_rest[1], work[1].story.bank, map_tmpl, map_oneshot)))
-  else $error("wt_ord_expand: grouped split of the rules left differs from a plain one");
+  else $error("wt_ord_expand: split from the search tree differs from a plain search");
 
   a_vector_rule :
   assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |-> (rule_kept == '1))

@@ -123,12 +123,39 @@ module wt_ord_intake
     end
   end
 
+  // LOWEST RULES
+  // The two lowest rules of each fire are searched side by side, since the expander takes the
+  // second after a first order and the lowest otherwise.
+  logic [WT_LANES-1:0] fire_any;
+  logic [WT_LANES-1:0] fire_two;  // two rules or more
+  wt_ord_pick_t [WT_LANES-1:0] fire_first;
+  wt_ord_pick_t [WT_LANES-1:0] fire_second;
+  wt_rule_set_t [WT_LANES-1:0] fire_first_rest;  // without the lowest rule
+  wt_rule_set_t [WT_LANES-1:0] fire_second_rest;  // without the two lowest rules
+
+  for (genvar l = 0; l < WT_LANES; l++) begin : g_lowest
+    wt_ord_lowest #(
+        .SECOND(1'b1)
+    ) u_lowest (
+        .rules(fire[l].rules),
+        .map_tmpl(map_tmpl),
+        .map_oneshot(map_oneshot),
+        .any(fire_any[l]),
+        .two(fire_two[l]),
+        .first(fire_first[l]),
+        .second(fire_second[l]),
+        .first_rest(fire_first_rest[l]),
+        .second_rest(fire_second_rest[l])
+    );
+  end
+
   // INTAKE
   // The lowest rule of a story's first fire is its first order; it skips the expander so
   // that it can be picked one cycle after the fire. It is created only if the first-order
   // share has room at the start of the cycle, counting the held first orders, which wait
   // already, and lane A's first order of this cycle for lane B.
   logic [WT_LANES-1:0] intake_candidate;
+  logic [WT_LANES-1:0] intake_bank;  // rule bank of the fire's story
   logic [WT_LANES-1:0] intake_created;
   wt_ord_entry_t [WT_LANES-1:0] intake_first;
   logic [WT_LANES-1:0] intake_vec_valid;
@@ -145,16 +172,11 @@ module wt_ord_intake
     for (int unsigned l = 0; l < WT_LANES; l++) begin
       slot_t slot;
       logic bad_now;
-      wt_rule_set_t first_rule;  // one-hot
-      logic [1:0][WT_TMPL_W-1:0] tmpl;
       wt_rule_set_t rest;
       slot = slots[slot_index_t'(fire[l].story)];
       slot.story.story = fire[l].story;
+      intake_bank[l] = slot.story.bank;
       bad_now = bad_q[fire[l].story] || story_hit(fire[l].story, verdict);
-      first_rule = wt_ord_first(fire[l].rules);
-      for (int unsigned b = 0; b < 2; b++) begin
-        tmpl[b] = wt_ord_pick_tmpl(first_rule, map_tmpl[b]);
-      end
       intake_candidate[l] = fire[l].valid && !slot.fired && !bad_now;
       intake_created[l] = intake_candidate[l] && !wt_ord_stale(fire[l].story, newest) &&
           (32'(waiting) < FirstShare);
@@ -166,23 +188,22 @@ module wt_ord_intake
           tod_trigger: '0,
           tod_pending: 1'b1,
           stamp: fire[l].stamp,
-          rule: wt_ord_index(first_rule),
-          tmpl: tmpl[slot.story.bank],
-          oneshot: (first_rule & map_oneshot[slot.story.bank]) != '0,
+          rule: fire_first[l].rule,
+          tmpl: fire_first[l].tmpl[slot.story.bank],
+          oneshot: fire_first[l].oneshot[slot.story.bank],
           first: 1'b1,
           retracted: 1'b0
       };
-      rest = intake_candidate[l] ? (fire[l].rules & ~first_rule) : fire[l].rules;
+      rest = intake_candidate[l] ? fire_first_rest[l] : fire[l].rules;
 
       // The split of the rules left to the expander is worked out for both outcomes of the
       // first-order test, which only selects.
       intake_split[l] = intake_candidate[l] ?
-          wt_ord_split(fire[l].rules & ~first_rule, slot.story.bank, map_tmpl, map_oneshot) :
-          wt_ord_split(fire[l].rules, slot.story.bank, map_tmpl, map_oneshot);
+          wt_ord_split_of(fire_second[l], fire_second_rest[l], slot.story.bank) :
+          wt_ord_split_of(fire_first[l], fire_first_rest[l], slot.story.bank);
 
       // whether rules remain, worked out beside the first-order test and not after it
-      intake_vec_valid[l] = fire[l].valid && (intake_candidate[l] ?
-          ((fire[l].rules & ~first_rule) != '0) : (fire[l].rules != '0));
+      intake_vec_valid[l] = fire[l].valid && (intake_candidate[l] ? fire_two[l] : fire_any[l]);
       intake_vec[l] = '{
           mode: bad_now ? WT_VEC_RETRACT : WT_VEC_ENQUEUE,
           at: cycle,
@@ -328,6 +349,22 @@ module wt_ord_intake
     end
   end
 
+  // Plain searches of the fire's rules, for the checks
+  wt_ord_split_t [WT_LANES-1:0] plain_first;  // split at the lowest rule
+  wt_ord_split_t [WT_LANES-1:0] plain_split;
+  wt_rule_set_t [WT_LANES-1:0] plain_rest;
+  logic [WT_LANES-1:0] plain_vec_valid;
+
+  always_comb begin
+    for (int unsigned l = 0; l < WT_LANES; l++) begin
+      plain_first[l] = wt_ord_split(fire[l].rules, intake_bank[l], map_tmpl, map_oneshot);
+      plain_split[l] = intake_candidate[l] ?
+          wt_ord_split(plain_first[l].rest, intake_bank[l], map_tmpl, map_oneshot) : plain_first[l];
+      plain_rest[l] = intake_candidate[l] ? plain_first[l].rest : fire[l].rules;
+      plain_vec_valid[l] = fire[l].valid && (plain_rest[l] != '0);
+    end
+  end
+
   // ASSERTIONS
   a_busy_ahead :
   assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> busy_now == $past(busy))
@@ -341,6 +378,22 @@ module wt_ord_intake
   a_full_not_created :
   assert property (@(posedge clk) disable iff (!rst_n) (held_full & held_first_valid) == '0)
   else $error("wt_ord_intake: first order both created and logged as not created");
+
+  a_lowest_tree :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |->
+      (intake_split == plain_split) && (intake_vec_valid == plain_vec_valid) &&
+      (intake_vec[0].rules == plain_rest[0]) && (intake_vec[1].rules == plain_rest[1]))
+  else $error("wt_ord_intake: split from the search tree differs from a plain search");
+
+  a_first_tree :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |->
+      (intake_first[0].rule == plain_first[0].rule) &&
+      (intake_first[0].tmpl == plain_first[0].tmpl) &&
+      (intake_first[0].oneshot == plain_first[0].oneshot) &&
+      (intake_first[1].rule == plain_first[1].rule) &&
+      (intake_first[1].tmpl == plain_first[1].tmpl) &&
+      (intake_first[1].oneshot == plain_first[1].oneshot))
+  else $error("wt_ord_intake: first order from the search tree differs from a plain search");
 
   a_vector_mode :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -126,8 +126,16 @@ package wt_ord_pkg;
     wt_rule_set_t rest;
   } wt_ord_split_t;
 
+  // Rule found by the search tree, with its map entries in both banks
+  typedef struct packed {
+    logic [WT_RULE_W-1:0] rule;
+    logic [1:0][WT_TMPL_W-1:0] tmpl;  // by bank
+    logic [1:0] oneshot;  // by bank
+  } wt_ord_pick_t;
+
   // HELPERS
-  // Lowest set rule as a one-hot vector, from a prefix OR of log depth
+  // Plain forms of the rule searches, which the assertions compare the search tree with
+  // Lowest set rule as a one-hot vector, from a prefix OR
   function automatic wt_rule_set_t wt_ord_first(input wt_rule_set_t rules);
     wt_rule_set_t below;  // some rule under this one is set
     below = rules << 1;
@@ -180,6 +188,11 @@ package wt_ord_pkg;
     split.oneshot = oneshot[bank];
     split.rest = rules & ~first_rule;
     return split;
+  endfunction
+
+  function automatic wt_ord_split_t wt_ord_split_of(input wt_ord_pick_t pick,
+                                                    input wt_rule_set_t rest, input logic bank);
+    return '{rule: pick.rule, tmpl: pick.tmpl[bank], oneshot: pick.oneshot[bank], rest: rest};
   endfunction
 
   function automatic logic [63:0] wt_ord_id_value(input wt_ord_id_t id);

@@ -34,6 +34,7 @@ rtl/wt_rule_group.sv
 rtl/wt_rule_fire.sv
 rtl/wt_rule.sv
 rtl/wt_ord_map.sv
+rtl/wt_ord_lowest.sv
 rtl/wt_ord_intake.sv
 rtl/wt_ord_expand.sv
 rtl/wt_ord_queue.sv
