@@ -323,3 +323,18 @@ The last column names the test or run that shows the case.
        later, so the header checksum is complete one cycle before the beat
        that decides the header. Every output keeps its cycle.
      - receive test with the position assertion (unit_wt_rx); top level, uc1_directed, uc1_errors, uc2_lines, uc2_rx_ready and uc2_counter_carry; the former RTL proved equal to the new netlist at both lines; make synth TOP=wt_rx; make synth
+   * - TC-9
+     - The full-size synthesis then missed the line clock by 7.0 ps on
+       ideal clocks at the expander's split register. The intake searched
+       the fire vector for its lowest rule and then searched what was left
+       for the next one, and the whole-design run built the two prefix ORs
+       over 256 rules as a chain of some 25 AND gates, where the unit run
+       alone built a tree.
+     - high
+     - The lowest and second lowest rules, their map entries and the
+       rules left are found by a tree written out in the RTL, in groups of
+       8 rules joined pair by pair over five levels, each level kept as a
+       register-free named signal that synthesis may not restructure. The
+       second lowest comes out of the same tree, so no search follows
+       another. Every output keeps its cycle.
+     - formal proof of the tree against the plain searches for every rule set, bank and map (make formal-wt_ord_lowest); order unit test with assertions that compare the tree with the plain forms (unit_wt_ord); top level, the ten uc1 tests, uc3_rules, uc4_template and uc4_apply_settings with their RESULT lines unchanged; make synth TOP=wt_ord; make synth
