@@ -333,8 +333,9 @@ The last column names the test or run that shows the case.
      - high
      - The lowest and second lowest rules, their map entries and the
        rules left are found by a tree written out in the RTL, in groups of
-       8 rules joined pair by pair over five levels, each level kept as a
-       register-free named signal that synthesis may not restructure. The
+       8 rules joined pair by pair over five levels, and every level is a
+       named signal with the keep attribute, so synthesis cannot fold the
+       levels into a chain. The
        second lowest comes out of the same tree, so no search follows
        another. Every output keeps its cycle.
      - formal proof of the tree against the plain searches for every rule set, bank and map (make formal-wt_ord_lowest); order unit test with assertions that compare the tree with the plain forms (unit_wt_ord); top level, the ten uc1 tests, uc3_rules, uc4_template and uc4_apply_settings with their RESULT lines unchanged; make synth TOP=wt_ord; make synth

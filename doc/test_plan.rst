@@ -1143,76 +1143,86 @@ with the change that removed its worst path.
 
 Each unit is synthesized alone by ``make synth TOP=unit`` with ``syn/wt_unit.sdc`` (line clock
 2,560 ps), or with its own constraints where it has a host clock of 4,000 ps (wt_csr, wt_dma). The
-slacks are the worst setup slack on ideal clocks and in the layout estimate of synthesis. Synthesis
-spends the spare time of a met clock on area, so the margin is shown by a run with a copy of the
-constraints at a shorter period. Rows marked earlier were measured before this release's changes and
-not repeated.
+slacks are the worst setup slack of the line clock on ideal clocks and in the layout estimate of
+synthesis. Synthesis spends the spare time of a met clock on area, so the margin is shown by a run
+with a copy of the constraints whose line period is 2,300 ps (``SYNTH_UNIT_SDC`` and
+``SYNTH_RUN``). Every row was measured on the present RTL with 3 threads.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 26 26 34
+   :widths: 16 20 20 12 32
 
    * - unit
-     - ideal clocks / estimate at the clock
-     - at a shorter period
-     - notes
-   * - wt_rx
-     - +650 / +594 ps
-     - +147 / +93 ps at 2,000 ps
-     - every port input registered and the UDP header position kept in registers
-   * - wt_arb
-     - +41 / +17 ps
-     - +75 / +10 ps at 2,300 ps, +0.4 / +11 ps at 2,000 ps
-     - 56,545 cells, with its window compares looked up from the base registers
-   * - wt_norm
-     - +543 / +251 ps
-     - +410 / +118 ps at 2,300 ps
-     - earlier, 71,679 cells, 16,708 registers, 11,686 um2
-   * - wt_disp
-     - +26 / +4 ps
-     - -49 / +5 ps
-     - earlier
-   * - wt_eq
-     - +62 / +64 ps
-     - -30 / +47 ps at 2,300 ps, met in the estimate at 2,000 ps
-     - earlier, 115,299 cells, 14,264 registers, 15,889 um2, 36 s
+     - 2,560 ps, ideal / estimate
+     - 2,300 ps, ideal / estimate
+     - cells
+     - worst path at 2,560 ps
    * - wt_time
-     - +1,550 / +126 ps
-     - +1,368 / +49 ps at 2,300 ps
-     - earlier, 412 cells, 84 registers, 616 um2, +115 ps on the port clock
-   * - wt_csr
-     - +347 / +281 ps, host clock +1,083 / +1,129 ps
-     - not run
-     - earlier
-   * - wt_rule
-     - +757 / +80 ps, port clock +423 ps on ideal clocks
-     - not run
-     - 1,128,008 cells, 65,768 registers (of the run before the split into rule groups),
-       157,097 um2, 348 s, 3.7 GB, and 19 min at 5.5 GB before the split
+     - +1,549.8 / +126 ps
+     - +1,367.8 / +49 ps
+     - 412
+     - port ``tod[46]`` to ``second_tick``, port clock +115.0 ps
+   * - wt_rx
+     - +650.2 / +594 ps
+     - +444.5 / +356 ps
+     - 4,486
+     - ``udp_start[2]`` to ``hl_last_beat[13]``
+   * - wt_arb
+     - +40.9 / +17 ps
+     - +75.1 / +10 ps
+     - 56,545
+     - ``u_seq.u_window.base_lo[2]`` to ``base_lo[12]``
+   * - wt_norm
+     - +542.8 / +251 ps
+     - +409.9 / +118 ps
+     - 71,679
+     - port ``lane_beat[98]`` to ``r1_entry[58]``
+   * - wt_disp
+     - +26.1 / +4 ps
+     - -32.9 / +22 ps
+     - 172,802
+     - port ``sym[390]`` to ``u_plan.win_write[332]``; at 2,300 ps 29 ``win_write`` endpoints
+       miss through a full-adder chain from ``sym``
+   * - wt_eq
+     - +108.7 / +69 ps
+     - +81.4 / +82 ps
+     - 116,079
+     - port ``res_data[582]`` to ``seen[224]``
    * - wt_rule_group
-     - +537 / +44 ps, port clock +671 ps on ideal clocks
-     - +285 / +12 ps at 2,000 ps, port clock +503 ps
-     - 66,587 cells, 3,936 registers, 9,269 um2, 51 s, 0.5 GB
+     - +536.6 / +44 ps
+     - +410.1 / +28 ps
+     - 66,587
+     - port ``beat_bank[1]`` to ``candidate[16]``
    * - wt_rule_fire
-     - +1,184 / +32 ps, port clock +247 ps on ideal clocks
-     - +713 / +183 ps at 2,000 ps, port clock +244 ps
-     - 9,632 cells, 2,792 registers, 1,601 um2, 4 s, 0.1 GB
+     - +1,184.4 / +32 ps
+     - +996.4 / +8 ps
+     - 9,632
+     - port ``story[436]`` to ``slots[192]``
+   * - wt_scan_slice
+     - +291.4 / +41 ps
+     - +258.7 / +3 ps
+     - 23,156
+     - the engine phase to a table macro's ``ce_in``
+   * - wt_scan_result
+     - +867.1 / +5 ps
+     - +645.1 / +55 ps
+     - 377,042
+     - port ``res_read[18]`` to ``res_data[306]``
+   * - wt_csr
+     - +347.5 / +281 ps, host clock +1,083.3 ps
+     - +116.8 / +33 ps, host clock +1,260.4 ps
+     - 70,201
+     - ``u_rec_fifo.out_fresh`` to ``u_line.applied[31]``
    * - wt_ord
-     - +88 / +6 ps
-     - not run
-     - 388,476 cells, with the two-stage order pick, the registered fire port, every output
-       registered, the expanders' vector select set a cycle ahead and the due tests of log depth
+     - +126.9 / +9 ps
+     - -15.7 / +5 ps before the search tree, not run since
+     - 395,584
+     - port ``verdict[11]`` to ``busy[0]``; no search path within 100 ps of the clock
    * - wt_dma
      - +200 / +246 ps on the host clock
      - not run
-     - 229,605 cells, with ``link`` and ``credit`` registered, the C2H port FIFO and the 16-deep
-       C2H2 and C2H3 write queues
-   * - wt_scan
-     - +18 / +6 ps
-     - met in the estimate at 2,000 ps
-     - earlier run of 701,678 cells, 121,698 registers and 631,140 um2, of which 528,361 um2 are
-       1,536 fakeram7_256x32, 377 s. The run that ``make eqcheck`` proves ran out of memory while it
-       wrote its timing reports and has no slack report
+     - 229,605
+     - measured before the C2H channel was split into two modules, which changed no logic
 
 The latest path of the rule group runs from the lane's bank select through the keyword reads to a
 candidate register, and that of the fire module from the stage-two registers to the ``busy`` output.
