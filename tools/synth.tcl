@@ -15,6 +15,7 @@
 #   -run_name NAME         folder of a -unit run in place of NAME, for a run with parameters
 #   -reset_cycles N        rising edges for which the job holds the resets (2)
 #   -blackbox MODULE       keep a module as a box, compared at its pins; again for more
+#   -pin_trees N           build buffer trees on nets to N or more register and macro data pins (0)
 #
 # Besides the netlist and reports, the run leaves what eqcheck needs: the stages of the run, the
 # reference and its findings in OUT_DIR/eq, with a copy of the netlist, and the job eq.yaml in
@@ -34,6 +35,7 @@ set parameters {}
 set run_name {}
 set reset_cycles 2
 set blackboxes {}
+set pin_trees 0
 
 set words $argv
 while {[llength $words] > 0 && [string match "-*" [lindex $words 0]]} {
@@ -51,6 +53,7 @@ while {[llength $words] > 0 && [string match "-*" [lindex $words 0]]} {
     -run_name {set run_name $value}
     -reset_cycles {set reset_cycles $value}
     -blackbox {lappend blackboxes $value}
+    -pin_trees {set pin_trees $value}
     default {error "synth.tcl: unknown option $option"}
   }
 }
@@ -133,6 +136,12 @@ link_design $top
 read_sdc $sdc
 
 # SYNTHESIS
+# By default the buffer trees of data nets of high fan-out are left to layout, and the report on
+# ideal clocks then times such a net unbuffered. The whole design builds them from N pins on, so
+# that report times the trees that layout will build.
+if {$pin_trees > 0} {
+  set_layout_estimate -figures [list pin_trees $pin_trees]
+}
 # The balanced goal builds for the clocks of the constraints; the speed goal would free the
 # period, and a report against a clock that synthesis did not aim at would hide a miss.
 synthesize -effort $effort -goal balanced -stages [file join $eq_dir stages]

@@ -51,7 +51,10 @@ SYNTH_UNIT = $(if $(filter-out wt_top,$(TOP)),-unit $(TOP) -unit_sdc $(SYNTH_UNI
   -unit_files "$(SYNTH_UNIT_FILES)" -run_name $(SYNTH_RUN) $(addprefix -parameter ,$(SYNTH_PARAMETERS)) \
   $(addprefix -blackbox ,$(SYNTH_BLACKBOXES)))
 SYNTH_RECORD = $(BUILD)/synth/$(SYNTH_RUN).run.json
+# The whole design builds the buffer trees of data nets to 16 or more register and macro pins.
+SYNTH_PIN_TREES ?= $(if $(filter wt_top,$(TOP)),16,0)
 TOOL_SYNTH = $(GATESYN) --run-record $(SYNTH_RECORD) tools/synth.tcl -threads $(SYNTH_THREADS) \
+  -pin_trees $(SYNTH_PIN_TREES) \
   -effort $(SYNTH_EFFORT) -dont_use "$(ASAP7_DONT_USE)" $(addprefix -define ,$(SYNTH_DEFINES)) \
   -macro_libs "$(ASAP7_MACRO_LIBS)" $(SYNTH_UNIT)
 
