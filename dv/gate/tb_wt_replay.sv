@@ -249,6 +249,10 @@ module tb_wt_replay;
       end
       events++;
     end
+    // a line that does not parse ends the loop above, so the replay must have reached the end
+    if (!$feof(file)) begin
+      $fatal(1, "FAIL record line %0d does not parse", events);
+    end
     $fclose(file);
 
     $display("RESULT events %0d, checked %0d after reset release at %0d ps, errors %0d", events, checked,
