@@ -1107,14 +1107,26 @@ Throughput is measured at 1 us read latency with 512-byte reads, MPS 256 and com
 Synthesis
 ~~~~~~~~~
 
-``make synth`` synthesizes the whole design at the ASAP7 slow corner (RVT, SS). The run of this
-release took 25 min 49 s of wall clock on 4 threads (2,862 s of processor time) with a peak of
-15.9 GB, beside a layout. It gave 2,956,168 cells, 388,908 of them registers, and 977,354 um2. The
-latest path of the layout estimate runs from the time unit's cycle counter ``u_time.cycle[0]`` to a
-table lookup register of scan copy 1. On ideal clocks the line clock misses on two endpoints,
-``u_ord.u_queue.u_expand.split_q[534]`` and ``[533]``, from ``u_ord.fire_q[282]``, with a total
-negative slack of -9.7 ps. After least-area tiling the design holds 1,766 RAM macros of 546,039 um2
-(1,024 fakeram7_256x32, 682 fakeregfile_128x64, 8 fakeregfile_64x64 and 52 fakeregfile_32x46).
+``make synth`` synthesizes the whole design at the ASAP7 slow corner (RVT, SS), with the buffer
+trees of data nets to 16 or more register and macro pins built in synthesis. The run of the present
+RTL took 781 s of wall clock on 8 threads (1,518 s of processor time) with a peak of 14.9 GB on an
+otherwise idle machine. It gave 2,941,467 cells, 388,872 of them registers, and 978,914 um2. On
+ideal clocks the line clock meets with 59.9 ps to spare and the host clock misses by 7.4 ps at one
+endpoint, the C2H3 write request ``u_dma.g_c2h[3].g_fifo.u_c2h.wr_req[78]``, from the engine's
+completion data ``u_dma.u_engine.u_cpl.s2_data_q[53]`` through the descriptor fields and nets of
+fan-out 20 to 63. The layout estimate meets the design with 9 ps to spare, on its latest path from
+the time unit's cycle counter ``u_time.cycle[0]`` to a table lookup register of scan copy 15. After
+least-area tiling the design holds 1,766 RAM macros of 546,039 um2 (1,024 fakeram7_256x32, 682
+fakeregfile_128x64, 8 fakeregfile_64x64 and 52 fakeregfile_32x46).
+
+The run before it, on the same RTL with the buffer trees left to layout, took 741 s with a peak of
+14.8 GB and gave 2,936,848 cells. It met the host clock by 66.6 ps and missed the line clock by
+66.2 ps on ideal clocks (total -3,288 ps), on the order unit's event buffer from ``staged_valid``,
+its stream records from ``cycle_stream_q`` and the dispatcher's depth-2 map from the table write
+register ``u_rule.u_fire.twr_q``. Those paths end in nets of fan-out 128 to 319 that this report
+times unbuffered, and their slack in the run before (the earlier RTL, 18 min, 15.0 GB) was +78.5 ps
+and more. The layout estimate met it with 13 ps. The order unit's search tree took the earlier worst
+path, ``split_q`` from ``fire_q`` at -7.0 ps, off the list of endpoints within 100 ps.
 
 The worst paths of the earlier full-size runs were removed by structure. Each run below is given
 with the change that removed its worst path.
@@ -1140,6 +1152,9 @@ with the change that removed its worst path.
    * - -48.2 ps in ``u_arb.u_events`` with every lookup of the arbiter's window decoded from
        registers, which gained 30 ps on its own loop alone, 25 min 38 s, 14.0 GB
      - not kept
+   * - -7.0 ps in the order unit's expander (``split_q`` from ``fire_q`` through a chain of some
+       25 AND gates), 2,956,168 cells
+     - the lowest and second lowest rules found by a tree written out in the RTL
 
 Each unit is synthesized alone by ``make synth TOP=unit`` with ``syn/wt_unit.sdc`` (line clock
 2,560 ps), or with its own constraints where it has a host clock of 4,000 ps (wt_csr, wt_dma). The
