@@ -1423,8 +1423,7 @@ Gate level
 
 ``make gate-sim`` runs each unit testbench on its unit's netlist in four states from X, with the
 ASAP7 RVT cell models and the RAM macro models. The flip-flop bits at x are those of a dump eight
-clock cycles after the first reset release. Rows marked earlier ran on the netlists before this
-release's changes and were not repeated.
+clock cycles after the first reset release. Every row ran on the netlist of the present RTL.
 
 .. list-table::
    :header-rows: 1
@@ -1443,26 +1442,27 @@ release's changes and were not repeated.
      - pass, 39 s (764 s before the split into rule groups)
      - none
    * - tb_wt_ord
-     - pass, 38 s on 388,476 cells
+     - pass, 29 s on 395,584 cells
      - none
    * - tb_wt_dma
-     - pass, 104 s on 229,605 cells
+     - pass, 52 s on 229,605 cells
      - 35,890 bits in 57 registers, all queue, FIFO or ring entries (C2H write queues, ring stores,
-       port FIFO windows, the H2C output skid) or data fields under a low valid (H2C stage data, the
-       drain's output data, the narrowing buffer), none a control register
-   * - tb_wt_norm, earlier
-     - pass, 19 s
+       port FIFO windows, the H2C output skid and descriptor information queue, the C2H fill input
+       skid) or data fields under a low valid (H2C stage data, the drain's output data, the
+       narrowing buffer), none a control register
+   * - tb_wt_norm
+     - pass, 8 s on 71,679 cells
      - none
-   * - tb_wt_dispeq on the wt_disp and wt_eq netlists, earlier
-     - pass, 20 s
+   * - tb_wt_dispeq on the wt_disp and wt_eq netlists
+     - pass, 17 s on 172,802 and 116,079 cells
      - none
-   * - tb_wt_time, earlier
-     - pass, 3 s
+   * - tb_wt_time
+     - pass, 1 s on 412 cells
      - none
-   * - tb_wt_csr, earlier
-     - pass, 7 s, and 13 s when run again beside its routed run
-     - 10,217 bits in 13 registers, all FIFO, queue, ring or RAM model entries, RAM read registers,
-       or data fields of output and stage registers whose valid is low
+   * - tb_wt_csr
+     - pass, 7 s on the testbench's run of 66,974 cells
+     - 10,217 bits in 13 registers, all FIFO, queue or RAM model entries, RAM read registers, FIFO
+       output holds, event holds, or data bits of the capture stream whose valid is reset and known
 
 ``make gate-routed`` runs the same testbenches on the routed netlists of the layouts, with their
 tap, fill and decap cells. tb_wt_time passes in 3 s, tb_wt_rx in 1 s on the line-0 and line-1
@@ -1478,17 +1478,16 @@ with 30,291.
 
 ``make xstart`` replays uc1_directed, uc5_dma and uc5_unaligned into wt_top (RTL) from X with only
 the resets applied, and checks the outputs before every rising edge after reset release. All pass
-with 35,120, 85,968 and 96,162 edges checked, no output different from the two-state run and no
+with 35,120, 83,237 and 93,876 edges checked, no output different from the two-state run and no
 control output unknown. The data fields of ``cc`` are unknown while ``cc.valid`` is low at 13,364,
-57 and 57 edges.
+57 and 57 edges. The bench fails on a record line that it cannot read.
 
 ``make gate-xstart TEST=uc1_directed`` replays the same port record into the full-size netlist of
 ``make synth`` from X, in four states with the ASAP7 RVT cell models and the RAM macro models. It
-checks the same edges with the same unknown ``cc`` data fields as the RTL replay, and passed in
-22 min 17 s with a peak of 4.6 GB, the replay itself 688 s. A run on the netlist before the
-receiver's and the order unit's last changes passed in 23 min 30 s with a peak of 7.0 GB in one
-process and 7.3 GB in all. Flip-flops left at x were not listed, because a dump of the whole netlist
-was not made.
+checks the same 35,120 edges with the same unknown ``cc`` data fields as the RTL replay, and passed
+in 618 s, the replay itself 469 s. On the netlist of the run with the buffer trees left to layout it
+passed in 398 s with a peak of 6.9 GB. Flip-flops left at x were not listed, because a dump of the
+whole netlist was not made.
 
 ``make gate-top`` has not finished its build of the harness around the full-size netlist, because
 the simulator needs more memory than the shared machine leaves it while it compiles the design:
