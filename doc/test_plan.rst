@@ -1295,15 +1295,14 @@ edges. The times are the checker's wall time on 3 threads unless a row says othe
        5.7 GB)
    * - wt_dma, by its parts
      - see below
-     - pass, 624 s of checker time in 12 runs (12 min 17 s for the whole target)
+     - pass, 416 s for the whole target
    * - wt_ord, by its parts
      - see below
-     - pass, 665 s of checker time in 4 runs (13 min 59 s for the whole target)
+     - pass, 418 s for the whole target
 
-The parts of wt_ord and wt_dma were checked on the present RTL with 2 synthesis and 2 checker
-threads, beside a full-size synthesis and two layouts. Each synthesis run took at most 64 s and
-0.9 GB (wt_ord_queue). C2H2 and C2H3 are checked with the 16-deep write queue that the unit gives
-them.
+The parts of wt_ord and wt_dma were checked on the present RTL with 3 checker threads, beside two
+layouts. C2H2 and C2H3 are checked with the 16-deep write queue that the unit gives them, and the C2H
+runs hold the channel's buffer filling module (``wt_dma_c2h_fill``) inside them.
 
 .. list-table::
    :header-rows: 1
@@ -1317,83 +1316,83 @@ them.
    * - wt_dma_boxed
      - 121
      - 54
-     - pass, 2 s
-     - 250 MB
+     - pass, 1 s
+     - 236 MB
    * - wt_dma_regs
      - 6,323
      - 1,570
-     - pass, 5 s
-     - 295 MB
+     - pass, 2 s
+     - 333 MB
    * - wt_dma_msix
      - 5,966
      - 1,259
-     - pass, 4 s
-     - 277 MB
+     - pass, 2 s
+     - 313 MB
    * - wt_dma_engine
      - 27,083
      - 4,769
-     - pass, 438 s
-     - 1,556 MB
+     - pass, 343 s
+     - 1,786 MB
    * - wt_dma_h2c0
      - 20,592
      - 4,520
-     - pass, 16 s
-     - 789 MB
+     - pass, 6 s
+     - 869 MB
    * - wt_dma_h2c1
      - 23,172
      - 4,902
-     - pass, 23 s
-     - 879 MB
+     - pass, 7 s
+     - 905 MB
    * - wt_dma_h2c2
      - 22,758
      - 4,902
-     - pass, 20 s
-     - 888 MB
+     - pass, 7 s
+     - 954 MB
    * - wt_dma_h2c3
      - 22,803
      - 4,902
-     - pass, 21 s
-     - 871 MB
+     - pass, 6 s
+     - 954 MB
    * - wt_dma_c2h0
      - 20,981
      - 4,220
-     - pass, 21 s
-     - 897 MB
+     - pass, 7 s
+     - 890 MB
    * - wt_dma_c2h1
      - 20,993
      - 4,220
-     - pass, 22 s
-     - 825 MB
+     - pass, 7 s
+     - 956 MB
    * - wt_dma_c2h2
      - 31,825
      - 6,792
-     - pass, 24 s
-     - 1,162 MB
+     - pass, 9 s
+     - 1,252 MB
    * - wt_dma_c2h3
      - 31,883
      - 6,792
-     - pass, 28 s
-     - 1,144 MB
+     - pass, 9 s
+     - 1,272 MB
    * - wt_ord_boxed
      - 76,143
      - 12,925
-     - pass, 92 s
-     - 1,644 MB
+     - pass, 80 s
+     - 1,885 MB
    * - wt_ord_queue
-     - 159,510
+     - 165,897
      - 26,465
-     - pass, 276 s
-     - 3,215 MB
+     - pass, 67 s
+     - 3,410 MB
    * - wt_ord_stream
      - 139,023
      - 22,245
-     - pass, 238 s
-     - 3,581 MB
+     - pass, 142 s
+     - 3,800 MB
    * - wt_ord_unret
      - 35,099
      - 10,192
-     - pass, 59 s
-     - 1,062 MB
+     - pass, 37 s
+     - 1,376 MB
 
 The whole units were checked before they were checked by their parts:
 
@@ -1409,14 +1408,21 @@ The whole units were checked before they were checked by their parts:
   budget of 9 GB spent after 2,237 s (6 GB after 243 s).
 
 ``make eqcheck-routed TOP=unit`` proves the routed netlist of each finished layout equal to its RTL.
-Every check passes: wt_time 5 s, wt_rx 4 s and its line-1 layout 5 s, wt_arb 110 s, wt_norm 84 s,
-wt_eq 531 s, wt_csr 108 s (control rule off, two clocks), wt_disp 1,202 s (3.4 GB), wt_scan_slice
-28 s, wt_scan_result 590 s, wt_scan_feed 20 s, wt_rule_group 62 s, wt_rule_fire 7 s, and the layout
-of wt_csr at the testbench's parameters 80 s. The routed wt_dma and wt_ord are proved register by
-register against the netlist of their layout's own synthesis, in 37 s and 69 s. On copies of
-finished layouts this register-by-register form passed on wt_rx in 7 s on 1 thread (883 registers
-paired, 3,700 compare points, where the form against the RTL took 15 s) and on wt_dma in 60 s on
-3 threads (43,062 registers paired, 132,669 compare points, 160 RAM macros as boxes).
+Every unit was laid out again on the present RTL, and every routed netlist passes: wt_scan_result
+104 s, wt_disp 114 s, wt_eq 107 s, wt_norm 31 s, wt_arb 55 s, wt_csr 27 s (control rule off, two
+clocks), wt_scan_slice 6 s, wt_rule_group 17 s, wt_scan_feed 3 s, and wt_time, wt_rx and
+wt_rule_fire 1 s each.
+
+wt_ord and wt_dma are laid out from the netlist joined from their part runs, and for them the target
+passes only if the parts pass and are current, the netlist joined again equals the one laid out,
+and the routed netlist is proved equal to it register by register. On the present RTL the routed
+wt_ord passed in 31 s and again in 34 s after the part runs were synthesized and checked anew, and
+the routed wt_dma in 10 s and 8 s. Before the layouts, flat copies of the joined netlists written by
+the router passed this check in 20 s (wt_ord, 71,827 registers paired, 297,941 compare points) and
+9 s (wt_dma, 48,902 registers, 144,925 compare points), and a copy with one AND2x2 replaced by an
+OR2x2 failed on each. A check of the flat netlist of the layout's own synthesis against the joined
+netlist cannot pair registers one to one, since it has 1,910 registers fewer, and was stopped
+without a verdict after 583 s.
 
 Gate level
 ~~~~~~~~~~
@@ -1465,14 +1471,12 @@ clock cycles after the first reset release. Every row ran on the netlist of the 
        output holds, event holds, or data bits of the capture stream whose valid is reset and known
 
 ``make gate-routed`` runs the same testbenches on the routed netlists of the layouts, with their
-tap, fill and decap cells. tb_wt_time passes in 3 s, tb_wt_rx in 1 s on the line-0 and line-1
-layouts, tb_wt_arb in 10 s, tb_wt_csr in 16 s and tb_wt_dma in 138 s. No flip-flop is at x in
-wt_time, wt_rx and wt_arb, and wt_csr and wt_dma hold the same bits at x as on their synthesized
-netlists. tb_wt_csr runs on a layout at the testbench's 3 count and 3 event sources, which took
-563 s with a peak of 1,685 MB and met at +212.3 ps WC setup and +10.3 ps BC hold, with 106,005 cells
-(35,190 buffers, 2,932 tie cells), 19,765 registers and 112,218 physical-only cells. Its target took
-29 s with the copy and the probe run, at 502 MB. The routed wt_time netlist holds 873 buffers, 151
-tie cells, 84 registers and 1,904 physical-only cells. One XOR2x2 replaced by XNOR2x2 in copies of
+tap, fill and decap cells. On the layouts of the present RTL tb_wt_ord passes in 34 s with no
+flip-flop at x, and tb_wt_dma in 41 s with the same 35,890 bits at x as on its synthesized netlist.
+On earlier layouts of the same units' RTL tb_wt_time passed in 3 s, tb_wt_rx in 1 s on the line-0
+and line-1 layouts, tb_wt_arb in 10 s and tb_wt_csr in 16 s, with no flip-flop at x in wt_time,
+wt_rx and wt_arb and the same bits in wt_csr as on its synthesized netlist. tb_wt_csr runs on a
+layout at the testbench's 3 count and 3 event sources. One XOR2x2 replaced by XNOR2x2 in copies of
 the routed wt_time and line-1 wt_rx netlists made tb_wt_time fail with 68,980 errors and tb_wt_rx
 with 30,291.
 
@@ -1523,7 +1527,8 @@ that, hold repair on wt_time padded every input against a tree latency of some 1
 84 endpoints failing. ``make pnr-report`` reads the flow's reports into the table of ``README.md``.
 It fails on a report, section or line it cannot read, and returns 2 when a unit misses setup or hold
 at a corner, keeps a DRC or antenna violation, leaves a supply pin off the power grid or has no
-finished layout. Each row comes from the unit's last layout in this release.
+finished layout. Every row comes from a layout of the present RTL under these constraints, and the
+twelve units other than wt_ord and wt_dma gave the same figures as their layouts before.
 
 The scan array is laid out as its repeated slice, ``wt_scan_slice`` (one table copy and the two
 engines that read it), at full size as copy 0, its feed, ``wt_scan_feed`` (window write alignment,
@@ -1554,21 +1559,23 @@ entered by a straight M4 wire, and removes the blockages before the final DEF. E
 macros now routes with no violation, and the power grid check of ``syn/pnr_corners.tcl`` finds no
 unconnected supply pin.
 
-Run times and peak memory of the finished layouts, on 3 cores of a shared machine: wt_time and wt_rx
-2 minutes (0.4 GB), wt_rule_fire 2 minutes (0.5 GB), wt_scan_feed 2 minutes (0.4 GB), wt_csr
-9 minutes (1.7 GB), wt_rule_group 10 minutes (2.2 GB), wt_scan_slice 8 minutes (1.9 GB). wt_arb
-(8 minutes, 1.2 GB), wt_norm, wt_eq, wt_dma (26 minutes, 4.7 GB) and wt_disp (53 minutes) were laid
-out on 2 cores beside other jobs. wt_scan_result took 1 hour 2 minutes on 4 cores with a peak of
-7.9 GB, and wt_ord 54 minutes on 3 cores with a peak of 8.1 GB, each beside a full-size synthesis.
+The wall time of ``make pnr``, synthesis included, and the largest peak memory of a stage, on 3
+cores with two layouts at a time on a machine of 8 cores: wt_scan_result 1,177 s (7.9 GB), wt_disp
+about 1,070 s in two parts, the second continued from global route after the disk filled (4.1 GB),
+wt_eq 318 s (2.4 GB), wt_csr 215 s (1.8 GB), wt_arb 189 s (1.2 GB), wt_norm 173 s (1.5 GB),
+wt_rule_group 161 s (2.3 GB), wt_scan_slice 134 s (1.9 GB), wt_scan_feed and wt_rule_fire 39 s,
+wt_rx 36 s and wt_time 31 s (0.4 to 0.5 GB). wt_ord took 910 s on 6 cores (8.3 GB) and wt_dma
+305 s on 3 cores (4.8 GB). A layout of wt_scan_result takes some 12 GB of disk until its stage databases are
+removed.
 
-wt_ord misses hold at the fast corner on 789 paths from its output registers to its output ports. It
-meets setup at both corners and hold at WC. Its clock tree reaches the registers in some 320 ps at
-BC and 600 ps at WC, and the port clock takes one latency for both corners (571 ps in the BC check),
-so an output launched from an early leaf must be padded by some 250 ps. Hold repair found the rows
-around those ends packed and undid its padding to keep setup. Two layouts were finished, at
-placement density 0.60 (-62.6 ps, total -30,751 ps) and at 0.50, the one in the table. A timing mode
-per corner, which gives the port clock the fast tree's latency at BC, or a layout of the order unit
-by its parts, so that each tree is shallower, are the next steps.
+The port delays follow one latency per virtual clock, the slow tree's, which spans both corners.
+The flat netlist of wt_ord, whose clock tree reached its registers in some 330 ps at BC against a
+port latency of 577 ps, missed hold at the fast corner on 789 output ports in three layouts: at
+placement density 0.60 (-62.6 ps, total -30,751 ps), at 0.50 (-53.9 ps, total -20,222 ps), and at
+0.50 with a further repair on the routed layout, which undid every round and left -53.9 ps. Hold
+repair found the rows around those ends packed and undid its padding to keep setup. The joined
+netlist of the present RTL got a shallower tree (275 ps early to 477 ps late at the port clock),
+inserted 19,051 hold buffers at the clock tree stage and meets hold at BC by 13.3 ps.
 
 ``make pnr TOP=wt_top`` ran from the netlist of ``make synth`` (2,955,843 instances on a die of
 1,577 um square at 40 % utilization, placed without the timing and routability loops) with nothing
