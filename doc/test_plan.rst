@@ -1473,7 +1473,7 @@ clock cycles after the first reset release. Every row ran on the netlist of the 
 ``make gate-routed`` runs the same testbenches on the routed netlists of the layouts, with their
 tap, fill and decap cells. On the layouts of the present RTL tb_wt_ord passes in 34 s with no
 flip-flop at x, and tb_wt_dma in 41 s with the same 35,890 bits at x as on its synthesized netlist.
-On earlier layouts of the same units' RTL tb_wt_time passed in 3 s, tb_wt_rx in 1 s on the line-0
+On the earlier layouts of those units tb_wt_time passed in 3 s, tb_wt_rx in 1 s on the line-0
 and line-1 layouts, tb_wt_arb in 10 s and tb_wt_csr in 16 s, with no flip-flop at x in wt_time,
 wt_rx and wt_arb and the same bits in wt_csr as on its synthesized netlist. tb_wt_csr runs on a
 layout at the testbench's 3 count and 3 event sources. One XOR2x2 replaced by XNOR2x2 in copies of
