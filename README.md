@@ -103,7 +103,7 @@ test plan's Results section gives every test, unit and run in detail.
 | equivalence, routed netlist against RTL | every unit equivalent | met by every layout of the present RTL, wt_ord and wt_dma through the netlist joined from their proved parts | `make eqcheck-routed TOP=unit` |
 | gate-level unit tests | every unit testbench passes on its netlist | met on the present RTL, no control register at x | `make gate-sim` |
 | full-size netlist from X | no x at an output after reset | met: uc1_directed replayed into the netlist of `make synth`, 35,120 edges checked after reset release, no output different from the RTL run | `make gate-xstart` |
-| CI run time | about half an hour | CI_ROW | `make ci` |
+| CI run time | about half an hour | not yet timed on the present tree | `make ci` |
 
 ## Layout
 
