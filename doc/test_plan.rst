@@ -1111,7 +1111,9 @@ Synthesis
 trees of data nets to 16 or more register and macro pins built in synthesis. The run of the present
 RTL took 781 s of wall clock on 8 threads (1,518 s of processor time) with a peak of 14.9 GB on an
 otherwise idle machine. It gave 2,941,467 cells, 388,872 of them registers, and 978,914 um2. On
-ideal clocks the line clock meets with 59.9 ps to spare and the host clock misses by 7.4 ps at one
+ideal clocks the line clock meets with 59.9 ps to spare, on its worst path from the arbiter's
+``u_arb.decide_story[1]`` to its sequence window state ``u_arb.u_seq.u_window.state[3][37][1]``,
+and the host clock misses by 7.4 ps at one
 endpoint, the C2H3 write request ``u_dma.g_c2h[3].g_fifo.u_c2h.wr_req[78]``, from the engine's
 completion data ``u_dma.u_engine.u_cpl.s2_data_q[53]`` through the descriptor fields and nets of
 fan-out 20 to 63. The layout estimate meets the design with 9 ps to spare, on its latest path from
