@@ -695,7 +695,8 @@ gate-xstart: $(XSTART_DIR)/$(TEST).rec $(XSTART_BENCH) $(GATE_TOP_NETLIST)
 # CI
 # Coverage runs every test with coverage on. The cover-point check reads the logs of the
 # top-level tests, so it runs after them. The steps run side by side, each in a make of its own
-# that writes its wall time, and the times are printed at the end.
+# that writes its wall time, and the times are printed at the end. Every step gets the coverage
+# setting of make ci, since its own goal would not set it.
 CI_STEPS := lint elab ci-coverage formal formal-sim mutants
 
 .PHONY: ci ci-coverage $(CI_STEPS:%=ci-step-%)
@@ -706,7 +707,7 @@ $(CI_STEPS:%=ci-step-%): ci-step-%:
 	mkdir -p $(BUILD)/ci
 	rm -f $(BUILD)/ci/$*.time
 	start=$$(date +%s)
-	$(MAKE) --no-print-directory $* TOP_JOBS=6 || { echo "ci step $*: failed"; exit 1; }
+	$(MAKE) --no-print-directory $* TOP_JOBS=6 TEST_COVERAGE=$(TEST_COVERAGE) || { echo "ci step $*: failed"; exit 1; }
 	echo "ci step $*: $$(( $$(date +%s) - start )) s" > $(BUILD)/ci/$*.time
 
 ci-coverage: coverage
