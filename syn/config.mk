@@ -38,9 +38,11 @@ WT_UTILIZATION_wt_ord = 40
 WT_UTILIZATION_wt_top = 40
 WT_DENSITY = 0.60
 # The order unit's outputs leave registers, and at the fast corner their hold is checked against a
-# port clock with one latency for both corners (571 ps), where the fast tree reaches the output
-# registers in some 320 ps. Hold repair padded them but found the rows around 789 of those ends
-# packed and undid its fixes to keep setup, so the unit is placed less densely.
+# port clock with one latency for both corners, the slow tree's, while the fast tree reaches the
+# output registers some 200 ps sooner. Hold repair must pad those paths and needs room beside them,
+# so the unit is placed less densely. We kept the one port latency and let the layout meet hold,
+# because a latency per corner would change the port model of every unit. The flat netlist missed
+# by 53.9 ps here. The netlist joined from the proved parts builds a shallower tree and meets it.
 WT_DENSITY_wt_ord = 0.50
 
 WT_UTILIZATION_wt_csr = 40
