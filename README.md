@@ -103,7 +103,7 @@ test plan's Results section gives every test, unit and run in detail.
 | equivalence, routed netlist against RTL | every unit equivalent | met by every layout of the present RTL, wt_ord and wt_dma through the netlist joined from their proved parts | `make eqcheck-routed TOP=unit` |
 | gate-level unit tests | every unit testbench passes on its netlist | met on the present RTL, no control register at x | `make gate-sim` |
 | full-size netlist from X | no x at an output after reset | met: uc1_directed replayed into the netlist of `make synth`, 35,120 edges checked after reset release, no output different from the RTL run | `make gate-xstart` |
-| CI run time | about half an hour | not yet timed on the present tree | `make ci` |
+| CI run time | about half an hour | met: `.ci/run` on a clean clone passes in 16 min 52 s on an idle machine of eight cores, the steps side by side: lint 49 s, elab 15 s, coverage with the cover points 800 s, formal 207 s, formal-sim 10 s, mutants 1,010 s | `make ci` |
 
 ## Layout
 
@@ -210,8 +210,8 @@ The Release section names the issues that hold the release.
   specification gives, so a longer stream is measured only as throughput.
 - The uc4 apply cases aim their headers with fixed delays from a commit's due cycle to its apply
   cycle (21 line cycles, 51 for settings), so a change of that delay fails their own expectations.
-- `make ci` takes 47 minutes, its steps not timed apart. The planted-fault step rebuilds the
-  testbenches for each row, and sharing those builds would shorten it.
+- The planted-fault step sets the length of `make ci`, because it builds the testbenches again for
+  each of its 45 rows. Sharing those builds between rows would shorten it.
 - Some branches are reached by no test, and `dv/coverage/README.rst` lists them by file and line.
 - M14 and M20 are waived, because M14 only changes which free buffer a window gets after a reset
   and simulators read M20's widened range as an invalid symbol. M16 is proved equivalent
