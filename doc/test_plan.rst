@@ -772,14 +772,14 @@ Tests and checks
    * - case
      - result
      - make target
-   * - CI run, ``.ci/run`` on a clean clone, eight cores, beside a layout of the whole design, a
-       gate-level replay of the full-size netlist and equivalence checks
-     - passes: lint, elab with the port-path check, coverage of every test with the scan-core runs
-       and 57 top-level tests all passing, cover points, formal proofs, bound properties under the
-       simulator and planted faults
+   * - CI run, ``.ci/run`` on a clean clone with an empty HOME, on an otherwise idle machine of
+       eight cores and 23 GB
+     - passes in 16 min 52 s: lint, elab with the port-path check, coverage of every test with the
+       scan-core runs and 57 top-level tests all passing, cover points, formal proofs, bound
+       properties under the simulator and planted faults
      - ``make ci``
    * - unit tests
-     - 20 unit tests (12 testbenches, the DMA unit's in several modes) pass on seed 1 with random
+     - 23 unit tests (12 testbenches, the DMA unit's in several modes) pass on seed 1 with random
        initial state and assertions on
      - ``make test``
    * - elaboration with the chip rules
@@ -787,7 +787,7 @@ Tests and checks
        file list, and the port-path check about 30 s on wt_top and a few seconds a unit
      - ``make elab``
    * - line and branch coverage over the unit, scan-core and top-level tests
-     - 5,894 of 5,931 lines and 1,882 of 1,917 branches, every unit at least 98.2 % and 95.4 % (the
+     - 6,165 of 6,205 lines and 1,987 of 2,023 branches, every unit at least 98.2 % and 95.6 % (the
        order unit), with assertion code and 4 excluded constant functions left out
      - ``make coverage``
    * - formal proofs at small sizes
@@ -797,7 +797,9 @@ Tests and checks
        4 tags (no tag retired twice, every tag retired once its timeout has run out, no index
        reissued while held or quarantined, completion data only in a slot its channel holds, each
        channel drained in issue order, 132 s on one core). Bounded: release timing, and sequence
-       wins on the split arbiter with bad FCS, revert and close (147 s on one core)
+       wins on the split arbiter with bad FCS, revert and close (147 s on one core). The order
+       unit's search tree, which has no state, is proved equal to the plain searches for every rule
+       set, bank and map in 37 s
      - ``make formal``
    * - formal properties bound into the unit testbenches under the simulator
      - tb_wt_csr, tb_wt_rule, tb_wt_dispeq, tb_wt_arb and tb_wt_dma_engine pass
@@ -1066,7 +1068,7 @@ Throughput is measured at 1 us read latency with 512-byte reads, MPS 256 and com
      - result
      - make target
    * - both directions at once at the DMA unit's transaction interface
-     - H2C 8.00 GB/s, C2H 7.46 GB/s
+     - H2C 7.98 GB/s, C2H 7.46 GB/s
      - ``make test`` (unit_wt_dma_perf)
    * - one FIFO port alone at the unit's transaction interface. C2H2 24 KB into 1 KB buffers and
        16 KB into 800-byte buffers with WB_EN, H2C1 from 800-byte descriptors at QUOTA 16 and 32
@@ -1074,6 +1076,12 @@ Throughput is measured at 1 us read latency with 512-byte reads, MPS 256 and com
        and no idle cycle on H2C1 (525 beats in 525 cycles, 800 in 800). Alone C2H2 7.93 GB/s and
        H2C1 7.04 GB/s
      - ``make test`` (unit_wt_dma_stream_*, unit_wt_dma_perf_c2h2, unit_wt_dma_perf_h2c1)
+   * - C2H2 alone at the unit's transaction interface, 256 KB in 4 KB packets into buffers at
+       random byte offsets without WB_EN, over the cycles from the first beat taken to the last
+     - 3.59 GB/s into 256-byte buffers (ready low under a presented beat in 10,054 of 18,246
+       cycles), 6.59 GB/s into 512-byte buffers (1,756 of 9,948) and 7.28 GB/s into 1 KB buffers
+       (811 of 9,003), every byte and write-back exact. The rate is measured, not checked
+     - ``make test`` (unit_wt_dma_perf_c2h2_small, _small_512, _small_1k)
    * - every channel of each direction at once at the top-level ports with the traffic of
        uc1_random, over 20,000 host cycles from 2,000 after the first FIFO port beat
      - H2C0 0.68, H2C1 2.51, H2C2 2.43, H2C3 2.32 GB/s, C2H0 1.22, C2H1 0.63, C2H2 2.71,
