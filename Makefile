@@ -252,12 +252,10 @@ mutants:
 # unless all pass; make eqcheck TOP=unit checks one. A unit whose run is missing or older than
 # its sources is synthesized first. EQ_BUDGET is the wall budget of one unit in seconds and
 # EQ_RSS_GB its memory budget in GB, and EQ_BUDGET_unit and EQ_RSS_GB_unit set them for one unit.
-EQ_UNITS := wt_rx wt_arb wt_norm wt_disp wt_eq wt_rule wt_ord wt_time wt_csr wt_dma wt_scan wt_scan_feed \
-  wt_rule_group wt_rule_fire
+EQ_UNITS := wt_rx wt_arb wt_norm wt_disp wt_eq wt_rule wt_ord wt_time wt_csr wt_dma wt_scan wt_scan_feed
 EQ_BUDGET ?= 1800
 EQ_BUDGET_wt_scan ?= 5400
 EQ_RSS_GB_wt_scan ?= 8
-EQ_BUDGET_wt_rule ?= 3600
 # the runs that the gate-level testbenches drive in place of the full-size unit
 EQ_TB_RUNS := wt_rx_line1 wt_csr_tb
 EQ_INPUT_wt_rx_line1 := $(BUILD)/synth/wt_rx_line1/wt_rx.v
@@ -271,7 +269,7 @@ EQ_INPUT_wt_csr_tb := $(BUILD)/synth/wt_csr_tb/wt_csr.v
 # stand-in has the part's parameters and ports, stops the run unless its parameters are those of
 # one part run, and hands every port to that run's box. The unit passes only if every run passes
 # and every box has exactly the ports of its part.
-EQ_SPLIT := wt_ord wt_dma
+EQ_SPLIT := wt_ord wt_dma wt_rule
 include $(EQ_SPLIT:%=dv/eq/%.mk)
 EQ_PARTS = $(1)_boxed $(EQ_BOXES_$(1))
 EQ_MODULE = $(or $(EQ_TOP_$(1)),$(1))
