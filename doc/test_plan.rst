@@ -1171,7 +1171,7 @@ Each unit is synthesized alone by ``make synth TOP=unit`` with ``syn/wt_unit.sdc
 slacks are the worst setup slack of the line clock on ideal clocks and in the layout estimate of
 synthesis. Synthesis spends the spare time of a met clock on area, so the margin is shown by a run
 with a copy of the constraints whose line period is 2,300 ps (``SYNTH_UNIT_SDC`` and
-``SYNTH_RUN``). Every row was measured on the present RTL with 3 threads.
+``SYNTH_RUN``). Every row was measured on the present RTL with 3 or 4 threads.
 
 .. list-table::
    :header-rows: 1
@@ -1240,9 +1240,10 @@ with a copy of the constraints whose line period is 2,300 ps (``SYNTH_UNIT_SDC``
      - ``u_rec_fifo.out_fresh`` to ``u_line.applied[31]``
    * - wt_ord
      - +126.9 / +9 ps
-     - -15.7 / +5 ps before the search tree, not run since
+     - -17.9 / +14 ps
      - 395,584
-     - port ``verdict[11]`` to ``busy[0]``; no search path within 100 ps of the clock
+     - port ``verdict[11]`` to ``busy[0]``; no search path within 100 ps of the clock; at
+       2,300 ps ``u_queue.further_head_q[69]`` misses by 17.9 ps
    * - wt_dma
      - +200 / +246 ps on the host clock
      - not run
@@ -1260,7 +1261,8 @@ Equivalence
 
 ``make eqcheck TOP=unit`` proves the netlist of each unit's synthesis at the slow corner against its
 RTL, with the RAM macros compared at their pins and every reset input named and held for two clock
-edges. The times are the checker's wall time on 3 threads unless a row says otherwise.
+edges. Every row was checked on the present RTL, and the times are the checker's wall time on 2
+threads unless a row says otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -1271,33 +1273,33 @@ edges. The times are the checker's wall time on 3 threads unless a row says othe
      - result
    * - wt_rx
      - 4,486 / 896
-     - pass, 4 s, and 5 s for the line-1 run, with the UDP header position in registers. The RTL
-       before that change was proved equal to the new netlist in 457 s and 288 s
+     - pass, 2 s. The line-1 run passed in 5 s in an earlier run
    * - wt_time
      - 412 / 84
-     - pass, 3 s
+     - pass, under 1 s
    * - wt_arb
      - 56,545 / 8,595
-     - pass, 78 s
+     - pass, 23 s, 2.0 GB
    * - wt_norm
      - 71,679 / 16,708
-     - pass, 78 s
+     - pass, 20 s, 1.9 GB
    * - wt_disp
      - 172,802 / 22,089
-     - pass, 422 s on 2 threads, 3.9 GB
+     - pass, 119 s, 3.9 GB
    * - wt_eq
      - 116,079 / 14,136
-     - pass, 212 s
+     - pass, 75 s, 3.3 GB
    * - wt_csr
      - 70,201 / 20,566
-     - pass, 75 s on 2 threads with both resets named and the control rule off. The testbench's run
+     - pass, 23 s, 2.1 GB, with both resets named and the control rule off. The testbench's run
        (66,974 cells) passed in 32 s in an earlier run
-   * - wt_rule_group
-     - 66,587 / 3,936
-     - pass, 78 s, one group of 16 rules for the 16 identical groups
-   * - wt_rule_fire
-     - 9,632 / 2,792
-     - pass, 6 s
+   * - wt_scan_feed
+     - 6,196 / 65
+     - pass, 3 s
+   * - wt_rule, by its parts
+     - group 66,587 / 3,936, fire module 9,632 / 2,792
+     - pass in 37 s for the whole target: the rule group 25 s (2.6 GB), one run for the 16
+       identical groups, the fire module 2 s, and the unit's wiring with both as boxes 1 s
    * - wt_scan
      - 706,452 / 121,720
      - pass, 854 s, the whole unit with 1,536 macros compared at their pins, at the memory budget

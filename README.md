@@ -99,7 +99,7 @@ test plan's Results section gives every test, unit and run in detail.
 | full-size synthesis, clk_line | 2,560 ps met at the slow corner | met: +59.9 ps on ideal clocks, +9 ps in the layout estimate | `make synth` |
 | full-size synthesis, clk_host | 4,000 ps met at the slow corner | missed: -7.4 ps on ideal clocks at one endpoint, met in the layout estimate | `make synth` |
 | layout of every unit and part | setup and hold met at WC and BC, no DRC or antenna violation | met by all 14 rows of the layout table, each laid out on the present RTL | `make pnr TOP=unit`, `make pnr-report` |
-| equivalence, netlist against RTL | every unit equivalent | met on the present RTL, wt_ord and wt_dma by their parts | `make eqcheck` |
+| equivalence, netlist against RTL | every unit equivalent | met on the present RTL, wt_ord, wt_dma and wt_rule by their parts | `make eqcheck TOP=unit` |
 | equivalence, routed netlist against RTL | every unit equivalent | met by every layout of the present RTL, wt_ord and wt_dma through the netlist joined from their proved parts | `make eqcheck-routed TOP=unit` |
 | gate-level unit tests | every unit testbench passes on its netlist | met on the present RTL, no control register at x | `make gate-sim` |
 | full-size netlist from X | no x at an output after reset | met: uc1_directed replayed into the netlist of `make synth`, 35,120 edges checked after reset release, no output different from the RTL run | `make gate-xstart` |
@@ -177,10 +177,9 @@ The Release section names the issues that hold the release.
   netlist, with a shallower tree (477 ps late against 577 ps), meets it by 13.3 ps. A timing mode
   for each corner, which the router suggests (`tools/README.rst`), would model this exactly, and
   needs every unit laid out again.
-- wt_ord and wt_dma are proved by their parts, as whole-unit checks gave no answer in budget, and
-  `make synth`'s flat netlists of them are not proved. That each part takes the unit's clock and
-  reset and that the boxes close no loop was read in the RTL and is checked by no tool.
-- wt_rule is proved as its rule group and fire module, which it only wires, and not as a whole.
+- wt_ord, wt_dma and wt_rule are proved by their parts, as whole-unit checks gave no answer in
+  budget, and `make synth`'s flat netlists of them are not proved. That each part takes the unit's
+  clock and reset and that the boxes close no loop was read in the RTL and is checked by no tool.
 - wt_csr is checked with the control rule off because it has two clocks, so clock glitches and the
   crossings are not checked. Units whose RTL holds x are proved with that x free.
 - The whole design has not been laid out to the end (`make pnr TOP=wt_top`). In this machine's 23 GB
