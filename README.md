@@ -99,7 +99,7 @@ test plan's Results section gives every test, unit and run in detail.
 | full-size synthesis, clk_line | 2,560 ps met at the slow corner | met: +59.9 ps on ideal clocks, +9 ps in the layout estimate | `make synth` |
 | full-size synthesis, clk_host | 4,000 ps met at the slow corner | missed: -7.4 ps on ideal clocks at one endpoint, met in the layout estimate | `make synth` |
 | layout of every unit and part | setup and hold met at WC and BC, no DRC or antenna violation | met by all 14 rows of the layout table, each laid out on the present RTL | `make pnr TOP=unit`, `make pnr-report` |
-| equivalence, netlist against RTL | every unit equivalent | met on the present RTL, wt_ord, wt_dma and wt_rule by their parts | `make eqcheck TOP=unit` |
+| equivalence, netlist against RTL | every unit equivalent | met: a plain `make eqcheck` passes every unit on the present RTL in 19 min 32 s on 4 threads, wt_ord, wt_dma and wt_rule by their parts | `make eqcheck` |
 | equivalence, routed netlist against RTL | every unit equivalent | met by every layout of the present RTL, wt_ord and wt_dma through the netlist joined from their proved parts | `make eqcheck-routed TOP=unit` |
 | gate-level unit tests | every unit testbench passes on its netlist | met on the present RTL, no control register at x | `make gate-sim` |
 | full-size netlist, one top-level test from X | passes one top-level test and leaves reset with every control output known | uc1_directed's port record replayed into the netlist of `make synth`: 35,120 edges checked after reset release, no output different from the RTL run, no control output unknown; the harness itself is not built around the netlist (known issues) | `make gate-xstart` |
