@@ -354,7 +354,7 @@ module wt_dma_c2h
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wr_req <= '0;
+      wr_req.valid <= 1'b0;
       wr_kind <= KIND_DATA;
       beats_left <= '0;
       words_left <= '0;
@@ -385,29 +385,17 @@ module wt_dma_c2h
         beats_left   <= '0;
       end else if (load_head) begin
         wr_req.valid <= 1'b1;
-        wr_req.addr <= {wb_addr[63:3], 3'b000};
-        wr_req.dwords <= 11'd2;
-        wr_req.first_be <= 4'hf;
-        wr_req.last_be <= 4'hf;
         wr_kind <= KIND_HEAD;
         wr_payload <= {48'd0, head};
         wr_irq <= 1'b0;
       end else if (load_job) begin
         wr_req.valid <= 1'b1;
         if (has_data) begin
-          wr_req.addr <= {job.addr[63:2], 2'b00};
-          wr_req.dwords <= head_dwords;
-          wr_req.first_be <= first_be;
-          wr_req.last_be <= last_be;
           wr_kind <= KIND_DATA;
           wr_irq <= 1'b0;
           lane <= job.addr[4:2];
           job_phase <= job.status;
         end else begin
-          wr_req.addr <= ring_base + {44'd0, job.index, 4'd8};
-          wr_req.dwords <= 11'd2;
-          wr_req.first_be <= 4'hf;
-          wr_req.last_be <= 4'hf;
           wr_kind <= KIND_STATUS;
           wr_irq <= job.irq;
           wr_payload <= {29'd0, job.user, job.eop, 1'b1, 7'd0, job.filled};
@@ -427,6 +415,44 @@ module wt_dma_c2h
         words_left  <= words_left - 6'd1;
         dwords_left <= (dwords_left > 11'd8) ? (dwords_left - 11'd8) : 11'd0;
       end
+    end
+  end
+
+  // REQUEST FIELDS
+  // Address and length follow the next write in every cycle without a request, from registers
+  // of the channel alone, so the engine's grant reaches only the valid bit and the beat state.
+  logic [63:0] next_addr;
+  logic [10:0] next_dwords;
+  logic [ 3:0] next_first_be;
+  logic [ 3:0] next_last_be;
+
+  always_comb begin
+    next_dwords   = 11'd2;
+    next_first_be = 4'hf;
+    next_last_be  = 4'hf;
+    if (wb_pending) begin
+      next_addr = {wb_addr[63:3], 3'b000};
+    end else if (has_data) begin
+      next_addr = {job.addr[63:2], 2'b00};
+      next_dwords = head_dwords;
+      next_first_be = first_be;
+      next_last_be = last_be;
+    end else begin
+      next_addr = ring_base + {44'd0, job.index, 4'd8};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_req.addr <= '0;
+      wr_req.dwords <= '0;
+      wr_req.first_be <= '0;
+      wr_req.last_be <= '0;
+    end else if (!wr_req.valid) begin
+      wr_req.addr <= next_addr;
+      wr_req.dwords <= next_dwords;
+      wr_req.first_be <= next_first_be;
+      wr_req.last_be <= next_last_be;
     end
   end
 

@@ -48,6 +48,15 @@ module wt_dma_eng_cpl
   cpl_beat_t s2_q;
   snap_t s2_snap_q;
   snap_t s1_snap;
+
+  // Length checks of a part, from its header alone
+  typedef struct packed {
+    logic [ByteCountW-1:0] part_bytes;
+    logic dwords_ok;
+  } part_t;
+
+  part_t s1_part;
+  part_t s2_part_q;
   wt_dma_index_t s1_index;
   wt_dma_index_t s2_index;
   wt_dma_tag_t s1_entry;
@@ -84,6 +93,7 @@ module wt_dma_eng_cpl
     s1_data_q <= rc;
     s2_data_q <= s1_q;
     s2_snap_q <= s1_snap;
+    s2_part_q <= s1_part;
   end
 
 
@@ -107,12 +117,27 @@ module wt_dma_eng_cpl
     s1_snap.err = s1_entry.err;
   end
 
+  // STAGE 1 LENGTH CHECKS
+  // A stage 2 error blocks its channel's requests in the same cycle, so the arithmetic on the
+  // header is done here and stage 2 keeps only the compares with the entry.
+  logic [      1:0] first_byte;
+  logic [SpanW-1:0] span;
+  logic [SpanW-1:0] need_dwords;
+  logic             last_part;
+
+  assign first_byte = s1_q.hdr.lower_addr[1:0];
+  assign span = SpanW'(first_byte) + SpanW'(s1_q.hdr.byte_count);
+  assign need_dwords = (span + SpanW'(3)) >> 2;
+
+  always_comb begin
+    last_part = SpanW'(s1_q.hdr.dwords) >= need_dwords;
+    s1_part.part_bytes = last_part ? s1_q.hdr.byte_count
+        : ByteCountW'({s1_q.hdr.dwords, 2'b00}) - ByteCountW'(first_byte);
+    s1_part.dwords_ok = (s1_q.hdr.dwords != '0) && (SpanW'(s1_q.hdr.dwords) <= need_dwords);
+  end
+
   // STAGE 2 CHECKS
   logic                  s2_head;
-  logic [           1:0] first_byte;
-  logic [     SpanW-1:0] span;
-  logic [     SpanW-1:0] need_dwords;
-  logic                  last_part;
   logic [ByteCountW-1:0] part_bytes;
   logic                  sound;
   logic                  status_ur;
@@ -122,15 +147,9 @@ module wt_dma_eng_cpl
 
   assign s2_head = s2_q.valid && s2_q.sop;
   assign s2_index = s2_q.hdr.tag[WT_DMA_TAG_W-1:0];
-  assign first_byte = s2_q.hdr.lower_addr[1:0];
-  assign span = SpanW'(first_byte) + SpanW'(s2_q.hdr.byte_count);
-  assign need_dwords = (span + SpanW'(3)) >> 2;
-  assign last_part = SpanW'(s2_q.hdr.dwords) >= need_dwords;
-  assign part_bytes = last_part ? s2_q.hdr.byte_count
-                                : ByteCountW'({s2_q.hdr.dwords, 2'b00}) - ByteCountW'(first_byte);
+  assign part_bytes = s2_part_q.part_bytes;
   assign sound = (s2_q.hdr.byte_count == ByteCountW'(s2_snap_q.remain)) &&
-      (s2_q.hdr.lower_addr == s2_snap_q.next[6:0]) && (s2_q.hdr.dwords != '0) &&
-      (SpanW'(s2_q.hdr.dwords) <= need_dwords);
+      (s2_q.hdr.lower_addr == s2_snap_q.next[6:0]) && s2_part_q.dwords_ok;
   assign status_sc = s2_q.hdr.status == WT_CPL_SC;
   assign status_ur = s2_q.hdr.status == WT_CPL_UR;
   assign status_ca = s2_q.hdr.status == WT_CPL_CA;

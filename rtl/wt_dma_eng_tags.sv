@@ -124,7 +124,26 @@ module wt_dma_eng_tags
     end
   end
 
-  assign free_any = |free_vec;
+  // The flag is registered from the next table, so the requester's pick starts at a register.
+  logic free_any_q;
+  logic free_any_d;
+
+  always_comb begin
+    free_any_d = 1'b0;
+    for (int unsigned i = 0; i < WT_DMA_TAGS; i++) begin
+      free_any_d = free_any_d || ((entry_d[i].state == WT_TAG_FREE) && !entry_d[i].held);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_any_q <= 1'b1;  // every entry free out of reset
+    end else begin
+      free_any_q <= free_any_d;
+    end
+  end
+
+  assign free_any = free_any_q;
   assign free_gen = entry_q[free_index].gen + 1'b1;
 
   // LIVE COUNTS
@@ -194,6 +213,10 @@ module wt_dma_eng_tags
   a_issue_any :
   assert property (@(posedge clk) disable iff (!rst_n) issue.valid |-> free_any)
   else $error("wt_dma_eng_tags: issue without a free index");
+
+  a_free_any :
+  assert property (@(posedge clk) disable iff (!rst_n) free_any == (|free_vec))
+  else $error("wt_dma_eng_tags: free flag differs from the table");
 
   a_upd_live :
   assert property (@(posedge clk) disable iff (!rst_n)
