@@ -144,11 +144,11 @@ module wt_dma_c2h
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_req <= '0;
-      outstanding <= '0;
+      rd_req.valid <= 1'b0;
+      outstanding  <= '0;
     end else if (flush) begin
-      rd_req <= '0;
-      outstanding <= '0;
+      rd_req.valid <= 1'b0;
+      outstanding  <= '0;
     end else begin
       if (rd_req.valid && rd_grant) begin
         rd_req.valid <= 1'b0;
@@ -156,12 +156,22 @@ module wt_dma_c2h
         rd_req.valid <= 1'b0;
       end else if (fetch_take) begin
         rd_req.valid <= 1'b1;
-        rd_req.addr  <= fetch_addr;
-        rd_req.bytes <= fetch_bytes;
-        rd_req.desc  <= 1'b1;
       end
       outstanding <= outstanding + OUTSTANDING_W'(rd_req.valid && rd_grant)
           - OUTSTANDING_W'(mine && rd_data.last);
+    end
+  end
+
+  // The fields follow the next fetch in every cycle without a request, away from the grant.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_req.addr  <= '0;
+      rd_req.bytes <= '0;
+      rd_req.desc  <= 1'b0;
+    end else if (!rd_req.valid) begin
+      rd_req.addr  <= fetch_addr;
+      rd_req.bytes <= fetch_bytes;
+      rd_req.desc  <= 1'b1;
     end
   end
 
@@ -421,10 +431,18 @@ module wt_dma_c2h
   // REQUEST FIELDS
   // Address and length follow the next write in every cycle without a request, from registers
   // of the channel alone, so the engine's grant reaches only the valid bit and the beat state.
-  logic [63:0] next_addr;
-  logic [10:0] next_dwords;
-  logic [ 3:0] next_first_be;
-  logic [ 3:0] next_last_be;
+  logic [ 63:0] next_addr;
+  logic [ 20:0] status_low;
+  logic [63:20] base_high_next;
+  logic [ 10:0] next_dwords;
+  logic [  3:0] next_first_be;
+  logic [  3:0] next_last_be;
+
+  // The status slot is at ring_base + 16 * index + 8. Only the low 20 bits depend on the job,
+  // and their carry selects the incremented upper bits, so no carry runs from the job through
+  // all 64 bits.
+  assign status_low = {1'b0, ring_base[19:0]} + {1'b0, job.index, 4'd8};
+  assign base_high_next = ring_base[63:20] + 44'd1;
 
   always_comb begin
     next_dwords   = 11'd2;
@@ -438,7 +456,7 @@ module wt_dma_c2h
       next_first_be = first_be;
       next_last_be = last_be;
     end else begin
-      next_addr = ring_base + {44'd0, job.index, 4'd8};
+      next_addr = {(status_low[20] ? base_high_next : ring_base[63:20]), status_low[19:0]};
     end
   end
 

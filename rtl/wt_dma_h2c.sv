@@ -175,7 +175,9 @@ module wt_dma_h2c
 
   // READ REQUEST REGISTER
   // A request is loaded into an empty register only, so each channel leaves a cycle between
-  // grants. That is far above the one read per 16 words that a full stream needs.
+  // grants. That is far above the one read per 16 words that a full stream needs. The fields
+  // follow the next read in every cycle without a request, so the engine's grant reaches only
+  // the valid bit.
   logic [OUTSTANDING_W-1:0] outstanding;
   logic rd_load;
 
@@ -185,21 +187,23 @@ module wt_dma_h2c
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_req <= '0;
-    end else if (flush || (rd_req.valid && rd_grant)) begin
-      rd_req <= '0;
-    end else if (chan_stop) begin
       rd_req.valid <= 1'b0;
-    end else if (fetch_take) begin
+    end else if (flush || (rd_req.valid && rd_grant) || chan_stop) begin
+      rd_req.valid <= 1'b0;
+    end else if (fetch_take || data_take) begin
       rd_req.valid <= 1'b1;
-      rd_req.addr  <= fetch_addr;
-      rd_req.bytes <= fetch_bytes;
-      rd_req.desc  <= 1'b1;
-    end else if (data_take) begin
-      rd_req.valid <= 1'b1;
-      rd_req.addr  <= cur_addr;
-      rd_req.bytes <= read_bytes;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_req.addr  <= '0;
+      rd_req.bytes <= '0;
       rd_req.desc  <= 1'b0;
+    end else if (!rd_req.valid) begin
+      rd_req.addr  <= fetch_valid ? fetch_addr : cur_addr;
+      rd_req.bytes <= fetch_valid ? fetch_bytes : read_bytes;
+      rd_req.desc  <= fetch_valid;
     end
   end
 
@@ -564,7 +568,7 @@ module wt_dma_h2c
       wb_pending <= 1'b0;
       wb_active <= 1'b0;
       wb_head <= '0;
-      wr_req <= '0;
+      wr_req.valid <= 1'b0;
     end else if (flush) begin
       wb_pending <= 1'b0;
       wb_active <= 1'b0;
@@ -582,11 +586,22 @@ module wt_dma_h2c
       end else if (wb_load) begin
         wb_head <= head;
         wr_req.valid <= 1'b1;
-        wr_req.addr <= {wb_addr[63:3], 3'b000};
-        wr_req.dwords <= 11'd2;
-        wr_req.first_be <= 4'hf;
-        wr_req.last_be <= 4'hf;
       end
+    end
+  end
+
+  // The write-back request's fields are loaded while none is presented, away from the grant.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_req.addr <= '0;
+      wr_req.dwords <= '0;
+      wr_req.first_be <= '0;
+      wr_req.last_be <= '0;
+    end else if (!wr_req.valid) begin
+      wr_req.addr <= {wb_addr[63:3], 3'b000};
+      wr_req.dwords <= 11'd2;
+      wr_req.first_be <= 4'hf;
+      wr_req.last_be <= 4'hf;
     end
   end
 
