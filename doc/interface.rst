@@ -2018,8 +2018,9 @@ the line domain and are set by a line reset.
    * - 0x0000
      - ID
      - RO
-     - 0x5754325400010000
-     - block ID and version
+     - 0x5754325401000000
+     - bits 63:32 block ID (``WT2T`` in ASCII), bits 31:24 major and
+       bits 23:16 minor version (1.0), bits 15:0 zero
    * - 0x0008
      - CONTROL
      - RW

@@ -618,7 +618,7 @@ package wt_pkg;
   localparam logic [15:0] WT_REG_TW_DATA = 16'h0408;
   localparam logic [15:0] WT_REG_DMA = 16'h1000;        // reserved for the DMA channels
   localparam logic [15:0] WT_REG_MSIX = 16'h2000;       // reserved for the MSI-X table and PBA
-  localparam logic [63:0] WT_ID_VALUE = 64'h5754_3254_0001_0000;
+  localparam logic [63:0] WT_ID_VALUE = 64'h5754_3254_0100_0000;  // "WT2T", release 1.0
 
   typedef enum logic [5:0] {
     WT_CNT_RX_FRAMES0 = 6'd0,

@@ -26,7 +26,7 @@
 #define WT_REG_EVENT_STATUS 0x0500u
 #define WT_REG_EVENT_DATA(i) (0x0508u + 8u * (i))  /* i = 0..6, reading word 6 pops */
 
-#define WT_ID_VALUE 0x5754325400010000ull
+#define WT_ID_VALUE 0x5754325401000000ull  /* "WT2T", major 1, minor 0 */
 
 /* Reset values. STATUS bits 1:0 and KILL bit 2 follow the line domain and the kill pin. Line
    registers (COMMIT_COUNT, ACTIVE, KILL state, ARM, counters 0 to 29) take theirs in a line

@@ -25,7 +25,7 @@ namespace {
 constexpr uint64_t kLinePs = 2560;
 constexpr uint64_t kHostPs = 4000;
 constexpr uint64_t kHostPhasePs = 700;   // host edges never meet line edges
-constexpr uint64_t kIdValue = 0x5754325400010000ull;
+constexpr uint64_t kIdValue = 0x5754325401000000ull;
 constexpr int64_t kCountVisible = 4;     // a frame is counted from cycle t+4 of its tlast (Frame checks)
 constexpr uint16_t kRequester = 0x0100;
 constexpr uint16_t kCompleter = 0x0A00;
