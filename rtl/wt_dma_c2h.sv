@@ -162,7 +162,8 @@ module wt_dma_c2h
     end
   end
 
-  // The fields follow the next fetch in every cycle without a request, away from the grant.
+  // The fields follow the next fetch in every cycle without a request, so the grant does not
+  // reach them.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_req.addr  <= '0;
@@ -430,7 +431,7 @@ module wt_dma_c2h
 
   // REQUEST FIELDS
   // Address and length follow the next write in every cycle without a request, from registers
-  // of the channel alone, so the engine's grant reaches only the valid bit and the beat state.
+  // of the channel alone, so the engine's grant does not reach them.
   logic [ 63:0] next_addr;
   logic [ 20:0] status_low;
   logic [63:20] base_high_next;

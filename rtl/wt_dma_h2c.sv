@@ -176,8 +176,8 @@ module wt_dma_h2c
   // READ REQUEST REGISTER
   // A request is loaded into an empty register only, so each channel leaves a cycle between
   // grants. That is far above the one read per 16 words that a full stream needs. The fields
-  // follow the next read in every cycle without a request, so the engine's grant reaches only
-  // the valid bit.
+  // follow the next read in every cycle without a request, so the engine's grant does not reach
+  // them.
   logic [OUTSTANDING_W-1:0] outstanding;
   logic rd_load;
 
@@ -590,7 +590,8 @@ module wt_dma_h2c
     end
   end
 
-  // The write-back request's fields are loaded while none is presented, away from the grant.
+  // The write-back request's fields are loaded while none is presented, so the grant does not
+  // reach them.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wr_req.addr <= '0;
