@@ -60,6 +60,8 @@ module wt_disp_d2
   logic refresh;
   logic refresh_image;
   wt_sym_t refresh_symbol;
+  logic [WT_SYMS-1:0] refresh_mask;  // the written row after the write
+  wt_state_t refresh_base;
 
   logic write;
   logic write_image;
@@ -82,20 +84,28 @@ module wt_disp_d2
     end
   end
 
+  // The row and base are taken with the write, so the refresh counts from registers of its own
+  // and no row select comes before the counts.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       refresh <= 1'b0;
       refresh_image <= 1'b0;
       refresh_symbol <= '0;
+      refresh_mask <= '0;
+      refresh_base <= '0;
       span_base <= '0;
     end else begin
       refresh <= write;
       refresh_image <= write_image;
       refresh_symbol <= write_symbol;
+      if (write) begin
+        refresh_mask <= twr.addr[0] ? mask[write_image][write_symbol] : twr.data[WT_SYMS-1:0];
+        refresh_base <= twr.addr[0] ? twr.data[WT_STATE_W-1:0] : base[write_image][write_symbol];
+      end
       if (refresh) begin
         for (int unsigned k = 0; k < SPANS; k++) begin
-          span_base[refresh_image][refresh_symbol][k] <= base[refresh_image][refresh_symbol] +
-              WT_STATE_W'(count_below(mask[refresh_image][refresh_symbol], wt_sym_t'(k * SPAN)));
+          span_base[refresh_image][refresh_symbol][k] <= refresh_base +
+              WT_STATE_W'(count_below(refresh_mask, wt_sym_t'(k * SPAN)));
         end
       end
     end
@@ -130,6 +140,12 @@ module wt_disp_d2
   end
 
   // ASSERTIONS
+  a_refresh_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      refresh |-> refresh_mask == mask[refresh_image][refresh_symbol]
+          && refresh_base == base[refresh_image][refresh_symbol])
+  else $error("wt_disp_d2: refresh row differs from the stored row");
+
   a_write_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       twr.valid && (twr.table_id == WT_TBL_D2) |-> 32'(twr.addr) < TABLE_WORDS)
