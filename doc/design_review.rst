@@ -7,7 +7,7 @@ mid-operation, and recomputed budgets. Each row below is a fault that was
 shown with a failing case, and the plan and the interface specification
 carry every fix. Rows DR-1 to DR-13 come from the first pass over the plan,
 rows RC-1 to RC-6 from a second pass over the plan and the requirements,
-row PT-1 from the top-level throughput test, and rows TC-1 to TC-8 from
+row PT-1 from the top-level throughput test, and rows TC-1 to TC-11 from
 the timing reports of synthesis and layout and a review of the FIFO ports
 against AXI4-Stream.
 The last column names the test or run that shows the case.
@@ -339,3 +339,38 @@ The last column names the test or run that shows the case.
        second lowest comes out of the same tree, so no search follows
        another. Every output keeps its cycle.
      - formal proof of the tree against the plain searches for every rule set, bank and map (make formal-wt_ord_lowest); order unit test with assertions that compare the tree with the plain forms (unit_wt_ord); top level, the ten uc1 tests, uc3_rules, uc4_template and uc4_apply_settings with their RESULT lines unchanged; make synth TOP=wt_ord; make synth
+   * - TC-10
+     - The full-size synthesis then missed the host clock by 7.4 ps on
+       ideal clocks at the C2H3 write request. A completion's length
+       checks in stage 2 (an add, a shift and two compares on the header)
+       decide its error, the error blocks its channel in the requester in
+       the same cycle, and the requester's pick reaches every channel as
+       its grant, which loaded the request's 84 bits. The C2H status
+       address also ran a carry from the job's index through all 64 bits.
+     - high
+     - Stage 1 does the header arithmetic of a completion part and
+       registers it, so stage 2 keeps only the compares with the tag
+       entry. The free-tag flag is a register written from the next tag
+       table. Every channel loads the address, length and byte enables of
+       its next read or write from its own registers in each cycle in
+       which it presents no request, so the grant no longer reaches
+       them. The status slot's upper 44 address bits
+       are selected by the carry of a 20-bit add. An error still blocks
+       its channel in its own cycle, and every output keeps its cycle.
+     - DMA unit tests with their logs unchanged (unit_wt_dma*); top level, the uc5 tests with their logs unchanged; formal-wt_dma_eng; make synth TOP=wt_dma; make synth; make eqcheck TOP=wt_dma; make pnr TOP=wt_dma; make eqcheck-routed TOP=wt_dma
+   * - TC-11
+     - A second full-size run of that RTL, with only the ID value
+       changed, then missed the line clock by 45.6 ps on ideal clocks at
+       the dispatcher's depth-2 partial counts. The refresh after a
+       table write selected the written row and base out of 128 by its
+       refresh registers, which synthesis merged with the rule unit's
+       copy of the table write bus, and counted and added in the same
+       cycle, behind select nets of fan-out 18 to 67.
+     - high
+     - The written row and its base are taken into registers with the
+       table write, from the written word and the stored row, so the
+       refresh counts and adds from registers of its own and no row
+       select comes before the counts. The partial counts are written in
+       the same cycle as before, and an assertion compares the taken row
+       with the stored one.
+     - dispatcher and equalizer test with the new assertion (unit_wt_dispeq); formal-wt_disp and formal-m16; planted fault M18; top level, every test of make ci; make synth; make eqcheck TOP=wt_disp; make pnr TOP=wt_disp

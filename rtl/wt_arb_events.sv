@@ -23,51 +23,46 @@ module wt_arb_events
     $error("wt_arb_events: DEPTH must be a power of two");
   end
 
-  event_t              queue[DEPTH];
-  logic   [ PTR_W-1:0] head;
-  logic   [FILL_W-1:0] fill;
+  event_t                          queue                      [DEPTH];
+  logic   [  PTR_W-1:0]            head;
+  logic   [  PTR_W-1:0]            tail;  // head plus fill
+  logic   [ FILL_W-1:0]            fill;
+  logic   [ FILL_W-1:0]            space;  // DEPTH minus fill
 
   // PUSH AND POP
-  // Sources are taken in order while there is room, each at the tail plus its rank.
-  function automatic logic [SOURCES-1:0] taken(input logic [SOURCES-1:0] valid,
-                                               input logic [FILL_W-1:0] space);
-    logic [FILL_W-1:0] used;
-    taken = '0;
-    used  = '0;
-    for (int s = 0; s < SOURCES; s++) begin
-      if (valid[s] && used < space) begin
-        taken[s] = 1'b1;
-        used = used + FILL_W'(1);
-      end
-    end
-  endfunction
-
-  logic [SOURCES-1:0]            valid;
-  logic [SOURCES-1:0]            accept;
-  logic [SOURCES-1:0][PTR_W-1:0] slot;
-  logic                          pop;
-  logic [ FILL_W-1:0]            room;
-  logic [ FILL_W-1:0]            pushed;
+  // Sources are taken in order while there is room, each at the tail plus the count of valid
+  // sources ahead of it. The tail and the free space are registers, so neither the room compares
+  // nor the slots wait on an add of the fill.
+  logic   [SOURCES-1:0]            valid;
+  logic   [SOURCES-1:0]            accept;
+  logic   [SOURCES-1:0][PTR_W-1:0] slot;
+  logic                            pop;
+  logic   [ FILL_W-1:0]            room;
+  logic   [ FILL_W-1:0]            pushed;
+  logic   [   FILL_W:0]            ahead;
 
   always_comb begin
     for (int s = 0; s < SOURCES; s++) begin
       valid[s] = push[s].valid;
     end
-    pop = fill != '0;
-    room = FILL_W'(DEPTH) - fill + FILL_W'(pop);
-    accept = taken(valid, room);
-    overflow = (valid & ~accept) != '0;
-    pushed = '0;
+    pop   = fill != '0;
+    room  = space + FILL_W'(pop);
+    ahead = '0;
     for (int s = 0; s < SOURCES; s++) begin
-      slot[s] = head + PTR_W'(fill) + PTR_W'(pushed);
-      pushed  = pushed + FILL_W'(accept[s]);
+      accept[s] = valid[s] && (ahead < (FILL_W + 1)'(room));
+      slot[s] = tail + PTR_W'(ahead);
+      ahead = ahead + (FILL_W + 1)'(valid[s]);
     end
+    pushed   = (ahead < (FILL_W + 1)'(room)) ? FILL_W'(ahead) : room;
+    overflow = (valid & ~accept) != '0;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head      <= '0;
+      tail      <= '0;
       fill      <= '0;
+      space     <= FILL_W'(DEPTH);
       event_out <= '0;
       for (int k = 0; k < DEPTH; k++) begin
         queue[k] <= '0;
@@ -75,7 +70,9 @@ module wt_arb_events
     end else begin
       event_out <= pop ? queue[head] : '0;
       head      <= head + PTR_W'(pop);
+      tail      <= tail + PTR_W'(pushed);
       fill      <= fill - FILL_W'(pop) + pushed;
+      space     <= space + FILL_W'(pop) - pushed;
       for (int s = 0; s < SOURCES; s++) begin
         if (accept[s]) begin
           queue[slot[s]] <= push[s];
@@ -88,6 +85,11 @@ module wt_arb_events
   a_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) !overflow)
   else $error("wt_arb_events: event queue overflow, events lost");
+
+  a_tail_fill :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tail == head + PTR_W'(fill) && 32'(space) + 32'(fill) == DEPTH)
+  else $error("wt_arb_events: tail or free space differs from the fill count");
 
   a_fill_range :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(fill) <= DEPTH)
