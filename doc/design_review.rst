@@ -7,7 +7,7 @@ mid-operation, and recomputed budgets. Each row below is a fault that was
 shown with a failing case, and the plan and the interface specification
 carry every fix. Rows DR-1 to DR-13 come from the first pass over the plan,
 rows RC-1 to RC-6 from a second pass over the plan and the requirements,
-row PT-1 from the top-level throughput test, and rows TC-1 to TC-11 from
+row PT-1 from the top-level throughput test, and rows TC-1 to TC-12 from
 the timing reports of synthesis and layout and a review of the FIFO ports
 against AXI4-Stream.
 The last column names the test or run that shows the case.
@@ -374,3 +374,18 @@ The last column names the test or run that shows the case.
        the same cycle as before, and an assertion compares the taken row
        with the stored one.
      - dispatcher and equalizer test with the new assertion (unit_wt_dispeq); formal-wt_disp and formal-m16; planted fault M18; top level, every test of make ci; make synth; make eqcheck TOP=wt_disp; make pnr TOP=wt_disp
+   * - TC-12
+     - The next full-size run then missed the line clock by 41.3 ps on
+       ideal clocks in the arbiter's event queue. The room for the
+       cycle's events was the depth less the fill, the events were taken
+       one by one against it, and each slot was the head plus the fill
+       plus the events taken ahead. Two adds and a serial count came
+       before write enables of fan-out 106 to 121.
+     - high
+     - The tail (head plus fill) and the free space are registers. An
+       event is taken when fewer valid events than the room stand ahead
+       of it, and goes to the tail plus that count, so neither the slots
+       nor the compares wait on the fill or on earlier compares. An
+       assertion compares the tail and the free space with the fill in
+       every cycle, and every output keeps its cycle.
+     - arbiter test with the new assertion (unit_wt_arb); formal-wt_arb; top level, every test of make ci; make synth; make eqcheck TOP=wt_arb; make pnr TOP=wt_arb
