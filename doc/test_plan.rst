@@ -1117,29 +1117,27 @@ Synthesis
 
 ``make synth`` synthesizes the whole design at the ASAP7 slow corner (RVT, SS), with the buffer
 trees of data nets to 16 or more register and macro pins built in synthesis. The run of the present
-RTL took 781 s of wall clock on 8 threads (1,518 s of processor time) with a peak of 14.9 GB on an
-otherwise idle machine. It gave 2,941,467 cells, 388,872 of them registers, and 978,914 um2. On
-ideal clocks the line clock meets with 59.9 ps to spare, on its worst path from the arbiter's
-``u_arb.decide_story[1]`` to its sequence window state ``u_arb.u_seq.u_window.state[3][37][1]``,
-and the host clock misses by 7.4 ps at one
-endpoint, the C2H3 write request ``u_dma.g_c2h[3].g_fifo.u_c2h.wr_req[78]``, from the engine's
-completion data ``u_dma.u_engine.u_cpl.s2_data_q[53]`` through the descriptor fields and nets of
-fan-out 20 to 63. The layout estimate meets the design with 9 ps to spare, on its latest path from
-the time unit's cycle counter ``u_time.cycle[0]`` to a table lookup register of scan copy 15. After
-least-area tiling the design holds 1,766 RAM macros of 546,039 um2 (1,024 fakeram7_256x32, 682
-fakeregfile_128x64, 8 fakeregfile_64x64 and 52 fakeregfile_32x46).
+RTL took 525 s of wall clock on 8 threads (1,211 s of processor time) with a peak of 15.0 GB, and
+no other large job ran beside it. It gave 2,942,257 cells, 388,982 of them registers, and
+979,208 um2.
 
-The run before it, on the same RTL with the buffer trees left to layout, took 741 s with a peak of
-14.8 GB and gave 2,936,848 cells. It met the host clock by 66.6 ps and missed the line clock by
-66.2 ps on ideal clocks (total -3,288 ps), on the order unit's event buffer from ``staged_valid``,
-its stream records from ``cycle_stream_q`` and the dispatcher's depth-2 map from the table write
-register ``u_rule.u_fire.twr_q``. Those paths end in nets of fan-out 128 to 319 that this report
-times unbuffered, and their slack in the run before (the earlier RTL, 18 min, 15.0 GB) was +78.5 ps
-and more. The layout estimate met it with 13 ps. The order unit's search tree took the earlier worst
-path, ``split_q`` from ``fire_q`` at -7.0 ps, off the list of endpoints within 100 ps.
+- On ideal clocks the line clock meets with 100.5 ps to spare. Its worst path runs from the order
+  unit's intake vector ``u_ord.u_queue.u_intake.held_vec[561]`` to its stream records
+  ``u_ord.u_stream.records[32]``.
+- The host clock meets with 147.0 ps to spare. Its worst path runs from the completion pipeline's
+  ``u_dma.u_engine.u_cpl.s2_valid_q`` to the registered free-tag flag
+  ``u_dma.u_engine.u_tags.free_any_q``.
+- No endpoint of either clock is within 100 ps of its period.
+- The layout estimate meets the design with 6.3 ps to spare. Its latest path is in the dispatcher
+  lane, from the lane's ``grant`` input to the window write register ``u_plan.win_write[181]``. Its
+  latest host-clock path is in the C2H fill module, from ``in_rptr`` to the ``push_a`` output, with
+  9.5 ps to spare.
 
-The worst paths of the earlier full-size runs were removed by structure. Each run below is given
-with the change that removed its worst path.
+The design holds 1,790 RAM macros of 548,017 um2 (1,024 fakeram7_256x32, 682 fakeregfile_128x64, 76
+fakeregfile_32x46 and 8 fakeregfile_64x64).
+
+Each earlier full-size run is listed below with the change that followed it. Every worst path
+except the unbuffered one was removed by structure.
 
 .. list-table::
    :header-rows: 1
@@ -1165,13 +1163,37 @@ with the change that removed its worst path.
    * - -7.0 ps in the order unit's expander (``split_q`` from ``fire_q`` through a chain of some
        25 AND gates), 2,956,168 cells
      - the lowest and second lowest rules found by a tree written out in the RTL
+   * - -66.2 ps on the line clock in the order unit's event buffer and stream records and the
+       dispatcher's depth-2 map, behind nets of fan-out 128 to 319 that the run timed unbuffered,
+       2,936,848 cells, 741 s, 14.8 GB
+     - buffer trees of nets to 16 or more pins built in synthesis
+   * - -7.4 ps on the host clock at the C2H3 write request ``u_dma.g_c2h[3].g_fifo.u_c2h.wr_req[78]``
+       from the completion data ``u_dma.u_engine.u_cpl.s2_data_q[53]``, through the length checks
+       of completion stage 2, the channel block, the requester's pick and the grant, 2,941,467
+       cells, 781 s, 14.9 GB
+     - the length checks a stage early, the free-tag flag registered and the request fields
+       loaded from each channel's own registers (design review, row TC-10)
+   * - both clocks met on the RTL with that change, the line clock by 82.5 ps and the host clock by
+       364.1 ps, and +12.3 ps in the layout estimate, with 2,942,082 cells in 582 s and 16.9 GB
+     - only the ID of release 1.0, after which the next run missed
+   * - -45.6 ps on the line clock at the dispatcher's depth-2 partial counts
+       (``u_disp.u_d2.span_base`` from the refresh registers, which synthesis merged with
+       ``u_rule.u_fire.twr_q``), with the host clock met by 140.5 ps and 2,939,383 cells in 625 s
+       and 14.4 GB
+     - the written row and base taken with the table write (design review, row TC-11)
+   * - -41.3 ps on the line clock in the arbiter's event queue (``u_arb.u_events.queue`` from
+       ``fill``), with the host clock met by 270.5 ps and 2,940,781 cells in 482 s and 15.4 GB
+     - the event queue's tail and free space in registers (design review, row TC-12)
 
 Each unit is synthesized alone by ``make synth TOP=unit`` with ``syn/wt_unit.sdc`` (line clock
 2,560 ps), or with its own constraints where it has a host clock of 4,000 ps (wt_csr, wt_dma). The
 slacks are the worst setup slack of the line clock on ideal clocks and in the layout estimate of
 synthesis. Synthesis spends the spare time of a met clock on area, so the margin is shown by a run
 with a copy of the constraints whose line period is 2,300 ps (``SYNTH_UNIT_SDC`` and
-``SYNTH_RUN``). Every row was measured on the present RTL with 3 or 4 threads.
+``SYNTH_RUN``). Every row at 2,560 ps was measured on the present RTL with 3 or 4 threads, and the
+2,300 ps runs of wt_arb, wt_disp and wt_csr on the RTL before their last change. Alone under these
+constraints wt_arb and wt_disp miss on ideal clocks, on paths that the full-size run and their
+layouts meet (known issues of the README).
 
 .. list-table::
    :header-rows: 1
@@ -1193,21 +1215,23 @@ with a copy of the constraints whose line period is 2,300 ps (``SYNTH_UNIT_SDC``
      - 4,486
      - ``udp_start[2]`` to ``hl_last_beat[13]``
    * - wt_arb
-     - +40.9 / +17 ps
-     - +75.1 / +10 ps
-     - 56,545
-     - ``u_seq.u_window.base_lo[2]`` to ``base_lo[12]``
+     - -40.9 / +5 ps
+     - +75.1 / +10 ps, on the RTL before the event queue change
+     - 56,524
+     - ``u_seq.u_window.base_lo[14]`` to ``base_lo[22]``, the sequence window's base add, which
+       the event queue change did not touch and which gave +40.9 ps in the run before it
    * - wt_norm
      - +542.8 / +251 ps
      - +409.9 / +118 ps
      - 71,679
      - port ``lane_beat[98]`` to ``r1_entry[58]``
    * - wt_disp
-     - +26.1 / +4 ps
-     - -32.9 / +22 ps
-     - 172,802
-     - port ``sym[390]`` to ``u_plan.win_write[332]``; at 2,300 ps 29 ``win_write`` endpoints
-       miss through a full-adder chain from ``sym``
+     - -28.9 / +3 ps
+     - -32.9 / +22 ps, on the RTL before the depth-2 change
+     - 171,443
+     - port ``sym[395]`` to ``u_plan.win_write[61]`` through a full-adder chain, which the
+       depth-2 change did not touch and which gave +26.1 ps in the run before it. At 2,300 ps 29
+       ``win_write`` endpoints missed on the same chain
    * - wt_eq
      - +108.7 / +69 ps
      - +81.4 / +82 ps
@@ -1234,10 +1258,10 @@ with a copy of the constraints whose line period is 2,300 ps (``SYNTH_UNIT_SDC``
      - 377,042
      - port ``res_read[18]`` to ``res_data[306]``
    * - wt_csr
-     - +347.5 / +281 ps, host clock +1,083.3 ps
-     - +116.8 / +33 ps, host clock +1,260.4 ps
-     - 70,201
-     - ``u_rec_fifo.out_fresh`` to ``u_line.applied[31]``
+     - +561.7 / +222 ps, host clock +1,048.0 ps
+     - +116.8 / +33 ps, host clock +1,260.4 ps, on the RTL before the ID of release 1.0
+     - 70,171
+     - ``u_line.last_grant[0]`` to ``u_line.increment[28][4]``
    * - wt_ord
      - +126.9 / +9 ps
      - -17.9 / +14 ps
@@ -1245,10 +1269,11 @@ with a copy of the constraints whose line period is 2,300 ps (``SYNTH_UNIT_SDC``
      - port ``verdict[11]`` to ``busy[0]``; no search path within 100 ps of the clock; at
        2,300 ps ``u_queue.further_head_q[69]`` misses by 17.9 ps
    * - wt_dma
-     - +200 / +246 ps on the host clock
+     - +190.5 / +103 ps on the host clock
      - not run
-     - 229,605
-     - measured before the C2H channel was split into two modules, which changed no logic
+     - 228,722
+     - ``u_engine.u_cpl.s2_data_q[5]`` (a tag bit) through the requester's pick to the C2H2 data
+       FIFO's ``window[1012]``
 
 The latest path of the rule group runs from the lane's bank select through the keyword reads to a
 candidate register, and that of the fire module from the stage-two registers to the ``busy`` output.
@@ -1262,8 +1287,9 @@ Equivalence
 ``make eqcheck TOP=unit`` proves the netlist of each unit's synthesis at the slow corner against its
 RTL, with the RAM macros compared at their pins and every reset input named and held for two clock
 edges. Every row was checked on the present RTL, and the times are the checker's wall time on 2
-threads unless a row says otherwise. A plain ``make eqcheck`` then passed every unit, its part runs
-and the testbench runs in 1,172 s on 4 threads, wt_scan in 277 s with a peak of 7.4 GB.
+threads unless a row says otherwise. A plain ``make eqcheck`` on the RTL of release 1.0 then
+passed every unit, its part runs and the testbench runs in 1,398 s of wall clock on 3 checker
+threads, syntheses included, beside two layouts. wt_scan passed in 332 s with a peak of 7.1 GB.
 
 .. list-table::
    :header-rows: 1
@@ -1279,21 +1305,21 @@ and the testbench runs in 1,172 s on 4 threads, wt_scan in 277 s with a peak of 
      - 412 / 84
      - pass, under 1 s
    * - wt_arb
-     - 56,545 / 8,595
-     - pass, 23 s, 2.0 GB
+     - 56,524 / 8,601
+     - pass, 32 s, 2.1 GB
    * - wt_norm
      - 71,679 / 16,708
      - pass, 20 s, 1.9 GB
    * - wt_disp
-     - 172,802 / 22,089
-     - pass, 119 s, 3.9 GB
+     - 171,443 / 22,147
+     - pass, 118 s, 4.2 GB
    * - wt_eq
      - 116,079 / 14,136
      - pass, 75 s, 3.3 GB
    * - wt_csr
-     - 70,201 / 20,566
-     - pass, 23 s, 2.1 GB, with both resets named and the control rule off. The testbench's run
-       (66,974 cells) passed in 32 s in an earlier run
+     - 70,171 / 20,566
+     - pass, 23 s, 2.3 GB, with both resets named and the control rule off. The testbench's run
+       (66,944 cells) passed in 18 s
    * - wt_scan_feed
      - 6,196 / 65
      - pass, 3 s
@@ -1308,14 +1334,15 @@ and the testbench runs in 1,172 s on 4 threads, wt_scan in 277 s with a peak of 
        5.7 GB)
    * - wt_dma, by its parts
      - see below
-     - pass, 416 s for the whole target
+     - pass, 344 s for the whole target
    * - wt_ord, by its parts
      - see below
      - pass, 418 s for the whole target
 
-The parts of wt_ord and wt_dma were checked on the present RTL with 3 checker threads, beside two
-layouts. C2H2 and C2H3 are checked with the 16-deep write queue that the unit gives them, and the C2H
-runs hold the channel's buffer filling module (``wt_dma_c2h_fill``) inside them.
+The parts of wt_ord and wt_dma were checked on the present RTL with 3 checker threads, wt_ord's
+beside two layouts and wt_dma's beside the full-size synthesis. C2H2 and C2H3 are checked with the
+16-deep write queue that the unit gives them, and the C2H runs hold the channel's buffer filling
+module (``wt_dma_c2h_fill``) inside them.
 
 .. list-table::
    :header-rows: 1
@@ -1330,62 +1357,62 @@ runs hold the channel's buffer filling module (``wt_dma_c2h_fill``) inside them.
      - 121
      - 54
      - pass, 1 s
-     - 236 MB
+     - 242 MB
    * - wt_dma_regs
      - 6,323
      - 1,570
-     - pass, 2 s
-     - 333 MB
+     - pass, 3 s
+     - 309 MB
    * - wt_dma_msix
      - 5,966
      - 1,259
      - pass, 2 s
-     - 313 MB
+     - 306 MB
    * - wt_dma_engine
-     - 27,083
-     - 4,769
-     - pass, 343 s
-     - 1,786 MB
+     - 27,076
+     - 4,770
+     - pass, 240 s
+     - 1,751 MB
    * - wt_dma_h2c0
-     - 20,592
+     - 20,701
      - 4,520
-     - pass, 6 s
+     - pass, 4 s
      - 869 MB
    * - wt_dma_h2c1
-     - 23,172
-     - 4,902
-     - pass, 7 s
-     - 905 MB
-   * - wt_dma_h2c2
-     - 22,758
-     - 4,902
-     - pass, 7 s
-     - 954 MB
-   * - wt_dma_h2c3
-     - 22,803
+     - 22,855
      - 4,902
      - pass, 6 s
-     - 954 MB
+     - 936 MB
+   * - wt_dma_h2c2
+     - 22,876
+     - 4,902
+     - pass, 6 s
+     - 966 MB
+   * - wt_dma_h2c3
+     - 23,323
+     - 4,902
+     - pass, 6 s
+     - 944 MB
    * - wt_dma_c2h0
-     - 20,981
+     - 21,012
      - 4,220
-     - pass, 7 s
-     - 890 MB
+     - pass, 6 s
+     - 928 MB
    * - wt_dma_c2h1
-     - 20,993
+     - 20,998
      - 4,220
-     - pass, 7 s
-     - 956 MB
+     - pass, 8 s
+     - 914 MB
    * - wt_dma_c2h2
-     - 31,825
+     - 31,860
      - 6,792
      - pass, 9 s
-     - 1,252 MB
+     - 1,291 MB
    * - wt_dma_c2h3
-     - 31,883
+     - 31,802
      - 6,792
-     - pass, 9 s
-     - 1,272 MB
+     - pass, 10 s
+     - 1,260 MB
    * - wt_ord_boxed
      - 76,143
      - 12,925
@@ -1420,22 +1447,23 @@ The whole units were checked before they were checked by their parts:
 - wt_rule (1,076,355 cells) gave no answer before its split into rule groups, with the memory
   budget of 9 GB spent after 2,237 s (6 GB after 243 s).
 
-``make eqcheck-routed TOP=unit`` proves the routed netlist of each finished layout equal to its RTL.
-Every unit was laid out again on the present RTL, and every routed netlist passes: wt_scan_result
-104 s, wt_disp 114 s, wt_eq 107 s, wt_norm 31 s, wt_arb 55 s, wt_csr 27 s (control rule off, two
-clocks), wt_scan_slice 6 s, wt_rule_group 17 s, wt_scan_feed 3 s, and wt_time, wt_rx and
-wt_rule_fire 1 s each.
+``make eqcheck-routed TOP=unit`` proves the routed netlist of each finished layout equal to its RTL,
+and every routed netlist passes. The layouts of the release RTL passed in 120 s (wt_disp), 60 s
+(wt_eq), 48 s (wt_arb), 20 s (wt_norm), and 19 s and 18 s (wt_csr and its testbench's layout,
+control rule off, two clocks). The layouts made before the package's ID value changed passed in
+104 s (wt_scan_result), 6 s (wt_scan_slice), 17 s (wt_rule_group), 3 s (wt_scan_feed), and 1 s
+each (wt_time, wt_rx and wt_rule_fire).
 
 wt_ord and wt_dma are laid out from the netlist joined from their part runs, and for them the target
-passes only if the parts pass and are current, the netlist joined again equals the one laid out,
-and the routed netlist is proved equal to it register by register. On the present RTL the routed
-wt_ord passed in 31 s and again in 34 s after the part runs were synthesized and checked anew, and
-the routed wt_dma in 10 s and 8 s. Before the layouts, flat copies of the joined netlists written by
-the router passed this check in 20 s (wt_ord, 71,827 registers paired, 297,941 compare points) and
-9 s (wt_dma, 48,902 registers, 144,925 compare points), and a copy with one AND2x2 replaced by an
-OR2x2 failed on each. A check of the flat netlist of the layout's own synthesis against the joined
-netlist cannot pair registers one to one, since it has 1,910 registers fewer, and was stopped
-without a verdict after 583 s.
+passes only if the parts pass and are current, the netlist joined again equals the one laid out, and
+the routed netlist is proved equal to it register by register. The routed wt_ord passed in 31 s and
+again in 34 s after the part runs were synthesized and checked anew, and the routed wt_dma of the
+release RTL in 8 s and, laid out again from it, in 10 s. Before the layouts, flat copies of the
+joined netlists written by the router passed this check in 20 s (wt_ord, 71,827 registers paired,
+297,941 compare points) and 9 s (wt_dma, 48,902 registers, 144,925 compare points), and a copy with
+one AND2x2 replaced by an OR2x2 failed on each. A check of the flat netlist of the layout's own
+synthesis against the joined netlist cannot pair registers one to one, since it has 1,910 registers
+fewer, and was stopped without a verdict after 583 s.
 
 Gate level
 ~~~~~~~~~~
@@ -1455,7 +1483,7 @@ clock cycles after the first reset release. Every row ran on the netlist of the 
      - pass, 2 s
      - none
    * - tb_wt_arb
-     - pass, 10 s
+     - pass, 6 s on 56,524 cells
      - none
    * - tb_wt_rule
      - pass, 39 s (764 s before the split into rule groups)
@@ -1464,16 +1492,17 @@ clock cycles after the first reset release. Every row ran on the netlist of the 
      - pass, 29 s on 395,584 cells
      - none
    * - tb_wt_dma
-     - pass, 52 s on 229,605 cells
-     - 35,890 bits in 57 registers, all queue, FIFO or ring entries (C2H write queues, ring stores,
+     - pass, 57 s on 228,722 cells
+     - 36,206 bits in 60 registers, all queue, FIFO or ring entries (C2H write queues, ring stores,
        port FIFO windows, the H2C output skid and descriptor information queue, the C2H fill input
        skid) or data fields under a low valid (H2C stage data, the drain's output data, the
-       narrowing buffer), none a control register
+       narrowing buffer, the C2H write requests' address and length, which follow the empty write
+       queue until the first job), none a control register
    * - tb_wt_norm
      - pass, 8 s on 71,679 cells
      - none
    * - tb_wt_dispeq on the wt_disp and wt_eq netlists
-     - pass, 17 s on 172,802 and 116,079 cells
+     - pass, 10 s on 171,443 and 116,079 cells
      - none
    * - tb_wt_time
      - pass, 1 s on 412 cells
@@ -1484,14 +1513,14 @@ clock cycles after the first reset release. Every row ran on the netlist of the 
        output holds, event holds, or data bits of the capture stream whose valid is reset and known
 
 ``make gate-routed`` runs the same testbenches on the routed netlists of the layouts, with their
-tap, fill and decap cells. On the layouts of the present RTL tb_wt_ord passes in 34 s with no
-flip-flop at x, and tb_wt_dma in 41 s with the same 35,890 bits at x as on its synthesized netlist.
-On the earlier layouts of those units tb_wt_time passed in 3 s, tb_wt_rx in 1 s on the line-0
-and line-1 layouts, tb_wt_arb in 10 s and tb_wt_csr in 16 s, with no flip-flop at x in wt_time,
-wt_rx and wt_arb and the same bits in wt_csr as on its synthesized netlist. tb_wt_csr runs on a
-layout at the testbench's 3 count and 3 event sources. One XOR2x2 replaced by XNOR2x2 in copies of
-the routed wt_time and line-1 wt_rx netlists made tb_wt_time fail with 68,980 errors and tb_wt_rx
-with 30,291.
+tap, fill and decap cells. On the layouts of the release RTL tb_wt_dma passes in 57 s with the same
+36,206 bits at x as on its synthesized netlist, tb_wt_arb in 6 s, tb_wt_norm in 2 s and tb_wt_dispeq
+in 8 s with no flip-flop at x, and tb_wt_csr in 5 s with the same 10,217 bits at x as on its
+synthesized netlist. tb_wt_csr runs on a layout at the testbench's 3 count and 3 event sources. On
+the present layout of wt_ord tb_wt_ord passes in 34 s with no flip-flop at x. On earlier layouts
+tb_wt_time passed in 3 s and tb_wt_rx in 1 s on the line-0 and line-1 layouts, with no flip-flop at
+x. One XOR2x2 replaced by XNOR2x2 in copies of the routed wt_time and line-1 wt_rx netlists made
+tb_wt_time fail with 68,980 errors and tb_wt_rx with 30,291.
 
 ``make xstart`` replays uc1_directed, uc5_dma and uc5_unaligned into wt_top (RTL) from X with only
 the resets applied, and checks the outputs before every rising edge after reset release. All pass
@@ -1501,10 +1530,9 @@ control output unknown. The data fields of ``cc`` are unknown while ``cc.valid``
 
 ``make gate-xstart TEST=uc1_directed`` replays the same port record into the full-size netlist of
 ``make synth`` from X, in four states with the ASAP7 RVT cell models and the RAM macro models. It
-checks the same 35,120 edges with the same unknown ``cc`` data fields as the RTL replay, and passed
-in 618 s, the replay itself 469 s. On the netlist of the run with the buffer trees left to layout it
-passed in 398 s with a peak of 6.9 GB. Flip-flops left at x were not listed, because a dump of the
-whole netlist was not made.
+checks the same 35,120 edges with the same unknown ``cc`` data fields as the RTL replay. On the
+netlist of the present RTL it passed in 520 s, the replay itself 366 s, with a peak of 6.4 GB.
+Flip-flops left at x were not listed, because a dump of the whole netlist was not made.
 
 ``make gate-top`` has not finished its build of the harness around the full-size netlist, because
 the simulator needs more memory than the shared machine leaves it while it compiles the design:
@@ -1540,8 +1568,11 @@ that, hold repair on wt_time padded every input against a tree latency of some 1
 84 endpoints failing. ``make pnr-report`` reads the flow's reports into the table of ``README.md``.
 It fails on a report, section or line it cannot read, and returns 2 when a unit misses setup or hold
 at a corner, keeps a DRC or antenna violation, leaves a supply pin off the power grid or has no
-finished layout. Every row comes from a layout of the present RTL under these constraints, and the
-twelve units other than wt_ord and wt_dma gave the same figures as their layouts before.
+finished layout. Every row comes from a layout of the present RTL of its unit under these
+constraints. wt_arb, wt_norm, wt_csr, wt_eq, wt_dma and wt_disp were laid out on the RTL of release
+1.0. wt_norm and wt_eq gave the same figures as their layouts before, and wt_dma the same figures
+when it was laid out again from the same RTL. The other eight rows were laid out before the
+package's ID value changed, which only the register unit reads.
 
 The scan array is laid out as its repeated slice, ``wt_scan_slice`` (one table copy and the two
 engines that read it), at full size as copy 0, its feed, ``wt_scan_feed`` (window write alignment,
@@ -1553,12 +1584,12 @@ is laid out as its rule group, ``wt_rule_group`` (16 rules with both lanes' keyw
 circuit for all 16 groups), and its fire module, ``wt_rule_fire``.
 
 Cells count every logic cell after repair, without fill and tap cells, and utilization is their area
-with the macros over the core area. The wt_dma row is its present form, with the 16-deep C2H2 and
-C2H3 write queues and the C2H halt behind queued writes. wt_rule_fire has 5,175 ports, so it is laid
-out at a utilization setting of 30 % with pins on M4 to M7, and ``syn/pnr_hold.tcl`` repairs its
-hold again after the clock tree with a larger buffer share, because its inputs go straight to
-4,466 registers. The feed has 4,830 port bits, so its die is sized by its pins with a utilization
-setting of 12 %, with pins on M4 to M7.
+with the macros over the core area. The wt_dma row has the 16-deep C2H2 and C2H3 write queues and
+the C2H halt behind queued writes. wt_rule_fire has 5,175 ports, so it is laid out at a utilization
+setting of 30 % with pins on M4 to M7, and ``syn/pnr_hold.tcl`` repairs its hold again after the
+clock tree with a larger buffer share, because its inputs go straight to 4,466 registers. The feed
+has 4,830 port bits, so its die is sized by its pins with a utilization setting of 12 %, with pins
+on M4 to M7.
 
 The M4 spacing faults that the register unit, the DMA unit and the scan slice kept beside their
 macros came from ``fakeregfile_128x64``. Its LEF leaves the first 100 nm of M4 at each pin edge
@@ -1573,13 +1604,12 @@ macros now routes with no violation, and the power grid check of ``syn/pnr_corne
 unconnected supply pin.
 
 The wall time of ``make pnr``, synthesis included, and the largest peak memory of a stage, on 3
-cores with two layouts at a time on a machine of 8 cores: wt_scan_result 1,177 s (7.9 GB), wt_disp
-about 1,070 s in two parts, the second continued from global route after the disk filled (4.1 GB),
-wt_eq 318 s (2.4 GB), wt_csr 215 s (1.8 GB), wt_arb 189 s (1.2 GB), wt_norm 173 s (1.5 GB),
-wt_rule_group 161 s (2.3 GB), wt_scan_slice 134 s (1.9 GB), wt_scan_feed and wt_rule_fire 39 s,
-wt_rx 36 s and wt_time 31 s (0.4 to 0.5 GB). wt_ord took 910 s on 6 cores (8.3 GB) and wt_dma
-305 s on 3 cores (4.8 GB). A layout of wt_scan_result takes some 12 GB of disk until its stage databases are
-removed.
+cores with up to two other layouts or checks beside it on a machine of 8 cores: wt_scan_result 1,177
+s (7.9 GB), wt_disp 700 s (4.1 GB), wt_eq 214 s (2.4 GB), wt_csr 156 s (1.8 GB), wt_arb 177 s (1.2
+GB), wt_norm 131 s (1.5 GB), wt_rule_group 161 s (2.3 GB), wt_scan_slice 134 s (1.9 GB),
+wt_scan_feed and wt_rule_fire 39 s, wt_rx 36 s and wt_time 31 s (0.4 to 0.5 GB). wt_ord took 910 s
+on 6 cores (8.3 GB) and wt_dma 475 s on 3 cores (4.9 GB) with the synthesis of its 12 parts. A
+layout of wt_scan_result takes some 12 GB of disk until its stage databases are removed.
 
 The port delays follow one latency per virtual clock, the slow tree's, which spans both corners.
 The flat netlist of wt_ord, whose clock tree reached its registers in some 330 ps at BC against a

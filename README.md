@@ -96,13 +96,13 @@ test plan's Results section gives every test, unit and run in detail.
 | planted faults | every fault killed or proved equivalent, at most two waived with a reason | met: of 45 rows 42 killed, M16 proved equivalent, M14 and M20 waived | `make mutants`, `make formal-m16` |
 | formal proofs | proved at small sizes, a bounded proof with its depth | all pass, two of them bounded at 9 cycles | `make formal` |
 | test plan cover points | every point hit or excluded with a reason | 99 points, 97 hit, 2 excluded | `make top-cover` |
-| full-size synthesis, clk_line | 2,560 ps met at the slow corner | met: +59.9 ps on ideal clocks, +9 ps in the layout estimate | `make synth` |
-| full-size synthesis, clk_host | 4,000 ps met at the slow corner | missed: -7.4 ps on ideal clocks at one endpoint, met in the layout estimate | `make synth` |
-| layout of every unit and part | setup and hold met at WC and BC, no DRC or antenna violation | met by all 14 rows of the layout table, each laid out on the present RTL | `make pnr TOP=unit`, `make pnr-report` |
-| equivalence, netlist against RTL | every unit equivalent | met: a plain `make eqcheck` passes every unit on the present RTL in 19 min 32 s on 4 threads, wt_ord, wt_dma and wt_rule by their parts | `make eqcheck` |
-| equivalence, routed netlist against RTL | every unit equivalent | met by every layout of the present RTL, wt_ord and wt_dma through the netlist joined from their proved parts | `make eqcheck-routed TOP=unit` |
+| full-size synthesis, clk_line | 2,560 ps met at the slow corner | met: +100.5 ps on ideal clocks (`u_ord.u_queue.u_intake.held_vec[561]` to `u_ord.u_stream.records[32]`), +6.3 ps in the layout estimate (dispatcher lane, `grant` to `u_plan.win_write[181]`) | `make synth` |
+| full-size synthesis, clk_host | 4,000 ps met at the slow corner | met: +147.0 ps on ideal clocks (`u_dma.u_engine.u_cpl.s2_valid_q` to `u_dma.u_engine.u_tags.free_any_q`), +9.5 ps in the layout estimate (C2H fill module, `in_rptr` to `push_a`) | `make synth` |
+| layout of every unit and part | setup and hold met at WC and BC, no DRC or antenna violation | met by all 14 rows of the layout table, each laid out on the present RTL of its unit | `make pnr TOP=unit`, `make pnr-report` |
+| equivalence, netlist against RTL | every unit equivalent | met: a plain `make eqcheck` passes every unit on the present RTL in 23 min 18 s on 3 checker threads, wt_ord, wt_dma and wt_rule by their parts | `make eqcheck` |
+| equivalence, routed netlist against RTL | every unit equivalent | met by every layout of the table, wt_ord and wt_dma through the netlist joined from their proved parts | `make eqcheck-routed TOP=unit` |
 | gate-level unit tests | every unit testbench passes on its netlist | met on the present RTL, no control register at x | `make gate-sim` |
-| full-size netlist, one top-level test from X | passes one top-level test and leaves reset with every control output known | uc1_directed's port record replayed into the netlist of `make synth`: 35,120 edges checked after reset release, no output different from the RTL run, no control output unknown; the harness itself is not built around the netlist (known issues) | `make gate-xstart` |
+| full-size netlist, one top-level test from X | passes one top-level test and leaves reset with every control output known | uc1_directed's port record replayed into the netlist of `make synth` of the present RTL: 35,120 edges checked after reset release, no output different from the RTL run, no control output unknown; the harness itself is not built around the netlist (known issues) | `make gate-xstart` |
 | CI run time | about half an hour | met: `.ci/run` on a clean clone passes in 16 min 52 s on an idle machine of eight cores, the steps side by side: lint 49 s, elab 15 s, coverage with the cover points 800 s, formal 207 s, formal-sim 10 s, mutants 1,010 s | `make ci` |
 
 ## Layout
@@ -112,20 +112,22 @@ Each unit is synthesized under `syn/wt_pnr.sdc` and laid out by the stock OpenRO
 SS, 0.63 V, 100 C) and the fast corner (BC: FF, 0.77 V, 25 C). wt_ord and wt_dma are laid out from
 the netlist joined from their proved parts, so that `make eqcheck-routed` can carry the proof by
 parts to the routed netlist. The scan array is laid out as its slice, feed and result buffers and
-the rule unit as its group and fire module. Every row was laid out on the present RTL under these
-constraints, and `make eqcheck-routed` proves every routed netlist equal to its unit's RTL. The test plan's Results section gives
-the port budgets and run details. Table of `make pnr-report`:
+the rule unit as its group and fire module. Every row was laid out under these constraints on the
+present RTL of its unit, and `make eqcheck-routed` proves every routed netlist equal to its unit's
+RTL. wt_arb, wt_norm, wt_csr, wt_eq, wt_dma and wt_disp were laid out on the RTL of release 1.0.
+The other eight rows were laid out before the package's ID value changed, which only the register
+unit reads. The test plan's Results section gives the port budgets and run details. Table of `make pnr-report`:
 
 | unit | WC setup WNS / TNS (ps) | WC hold WNS / TNS (ps) | BC setup WNS / TNS (ps) | BC hold WNS / TNS (ps) | core (um2) | utilization | cells | macros | DRC | antenna | power grid | targets |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
 | wt_time | +257.7 / 0.0 | +39.7 / 0.0 | +488.6 / 0.0 | +12.1 / 0.0 | 1,242 | 56.9 % | 1,459 | 2 | 0 | 0 | connected | met |
 | wt_rx | +548.5 / 0.0 | +39.7 / 0.0 | +688.4 / 0.0 | +10.7 / 0.0 | 1,376 | 62.6 % | 6,503 | 0 | 0 | 0 | connected | met |
-| wt_arb | +369.5 / 0.0 | +38.9 / 0.0 | +617.9 / 0.0 | +16.4 / 0.0 | 16,552 | 57.5 % | 71,790 | 0 | 0 | 0 | connected | met |
+| wt_arb | +364.4 / 0.0 | +36.0 / 0.0 | +619.1 / 0.0 | +12.7 / 0.0 | 16,552 | 57.4 % | 71,291 | 0 | 0 | 0 | connected | met |
 | wt_norm | +360.4 / 0.0 | +30.9 / 0.0 | +618.9 / 0.0 | +18.1 / 0.0 | 23,313 | 53.9 % | 82,097 | 0 | 0 | 0 | connected | met |
-| wt_csr | +155.5 / 0.0 | +62.6 / 0.0 | +546.0 / 0.0 | +14.1 / 0.0 | 40,853 | 49.8 % | 113,664 | 20 | 0 | 0 | connected | met |
+| wt_csr | +258.8 / 0.0 | +46.6 / 0.0 | +578.6 / 0.0 | +11.9 / 0.0 | 40,853 | 47.9 % | 110,634 | 20 | 0 | 0 | connected | met |
 | wt_eq | +165.9 / 0.0 | +30.3 / 0.0 | +541.5 / 0.0 | +23.9 / 0.0 | 31,698 | 57.8 % | 146,495 | 0 | 0 | 0 | connected | met |
-| wt_dma | +1008.6 / 0.0 | +48.7 / 0.0 | +1523.4 / 0.0 | +17.6 / 0.0 | 164,156 | 43.8 % | 305,597 | 160 | 0 | 0 | connected | met |
-| wt_disp | +15.1 / 0.0 | +46.8 / 0.0 | +481.8 / 0.0 | +21.7 / 0.0 | 50,293 | 60.3 % | 235,844 | 0 | 0 | 0 | connected | met |
+| wt_dma | +982.1 / 0.0 | +47.0 / 0.0 | +1508.7 / 0.0 | +18.1 / 0.0 | 164,309 | 43.8 % | 306,332 | 160 | 0 | 0 | connected | met |
+| wt_disp | +129.5 / 0.0 | +51.4 / 0.0 | +521.0 / 0.0 | +22.3 / 0.0 | 50,160 | 60.3 % | 229,452 | 0 | 0 | 0 | connected | met |
 | wt_ord | +24.2 / 0.0 | +34.7 / 0.0 | +493.4 / 0.0 | +13.3 / 0.0 | 213,516 | 43.8 % | 516,100 | 72 | 0 | 0 | connected | met |
 | wt_scan_slice | +36.8 / 0.0 | +40.7 / 0.0 | +390.7 / 0.0 | +20.6 / 0.0 | 116,509 | 32.1 % | 53,472 | 96 | 0 | 0 | connected | met |
 | wt_scan_result | +26.8 / 0.0 | +36.6 / 0.0 | +491.5 / 0.0 | +12.7 / 0.0 | 113,051 | 58.0 % | 490,025 | 0 | 0 | 0 | connected | met |
@@ -137,12 +139,12 @@ the port budgets and run details. Table of `make pnr-report`:
 |---|---|---|---|
 | wt_time | +257.7 | g_port[0].bypass$_DFF_PN0_ | hist_tod[11] (output port clocked by clk_line_ports) |
 | wt_rx | +548.5 | count[4]$_DFF_PN0_ | count[4] (output port clocked by clk_line_ports) |
-| wt_arb | +369.5 | trunc_event[1][324]$_DFF_PN0_ | lane_beat[104] (output port clocked by clk_line_ports) |
+| wt_arb | +364.4 | story[354]$_DFF_PN0_ | story[354] (output port clocked by clk_line_ports) |
 | wt_norm | +360.4 | sym[171]$_DFF_PN0_ | sym[171] (output port clocked by clk_line_ports) |
-| wt_csr | +155.5 | u_line.settings[271]$_DFFE_PN0P_ | settings[271] (output port clocked by clk_line_ports) |
+| wt_csr | +258.8 | u_line.arm[142]$_DFF_PN0_ | arm[142] (output port clocked by clk_line_ports) |
 | wt_eq | +165.9 | release_beat[1051]$_DFF_PN0_ | release_beat[1051] (output port clocked by clk_line_ports) |
-| wt_dma | +1008.6 | c2h_event[1] (input port clocked by clk_host_ports) | g_c2h[0].g_event.u_c2h.g_wt_dma_c2h0.u_box/u_fill.in_beat[253]$_DFFE_PP_ |
-| wt_disp | +15.1 | g_lane[1].u_lane.u_plan.win_write[355]$_DFF_PN0_ | win_write[847] (output port clocked by clk_line_ports) |
+| wt_dma | +982.1 | rq_ready (input port clocked by clk_host_ports) | u_engine.g_wt_dma_engine.u_box/u_req.data_left_q[9]$_DFF_PN0_ |
+| wt_disp | +129.5 | story_image[1]$_DFFE_PN0P_ | busy[7] (output port clocked by clk_line_ports) |
 | wt_ord | +24.2 | event_out[277]$_DFF_PN0_ | event_out[277] (output port clocked by clk_line_ports) |
 | wt_scan_slice | +36.8 | u_copy.g_list_image[0].g_list_engine[1].u_ram.g_macro.g_read_row.read_row[1]$_DFFE_PN0P_ | result_outs[39] (output port clocked by clk_line_ports) |
 | wt_scan_result | +26.8 | res_data[2182]$_DFFE_PN0P_ | res_data[2182] (output port clocked by clk_line_ports) |
@@ -152,7 +154,7 @@ the port budgets and run details. Table of `make pnr-report`:
 
 ## Known issues
 
-The Release section names the issues that hold the release.
+The Release section names the limits that do not hold release 1.0.
 
 - First orders due less than one order length (16 beats) apart cannot all leave at N on one 64-bit
   order stream, a conflict in the requirements recorded in the design review, row DR-5. The later
@@ -161,15 +163,18 @@ The Release section names the issues that hold the release.
 - C2H2 and C2H3 fetch descriptors up to four at a time into a 16-deep queue (8 deep on C2H0 and
   C2H1), which runs dry on long streams into buffers under 800 bytes at 1 us read latency, so the
   port drops ready. Alone over 256 KB, C2H2 takes 3.59 GB/s into 256-byte buffers and 6.59 GB/s
-  into 512-byte buffers against 6.80 GB/s, and 7.28 GB/s into 1 KB buffers
+  into 512-byte buffers against 6.80 GB/s, and 7.28 GB/s into 1 KB buffers, the same figures on
+  the present RTL as before the C2H write requests were built from the channel's own registers
   (`make test`, unit_wt_dma_perf_c2h2_small*).
-- `make synth` misses clk_host by 7.4 ps on ideal clocks at one endpoint, the C2H3 write request
-  (`u_dma.g_c2h[3].g_fifo.u_c2h.wr_req[78]`) from the engine's completion data (`s2_data_q[53]`)
-  through the descriptor fields and nets of fan-out 20 to 63. The layout estimate meets it. Of two
-  full-size runs of the present RTL, the first (buffer trees left to layout) met clk_host by 66.6 ps
-  and missed clk_line by 66.2 ps on the order unit's event buffer and stream records and the
-  dispatcher's depth-2 map, and the second (buffer trees built from 16 pins) met clk_line. The
-  lowest-rule search of the order unit, the earlier -7.0 ps, is now a tree and is off the list.
+- Full-size synthesis of nearly the same RTL moves the line clock's slack on ideal clocks by more
+  than 100 ps from run to run. The RTL before the ID of release 1.0 met it by 82.5 ps, the next
+  two runs missed it by 45.6 and 41.3 ps at paths that the RTL then removed, and the present run
+  meets it by 100.5 ps (`make synth`, test plan, Synthesis). The layout estimate leaves 6.3 ps, so
+  a later change may bring a path of high fan-out near the period again. Alone under the unit
+  constraints, wt_arb and wt_disp now miss 2,560 ps on ideal clocks by 40.9 and 28.9 ps, on the
+  sequence window's base add and on the dispatcher plan's full-adder chain from `sym`, which the
+  last changes did not touch and which met by 40.9 and 26.1 ps in the runs before. Their estimates
+  meet by 5 and 3 ps and their layouts by 364.4 and 129.5 ps (`make synth TOP=unit`).
 - The port delays follow one latency per virtual clock, the slow tree's, at both corners. Units with
   deep clock trees need hold padding at the fast corner on output paths that lack setup slack for
   it at the slow corner. The flat netlist of wt_ord missed fast-corner hold by 53.9 ps on 789 output
@@ -191,8 +196,9 @@ The Release section names the issues that hold the release.
 - The full-size netlist has run no top-level test, because `make gate-top` needs more memory than
   this machine has to build it. `make gate-xstart` replays uc1_directed into it instead.
 - tb_wt_dma_chan replaces the DMA engine by a model and the scan array's testbench is C++, so
-  neither runs on a netlist. `make gate-routed` ran on the present layouts of wt_ord and wt_dma, and
-  on earlier layouts of wt_time, wt_rx, wt_arb and wt_csr, and not on the other units.
+  neither runs on a netlist. `make gate-routed` ran on the present layouts of wt_arb, wt_norm,
+  wt_csr, wt_disp and wt_eq, wt_dma and wt_ord, on earlier layouts of wt_time and wt_rx, and not on
+  the rule unit.
 - `make xstart` compares ports at rising edges only. Flip-flops are checked for x per unit at one
   moment, not on wt_scan or the whole design, and the data fields of `cc` are not reset.
 - The release-timing and sequence-win proofs are bounded at 9 cycles, because the unbounded attempts
@@ -218,14 +224,16 @@ The Release section names the issues that hold the release.
 
 ## Release
 
-Release 1.0 is held, and the ID register keeps its version. One missed target holds it: full-size
-synthesis misses the host clock by 7.4 ps on ideal clocks at one endpoint (`make synth`), after two
-runs of the present RTL, while the layout estimate meets it.
+This is release 1.0, and the ID register reads 1.0 (`0x5754_3254_0100_0000`, major version 1 in
+bits 31:24 and minor version 0 in bits 23:16).
 
-The rest of what the release asks is met. The use-case tests pass at the top level, full-size
-synthesis meets the line clock on ideal clocks and in the estimate, every unit or part is laid out on
-the present RTL under one set of constraints and meets setup and hold at WC and BC with no DRC or
-antenna violation, and every unit is proved from its RTL to its routed netlist.
+Release 1.0 contains every unit of the Features list at the sizes of the requirements, the
+specification, the register header, and the tests, proofs and planted faults of `make ci`. Its
+runs outside CI meet their targets. Full-size synthesis meets both clocks on ideal clocks and in
+the layout estimate, every unit or part is laid out under one set of constraints and meets setup
+and hold at WC and BC with no DRC or antenna violation, every unit is proved from its RTL to its
+netlist and to its routed netlist, and the full-size netlist replays uc1_directed from X with every
+control output known.
 
 These limits do not hold it:
 
@@ -234,6 +242,8 @@ These limits do not hold it:
 - First orders due less than one order length apart cannot all leave at N on one order stream, a
   conflict in the requirements (design review, row DR-5). Of 3,222 first orders in the uc1 tests 685
   were late by a collision, so use case 1's target is missed on that count.
+
+The other known issues above stay open in 1.0. None of them is a known data corruption or hang.
 
 ## Tools
 
