@@ -385,7 +385,9 @@ The last column names the test or run that shows the case.
      - The tail (head plus fill) and the free space are registers. An
        event is taken when fewer valid events than the room stand ahead
        of it, and goes to the tail plus that count, so neither the slots
-       nor the compares wait on the fill or on earlier compares. An
-       assertion compares the tail and the free space with the fill in
-       every cycle, and every output keeps its cycle.
+       nor the compares wait on the fill or on earlier compares. The
+       count of events ahead is as wide as the larger of the source
+       count and the room, so it cannot wrap at any size. An assertion
+       compares the tail and the free space with the fill in every
+       cycle, and every output keeps its cycle.
      - arbiter test with the new assertion (unit_wt_arb); formal-wt_arb; top level, every test of make ci; make synth; make eqcheck TOP=wt_arb; make pnr TOP=wt_arb

@@ -18,12 +18,14 @@ module wt_arb_events
 
   localparam int unsigned PTR_W = $clog2(DEPTH);
   localparam int unsigned FILL_W = $clog2(DEPTH + 1);
+  localparam int unsigned COUNT_W = $clog2(SOURCES + 1);
+  localparam int unsigned AHEAD_W = (COUNT_W > FILL_W + 1) ? COUNT_W : FILL_W + 1;
 
   if (DEPTH != 2 ** PTR_W) begin : g_depth_check
     $error("wt_arb_events: DEPTH must be a power of two");
   end
 
-  event_t                          queue                      [DEPTH];
+  event_t                          queue                                  [DEPTH];
   logic   [  PTR_W-1:0]            head;
   logic   [  PTR_W-1:0]            tail;  // head plus fill
   logic   [ FILL_W-1:0]            fill;
@@ -39,7 +41,7 @@ module wt_arb_events
   logic                            pop;
   logic   [ FILL_W-1:0]            room;
   logic   [ FILL_W-1:0]            pushed;
-  logic   [   FILL_W:0]            ahead;
+  logic   [AHEAD_W-1:0]            ahead;  // wide enough for every source
 
   always_comb begin
     for (int s = 0; s < SOURCES; s++) begin
@@ -49,11 +51,11 @@ module wt_arb_events
     room  = space + FILL_W'(pop);
     ahead = '0;
     for (int s = 0; s < SOURCES; s++) begin
-      accept[s] = valid[s] && (ahead < (FILL_W + 1)'(room));
+      accept[s] = valid[s] && (ahead < AHEAD_W'(room));
       slot[s] = tail + PTR_W'(ahead);
-      ahead = ahead + (FILL_W + 1)'(valid[s]);
+      ahead = ahead + AHEAD_W'(valid[s]);
     end
-    pushed   = (ahead < (FILL_W + 1)'(room)) ? FILL_W'(ahead) : room;
+    pushed   = (ahead < AHEAD_W'(room)) ? FILL_W'(ahead) : room;
     overflow = (valid & ~accept) != '0;
   end
 
