@@ -1571,7 +1571,8 @@ at a corner, keeps a DRC or antenna violation, leaves a supply pin off the power
 finished layout. Every row comes from a layout of the present RTL of its unit under these
 constraints. wt_arb, wt_norm, wt_csr, wt_eq, wt_dma and wt_disp were laid out on the RTL of release
 1.0. wt_norm and wt_eq gave the same figures as their layouts before, and wt_dma the same figures
-when it was laid out again from the same RTL. The other eight rows were laid out before the
+when it was laid out again from the same RTL. wt_arb gave the same figures again after its event
+queue's count was widened for larger source counts, which leaves the logic at its sizes unchanged. The other eight rows were laid out before the
 package's ID value changed, which only the register unit reads.
 
 The scan array is laid out as its repeated slice, ``wt_scan_slice`` (one table copy and the two
