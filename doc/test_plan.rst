@@ -774,7 +774,7 @@ Tests and checks
      - make target
    * - CI run, ``.ci/run`` on a clean clone with an empty HOME, on an otherwise idle machine of
        eight cores and 23 GB
-     - passes in 16 min 52 s: lint, elab with the port-path check, coverage of every test with the
+     - passes in 17 min 20 s: lint, elab with the port-path check, coverage of every test with the
        scan-core runs and 57 top-level tests all passing, cover points, formal proofs, bound
        properties under the simulator and planted faults
      - ``make ci``

@@ -103,7 +103,7 @@ test plan's Results section gives every test, unit and run in detail.
 | equivalence, routed netlist against RTL | every unit equivalent | met by every layout of the table, wt_ord and wt_dma through the netlist joined from their proved parts | `make eqcheck-routed TOP=unit` |
 | gate-level unit tests | every unit testbench passes on its netlist | met on the present RTL, no control register at x | `make gate-sim` |
 | full-size netlist, one top-level test from X | passes one top-level test and leaves reset with every control output known | uc1_directed's port record replayed into the netlist of `make synth` of the present RTL: 35,120 edges checked after reset release, no output different from the RTL run, no control output unknown; the harness itself is not built around the netlist (known issues) | `make gate-xstart` |
-| CI run time | about half an hour | met: `.ci/run` on a clean clone passes in 16 min 52 s on an idle machine of eight cores, the steps side by side: lint 49 s, elab 15 s, coverage with the cover points 800 s, formal 207 s, formal-sim 10 s, mutants 1,010 s | `make ci` |
+| CI run time | about half an hour | met: `.ci/run` on a clean clone with an empty HOME passes in 17 min 20 s on an idle machine of eight cores, the steps side by side: lint 45 s, elab 13 s, coverage with the cover points 793 s, formal 263 s, formal-sim 7 s, mutants 1,039 s | `make ci` |
 
 ## Layout
 
