@@ -125,7 +125,8 @@ Widths of struct ports are the packed widths of the ``wt_pkg`` types.
      - out
      - 8
      - line
-     - Byte enables, all ones except on an order's last beat.
+     - Byte enables, all ones except on an order's last beat. A cut beat
+       keeps its own data and ``tkeep``.
    * - ``ord_tvalid``
      - out
      - 1
@@ -157,7 +158,8 @@ Widths of struct ports are the packed widths of the ``wt_pkg`` types.
      - in
      - 1
      - async
-     - Kill switch, active high, synchronized inside.
+     - Kill switch, active high, synchronized inside. It must stay high
+       for at least two ``clk_line`` periods.
    * - ``cq``
      - in
      - ``wt_req_beat_t`` (381)
@@ -309,7 +311,9 @@ check (1, 3 or 5) counts in ``DROP_FILTER`` even if it also fails a header
 check, whatever their order. A frame that ends before the 32nd byte of its
 message header is a runt. It counts in ``DROP_RUNT`` unless a check failed
 on fields completed in a beat before its last beat, and then that failure
-is counted as above.
+is counted as above. A frame with IHL below 5 has no UDP header, so it
+counts in ``DROP_HEADER`` unless step 1 or 3 fails. A frame that ends
+before the last byte of its UDP header is not filtered.
 
 .. list-table::
    :header-rows: 1
@@ -354,8 +358,10 @@ neither.
 A frame whose ``tlast`` beat is accepted in cycle ``t`` is counted in cycle
 ``t+4``. The receiver presents the count to the register block in cycle
 ``t+2``, and the counter holds it from cycle ``t+4`` on, so a counter read
-sampled on the line side in that cycle or later returns it. The time a BAR0
-read takes to reach the line side and to return is not part of this figure.
+sampled on the line side in that cycle or later returns it. A dropped frame
+is in its drop counter from cycle ``t+4`` at the latest. The time a BAR0
+read takes to reach the line side and to return is not part of these
+figures.
 
 Multicast filter
 ~~~~~~~~~~~~~~~~
@@ -1104,8 +1110,9 @@ Each rule number has one armed flag, shared by both lanes and both banks.
   cycle, lane A fires and lane B does not. A fire in cycle ``f`` is seen as
   a clear by every fire from cycle ``f+1`` on. The cycle of a fire here is
   the cycle its fire record reaches the order unit's port (``T + 76``).
-- A set (ARM write or automatic re-arm) that meets a clear in the same
-  cycle leaves the flag set. The fire of that cycle still fires.
+- A set (an ARM write or an automatic re-arm) in cycle ``f`` is seen, like
+  a clear, by every fire from cycle ``f+1`` on. A set that meets a clear in
+  the same cycle leaves the flag set.
 
 The fires of one release of one lane form one fire record, and each fired
 rule gives one order, in ascending rule number. ``FIRES`` counts fire
@@ -1397,11 +1404,12 @@ go on. With a bad FCS:
   fire, its arrival cycle ``r``;
 - if the rule of a retracted order is one-shot, its armed flag is set again
   for every fire record that reaches the order unit's port in cycle
-  ``x + 3`` or later, where ``x`` is ``v`` for orders that existed at ``v``
-  and ``r`` for a fire record taken after ``v``. A fire record that reaches
-  the port in cycle ``x + 2`` still finds the rule disarmed. For a fire
-  record taken after ``v`` the first such cycle is ``T + 80`` of that
-  record, four cycles after it reached the port.
+  ``x + 3`` or later (a set in cycle ``x + 2``), where ``x`` is ``v`` for
+  orders that existed at ``v`` and ``r`` for a fire record taken after
+  ``v``. A fire record that reaches the port in cycle ``x + 2`` still finds
+  the rule disarmed. For a fire record taken after ``v`` the first such
+  cycle is ``T + 80`` of that record, four cycles after it reached the
+  port.
 
 The order unit keeps the fields of up to 8 complete orders per lane for the
 story whose frame is still arriving. ``UNRETRACTABLE`` records of further
@@ -1649,7 +1657,8 @@ is the order's delay (see "Late orders").
        ``story_id`` and ``tod_frame`` of its story
    * - ``LINE_RESET``
      - 14
-     - the host domain saw the line domain leave reset
+     - the host domain saw the line domain leave reset (at power-up only
+       when the host domain left reset first)
      - 0
 
 Host layout
@@ -1747,10 +1756,10 @@ bursts and the rest of the records are dropped and counted.
 
 A reset of either domain flushes both FIFOs of every lane, and records in
 progress in the line domain are lost. While the host domain is in reset
-every winning story counts in ``CAPTURE_DROPPED``. A record that C2H1 had
-started when the crossing was reset is finished with zero words up to its
-length, and its last beat has ``user`` set, so the channel never loses
-track of record boundaries.
+every winning story counts in ``CAPTURE_DROPPED``, whether or not CAPTURE
+was set. A record that C2H1 had started when the crossing was reset is
+finished with zero words up to its length, and its last beat has ``user``
+set, so the channel never loses track of record boundaries.
 
 Tables and commits
 ------------------
@@ -1941,14 +1950,13 @@ has fewer than two free places. ``cq_ready`` is low, for every request,
 while the FIFO has fewer than two free places.
 
 H2C0 beats are paired in arrival order into 16-byte records. A beat with
-``last`` ends its pair, so a descriptor of odd 8-byte length loses its last
-beat and the next descriptor starts a new record. Padding records (bit 63
-clear) are skipped and never counted. Records with table id 8 to 14 are
-ignored. A commit record from H2C0 acts as a COMMIT write of data bits 4:0,
-except that it waits while a commit is pending instead of setting
-COMMIT_OVERRUN, and it leaves the COMMIT register as it is. With the
-settings bit it captures the settings registers as they stand, and
-``cq_ready`` is low from its issue until the captured settings are sent.
+``last`` ends its pair. Padding records (bit 63 clear) are skipped and
+never counted. Records with table id 8 to 14 are ignored. A commit record
+from H2C0 acts as a COMMIT write of data bits 4:0, except that it waits
+while a commit is pending instead of setting COMMIT_OVERRUN, and it leaves
+the COMMIT register as it is. With the settings bit it captures the
+settings registers as they stand, and ``cq_ready`` is low from its issue
+until the captured settings are sent.
 
 After any reset the loader discards every table-write and commit record,
 from both sources, until the host writes RESUME in the LOADER register.
@@ -2162,8 +2170,9 @@ STATUS
      - an unsupported BAR0 write was discarded
 
 A W1C bit that is set by hardware in the cycle the host clears it stays
-set. All bits are 0 after a host reset, and bit 2 is cleared by a line
-reset.
+set. Bits 0 and 1 follow the line domain and keep its state across a host
+reset. The other bits are 0 after a host reset, and bit 2 is cleared by a
+line reset.
 
 CONTROL
 ~~~~~~~
@@ -2508,8 +2517,11 @@ the controller's levels fall one or two cycles after a TLP.
 Every field of ``link`` is registered on entry as well, so a change acts
 one host cycle after it reaches the port. A request picked before a fall
 of ``link_up`` or ``bus_master`` took effect is still presented on RQ, up
-to two cycles after the fall, and a change of ``max_read`` or
-``max_payload`` applies to reads and writes formed after it took effect.
+to two cycles after the fall. A change of ``max_read`` or ``max_payload``
+applies to reads and writes formed from the second host cycle after it
+reaches the port. A channel holds the read it has formed until its grant,
+so after a change of ``max_read`` each channel can still present up to two
+reads of the earlier size.
 
 .. list-table:: ``wt_link_t`` (26 bits)
    :header-rows: 1
@@ -2912,9 +2924,16 @@ up to its ``last`` beat when the channel runs again. CLEAR returns a halted
 channel to idle with cause 0, and the channel runs again at once if RUN is
 still set. STATUS keeps the first cause. The causes are 0 none, 1 abort, 2
 timeout, 3 poisoned, 4 UR, 5 CA, 6 malformed completion, 7 descriptor error
-(length 0 or above 2^24, and the rules of "Descriptor rings") and 8 port
-keep error (a C2H2 or C2H3 beat that breaks the keep rule of "Descriptor
-rings").
+(length 0 or above 2^24, an H2C0 length that is not a multiple of 16, and
+the other rules of "Descriptor rings") and 8 port keep error (a C2H2 or
+C2H3 beat that breaks the keep rule of "Descriptor rings").
+
+A descriptor error stops the channel when it takes the descriptor up, an
+H2C channel to read its buffer and a C2H channel to fill it. A C2H0 or C2H1
+buffer too small for its record stops it when that record reaches it. An
+H2C channel can then still hold data of earlier descriptors. That data is
+discarded, HEAD stays at the oldest descriptor not done, and those
+descriptors are sent again after CLEAR.
 
 .. list-table::
    :header-rows: 1
@@ -3012,13 +3031,13 @@ entering halted. Vector 8 counts event records of kinds ``GAP``,
 ``LINE_RESET``, one host cycle after the record is written into the
 host-domain event FIFO. A record dropped at a full event FIFO (counted in
 ``EVENTS_DROPPED``) is not counted, and records written before ERR_IRQ is
-set, the power-up ``LINE_RESET`` record among them, are. A vector with its channel's IRQ_EN set (ERR_IRQ bit 32 for
-vector 8) becomes pending when its count reaches the count threshold, or
-when the oldest counted event is older than the time threshold. A pending
-vector is sent as a one-dword memory write of the message data to the
-message address when ``msix_enable`` is set, ``msix_mask`` is clear and the
-entry is not masked, and the send clears the count. Until then its PBA bit
-is set.
+set, a power-up ``LINE_RESET`` record among them, are. A vector with its
+channel's IRQ_EN set (ERR_IRQ bit 32 for vector 8) becomes pending when
+its count reaches the count threshold, or when the oldest counted event is
+older than the time threshold. A pending vector is sent as a one-dword
+memory write of the message data to the message address when
+``msix_enable`` is set, ``msix_mask`` is clear and the entry is not
+masked, and the send clears the count. Until then its PBA bit is set.
 
 A message never overtakes the writes it signals, because writes go on RQ in
 grant order and an event is counted only after they are granted. The event

@@ -295,7 +295,7 @@ void print_cover(const CoverInput& in) {
   add("err.no_context", by_kind[wtm::kEvNoContext]);
   add("err.events_dropped", static_cast<int64_t>(counters[wtm::kCntEventsDropped]));
   add("err.bar0_unsupported", test.bar0_errors);
-  // the host domain also sees the line domain leave its power-up reset
+  // the host domain leaves reset first, so it also sees the line domain leave its power-up reset
   if (epochs.size() > 1) {
     add("rst.line_reset_record", by_kind[wtm::kEvLineReset]);
     add("rst.treset", static_cast<int64_t>(counters[wtm::kCntTreset]));

@@ -695,7 +695,7 @@ void Harness::host_drive() {
       }));
       host_.program.push_back(wait_step([this] { return line_ready(); }));
       if (case_.reset_values_lead >= 0) {
-        // the power-up LINE_RESET record has crossed by then
+        // the host domain left reset first, so a power-up LINE_RESET record has crossed by then
         host_.program.push_back(call_step([this] {
           int64_t until = host_period_ + 100;
           host_.front({wait_step([this, until] { return host_period_ >= until; })});
