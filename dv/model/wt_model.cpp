@@ -434,7 +434,9 @@ void Model::assemble_frames() {
 
 // Every check whose fields have arrived is made. A filter failure outranks a header failure.
 // A frame that ends inside its message header counts a failure only when the failed fields
-// were complete in a beat before its last beat.
+// were complete in a beat before its last beat. A frame with IHL below 5 has no UDP header and
+// is a header drop unless step 1 or 3 failed, and one that ends inside its UDP header is not
+// filtered.
 void Model::parse_frame(int index) {
   const Frame& frame = frames_[index];
   const std::vector<uint8_t>& b = frame.bytes;
@@ -454,6 +456,7 @@ void Model::parse_frame(int index) {
   Header header;
   header.frame = index;
   size_t complete_at = 0;     // bytes the message header needs
+  bool no_udp = false;        // IHL below 5
   do {
     if (n < 14) break;
     size_t l3 = 14;
@@ -472,12 +475,12 @@ void Model::parse_frame(int index) {
     if (n < l3 + 1) break;
     int ihl = b[l3] & 0xF;
     if ((b[l3] >> 4) != 4 || ihl < 5) fail(false, l3);
+    if (n >= l3 + 10 && b[l3 + 9] != 17) fail(true, l3 + 9);
     if (ihl < 5) {
-      error("frame with IHL below 5: the position of its UDP header is not specified");
+      no_udp = true;
       break;
     }
     if (n < l3 + 10) break;
-    if (b[l3 + 9] != 17) fail(true, l3 + 9);
     size_t ip_bytes = size_t(ihl) * 4;
     if (n < l3 + ip_bytes) break;
     uint32_t sum = 0;
@@ -487,9 +490,12 @@ void Model::parse_frame(int index) {
     int fragment_offset = ((b[l3 + 6] & 0x1F) << 8) | b[l3 + 7];
     if (sum != 0xFFFF || more_fragments || fragment_offset) fail(false, l3 + ip_bytes - 1);
     size_t l4 = l3 + ip_bytes;
-    if (n < l4 + 4) break;
+    if (n < l4 + 6) break;
+    uint16_t udp_length = be16(b, l4 + 4);
+    if (udp_length < 40) fail(false, l4 + 5);
+    if (n < l4 + 8) break;
     // The filter step takes the copy of the cycle after the beat that ends the UDP header.
-    const Settings* settings = settings_at(frame.cycle[std::min(l4 + 7, n - 1)] + 1);
+    const Settings* settings = settings_at(frame.cycle[l4 + 7] + 1);
     uint32_t group = be32(b, l3 + 16);
     uint16_t port = be16(b, l4 + 2);
     int match = -1;
@@ -502,9 +508,6 @@ void Model::parse_frame(int index) {
     } else {
       header.feed = settings->filter[match].feed;
     }
-    if (n < l4 + 6) break;
-    uint16_t udp_length = be16(b, l4 + 4);
-    if (udp_length < 40) fail(false, l4 + 5);
     size_t msg = l4 + 8;
     complete_at = msg + 32;
     if (n < msg + 1) break;
@@ -528,7 +531,9 @@ void Model::parse_frame(int index) {
 
   bool whole = complete_at && n >= complete_at;
   int outcome = kPass;
-  if (whole) {
+  if (no_udp && frame.complete) {
+    outcome = filter_fail >= 0 ? kDropFilter : kDropHeader;
+  } else if (whole) {
     outcome = filter_fail >= 0 ? kDropFilter : header_fail >= 0 ? kDropHeader : kPass;
   } else if (!frame.complete) {
     outcome = filter_fail >= 0 ? kDropFilter : header_fail >= 0 ? kDropHeader : kPending;
