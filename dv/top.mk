@@ -131,6 +131,16 @@ TOP_SEED_uc5_c2h_stream_800_nowb := 70
 TOP_SEED_uc5_h2c_stream := 71
 TOP_SEED_uc5_h2c_stream_quota := 72
 
+# verdicts in their story's start cycle, story age on a long headline, template data after a reset,
+# and the drop counters of frames that fail several checks
+TOP_TESTS += uc1_fcs_header_beat uc4_free_template uc4_free_rules uc1_story_age rst_template_clear uc1_drop_counters
+TOP_SEED_uc1_fcs_header_beat := 111
+TOP_SEED_uc4_free_template := 115
+TOP_SEED_uc4_free_rules := 116
+TOP_SEED_uc1_story_age := 112
+TOP_SEED_rst_template_clear := 113
+TOP_SEED_uc1_drop_counters := 114
+
 FORCE:
 
 .PHONY: top-build top-model top-dryrun top-cases $(addprefix top-,$(TOP_TESTS))

@@ -88,6 +88,19 @@ OrderFields order_fields(const std::vector<uint8_t>& bytes) {
   return f;
 }
 
+// The model's order that starts at this line cycle when it is too short for the story ID and
+// rule or its template does not place the trigger time at byte 0, else null
+static const wtm::OrderInfo* plain_order(const Epoch& epoch, int64_t accept) {
+  for (const wtm::OrderInfo& o : epoch.expected.orders) {
+    if (o.start_accept != accept) continue;
+    int version = epoch.expected.stories[o.story].version;
+    const wtm::Config& config = version == 0 ? epoch.input.config : epoch.input.changes[version - 1].config;
+    const wtm::TemplateDesc& desc = config.templates[o.tmpl].desc;
+    return desc.trigger_en && desc.trigger_offset == 0 && o.bytes.size() >= 25 ? nullptr : &o;
+  }
+  return nullptr;
+}
+
 void check_stream(const Epoch& epoch, const TimeSource& time, const std::vector<bool>& ready, Report* report) {
   const wtm::ModelOutput& model = epoch.expected;
   int64_t end = std::min<int64_t>(epoch.end_cycle, static_cast<int64_t>(model.stream.size()));
@@ -133,6 +146,24 @@ void check_stream(const Epoch& epoch, const TimeSource& time, const std::vector<
     report->orders_seen++;
     OrderFields f = order_fields(o.bytes);
     if (o.bytes.size() < 8) continue;
+    // An order without the story ID and rule or the trigger time at byte 0 is checked cycle by
+    // cycle only, and a first one counts with the model's delay.
+    if (const wtm::OrderInfo* plain = plain_order(epoch, o.first_accept)) {
+      if (plain->first && seen_first.insert(plain).second) {
+        int64_t latency = wtm::kN + plain->delay;
+        report->first_orders++;
+        if (report->latency_min < 0 || latency < report->latency_min) report->latency_min = latency;
+        report->latency_max = std::max(report->latency_max, latency);
+        if (plain->delay == 0) {
+          report->exact_n++;
+        } else {
+          report->late++;
+          report->delays[plain->delay]++;
+          report->max_delay = std::max(report->max_delay, plain->delay);
+        }
+      }
+      continue;
+    }
     int64_t trigger_period = time.period_of(f.trigger_tod);
     if (trigger_period < 0) {
       report->fail("trigger time not a line cycle, order at line cycle " + std::to_string(o.first_accept) + ": " +

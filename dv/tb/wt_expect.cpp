@@ -41,6 +41,23 @@ bool template_bytes_match(const SeenOrder& order, size_t length, const std::vect
 
 }  // namespace
 
+int64_t commit_bound(const Case& c, size_t k) {
+  for (const std::string& text : c.expects) {
+    std::istringstream in(text);
+    std::string what;
+    size_t load = 0;
+    int64_t cycles = -1;
+    in >> what >> load >> cycles;
+    if (what == "commit_within" && load == k) return cycles;
+    if (what == "commit_after_verdict" && load == k) {
+      int64_t from = 0;
+      in >> from >> cycles;
+      return cycles;
+    }
+  }
+  return -1;
+}
+
 int64_t fit_register_kill(Epoch* epoch, int64_t from, int64_t span) {
   for (int64_t arrival = from; arrival < from + span; arrival++) {
     epoch->input.kill_cycle = arrival - 3;
@@ -120,9 +137,11 @@ void check_expectations(const Case& c, const std::vector<Epoch>& epochs, int64_t
   int64_t last_beat = -1;
   bool kill_hit = false;
   std::vector<std::pair<int64_t, int64_t>> commits;  // windows in line periods, in commit order
+  std::vector<int64_t> applied;                         // line periods, -1 when never applied
   for (const Epoch& e : epochs) {
     for (const wtm::ConfigChange& change : e.input.changes) {
       commits.push_back({e.base_period + change.from, e.base_period + change.to});
+      applied.push_back(change.applied < 0 ? -1 : e.base_period + change.applied);
     }
     for (const SeenOrder& o : parse_stream(e.port)) {
       if (o.error_beat || o.first_accept < 0) continue;
@@ -314,6 +333,51 @@ void check_expectations(const Case& c, const std::vector<Epoch>& epochs, int64_t
       in >> index >> value;
       ok = index >= 0 && index < 32 && counters[index] == value;
       seen = std::to_string(index >= 0 && index < 32 ? counters[index] : 0);
+    } else if (what == "commit_within") {
+      size_t k = 0;
+      int64_t cycles = 0;
+      in >> k >> cycles;
+      if (k < 1 || k > commits.size()) {
+        ok = false;
+        seen = "commit " + std::to_string(k) + " never issued";
+      } else if (applied[k - 1] < 0) {
+        ok = false;
+        seen = "never applied, issued in line period " + std::to_string(commits[k - 1].first);
+      } else {
+        int64_t took = applied[k - 1] - commits[k - 1].first;
+        ok = took <= cycles;
+        seen = "applied " + std::to_string(took) + " line cycles after its issue";
+      }
+    } else if (what == "commit_after_verdict") {
+      size_t k = 0;
+      uint64_t sid = 0;
+      int64_t from = 0;
+      int64_t to = 0;
+      in >> k >> sid >> from >> to;
+      int64_t verdict = -1;
+      for (const Epoch& e : epochs) {
+        for (const wtm::StoryInfo& st : e.expected.stories) {
+          if (st.story_id == sid && st.last_stamp >= 0) verdict = e.base_period + st.last_stamp + wtm::kVerdictAt;
+        }
+      }
+      if (verdict < 0) {
+        ok = false;
+        seen = "no story with that ID and a verdict";
+      } else if (k < 1 || k > commits.size()) {
+        ok = false;
+        seen = "commit " + std::to_string(k) + " never issued";
+      } else if (applied[k - 1] < 0) {
+        ok = false;
+        seen = "never applied, issued " + std::to_string(commits[k - 1].first - verdict) + " line cycles after the verdict";
+      } else {
+        int64_t after = applied[k - 1] - verdict;
+        ok = after >= from && after <= to;
+        printf("RESULT %s commit %zu issued %lld and applied %lld line cycles after the verdict of story ID %llu\n",
+               c.name.c_str(), k, static_cast<long long>(commits[k - 1].first - verdict), static_cast<long long>(after),
+               static_cast<unsigned long long>(sid));
+        seen = "issued " + std::to_string(commits[k - 1].first - verdict) + " and applied " + std::to_string(after) +
+               " line cycles after the verdict";
+      }
     } else if (what == "reloads") {
       int want = 0;
       in >> want;

@@ -30,6 +30,12 @@ namespace wtb {
 //                       line cycles after its trigger beat
 //   counter INDEX VALUE a counter reads VALUE at the end
 //   reloads N           N reloads of the same tables were committed during traffic
+//   commit_within K CYCLES
+//                       the commit of load K is applied at most CYCLES line cycles after it is
+//                       issued
+//   commit_after_verdict K SID FROM TO
+//                       the commit of load K is applied FROM to TO line cycles after the FCS
+//                       verdict of story ID SID reaches the order unit (its last beat's stamp + 3)
 //   kill_stop CYCLES    no beat is presented later than CYCLES after the kill cycle, and the
 //                       kill stopped an order that was due or on the stream
 //   apply_headers       the model's stories of all commits together have headers decided in the
@@ -56,5 +62,9 @@ ApplyCounts count_apply(const std::vector<Epoch>& epochs);
 void check_expectations(const Case& c, const std::vector<Epoch>& epochs, int64_t kill_period,
                         const std::array<uint64_t, 32>& counters, const TimeSource& time, int reloads,
                         Report* report);
+
+// The latest apply cycle a commit_within or commit_after_verdict line gives load K (from 1), in
+// line cycles after its issue or its story's verdict, or -1 when the case gives none
+int64_t commit_bound(const Case& c, size_t k);
 
 }  // namespace wtb

@@ -1135,6 +1135,14 @@ std::vector<Step> Harness::commit_script(int k) {
     t.push_back(barrier_step());
     t.push_back(call_step([this, k, epoch_index, before, change_index, tries, poll, value] {
       if (*value <= *before) {
+        // a commit with a bound in the case is no longer polled well past its bound
+        int64_t bound = commit_bound(case_, k + 1);
+        const Epoch& e = epochs_[epoch_index];
+        if (bound >= 0 && line_period_ - e.base_period > e.input.changes[*change_index].from + bound + 2000) {
+          access_log_.push_back("commit " + std::to_string(k + 1) + " not counted by line period " +
+                                std::to_string(line_period_) + ", no longer polled");
+          return;
+        }
         if (++*tries > 20000) {
           report_.fail("commit of load " + std::to_string(k + 1) + " not counted after 20,000 reads");
           return;

@@ -1747,6 +1747,254 @@ def case_reset_values():
     return case
 
 
+# VERDICTS, STORY AGE, TEMPLATE CLEAR AND DROP COUNTERS
+
+HEADER_BEAT = (14 + 20 + 8 + 31) // 8      # beat of message byte 31 without tag or IP options
+
+
+def header_beat_rules(case):
+    """Keyword 0 "zq" and rules 0 and 1 on it, re-arming, with 8-byte templates that patch the
+    trigger time alone."""
+    add_keyword(case, 0, "zq")
+    for rid in (0, 1):
+        add_rule(case, rid, [0], length=8)
+        case.templates[rid].update(story_id=-1, order_id=-1)
+
+
+def header_beat_frame(feed, seq, sid, text=b"zq a"):
+    """A 78-byte message whose header ends in the frame's last beat, with "zq" in that beat."""
+    data = frame(message(feed, 5, seq, sid, text), GROUPS[feed])
+    if text == b"zq a":
+        assert len(data) == 78 and (len(data) - 1) // 8 == HEADER_BEAT
+    return data
+
+
+def case_fcs_header_beat():
+    case = Case("uc1_fcs_header_beat", 111, "Bad FCS verdicts that reach the order unit in the start cycle of "
+                "their story, each copy recovered by a gap fill from the other line.")
+    standard_filters(case)
+    header_beat_rules(case)
+    flush_frames(case)
+    at = 300
+    copies = 0
+    # line 0 alone, line 1 alone, both lines in one cycle with two feeds, and a frame that ends a
+    # beat after its header
+    for lines, text in (((0,), b"zq a"), ((1,), b"zq a"), ((0, 1), b"zq a"), ((0,), b"zq abcd")):
+        bad = []
+        for line in lines:
+            feed = line if len(lines) == 1 else 2 + line
+            seq, sid = case.next_story(feed)
+            data = header_beat_frame(feed, seq, sid, text)
+            case.add(line, data, start=at, bad_fcs=True)
+            bad.append((line, data))
+        for line, data in bad:
+            case.add(1 - line, data, start=at + (len(data) + 7) // 8 + 40)
+        copies += len(bad)
+        at += 400
+    # each bad copy has both orders retracted at its fire, each gap fill sends both
+    expect(case, "counter", 13, copies)            # REVERT
+    expect(case, "counter", 16, 2 * copies)        # FIRES
+    expect(case, "counter", 17, 2 * copies)        # ORDERS
+    expect(case, "counter", 24, 2 * copies)        # RETRACTED
+    case.extra.append("drain 3000")
+    return case
+
+
+def case_free_copy(name, seed, tables):
+    """Stories with a good FCS whose verdict reaches the order unit in their start cycle. After the
+    first, on a quiet line, a commit that flips the template (or rule) version and one table write
+    into the copy the story used, with a commit behind it. The second story's copy is flipped to
+    the shadow just after its header, and the write into it is issued at once, so it must wait
+    until the copy is free."""
+    case = Case(name, seed, "Writes into the %s copy a story used, 3,000 quiet cycles after the story's "
+                            "verdict and right after its header, each with a commit behind it."
+                % ("template" if tables == "template" else "rule"))
+    standard_filters(case)
+    header_beat_rules(case)
+    flush_frames(case)
+    bits = 1 if tables == "template" else 2
+    versions = []
+    if tables == "template":
+        # the trigger time patched or not, so a descriptor is the only word that changes
+        for trigger in (-1, 0):
+            versions.append(template_line("load_template %d", 0, dict(case.templates[0], trigger=trigger)))
+    else:
+        # rule 1 takes template 0 and then template 1 again, which changes its word 0 alone
+        for template in (0, 1):
+            versions.append(rule_line("load_rule %d", 1, dict(case.rules[1], template=template)))
+
+    seq, first = case.next_story(0)
+    case.add(0, header_beat_frame(0, seq, first), start=300)
+    at = 300 + 3000
+    case.extra.append("load 1 0 %d" % at)
+    case.extra.append("commit 1 0 %d %x" % (at, bits))
+    case.extra.append("load 2 0 %d" % (at + 500))
+    case.extra.append(versions[0] % 2)
+    case.extra.append("commit 2 0 %d %x" % (at + 500, bits))
+    expect(case, "commit_within", 1, 300)
+    expect(case, "commit_within", 2, 300)
+
+    # A commit line's cycle is applied about 21 cycles later over BAR0, so commit 3 lands a few
+    # cycles after the header of the second story (decided in cycle start + HEADER_BEAT + 2).
+    start = at + 3000
+    seq, second = case.next_story(0)
+    case.add(0, header_beat_frame(0, seq, second), start=start)
+    aim = start + HEADER_BEAT - 12
+    case.extra.append("load 3 0 %d" % (aim - 400))
+    case.extra.append("commit 3 0 %d %x" % (aim, bits))
+    case.extra.append("load 4 0 %d" % aim)
+    case.extra.append(versions[1] % 4)
+    case.extra.append("commit 4 0 %d %x" % (aim, bits))
+    # the template copy is in use until 127 cycles after the verdict, the rule bank until the
+    # story's last release (T + 73, 70 cycles after the verdict) has been evaluated
+    expect(case, "commit_after_verdict", 4, second, 127 if tables == "template" else 70, 300)
+    expect(case, "counter", 17, 4)                 # ORDERS
+    case.extra.append("drain 6000")
+    return case
+
+
+def case_story_age():
+    case = Case("uc1_story_age", 112, "Headlines late in long frames of line 0 while 15 to 95 newer stories win on "
+                "line 1, and a bad FCS verdict after 16 newer stories.")
+    standard_filters(case)
+    add_keyword(case, 0, "zq")
+    add_rule(case, 0, [0], length=32)
+    flush_frames(case)
+    at = 300
+    for newer, length in ((15, 1500), (16, 1500), (95, 9000)):
+        seq, sid = case.next_story(0)
+        offset = length - 100                      # message offset of the headline
+        data = frame(message(0, 5, seq, sid, b"zq", before=offset - 32, after=length - 42 - offset - 2), GROUPS[0])
+        assert len(data) == length
+        case.add(0, data, start=at)
+        expect(case, "order", sid)
+        # stories of feed 2 back to back on line 1 from the cycle after line 0's header beat, all
+        # decided before the headline, each ending a beat after its header
+        story_beats = (len(header_beat_frame(2, 0, 0, b"x news.")) + 7) // 8
+        assert story_beats == HEADER_BEAT + 2 and 1 + newer * story_beats < (42 + offset) // 8
+        for n in range(newer):
+            seq, other = case.next_story(2)
+            case.add(1, header_beat_frame(2, seq, other, b"x news."), start=at + 1 + n * story_beats)
+        at += (length + 7) // 8 + 500
+    # a bad FCS verdict of a line 0 story that fired early in its frame, after 16 newer stories
+    # that fire on line 1, the last of them after the verdict: the verdict acts on its own story
+    # alone, whose order is complete
+    add_keyword(case, 1, "kx")
+    add_rule(case, 1, [1], length=32)
+    seq, sid = case.next_story(0)
+    case.add(0, frame(message(0, 5, seq, sid, b"zq", after=1500 - 42 - 34), GROUPS[0]), start=at, bad_fcs=True)
+    expect(case, "order", sid)
+    story_beats = (len(header_beat_frame(2, 0, 0, b"kx news")) + 7) // 8
+    for n in range(16):
+        seq, other = case.next_story(2)
+        case.add(1, header_beat_frame(2, seq, other, b"kx news"), start=at + 5 + n * story_beats)
+        expect(case, "order", other)
+    assert 5 + 15 * story_beats + HEADER_BEAT + 76 > 1500 // 8 + 3
+    expect(case, "counter", 16, 3 + 17)            # FIRES
+    expect(case, "counter", 25, 1)                 # UNRETRACTABLE
+    expect(case, "counter", 24, 0)                 # RETRACTED
+    expect(case, "late", 0)
+    case.extra.append("drain 3000")
+    return case
+
+
+def case_template_clear():
+    case = Case("rst_template_clear", 113, "Template 7 written by its descriptor alone after power-up and after a "
+                "line reset, so each copy sends the zero data of a cleared template.")
+    standard_filters(case)
+    add_keyword(case, 0, "zq")
+    add_rule(case, 0, [0], length=128)
+    del case.templates[0]
+    case.rules[0]["template"] = 7
+    zero = dict(length=128, trigger=-1, story_id=-1, order_id=-1, data=bytes(128))
+    case.templates[7] = zero
+    flush_frames(case)
+
+    def story(at, segment):
+        # the frame ends a beat after its header
+        seq, sid = case.next_story(0)
+        case.add(0, frame(message(0, 5, seq, sid, b"zq news"), GROUPS[0]), start=at, segment=segment)
+
+    # copy 1 after power-up, then data written into copy 0 and copy 1 in turn
+    story(300, 0)
+    for k, at in ((1, 1000), (2, 4000)):
+        data = bytes(case.rng.getrandbits(8) | 1 for _ in range(128))
+        case.extra.append("load %d 0 %d" % (k, at))
+        case.extra.append(template_line("load_template %d" % k, 7, dict(zero, data=data)))
+        case.extra.append("commit %d 0 %d 1" % (k, at))
+        story(at + 2000, 0)
+    case.extra.append("reset line 0 8000 40")
+    # copy 1 and then copy 0 again with the descriptor alone
+    for line in (0, 1):
+        case.add(line, frame(b"\x00" * 40, 0x0A000001), start=0, segment=1)
+    story(300, 1)
+    case.extra.append("load 3 1 1000")
+    case.extra.append(template_line("load_template 3", 7, zero))
+    case.extra.append("commit 3 1 1000 1")
+    story(3000, 1)
+    case.extra.append("drain 3000")
+    return case
+
+
+def case_drop_counters():
+    case = Case("uc1_drop_counters", 114, "Frames that fail a filter check and a header check, and runts with a "
+                "check failed before their last beat, each alone on its line.")
+    standard_filters(case)
+    case.filters.append((2, 3, PORT + 2, GROUPS[3]))              # line 1 only
+    add_keyword(case, 0, "zq")
+    add_rule(case, 0, [0], length=32)
+    flush_frames(case)
+    at = [300]
+    counts = [dict(filter=0, header=0, runt=0, frames=0) for _ in range(2)]
+
+    def put(line, data, outcome):
+        case.add(line, data, start=at[0])
+        at[0] += 60
+        counts[line]["frames"] += 1
+        if outcome:
+            counts[line][outcome] += 1
+
+    for line in (0, 1):
+        seq, sid = case.next_story(0)
+        body = message(0, 5, seq, sid, b"zq news")
+        # misses by group, port and line (an entry of the other line alone), each with a header
+        # check failed
+        misses = [dict(group=GROUPS[3] + 16), dict(group=GROUPS[0], port=PORT + 7)]
+        misses.append(dict(group=GROUPS[3], port=PORT + 2) if line == 0 else dict(group=GROUPS[0], port=PORT + 1))
+        for miss in misses:
+            for fault in (dict(version=6), dict(flags=1), dict(frag=100), dict(ip_checksum=0x1234),
+                          dict(udp_length=39)):
+                put(line, frame(body, **miss, **fault), "filter")
+            put(line, frame(message(0, 5, seq, sid, b"zq news", version=2), **miss), "filter")
+            put(line, frame(body, proto=6, **miss), "filter")
+        put(line, frame(body, GROUPS[0], version=6, proto=6), "filter")
+        # runts whose failed fields are complete in beat 4 and whose last beat is later
+        assert (14 + 20 - 1) // 8 == 4 and (34 + 5) // 8 == 4
+        put(line, frame(body, GROUPS[0], ip_checksum=0x1234)[:60], "header")
+        put(line, frame(body, GROUPS[0], udp_length=20)[:60], "header")
+        put(line, frame(body, GROUPS[0], ip_checksum=0x1234, port=PORT + 7)[:60], "filter")
+        put(line, frame(body, GROUPS[0], port=PORT + 7)[:45], "filter")
+        put(line, frame(body, GROUPS[0], udp_length=20)[:41], "header")
+        put(line, frame(message(0, 5, seq, sid, b"zq news", version=2), GROUPS[0])[:52], "header")
+        # runts whose failed fields end in their last beat, or that end inside the UDP header
+        put(line, frame(body, GROUPS[0], port=PORT + 7)[:38], "runt")
+        put(line, frame(body, GROUPS[0], port=PORT + 7)[:41], "runt")
+        put(line, frame(message(0, 5, seq, sid, b"zq news", version=2), GROUPS[0])[:47], "runt")
+        # IHL below 5: a header drop unless the protocol fails
+        put(line, frame(body, GROUPS[0], ihl=4), "header")
+        put(line, frame(body, GROUPS[0], ihl=4, proto=6), "filter")
+        # the story itself, after the drops
+        put(line, frame(body, GROUPS[0]), None)
+    for line in (0, 1):
+        expect(case, "counter", 0 + line, counts[line]["frames"])     # RX_FRAMES
+        expect(case, "counter", 2 + line, counts[line]["filter"])     # DROP_FILTER
+        expect(case, "counter", 4 + line, counts[line]["header"])     # DROP_HEADER
+        expect(case, "counter", 6 + line, counts[line]["runt"])       # DROP_RUNT
+    expect(case, "counter", 16, 2)                                   # FIRES
+    case.extra.append("drain 3000")
+    return case
+
+
 def main():
     parser = argparse.ArgumentParser(description="Writes the pcap and case files of the top-level tests.")
     parser.add_argument("cases", nargs="*", help="case names, all when empty")
@@ -1783,6 +2031,12 @@ def main():
         "uc2_counter_carry": case_counter_carry,
         "rst_values": case_reset_values,
         "uc2_line_idle": case_line_idle,
+        "uc1_fcs_header_beat": case_fcs_header_beat,
+        "uc4_free_template": lambda: case_free_copy("uc4_free_template", 115, "template"),
+        "uc4_free_rules": lambda: case_free_copy("uc4_free_rules", 116, "rules"),
+        "uc1_story_age": case_story_age,
+        "rst_template_clear": case_template_clear,
+        "uc1_drop_counters": case_drop_counters,
     }
     for name in args.cases or makers:
         makers[name]().write()
