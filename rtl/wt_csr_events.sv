@@ -159,7 +159,8 @@ module wt_csr_events
 
   // CHANNEL C2H0
   // The head record is taken whole into a shift register, and the next one loads with the
-  // last beat.
+  // last beat. A record leaves the FIFO only in a cycle in which C2H0 is ready, so records
+  // wait in the FIFO, counted and readable through the window, while the channel takes no beat.
   logic emit_busy;
   logic [BEAT_W-1:0] emit_beat;
   words_t emit_words;
@@ -168,7 +169,7 @@ module wt_csr_events
 
   assign emit_last = emit_beat == BEAT_W'(RECORD_WORDS - 1);
   assign emit_accept = emit_busy && c2h_ready;
-  assign dma_take = event_dma && event_out_valid && (!emit_busy || (emit_accept && emit_last));
+  assign dma_take = event_dma && event_out_valid && c2h_ready && (!emit_busy || emit_last);
 
   always_ff @(posedge clk_host or negedge rst_host_n) begin
     if (!rst_host_n) begin
