@@ -39,6 +39,9 @@ module wt_dma_irq #(
         owed <= EVENT_W'(done && wb_en);
       end else begin
         owed <= owed + EVENT_W'(done && wb_en);
+        if (granted) begin
+          covered <= '0;
+        end
       end
       release_count <= release_count + EVENT_W'(done && !wb_en) + (granted ? covered : '0)
           - EVENT_W'(release_count != '0);
@@ -52,5 +55,24 @@ module wt_dma_irq #(
   assert property (@(posedge clk) disable iff (!rst_n)
       32'(release_count) + 32'(owed) + 32'(covered) + 2 < (1 << EVENT_W))
   else $error("wt_dma_irq: event count overflow");
+
+  // Every event is held once and leaves once, whichever of the grant and the flush releases it
+  logic [EVENT_W+1:0] held_events;
+
+  assign held_events = (EVENT_W + 2)'(release_count) + (EVENT_W + 2)'(owed) + (EVENT_W + 2)'(covered);
+
+  a_event_conserved :
+  assert property (@(posedge clk) disable iff (!rst_n) held_events == $past(
+      held_events + (EVENT_W + 2)'(done && !flush) - (EVENT_W + 2)'(release_count != '0)
+  ))
+  else $error("wt_dma_irq: event released twice or lost");
+
+  a_load_released :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_load |-> granted || (covered == '0))
+  else $error("wt_dma_irq: head write-back loaded over events not yet released");
+
+  a_flush_done :
+  assert property (@(posedge clk) disable iff (!rst_n) flush |-> !done)
+  else $error("wt_dma_irq: descriptor done in the cycle of a flush, its event lost");
 
 endmodule
