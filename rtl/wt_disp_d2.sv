@@ -146,9 +146,15 @@ module wt_disp_d2
           && refresh_base == base[refresh_image][refresh_symbol])
   else $error("wt_disp_d2: refresh row differs from the stored row");
 
+  // A record past the end of the table is ignored, so it changes no row of either image
   a_write_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      twr.valid && (twr.table_id == WT_TBL_D2) |-> 32'(twr.addr) < TABLE_WORDS)
+      twr.valid && (twr.table_id == WT_TBL_D2) && (32'(twr.addr) >= TABLE_WORDS) |=>
+      !refresh && $stable(
+      mask
+  ) && $stable(
+      base
+  ))
   else $error("wt_disp_d2: depth-2 write outside the table");
 
 endmodule

@@ -544,10 +544,52 @@ module wt_dma_c2h
       wr_req.valid |-> (32'(wr_req.addr[11:0]) + 32'(wr_req.dwords) * 4 <= 4096))
   else $error("wt_dma_c2h: write crosses a 4 KB boundary");
 
+  // A data write is formed over the cycles from the first beat of its segment to its job, and
+  // keeps its size while it waits in the job queue, so its bound is the largest max_payload in
+  // force over those cycles. The setting is registered as the buffer step registers it, and each
+  // job takes the largest one since the job before it.
+  logic [2:0] payload_in_force;
+  logic [2:0] payload_since_job;
+  logic [2:0] payload_formed;
+  logic [JOB_DEPTH-1:0][2:0] job_payload;
+  logic [2:0] wr_formed;
+  logic [31:0] wr_formed_bytes;
+
+  assign payload_formed = (payload_in_force > payload_since_job) ? payload_in_force
+      : payload_since_job;
+  assign wr_formed_bytes = (wr_formed >= 3'd2) ? 32'd512 : (32'd128 << wr_formed);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      payload_in_force <= '0;
+      payload_since_job <= '0;
+      job_payload <= '0;
+      wr_formed <= '0;
+    end else begin
+      payload_in_force  <= link.max_payload;
+      payload_since_job <= push_a ? payload_in_force : payload_formed;
+      if (push_a) begin
+        job_payload[job_wptr] <= payload_formed;
+      end
+      if (push_b) begin
+        job_payload[job_wptr+JOB_PTR_W'(1)] <= payload_formed;
+      end
+      if (load_job) begin
+        wr_formed <= job_payload[job_rptr];
+      end
+    end
+  end
+
   a_wr_payload :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wr_req.valid |-> (32'(wr_req.dwords) * 4 <= (128 << link.max_payload)) && (wr_req.dwords != '0))
-  else $error("wt_dma_c2h: write above the max payload");
+      wr_req.valid |-> (wr_req.dwords != '0)
+          && ((wr_kind != KIND_DATA) || (32'(wr_req.dwords) * 4 <= wr_formed_bytes)))
+  else $error("wt_dma_c2h: write above the max payload it was formed under");
+
+  a_wr_small :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_req.valid && (wr_kind != KIND_DATA) |-> wr_req.dwords == 11'd2)
+  else $error("wt_dma_c2h: status or head write-back of other than 8 bytes");
 
   a_job_room :
   assert property (@(posedge clk) disable iff (!rst_n)

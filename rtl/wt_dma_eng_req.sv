@@ -409,10 +409,19 @@ module wt_dma_eng_req
     )))
     else $error("wt_dma_eng_req: read request %0d changed before its grant", c);
 
+    // A channel forms a read in the cycle before it first presents it, from its own register
+    // of the setting seen here a cycle earlier, and may hold the read past a later change. The
+    // size is checked when the read is first presented, and a_rd_stable keeps it to the grant.
     a_rd_size :
     assert property (@(posedge clk) disable iff (!rst_n)
         rd_req[c].valid |-> (rd_req[c].bytes != '0) && (32'(rd_req[c].bytes) <= WT_DMA_SLOT_BYTES) &&
-        (32'(rd_req[c].bytes) <= (32'd128 << link.max_read)))
+        (($past(
+        rd_req[c].valid && !rd_grant[c]
+    ) && $stable(
+        rd_req[c]
+    )) || (32'(rd_req[c].bytes) <= (32'd128 << $past(
+        link.max_read, 2
+    )))))
     else $error("wt_dma_eng_req: read request %0d over the maximum read size", c);
 
     a_rd_block :
@@ -444,10 +453,12 @@ module wt_dma_eng_req
       else $error("wt_dma_eng_req: write request %0d changed before its grant", s);
     end
 
+    // A C2H channel queues its writes with the size they were formed with, and checks that
+    // size itself. Here a write is bounded by the largest block that any setting gives.
     a_wr_size :
     assert property (@(posedge clk) disable iff (!rst_n)
         wr_req[s].valid |-> (wr_req[s].dwords != '0) &&
-        (32'(wr_req[s].dwords) * 4 <= (32'd128 << link.max_payload)))
+        (32'(wr_req[s].dwords) * 4 <= WT_DMA_SLOT_BYTES))
     else $error("wt_dma_eng_req: write request %0d over the max payload", s);
 
     a_wr_boundary :
