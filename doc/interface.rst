@@ -1696,12 +1696,17 @@ eight little-endian 64-bit words:
 While CONTROL.EVENT_DMA is set, the event FIFO drains into channel C2H0.
 The oldest record is taken from the FIFO whole and sent as eight beats,
 words 0 to 7 in order, with ``keep`` all ones, ``last`` on word 7 and
-``user`` clear. A record that C2H0 has taken is sent whole even if
-EVENT_DMA is cleared meanwhile. Records wait in the FIFO while C2H0 takes
-no beat, so the host sets EVENT_DMA while the channel runs. The event
-window then reads zero and pops nothing, and EVENT_STATUS still gives the
-records waiting. After EVENT_DMA is cleared the records left in the FIFO
-are read through the window.
+``user`` clear. The record is taken only in a cycle in which C2H0 is
+ready for a beat, so records wait in the FIFO while C2H0 takes no beat,
+and the host sets EVENT_DMA while the channel runs. The event window then
+reads zero and pops nothing, and EVENT_STATUS still gives the records
+waiting. After EVENT_DMA is cleared the records left in the FIFO are read
+through the window. A record that C2H0 has taken is presented until the
+channel has taken its eight beats, even if EVENT_DMA is cleared meanwhile.
+If the channel stops in the cycle after the record was taken, before its
+first beat, the record is no longer counted in EVENT_STATUS nor read
+through the window, and it is the first record that C2H0 writes when it
+runs again, whether or not EVENT_DMA is still set.
 
 Headline capture
 ~~~~~~~~~~~~~~~~
@@ -2521,7 +2526,10 @@ to two cycles after the fall. A change of ``max_read`` or ``max_payload``
 applies to reads and writes formed from the second host cycle after it
 reaches the port. A channel holds the read it has formed until its grant,
 so after a change of ``max_read`` each channel can still present up to two
-reads of the earlier size.
+reads of the earlier size. A C2H channel sets the size of a data write from
+the beats that fill it and keeps it while the write waits in its queue, so
+after a fall of ``max_payload`` it can still present the writes it has
+queued and the one it was filling at the earlier size.
 
 .. list-table:: ``wt_link_t`` (26 bits)
    :header-rows: 1
