@@ -7,6 +7,13 @@ TOP_unit_wt_dispeq := tb_wt_dispeq
 SRC_unit_wt_dispeq := $(PKG) rtl/wt_disp_d2.sv rtl/wt_disp_map.sv rtl/wt_disp_plan.sv rtl/wt_disp_lane.sv rtl/wt_disp.sv rtl/wt_eq.sv dv/unit/tb_wt_dispeq.sv
 ARGS_unit_wt_dispeq := +seed=1
 
+# depth-2 table-write records with addresses outside the table
+TESTS += unit_wt_dispeq_d2_range
+TOP_unit_wt_dispeq_d2_range := tb_wt_dispeq
+SRC_unit_wt_dispeq_d2_range := $(SRC_unit_wt_dispeq)
+BIN_unit_wt_dispeq_d2_range := unit_wt_dispeq
+ARGS_unit_wt_dispeq_d2_range := +seed=1 +mode=d2_range
+
 
 TESTS += unit_wt_rule
 TOP_unit_wt_rule := tb_wt_rule
@@ -128,6 +135,27 @@ TOP_unit_wt_dma_stream_h2c1_q32 := tb_wt_dma
 SRC_unit_wt_dma_stream_h2c1_q32 := $(SRC_unit_wt_dma)
 BIN_unit_wt_dma_stream_h2c1_q32 := unit_wt_dma
 ARGS_unit_wt_dma_stream_h2c1_q32 := +seed=1 +mode=stream_h2c1 +len=800 +descs=32 +quota=32
+
+# C2H0 with IRQ_EN, WB_EN and a count threshold of 1, RUN cleared while records arrive and set
+# again, eight times: one vector 4 message for each write-back of an IRQ descriptor
+TESTS += unit_wt_dma_irq_stop
+TOP_unit_wt_dma_irq_stop := tb_wt_dma
+SRC_unit_wt_dma_irq_stop := $(SRC_unit_wt_dma)
+BIN_unit_wt_dma_irq_stop := unit_wt_dma
+ARGS_unit_wt_dma_irq_stop := +seed=1 +mode=irq_stop
+
+# max_read falling while H2C1 and H2C2 stream, and max_payload falling while C2H2 and C2H3 stream
+TESTS += unit_wt_dma_read_size
+TOP_unit_wt_dma_read_size := tb_wt_dma
+SRC_unit_wt_dma_read_size := $(SRC_unit_wt_dma)
+BIN_unit_wt_dma_read_size := unit_wt_dma
+ARGS_unit_wt_dma_read_size := +seed=1 +mode=read_size
+
+TESTS += unit_wt_dma_write_size
+TOP_unit_wt_dma_write_size := tb_wt_dma
+SRC_unit_wt_dma_write_size := $(SRC_unit_wt_dma)
+BIN_unit_wt_dma_write_size := unit_wt_dma
+ARGS_unit_wt_dma_write_size := +seed=1 +mode=write_size
 
 KNOWN_FAIL :=
 

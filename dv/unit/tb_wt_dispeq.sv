@@ -1313,8 +1313,11 @@ module tb_wt_dispeq;
       wt_twr_t w;
       w = twr_queue.pop_front();
       twr <= w;
-      if (w.addr[0]) ref_base[!ver.image][w.addr[6:1]] = int'(w.data[9:0]);
-      else ref_mask[!ver.image][w.addr[6:1]] = w.data;
+      // a record with an address outside the table is ignored
+      if (w.addr < 16'd128) begin
+        if (w.addr[0]) ref_base[!ver.image][w.addr[6:1]] = int'(w.data[9:0]);
+        else ref_mask[!ver.image][w.addr[6:1]] = w.data;
+      end
     end
   end
 
@@ -1368,13 +1371,77 @@ module tb_wt_dispeq;
     if (disp_busy.image != '0) fail($sformatf("%s: wt_disp still reports an image busy", where));
   endtask
 
+  // OUT-OF-RANGE RECORDS
+  // Symbol 0 gets no mask bit and symbol 63 every mask bit in both images. Records at addresses
+  // past the table that would alias onto those entries (128 and 129 onto symbol 0, 0xFFFE and
+  // 0xFFFF onto symbol 63) follow, and must be ignored. Headlines that put symbols 0 and 63
+  // before every other symbol then check each lookup against the model.
+  function automatic void queue_d2(int addr, logic [63:0] data);
+    /*verilator no_inline_task*/
+    wt_twr_t w;
+    w = '0;
+    w.valid = 1'b1;
+    w.table_id = WT_TBL_D2;
+    w.addr = 16'(addr);
+    w.data = data;
+    twr_queue.push_back(w);
+  endfunction
+
+  task automatic d2_range();
+    /*verilator no_inline_task*/
+    int outside[8] = '{128, 129, 16'hfffe, 16'hffff, 130, 255, 16'h0100, 16'h8001};
+    for (int image = 0; image < 2; image++) begin
+      queue_d2(0, '0);
+      queue_d2(1, 64'd5);
+      queue_d2(126, '1);
+      queue_d2(127, 64'd7);
+      foreach (outside[i]) queue_d2(outside[i], outside[i][0] ? 64'(1000 - i) : '1);
+      queue_d2(128, '0);
+      queue_d2(16'hffff, 64'd3);
+      while (twr_queue.size() > 0) @(posedge clk);
+      repeat (2) @(posedge clk);
+      ver.image = !ver.image;
+      @(posedge clk);
+    end
+    for (int round = 0; round < 12; round++) begin
+      int counts[$];
+      int forced[$];
+      int start;
+      for (int b = 0; b < 6; b++) counts.push_back(8);
+      for (int p = 0; p < 48; p++) begin
+        forced.push_back((p % 2 == 1) ? 1 + rnd(62) : (p % 4 == 0) ? 0 : 63);
+      end
+      start = cyc + 10;
+      force_image = round % 2;
+      void'(add_headline(0, start, counts, 0, 1'b0, forced));
+      force_image = 1 - round % 2;
+      void'(add_headline(1, start, counts, 0, 1'b0, forced));
+      force_image = -1;
+      wait_until(start + 200);
+      drain();
+    end
+    check_idle("after the out-of-range records");
+    $display("checked: %0d symbols, %0d depth-2 hits after out-of-range records", symbols_checked,
+             d2_hits_checked);
+    if (symbols_checked < 1000 || d2_hits_checked < 200) fail("too few depth-2 lookups checked");
+    if (errors == 0) begin
+      $display("PASS tb_wt_dispeq (out-of-range depth-2 records)");
+      $finish;
+    end else begin
+      $display("FAIL tb_wt_dispeq: %0d errors", errors);
+      $fatal(1);
+    end
+  endtask
+
   int seed = 1;
+  string mode;
   int last_cycle;
   int full_rate_contexts;
   int full_rate_buffers;
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("mode=%s", mode)) mode = "full";
     rng_state = 32'(seed) * 32'h9e37_79b9 + 32'h1234_5678;
     if (rng_state == 0) rng_state = 1;
     make_keywords();
@@ -1392,6 +1459,7 @@ module tb_wt_dispeq;
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
     load_images();
+    if (mode == "d2_range") d2_range();
 
     // DR-10: both lanes start headlines in one cycle, keyword ending at window 1 position 15
     begin

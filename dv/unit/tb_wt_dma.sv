@@ -184,6 +184,8 @@ module tb_wt_dma;
   longint rd_tlps = 0;
   longint wr_tlps = 0;
   longint cpl_sent = 0;
+  int wr_big = 0;  // C2H data writes of 512 bytes
+  int wr_small = 0;  // and of 128 bytes
 
   // READS AND THEIR COMPLETIONS
   typedef struct {
@@ -306,10 +308,27 @@ module tb_wt_dma;
   longint msix_last[VECTORS];
   int irq_wb[CHANS];  // write-backs of descriptors with IRQ set
   bit [VECTORS-1:0] order_on = '0;  // each message must follow the write-backs it counts
+  bit [VECTORS-1:0] msg_each = '0;  // each message needs an IRQ write-back after the one before
+  int wb_since_msg[VECTORS];
   int order_wb[VECTORS];
   int order_msgs[VECTORS];
   int order_thr[VECTORS];
   longint link_mask_at = 0;
+
+  // SIZE SETTINGS
+  // A request formed before a change of max_read or max_payload may still carry the earlier size.
+  // Each change is noted at the first clock edge that samples it.
+  localparam int unsigned SIZE_GRACE = 2;  // cycles from that edge to the first request of the new size
+  localparam int unsigned REQUESTS_FORMED = 2;  // earlier-size reads, or writes past the packed data
+  localparam int unsigned WRITES_FORMED_BYTES = 2048;  // data a C2H channel holds packed for its writes
+  wt_link_t link_seen;
+  longint read_change_at = -1;
+  int read_old_limit = 0;
+  int read_old_count[CHANS];
+  longint write_change_at = -1;
+  int write_old_limit = 0;
+  int write_old_bytes[CHANS];
+  int write_old_count[CHANS];
 
   // REGISTER ACCESS
   typedef struct {
@@ -436,6 +455,10 @@ module tb_wt_dma;
       end
       k = (a - 64'h1_0000_0000) >> 20;
       return (k < CHANS) ? int'(k) : -1;
+    endfunction
+
+    static function automatic int read_limit(input logic [2:0] max_read);
+      return (max_read >= 3'd2) ? 512 : 128 << max_read;
     endfunction
 
     static function automatic int creg(input int k, input int offset);
@@ -663,13 +686,6 @@ module tb_wt_dma;
       end
       bytes = (h.dwords == 1) ? $countones(h.first_be) :
           $countones(h.first_be) + 4 * (int'(h.dwords) - 2) + $countones(h.last_be);
-      limit = 128 << link.max_read;
-      if (limit > 512) begin
-        limit = 512;
-      end
-      if (bytes > limit) begin
-        fail($sformatf("MRd of %0d bytes above the read limit %0d", bytes, limit));
-      end
       if ((start >> 12) != ((start + bytes - 1) >> 12)) begin
         fail($sformatf("MRd at %h of %0d bytes crosses 4 KB", start, bytes));
       end
@@ -684,6 +700,18 @@ module tb_wt_dma;
         if (k < 0 || k >= 4) begin
           fail($sformatf("MRd at %h outside every ring and H2C buffer", start));
           k = 0;
+        end
+      end
+      limit = read_limit(link.max_read);
+      if (bytes > limit) begin
+        if (read_change_at >= 0 && cycle < read_change_at + SIZE_GRACE && bytes <= read_old_limit) begin
+          checks++;
+        end else if (read_change_at >= 0 && bytes <= read_old_limit
+                     && read_old_count[k] < REQUESTS_FORMED) begin
+          read_old_count[k]++;
+        end else begin
+          fail($sformatf("%s MRd of %0d bytes above the read limit %0d (%0d cycles after a change from %0d)",
+                         cname(k), bytes, limit, cycle - read_change_at, read_old_limit));
         end
       end
       if (cycle > stop_at[k]) begin
@@ -778,11 +806,23 @@ module tb_wt_dma;
         fail($sformatf("MWr header says %0d dwords, payload has %0d", h.dwords, dws.size()));
         return;
       end
+      start = {h.addr[63:2], 2'b00};
       limit = 128 << link.max_payload;
       if (h.dwords * 4 > limit) begin
-        fail($sformatf("MWr of %0d dwords above max payload %0d", h.dwords, limit));
+        k = buf_chan(start);
+        if (write_change_at >= 0 && cycle < write_change_at + SIZE_GRACE && h.dwords * 4 <= write_old_limit)
+            begin
+          checks++;
+        end else if (write_change_at >= 0 && k >= 4 && h.dwords * 4 <= write_old_limit
+                     && write_old_bytes[k] + 4 * h.dwords
+                        <= WRITES_FORMED_BYTES + REQUESTS_FORMED * write_old_limit) begin
+          write_old_bytes[k] += 4 * h.dwords;
+          write_old_count[k]++;
+        end else begin
+          fail($sformatf("MWr of %0d dwords at %h above max payload %0d (%0d cycles after a change from %0d)",
+                         h.dwords, start, limit, cycle - write_change_at, write_old_limit));
+        end
       end
-      start = {h.addr[63:2], 2'b00};
       if ((start >> 12) != ((start + 4 * h.dwords - 1) >> 12)) begin
         fail($sformatf("MWr at %h of %0d dwords crosses 4 KB", start, h.dwords));
       end
@@ -838,6 +878,8 @@ module tb_wt_dma;
           fail($sformatf("MWr at %h (%0d bytes) outside the open buffers of %s", start, bytes, cname(k)));
         end
         c2h_bytes[k-4] += written;
+        wr_big += (bytes == 512);
+        wr_small += (bytes == 128);
         return;
       end
       k = ring_chan(start);
@@ -880,6 +922,14 @@ module tb_wt_dma;
       if (v < CHANS && surely_live(v) != 0 && broken[v]) begin
         fail($sformatf("MSI-X vector %0d sent while %s still has %0d live reads", v, cname(v), surely_live(v)));
       end
+      if (msg_each[v]) begin
+        checks++;
+        if (wb_since_msg[v] == 0) begin
+          fail($sformatf("MSI-X vector %0d message %0d with no IRQ descriptor written back since the one before", v,
+                         msix_msgs[v] + 1));
+        end
+      end
+      wb_since_msg[v] = 0;
       msix_msgs[v]++;
       msix_last[v] = cycle;
       if (order_on[v] && irq_wb[v] - order_wb[v] < order_thr[v] * (msix_msgs[v] - order_msgs[v])) begin
@@ -997,6 +1047,7 @@ module tb_wt_dma;
       done_idx[k] = (d.idx + 1) % (1 << ring_log[k]);
       if (d.irq) begin
         irq_wb[k]++;
+        wb_since_msg[k]++;
       end
     endfunction
 
@@ -1359,10 +1410,19 @@ module tb_wt_dma;
         c2h_budget[j] = 0;
       end
       for (int v = 0; v < VECTORS; v++) begin
+        wb_since_msg[v] = 0;
         msix_msgs[v] = 0;
         msix_last[v] = 0;
         mask_at[v] = 0;
       end
+      for (int k = 0; k < CHANS; k++) begin
+        read_old_count[k] = 0;
+        write_old_bytes[k] = 0;
+        write_old_count[k] = 0;
+      end
+      read_change_at = -1;
+      write_change_at = -1;
+      msg_each = '0;
       broken = '0;
       irq_en = '0;
       wb_en = '0;
@@ -2708,6 +2768,24 @@ module tb_wt_dma;
   always @(posedge clk) begin
     cycle++;
 
+    // SIZE CHANGES
+    if (link.max_read != link_seen.max_read) begin
+      read_old_limit = Tb::read_limit(link_seen.max_read);
+      read_change_at = cycle;
+      for (int k = 0; k < CHANS; k++) begin
+        read_old_count[k] = 0;
+      end
+    end
+    if (link.max_payload != link_seen.max_payload) begin
+      write_old_limit = 128 << link_seen.max_payload;
+      write_change_at = cycle;
+      for (int k = 0; k < CHANS; k++) begin
+        write_old_bytes[k] = 0;
+        write_old_count[k] = 0;
+      end
+    end
+    link_seen = link;
+
     // HOST RESET
     if (reset_request > 0 && !in_reset) begin
       rst_n <= 1'b0;
@@ -3208,6 +3286,165 @@ module tb_wt_dma;
     Tb::check(idle == 0, $sformatf("H2C1 stream of %0d-byte descriptors: %0d idle cycles with ready high", len, idle));
   endtask
 
+  // C2H0 STOPPED AND RUN AGAIN
+  // C2H0 runs with IRQ_EN, WB_EN and a count threshold of 1 into 192-byte buffers, IRQ set on
+  // every other one, while records arrive. RUN is cleared after a few buffers, the channel goes
+  // idle and runs again, round after round. Every message must follow a new write-back of a
+  // descriptor with IRQ set, and there must be one message for each.
+  task automatic run_irq_stop(input int rounds);
+    int base_msgs;
+    int base_wb;
+    int cause;
+    int done_at;
+    int want;
+    longint deadline;
+    Tb::enter("C2H0 stopped and run again with IRQ_EN and WB_EN");
+    // records at 40 percent of the cycles keep the IRQ buffers about 120 cycles apart, so no
+    // message covers two of them
+    c2h_valid_pct = 40;
+    Tb::chan_start(4, 8, 1'b1, 1'b1, 1, 0);
+    msg_each[4] = 1'b1;
+    base_msgs = msix_msgs[4];
+    base_wb = irq_wb[4];
+    c2h_budget[0] = -1;
+    c2h_on[0] = 1'b1;
+    for (int r = 0; r < rounds; r++) begin
+      for (int i = 0; i < 6; i++) begin
+        Tb::post(4, 192, tail[4] % 2 == 0, 1'b0);
+      end
+      Tb::doorbell(4);
+      if (r > 0) begin
+        Tb::wr(Tb::creg(4, R_CONTROL), CTL_RUN | CTL_IRQ_EN | CTL_WB_EN);
+      end
+
+      // stop a few buffers on, at a different distance from the last write-back each round
+      done_at = done_idx[4];
+      want = 2 + r % 3;
+      deadline = cycle + 20000;
+      while ((done_idx[4] - done_at + 256) % 256 < want && cycle < deadline) begin
+        @(posedge clk);
+      end
+      Tb::check((done_idx[4] - done_at + 256) % 256 >= want,
+                $sformatf("round %0d: C2H0 wrote back %0d buffers, expected %0d", r,
+                          (done_idx[4] - done_at + 256) % 256, want));
+      Tb::wait_cycles((r * 7) % 24);
+      Tb::wr(Tb::creg(4, R_CONTROL), CTL_IRQ_EN | CTL_WB_EN);
+      Tb::wait_state(4, ST_IDLE, 20000, cause);
+      Tb::check(cause == 0, $sformatf("round %0d: C2H0 idle with cause %0d", r, cause));
+      Tb::wait_cycles(100);
+    end
+
+    // the records left go into new buffers, the quiet log ends the last one
+    c2h_budget[0] = 0;
+    for (int i = 0; i < 6; i++) begin
+      Tb::post(4, 192, tail[4] % 2 == 0, 1'b0);
+    end
+    Tb::doorbell(4);
+    Tb::wr(Tb::creg(4, R_CONTROL), CTL_RUN | CTL_IRQ_EN | CTL_WB_EN);
+    Tb::wait_done(8'b0001_0000, 50000);
+    deadline = cycle + 5000;
+    while (c2h_recs[0].size() != 0 && cycle < deadline) begin
+      @(posedge clk);
+    end
+    Tb::check(c2h_recs[0].size() == 0, $sformatf("%0d C2H0 records not written back", c2h_recs[0].size()));
+    Tb::wr(Tb::creg(4, R_CONTROL), CTL_IRQ_EN | CTL_WB_EN);
+    Tb::wait_state(4, ST_IDLE, 20000, cause);
+    Tb::wait_cycles(500);
+    $display("RESULT wt_dma C2H0 stopped and run again %0d times: %0d vector 4 messages for %0d write-backs of IRQ descriptors",
+             rounds, msix_msgs[4] - base_msgs, irq_wb[4] - base_wb);
+    Tb::check(irq_wb[4] - base_wb >= rounds,
+              $sformatf("only %0d write-backs of IRQ descriptors", irq_wb[4] - base_wb));
+    Tb::check(msix_msgs[4] - base_msgs == irq_wb[4] - base_wb,
+              $sformatf("%0d vector 4 messages for %0d write-backs of IRQ descriptors",
+                        msix_msgs[4] - base_msgs, irq_wb[4] - base_wb));
+    msg_each[4] = 1'b0;
+    c2h_valid_pct = 100;
+    Tb::counters_check("C2H0 stopped and run again");
+  endtask
+
+  // SIZE CHANGES DURING TRAFFIC
+  // H2C1 and H2C2 stream 4 KB descriptors with 512-byte reads, and max_read falls to 128 bytes
+  // in the middle. The reads then take the new size, apart from those formed before the change.
+  task automatic run_read_size();
+    int big_before = 0;
+    int small_after = 0;
+    Tb::enter("max_read falls while H2C1 and H2C2 stream");
+    link.max_read = 3'd2;
+    link.max_payload = 3'd1;
+    latency = 250;
+    desc_latency = 250;
+    split256 = 1'b1;
+    for (int k = 1; k <= 2; k++) begin
+      Tb::chan_start(k, 8, 1'b0, 1'b0);
+      for (int i = 0; i < 40; i++) begin
+        Tb::post(k, 4096, 1'b0, 1'b1);
+      end
+      Tb::doorbell(k);
+    end
+    Tb::wait_cycles(3000);
+    foreach (rd[id]) begin
+      if (!rd[id].desc && rd[id].bytes == 512) begin
+        big_before++;
+      end
+    end
+    Tb::check(big_before > 8, $sformatf("%0d reads of 512 bytes before the change", big_before));
+    @(negedge clk);
+    link.max_read = 3'd0;
+    $display("[cycle %0d] max_read set to 128 bytes", cycle);
+    Tb::wait_done(8'b0000_0110, 400000);
+    foreach (rd[id]) begin
+      if (!rd[id].desc && rd[id].issue >= read_change_at + SIZE_GRACE && rd[id].bytes <= 128) begin
+        small_after++;
+      end
+    end
+    $display("RESULT wt_dma max_read 512 to 128 bytes while H2C1 and H2C2 stream: %0d reads of 512 bytes before, %0d of 128 bytes or less after, earlier-size reads after it H2C1 %0d H2C2 %0d",
+             big_before, small_after, read_old_count[1], read_old_count[2]);
+    Tb::check(small_after > 100, $sformatf("%0d reads of the new size after the change", small_after));
+    Tb::counters_check("max_read fall");
+  endtask
+
+  // C2H2 and C2H3 stream 4 KB packets into 4 KB buffers with 512-byte writes, and max_payload
+  // falls to 128 bytes in the middle. The writes then take the new size, apart from the data the
+  // channels had already packed for their writes.
+  task automatic run_write_size();
+    int big_before;
+    Tb::enter("max_payload falls while C2H2 and C2H3 stream");
+    link.max_read = 3'd2;
+    link.max_payload = 3'd2;
+    latency = 250;
+    desc_latency = 250;
+    split256 = 1'b1;
+    for (int k = 6; k <= 7; k++) begin
+      Tb::chan_start(k, 8, 1'b0, 1'b1);
+      for (int i = 0; i < 40; i++) begin
+        Tb::post(k, 4096, 1'b0, 1'b0);
+      end
+      Tb::doorbell(k);
+    end
+    pkt_min = 4096;
+    pkt_max = 4096;
+    for (int j = 2; j <= 3; j++) begin
+      c2h_budget[j] = 36;
+      c2h_on[j] = 1'b1;
+    end
+    wr_big = 0;
+    Tb::wait_cycles(2000);
+    big_before = wr_big;
+    Tb::check(big_before > 8, $sformatf("%0d writes of 512 bytes before the change", big_before));
+    @(negedge clk);
+    link.max_payload = 3'd0;
+    $display("[cycle %0d] max_payload set to 128 bytes", cycle);
+    wr_small = 0;
+    Tb::wait_done(8'b1100_0000, 400000);
+    $display("RESULT wt_dma max_payload 512 to 128 bytes while C2H2 and C2H3 stream: %0d writes of 512 bytes before, %0d of 128 bytes after, earlier-size writes after it C2H2 %0d (%0d bytes) C2H3 %0d (%0d bytes)",
+             big_before, wr_small, write_old_count[6], write_old_bytes[6], write_old_count[7],
+             write_old_bytes[7]);
+    Tb::check(wr_small > 100, $sformatf("%0d data writes of 128 bytes after the change", wr_small));
+    pkt_min = 1;
+    pkt_max = 600;
+    Tb::counters_check("max_payload fall");
+  endtask
+
   // MAIN
   initial begin
     int seed;
@@ -3259,6 +3496,7 @@ module tb_wt_dma;
     link.max_payload = 3'd1;
     link.max_read = 3'd2;
     link.msix_enable = 1'b1;
+    link_seen = link;
     reg_req = '0;
     h2c_ready = '0;
     c2h = '0;
@@ -3298,6 +3536,15 @@ module tb_wt_dma;
     end else if (mode == "stream_h2c1") begin
       Tb::setup_after_reset();
       run_h2c_stream(desc_len, descs, quota);
+    end else if (mode == "irq_stop") begin
+      Tb::setup_after_reset();
+      run_irq_stop(8);
+    end else if (mode == "read_size") begin
+      Tb::setup_after_reset();
+      run_read_size();
+    end else if (mode == "write_size") begin
+      Tb::setup_after_reset();
+      run_write_size();
     end else begin
       Tb::test_registers();
       Tb::setup_after_reset();
