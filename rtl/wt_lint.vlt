@@ -26,8 +26,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/wt_ord_map.sv" -match "*'ver'*"
 lint_off -rule UNUSEDSIGNAL -file "*/wt_ord_start.sv" -match "*'ver'*"
 // A log record of an arriving fire carries neither its mode nor its retraction cycle.
 lint_off -rule UNUSEDSIGNAL -file "*/wt_ord_expand.sv" -match "*'arriving'*"
-// Intake reads a slot's fired flag and story, not its valid, closing and hold fields.
-lint_off -rule UNUSEDSIGNAL -file "*/wt_ord_intake.sv" -match "*'slot'*"
 // The start stage reads the story cap, second cap and order number base of the settings. The
 // kind check reads the entry's story number and retracted flag alone.
 lint_off -rule UNUSEDSIGNAL -file "*/wt_ord_start.sv" -match "*'settings'*"

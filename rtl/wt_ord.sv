@@ -83,12 +83,14 @@ module wt_ord
   assign kill_active = kill_q;
 
   // PORT REGISTERS
-  // The fire is registered at the port, because its story drives the story-slot and bad-story
+  // The fire is registered at the port, because its story drives the fired and bad-story
   // lookups over wide fan-out, and the unit's latency counts this cycle. The queue and the
   // stream take the cycle count from registers loaded with cycle + 1, which equal cycle on the
   // free-running count and arrive early. The stream has a copy of its own for the due compares
   // of the start decision, which carries keep, because synthesis joins equal registers.
   fire_t [WT_LANES-1:0] fire_q;
+  logic [WT_LANES-1:0] fire_valid;
+  wt_story_t [WT_LANES-1:0] fire_story;
   wt_stamp_t cycle_q;
   (* keep *) wt_stamp_t cycle_stream_q;
 
@@ -101,6 +103,14 @@ module wt_ord
       fire_q  <= fire;
       cycle_q <= cycle + 1'b1;
       cycle_stream_q <= cycle + 1'b1;
+    end
+  end
+
+  // The story table of the intake is read with the fire at the port.
+  always_comb begin
+    for (int unsigned l = 0; l < WT_LANES; l++) begin
+      fire_valid[l] = fire[l].valid;
+      fire_story[l] = fire[l].story;
     end
   end
 
@@ -189,6 +199,8 @@ module wt_ord
       .clk(clk),
       .rst_n(rst_n),
       .fire(fire_q),
+      .fire_ahead_valid(fire_valid),
+      .fire_ahead_story(fire_story),
       .story(story),
       .verdict(verdict),
       .twr(twr),

@@ -1,4 +1,4 @@
-// Fire intake of the order unit: story slots, first-order creation and the held stage.
+// Fire intake of the order unit: story table, first-order creation and the held stage.
 module wt_ord_intake
   import wt_pkg::*;
   import wt_ord_pkg::*;
@@ -11,6 +11,8 @@ module wt_ord_intake
     input logic rst_n,
 
     input fire_t     [WT_LANES-1:0] fire,
+    input logic      [WT_LANES-1:0] fire_ahead_valid,  // at the unit's port, a cycle before fire
+    input wt_story_t [WT_LANES-1:0] fire_ahead_story,
     input story_t    [WT_LANES-1:0] story,
     input verdict_t  [WT_LANES-1:0] verdict,
     input wt_stamp_t                cycle,
@@ -43,19 +45,32 @@ module wt_ord_intake
     output wt_busy_t                busy  // of the next cycle
 );
 
-  localparam int unsigned Slots = 1 << WT_SLOT_W;
-  localparam int unsigned HoldW = $clog2(WT_ORD_HOLD + 1);
+  localparam int unsigned Stories = 1 << WT_STORY_W;
+  localparam int unsigned HoldW = $clog2(WT_ORD_HOLD + 2);
+  localparam logic [HoldW-1:0] HoldStart = HoldW'(WT_ORD_HOLD + 1);
   localparam int unsigned FirstShare = WT_ORD_FIRST_SHARE;
 
-  typedef logic [WT_SLOT_W-1:0] slot_index_t;
+  // Story fields that only the records and patches of its orders read
+  typedef struct packed {
+    logic [WT_SEQ_W-1:0] seq;
+    logic [WT_SID_W-1:0] story_id;
+    wt_tod_t tod_frame;
+  } wide_t;
 
+  // Story fields kept in registers
+  typedef struct packed {
+    wt_feed_t feed;
+    logic bank;  // rule bank
+    logic tver;  // template version
+  } story_small_t;
+
+  // Story of a lane whose verdict is still to come
   typedef struct packed {
     logic valid;
-    logic fired;  // first fire seen
-    logic closing;  // verdict seen, hold running
-    logic [HoldW-1:0] hold;
-    wt_ord_story_t story;
-  } slot_t;
+    wt_story_t story;
+    logic bank;
+    logic tver;
+  } open_t;
 
   function automatic logic story_hit(input wt_story_t number, input verdict_t [WT_LANES-1:0] v);
     logic found;
@@ -68,58 +83,156 @@ module wt_ord_intake
     return found;
   endfunction
 
-  // STORY SLOTS
-  slot_t [Slots-1:0] slots;
-  logic [(1 << WT_STORY_W)-1:0] bad_q;  // story numbers with a bad FCS verdict
+  // STORY TABLE
+  // A story's fires and verdict come on its own lane, so each lane keeps the stories it
+  // started, one entry per story number. An entry lasts until its lane starts another story of
+  // that number, long after the story's orders are stale. Verdicts are taken after the starts,
+  // so that a verdict in its story's start cycle is kept.
+  story_small_t [WT_LANES-1:0][Stories-1:0] story_small;
+  logic [WT_LANES-1:0][Stories-1:0] fired_q;  // first fire seen
+  logic [WT_LANES-1:0][Stories-1:0] bad_q;  // bad FCS verdict seen
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slots <= '0;
+      story_small <= '0;
+      fired_q <= '0;
       bad_q <= '0;
     end else begin
-      for (int unsigned s = 0; s < Slots; s++) begin
-        if (slots[s].valid && slots[s].closing) begin
-          if (slots[s].hold == '0) begin
-            slots[s].valid <= 1'b0;
-          end else begin
-            slots[s].hold <= slots[s].hold - 1'b1;
-          end
-        end
-      end
       for (int unsigned l = 0; l < WT_LANES; l++) begin
-        if (verdict[l].valid && slots[slot_index_t'(verdict[l].story)].valid &&
-            (slots[slot_index_t'(verdict[l].story)].story.story == verdict[l].story)) begin
-          slots[slot_index_t'(verdict[l].story)].closing <= 1'b1;
-          slots[slot_index_t'(verdict[l].story)].hold <= HoldW'(WT_ORD_HOLD);
+        if (fire[l].valid) begin
+          fired_q[l][fire[l].story] <= 1'b1;
+        end
+        if (story[l].valid) begin
+          story_small[l][story[l].story] <= '{
+              feed: story[l].feed,
+              bank: story[l].ver.rules,
+              tver: story[l].ver.tmpl
+          };
+          fired_q[l][story[l].story] <= 1'b0;
+          bad_q[l][story[l].story] <= 1'b0;
         end
         if (verdict[l].valid && verdict[l].fcs_bad) begin
-          bad_q[verdict[l].story] <= 1'b1;
-        end
-        if (fire[l].valid) begin
-          slots[slot_index_t'(fire[l].story)].fired <= 1'b1;
+          bad_q[l][verdict[l].story] <= 1'b1;
         end
       end
+    end
+  end
+
+  // STORY LOOKUP
+  // The fields of a fire's story are read with the fire at the unit's port, so they come from
+  // registers and the RAM and not through a select of every story. A fire reaches the port long
+  // after its story starts, never in the start cycle, so no write needs a bypass.
+  wide_t [WT_LANES-1:0] wide_write;
+  wide_t [WT_LANES-1:0] wide_read;
+  story_small_t [WT_LANES-1:0] small_read;
+
+  for (genvar l = 0; l < WT_LANES; l++) begin : g_fields
+    assign wide_write[l] = '{
+            seq: story[l].seq,
+            story_id: story[l].story_id,
+            tod_frame: story[l].tod_frame
+        };
+
+    wt_ram_1r1w #(
+        .DEPTH(Stories),
+        .WIDTH($bits(wide_t))
+    ) u_fields (
+        .clk(clk),
+        .rst_n(rst_n),
+        .we(story[l].valid),
+        .waddr(story[l].story),
+        .wdata(wide_write[l]),
+        .re(fire_ahead_valid[l]),
+        .raddr(fire_ahead_story[l]),
+        .rdata(wide_read[l])
+    );
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      small_read <= '0;
+    end else begin
       for (int unsigned l = 0; l < WT_LANES; l++) begin
-        if (story[l].valid) begin
-          slots[slot_index_t'(story[l].story)] <= '{
-              valid: 1'b1,
-              fired: 1'b0,
-              closing: 1'b0,
-              hold: '0,
-              story: '{
-                  story: story[l].story,
-                  lane: story[l].lane,
-                  feed: story[l].feed,
-                  seq: story[l].seq,
-                  story_id: story[l].story_id,
-                  tod_frame: story[l].tod_frame,
-                  bank: story[l].ver.rules,
-                  tver: story[l].ver.tmpl
-              }
-          };
-          bad_q[story[l].story] <= 1'b0;
+        small_read[l] <= story_small[l][fire_ahead_story[l]];
+      end
+    end
+  end
+
+  wt_ord_story_t [WT_LANES-1:0] fire_story;
+
+  always_comb begin
+    for (int unsigned l = 0; l < WT_LANES; l++) begin
+      fire_story[l] = '{
+          story: fire[l].story,
+          lane: 1'(l),
+          feed: small_read[l].feed,
+          seq: wide_read[l].seq,
+          story_id: wide_read[l].story_id,
+          tod_frame: wide_read[l].tod_frame,
+          bank: small_read[l].bank,
+          tver: small_read[l].tver
+      };
+    end
+  end
+
+  // VERSIONS IN USE
+  // A story holds its versions from its start until WT_ORD_HOLD cycles after its verdict. One
+  // count for each version runs from the latest verdict of a story that used it. A verdict in
+  // its story's start cycle starts the count at once, and the story is never open.
+  open_t [WT_LANES-1:0] open_q;
+  open_t [WT_LANES-1:0] open_next;
+  logic [1:0][HoldW-1:0] hold_rules_q;
+  logic [1:0][HoldW-1:0] hold_rules_next;
+  logic [1:0][HoldW-1:0] hold_tmpl_q;
+  logic [1:0][HoldW-1:0] hold_tmpl_next;
+  logic [WT_LANES-1:0] start_closed;  // verdict in the start cycle
+  logic [WT_LANES-1:0] closing;
+  logic [WT_LANES-1:0] closing_bank;
+  logic [WT_LANES-1:0] closing_tver;
+
+  always_comb begin
+    for (int unsigned l = 0; l < WT_LANES; l++) begin
+      start_closed[l] = story[l].valid && verdict[l].valid && (verdict[l].story == story[l].story);
+      closing[l] = start_closed[l] ||
+          (verdict[l].valid && open_q[l].valid && (open_q[l].story == verdict[l].story));
+      closing_bank[l] = start_closed[l] ? story[l].ver.rules : open_q[l].bank;
+      closing_tver[l] = start_closed[l] ? story[l].ver.tmpl : open_q[l].tver;
+      open_next[l] = open_q[l];
+      if (closing[l]) begin
+        open_next[l].valid = 1'b0;
+      end
+      if (story[l].valid) begin
+        open_next[l] = '{
+            valid: !start_closed[l],
+            story: story[l].story,
+            bank: story[l].ver.rules,
+            tver: story[l].ver.tmpl
+        };
+      end
+    end
+    for (int unsigned v = 0; v < 2; v++) begin
+      hold_rules_next[v] = hold_rules_q[v] - HoldW'(hold_rules_q[v] != '0);
+      hold_tmpl_next[v]  = hold_tmpl_q[v] - HoldW'(hold_tmpl_q[v] != '0);
+      for (int unsigned l = 0; l < WT_LANES; l++) begin
+        if (closing[l] && (closing_bank[l] == 1'(v))) begin
+          hold_rules_next[v] = HoldStart;
+        end
+        if (closing[l] && (closing_tver[l] == 1'(v))) begin
+          hold_tmpl_next[v] = HoldStart;
         end
       end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q <= '0;
+      hold_rules_q <= '0;
+      hold_tmpl_q <= '0;
+    end else begin
+      open_q <= open_next;
+      hold_rules_q <= hold_rules_next;
+      hold_tmpl_q <= hold_tmpl_next;
     end
   end
 
@@ -170,27 +283,24 @@ module wt_ord_intake
         ($clog2(FirstShare) + 2)'(held_first_valid[0]) +
         ($clog2(FirstShare) + 2)'(held_first_valid[1]);
     for (int unsigned l = 0; l < WT_LANES; l++) begin
-      slot_t slot;
       logic bad_now;
       wt_rule_set_t rest;
-      slot = slots[slot_index_t'(fire[l].story)];
-      slot.story.story = fire[l].story;
-      intake_bank[l] = slot.story.bank;
-      bad_now = bad_q[fire[l].story] || story_hit(fire[l].story, verdict);
-      intake_candidate[l] = fire[l].valid && !slot.fired && !bad_now;
+      intake_bank[l] = fire_story[l].bank;
+      bad_now = bad_q[l][fire[l].story] || story_hit(fire[l].story, verdict);
+      intake_candidate[l] = fire[l].valid && !fired_q[l][fire[l].story] && !bad_now;
       intake_created[l] = intake_candidate[l] && !wt_ord_stale(fire[l].story, newest) &&
           (32'(waiting) < FirstShare);
       if (intake_created[l]) begin
         waiting = waiting + 1'b1;
       end
       intake_first[l] = '{
-          story: slot.story,
+          story: fire_story[l],
           tod_trigger: '0,
           tod_pending: 1'b1,
           stamp: fire[l].stamp,
           rule: fire_first[l].rule,
-          tmpl: fire_first[l].tmpl[slot.story.bank],
-          oneshot: fire_first[l].oneshot[slot.story.bank],
+          tmpl: fire_first[l].tmpl[fire_story[l].bank],
+          oneshot: fire_first[l].oneshot[fire_story[l].bank],
           first: 1'b1,
           retracted: 1'b0
       };
@@ -199,8 +309,8 @@ module wt_ord_intake
       // The split of the rules left to the expander is worked out for both outcomes of the
       // first-order test, which only selects.
       intake_split[l] = intake_candidate[l] ?
-          wt_ord_split_of(fire_second[l], fire_second_rest[l], slot.story.bank) :
-          wt_ord_split_of(fire_first[l], fire_first_rest[l], slot.story.bank);
+          wt_ord_split_of(fire_second[l], fire_second_rest[l], fire_story[l].bank) :
+          wt_ord_split_of(fire_first[l], fire_first_rest[l], fire_story[l].bank);
 
       // whether rules remain, worked out beside the first-order test and not after it
       intake_vec_valid[l] = fire[l].valid && (intake_candidate[l] ? fire_two[l] : fire_any[l]);
@@ -208,13 +318,13 @@ module wt_ord_intake
           mode: bad_now ? WT_VEC_RETRACT : WT_VEC_ENQUEUE,
           at: cycle,
           rules: rest,
-          story: slot.story,
+          story: fire_story[l],
           tod_trigger: '0,
           tod_pending: 1'b1,
           stamp: fire[l].stamp
       };
       if (fire[l].valid && bad_now) begin
-        intake_rearm = intake_rearm | (fire[l].rules & map_oneshot[slot.story.bank]);
+        intake_rearm = intake_rearm | (fire[l].rules & map_oneshot[fire_story[l].bank]);
       end
     end
   end
@@ -294,32 +404,20 @@ module wt_ord_intake
   assign fresh_rule = held_rule;
 
   // BUSY
-  // Busy is that of the next cycle. A slot closes when its hold runs out, and a story that
-  // starts takes its slot with the versions it was given.
+  // Busy is that of the next cycle.
   wt_busy_t busy_now;  // busy of this cycle, for the check
 
   always_comb begin
     busy = '0;
-    for (int unsigned s = 0; s < Slots; s++) begin
-      logic used;
-      logic bank;
-      logic tver;
-      used = slots[s].valid && !(slots[s].closing && (slots[s].hold == '0));
-      bank = slots[s].story.bank;
-      tver = slots[s].story.tver;
-      for (int unsigned l = 0; l < WT_LANES; l++) begin
-        if (story[l].valid && (32'(slot_index_t'(story[l].story)) == s)) begin
-          used = 1'b1;
-          bank = story[l].ver.rules;
-          tver = story[l].ver.tmpl;
-        end
-      end
-      if (used) begin
-        busy.rules[bank] = 1'b1;
-        busy.tmpl[tver]  = 1'b1;
-      end
+    for (int unsigned v = 0; v < 2; v++) begin
+      busy.rules[v] = hold_rules_next[v] != '0;
+      busy.tmpl[v]  = hold_tmpl_next[v] != '0;
     end
     for (int unsigned l = 0; l < WT_LANES; l++) begin
+      if (open_next[l].valid) begin
+        busy.rules[open_next[l].bank] = 1'b1;
+        busy.tmpl[open_next[l].tver]  = 1'b1;
+      end
       if (intake_created[l]) begin
         busy.tmpl[intake_first[l].story.tver] = 1'b1;
       end
@@ -332,13 +430,15 @@ module wt_ord_intake
 
   always_comb begin
     busy_now = '0;
-    for (int unsigned s = 0; s < Slots; s++) begin
-      if (slots[s].valid) begin
-        busy_now.rules[slots[s].story.bank] = 1'b1;
-        busy_now.tmpl[slots[s].story.tver]  = 1'b1;
-      end
+    for (int unsigned v = 0; v < 2; v++) begin
+      busy_now.rules[v] = hold_rules_q[v] != '0;
+      busy_now.tmpl[v]  = hold_tmpl_q[v] != '0;
     end
     for (int unsigned l = 0; l < WT_LANES; l++) begin
+      if (open_q[l].valid) begin
+        busy_now.rules[open_q[l].bank] = 1'b1;
+        busy_now.tmpl[open_q[l].tver]  = 1'b1;
+      end
       if (held_first_valid[l]) begin
         busy_now.tmpl[held_first[l].story.tver] = 1'b1;
       end
@@ -368,7 +468,7 @@ module wt_ord_intake
   // ASSERTIONS
   a_busy_ahead :
   assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> busy_now == $past(busy))
-  else $error("wt_ord_intake: busy of the next cycle differs from the slots");
+  else $error("wt_ord_intake: busy of the next cycle differs from the story state");
 
   a_first_room :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -399,5 +499,30 @@ module wt_ord_intake
   assert property (@(posedge clk) disable iff (!rst_n)
       held_vec_valid[0] && held_vec[0].mode == WT_VEC_RETRACT |-> !held_first_valid[0])
   else $error("wt_ord_intake: order created for a story with a bad verdict");
+
+  for (genvar l = 0; l < WT_LANES; l++) begin : g_lane_assert
+    a_start_verdict_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        start_closed[l] && verdict[l].fcs_bad |=> bad_q[l][$past(story[l].story)])
+    else $error("wt_ord_intake: bad verdict in its story's start cycle lost on lane %0d", l);
+
+    a_start_verdict_hold :
+    assert property (@(posedge clk) disable iff (!rst_n) start_closed[l] |=>
+        !open_q[l].valid && (hold_tmpl_q[$past(story[l].ver.tmpl)] == HoldStart))
+    else $error("wt_ord_intake: verdict in the start cycle did not start the hold on lane %0d", l);
+
+    a_verdict_story :
+    assert property (@(posedge clk) disable iff (!rst_n) verdict[l].valid |-> closing[l])
+    else $error("wt_ord_intake: verdict on lane %0d for a story that is not open there", l);
+
+    a_story_lane :
+    assert property (@(posedge clk) disable iff (!rst_n) story[l].valid |-> story[l].lane == 1'(l))
+    else $error("wt_ord_intake: story record on lane %0d names the other lane", l);
+
+    a_fire_after_start :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        fire_ahead_valid[l] && story[l].valid |-> story[l].story != fire_ahead_story[l])
+    else $error("wt_ord_intake: fire on lane %0d in the start cycle of its story", l);
+  end
 
 endmodule

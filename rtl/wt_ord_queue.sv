@@ -13,6 +13,8 @@ module wt_ord_queue
     input logic rst_n,
 
     input fire_t     [WT_LANES-1:0] fire,
+    input logic      [WT_LANES-1:0] fire_ahead_valid,  // at the unit's port, a cycle before fire
+    input wt_story_t [WT_LANES-1:0] fire_ahead_story,
     input story_t    [WT_LANES-1:0] story,
     input verdict_t  [WT_LANES-1:0] verdict,
     input twr_t                     twr,
@@ -186,6 +188,8 @@ module wt_ord_queue
       .clk(clk),
       .rst_n(rst_n),
       .fire(fire),
+      .fire_ahead_valid(fire_ahead_valid),
+      .fire_ahead_story(fire_ahead_story),
       .story(story),
       .verdict(verdict),
       .cycle(cycle),

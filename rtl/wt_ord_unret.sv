@@ -57,6 +57,7 @@ module wt_ord_unret
   open_story_t [WT_LANES-1:0] open_now;  // with the order that completes in this cycle
   logic [WT_LANES-1:0] verdict_match;
   logic [WT_LANES-1:0] unret_now;
+  logic [WT_LANES-1:0] start_closed;  // verdict in its story's start cycle
 
   always_comb begin
     for (int unsigned l = 0; l < WT_LANES; l++) begin
@@ -74,6 +75,7 @@ module wt_ord_unret
       verdict_match[l] = verdict[l].valid && open[l].valid &&
           (open[l].story.story == verdict[l].story);
       unret_now[l] = verdict_match[l] && verdict[l].fcs_bad && (open_now[l].done != '0);
+      start_closed[l] = story[l].valid && verdict[l].valid && (verdict[l].story == story[l].story);
     end
   end
 
@@ -126,9 +128,10 @@ module wt_ord_unret
         if (verdict[l].valid) begin
           open[l].valid <= 1'b0;
         end
+        // A story whose verdict comes in its start cycle is never open.
         if (story[l].valid) begin
           open[l] <= '{
-              valid: 1'b1,
+              valid: !start_closed[l],
               story: '{
                   story: story[l].story,
                   lane: story[l].lane,
@@ -202,5 +205,12 @@ module wt_ord_unret
   assert property (@(posedge clk) disable iff (!rst_n)
       event_valid[0] |-> drain[0].list[drain[0].index[DoneW-1:0]].story.lane == 1'b0)
   else $error("wt_ord_unret: unretractable record of another lane");
+
+  for (genvar l = 0; l < WT_LANES; l++) begin : g_lane_assert
+    a_start_verdict_closed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        start_closed[l] |=> !open[l].valid && !decide[l].close)
+    else $error("wt_ord_unret: story with its verdict in its start cycle left open on lane %0d", l);
+  end
 
 endmodule

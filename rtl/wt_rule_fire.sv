@@ -54,16 +54,13 @@ module wt_rule_fire
 );
 
   localparam int unsigned Rules = CFG.rules;
-  localparam int unsigned Slots = 1 << WT_SLOT_W;
+  localparam int unsigned Stories = 1 << WT_STORY_W;
   localparam int unsigned RuleBits = $bits(wt_rule_t);
   localparam int unsigned RuleWords = (RuleBits + WORD_W - 1) / WORD_W;
   localparam wt_rule_set_t RuleMask = {WT_RULES{1'b1}} >> (WT_RULES - Rules);
 
-  typedef logic [WT_SLOT_W-1:0] slot_t;
-
   typedef struct packed {
     logic valid;
-    wt_story_t story;
     logic bank;
     logic [WT_CAT_W-1:0] category;
   } slot_rec_t;
@@ -135,7 +132,11 @@ module wt_rule_fire
   assign write_data = twr_q.data;
 
   // STORY SLOTS
-  slot_rec_t [Slots-1:0] slots;
+  // A story's releases come on its own lane, so each lane keeps the stories it started, with a
+  // slot for every story number. A story then stays known until its last release however many
+  // newer stories start meanwhile. A start is written after the ends of its cycle, so a story
+  // that starts on the number of one that ends keeps its slot.
+  slot_rec_t [WT_LANES-1:0][Stories-1:0] slots;
   stage_one_t [WT_LANES-1:0] one_q;
   stage_side_t [WT_LANES-1:0] side_q;
   stage_two_t [WT_LANES-1:0] two_q;
@@ -146,16 +147,11 @@ module wt_rule_fire
     end else begin
       for (int unsigned lane = 0; lane < WT_LANES; lane++) begin
         if (two_q[lane].valid && two_q[lane].ends) begin
-          if (slots[slot_t'(two_q[lane].story)].story == two_q[lane].story) begin
-            slots[slot_t'(two_q[lane].story)].valid <= 1'b0;
-          end
+          slots[lane][two_q[lane].story].valid <= 1'b0;
         end
-      end
-      for (int unsigned lane = 0; lane < WT_LANES; lane++) begin
         if (story[lane].valid) begin
-          slots[slot_t'(story[lane].story)] <= '{
+          slots[lane][story[lane].story] <= '{
               valid: 1'b1,
-              story: story[lane].story,
               bank: story[lane].ver.rules,
               category: story[lane].category
           };
@@ -171,9 +167,9 @@ module wt_rule_fire
     end else begin
       for (int unsigned lane = 0; lane < WT_LANES; lane++) begin
         slot_rec_t entry;
-        entry = slots[slot_t'(release_beat[lane].story)];
+        entry = slots[lane][release_beat[lane].story];
         one_q[lane].valid <= release_beat[lane].valid;
-        one_q[lane].known <= entry.valid && (entry.story == release_beat[lane].story);
+        one_q[lane].known <= entry.valid;
         one_q[lane].story <= release_beat[lane].story;
         one_q[lane].start <= release_beat[lane].start;
         one_q[lane].last <= release_beat[lane].last;
@@ -285,9 +281,11 @@ module wt_rule_fire
   // BUSY AND COUNT
   always_comb begin
     busy = '0;
-    for (int unsigned s = 0; s < Slots; s++) begin
-      if (slots[s].valid) begin
-        busy.rules[slots[s].bank] = 1'b1;
+    for (int unsigned lane = 0; lane < WT_LANES; lane++) begin
+      for (int unsigned s = 0; s < Stories; s++) begin
+        if (slots[lane][s].valid) begin
+          busy.rules[slots[lane][s].bank] = 1'b1;
+        end
       end
     end
     for (int unsigned lane = 0; lane < WT_LANES; lane++) begin
@@ -335,5 +333,17 @@ module wt_rule_fire
   assert property (@(posedge clk) disable iff (!rst_n)
       ((candidate[0] | candidate[1]) & ~RuleMask) == '0)
   else $error("wt_rule_fire: candidate of a rule past the configured count");
+
+  for (genvar lane = 0; lane < WT_LANES; lane++) begin : g_lane_assert
+    a_release_after_start :
+    assert property (@(posedge clk) disable iff (!rst_n) release_beat[lane].valid &&
+        story[lane].valid |-> story[lane].story != release_beat[lane].story)
+    else $error("wt_rule_fire: release on lane %0d in the start cycle of its story", lane);
+
+    a_start_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        story[lane].valid |=> slots[lane][$past(story[lane].story)].valid)
+    else $error("wt_rule_fire: story started on lane %0d without a valid slot", lane);
+  end
 
 endmodule
