@@ -40,13 +40,16 @@ module wt_arb_slots
 
   // SLOTS
   // A verdict is for the story open on its lane, and its slot record is written then, because
-  // a long frame can outlive sixteen story numbers of the other lane.
-  slot_t slot[SLOTS];
+  // a long frame can outlive sixteen story numbers of the other lane. The order unit answers a
+  // verdict on the port of its lane, so each lane has slots of its own. Verdicts of both lanes
+  // that come together or a cycle apart can then never meet in one slot, whatever their
+  // story numbers.
+  slot_t slot[WT_LANES][SLOTS];
   slot_t [WT_LANES-1:0] read;
 
   always_comb begin
     for (int l = 0; l < WT_LANES; l++) begin
-      read[l] = slot[slot_index_t'(decide_story[l])];
+      read[l] = slot[l][slot_index_t'(decide_story[l])];
       decide_match[l] = decide_valid[l] && read[l].outstanding && read[l].story == decide_story[l];
       slot_fcs_bad[l] = read[l].fcs_bad;
       slot_story[l] = read[l].story;
@@ -59,18 +62,20 @@ module wt_arb_slots
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int k = 0; k < SLOTS; k++) begin
-        slot[k] <= '0;
+      for (int l = 0; l < WT_LANES; l++) begin
+        for (int k = 0; k < SLOTS; k++) begin
+          slot[l][k] <= '0;
+        end
       end
     end else begin
       for (int l = 0; l < WT_LANES; l++) begin
         if (decide_match[l]) begin
-          slot[slot_index_t'(decide_story[l])].outstanding <= 1'b0;
+          slot[l][slot_index_t'(decide_story[l])].outstanding <= 1'b0;
         end
       end
       for (int l = 0; l < WT_LANES; l++) begin
         if (verdict_valid[l]) begin
-          slot[slot_index_t'(verdict_story[l])] <= '{
+          slot[l][slot_index_t'(verdict_story[l])] <= '{
               outstanding: 1'b1,
               fcs_bad: verdict_fcs_bad[l],
               story: verdict_story[l],
