@@ -3,7 +3,7 @@ module tb_wt_rule;
   import wt_pkg::*;
 
   localparam int unsigned MaxCycles = 200000;
-  localparam int unsigned Slots = 16;
+  localparam int unsigned Slots = 256;  // one slot per story number
 
   logic clk;
   logic rst_n;
@@ -570,6 +570,40 @@ module tb_wt_rule;
     expect_fires(0, 70, 0, "fire while disabled");
   endtask
 
+  // A story stays known while newer stories start and end on the other lane, up to 255 of
+  // them, so its later releases still fire.
+  task automatic test_newer_stories();
+    int s0;
+    int empty[$];
+    int counts[3];
+    empty  = {};
+    counts = '{16, 95, 255};
+    write_rule(80, make_rule('{80}, empty, 0, 1, '1, 0));
+    write_rule(81, make_rule('{81}, empty, 1, 1, '1, 0));
+    flip_rules();
+    foreach (counts[c]) begin
+      clear_fire_counts();
+      start_story(0, 2, s0);
+      tick();
+      put_release(0, s0, 1, 0, 0, '{82});
+      tick();
+      for (int k = 0; k < counts[c]; k++) begin
+        int n;
+        start_story(1, 2, n);
+        tick();
+        put_release(1, n, 1, 1, 0, '{82});
+        tick();
+      end
+      put_release(0, s0, 0, 0, 0, '{80});
+      tick();
+      put_release(0, s0, 0, 1, 0, '{81});
+      tick();
+      repeat (5) tick();
+      expect_fires(0, 80, 1, $sformatf("on-match rule after %0d newer stories", counts[c]));
+      expect_fires(0, 81, 1, $sformatf("at-end rule after %0d newer stories", counts[c]));
+    end
+  endtask
+
   // RANDOM TRAFFIC
   int rand_ids = 12;
 
@@ -705,6 +739,7 @@ module tb_wt_rule;
     test_arm_race();
     test_bank_switch();
     test_enable();
+    test_newer_stories();
     load_random_bank(80);
     flip_rules();
     load_random_bank(80);
