@@ -1342,7 +1342,12 @@ A stale order waits at most until the orders ahead of it in its part of the
 queue have left, and they are stale too within 96 more stories, so every
 waiting order is started or dropped before its story number comes round
 again, at most 24 cycles after the orders ahead of it are stale. A story
-number is never shared by two stories inside the order unit.
+number is never shared by two stories inside the order unit while every
+headline is released before 256 newer stories have reached the order unit.
+The rule unit and the order unit keep a story's rule bank and fields by its
+lane and number, so a later headline, which needs a headline offset of
+thousands of bytes, has its orders retracted and capped together with those
+of the newer story of its number.
 
 Caps
 ~~~~
