@@ -320,11 +320,12 @@ module wt_ord
 
   // REARM AND BUSY
   // The queue and the stream give busy a cycle ahead, so the register shows the busy of
-  // this cycle.
+  // this cycle. Both template versions are cleared after reset, so they are busy from it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rearm <= '0;
       busy  <= '0;
+      busy.tmpl <= '1;
     end else begin
       rearm <= queue_rearm | stream_rearm;
       busy  <= queue_busy | stream_busy;

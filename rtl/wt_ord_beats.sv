@@ -30,7 +30,9 @@ module wt_ord_beats
 
     output logic         template_write,
     output logic         template_bank,
-    output logic         credit,          // room for the beat of a read issued now
+    output logic         template_clear,       // both versions cleared in this cycle
+    output logic         template_clear_next,  // and in the next
+    output logic         credit,               // room for the beat of a read issued now
     output logic         head_shown,
     output wt_ord_beat_t head,
 
@@ -46,7 +48,15 @@ module wt_ord_beats
   localparam int unsigned TmplW = $clog2(Templates);
   localparam int unsigned WordW = WT_ORD_WORD_W;
   localparam int unsigned RamDepth = 2 * Templates * WT_TMPL_WORDS;
+  localparam int unsigned RamW = $clog2(RamDepth);
   localparam int unsigned FirstDepth = 2 * Templates;
+  localparam int unsigned FirstW = $clog2(FirstDepth);
+  localparam int unsigned ClearDepth = (RamDepth > 1024) ? 1024 : RamDepth;
+  localparam int unsigned ClearW = $clog2(ClearDepth);
+  localparam int unsigned Banks = RamDepth / ClearDepth;
+  localparam int unsigned BankW = (Banks > 1) ? $clog2(Banks) : 1;
+  localparam int unsigned GroupBanks = 2;  // banks behind one copy of the registered inputs
+  localparam int unsigned Groups = (Banks + GroupBanks - 1) / GroupBanks;
   localparam int unsigned OutDepth = WT_ORD_OUT_DEPTH;
   localparam int unsigned OutW = $clog2(OutDepth);
 
@@ -70,13 +80,51 @@ module wt_ord_beats
     return original;
   endfunction
 
+  if (FirstDepth > ClearDepth) begin : g_depth_check
+    $error("wt_ord_beats: the clear must cover the first-word copies");
+  end
+
+  // RESET CLEAR
+  // The RAMs hold no reset, so both versions are cleared after reset, every bank of the main
+  // copy at once, while the unit reports both versions busy. Reads issued meanwhile return
+  // zeros, which is what they would read after the clear.
+  logic clear;
+  logic [ClearW-1:0] clear_index;
+  logic [1:0] clear_age;  // clear one and two cycles ago
+  logic read_blank;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear <= 1'b1;
+      clear_index <= '0;
+      clear_age <= '1;
+    end else begin
+      clear_age <= {clear_age[0], clear};
+      if (clear) begin
+        clear_index <= clear_index + 1'b1;
+        if (clear_index == '1) begin
+          clear <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign template_clear = clear;
+  assign template_clear_next = clear && (clear_index != '1);
+  assign read_blank = clear_age[1];
+
   // TEMPLATE RAMS
   // Word 0 of every template has two copies of its own, so that a first order and the
-  // order it cuts can both be read in one cycle. The main copy registers its inputs, which
-  // delays its writes by a cycle as well.
+  // order it cuts can both be read in one cycle. The main copy is split into banks by its top
+  // address bits, so that the clear takes one pass over a bank of 1,024 words.
   twr_t twr_q;
   logic twr_bank_q;
   logic first_write;
+  logic [RamW-1:0] write_address;
+  logic [FirstW-1:0] first_address;
+  logic [63:0] write_data;
+  logic [BankW-1:0] read_bank;
+  logic [Banks-1:0][63:0] bank_data;
   logic [63:0] main_data;
   logic [63:0] first_data;
   logic [63:0] word0_data;
@@ -95,21 +143,77 @@ module wt_ord_beats
       (32'(twr_q.addr) < Templates * WT_TMPL_WORDS);
   assign template_bank = twr_bank_q;
   assign first_write = template_write && (twr_q.addr[WordW-1:0] == '0);
+  assign write_address = clear ? RamW'(clear_index) : {twr_bank_q, twr_q.addr[TmplW+WordW-1:0]};
+  assign first_address = clear ? clear_index[FirstW-1:0] : {
+    twr_bank_q, twr_q.addr[TmplW+WordW-1:WordW]
+  };
+  assign write_data = clear ? '0 : twr_q.data;
 
-  wt_ram_1r1w #(
-      .DEPTH(RamDepth),
-      .WIDTH(64),
-      .READ_LATENCY(2)
-  ) u_templates (
-      .clk(clk),
-      .rst_n(rst_n),
-      .we(template_write),
-      .waddr({twr_bank_q, twr_q.addr[TmplW+WordW-1:0]}),
-      .wdata(twr_q.data),
-      .re(next_read),
-      .raddr(next_read_address),
-      .rdata(main_data)
-  );
+  // MAIN COPY INPUT STAGE
+  // The inputs of the main copy are registered once for every two banks (16 macro rows), as
+  // the RAM wrapper does for a single RAM, so the start decision that forms the read drives
+  // no more registers than before the split. Writes pass the stage with the reads, which
+  // keeps their order.
+  (* keep *) logic [Groups-1:0] main_we_q;
+  (* keep *) logic [Groups-1:0] main_every_q;  // the clear writes every bank
+  (* keep *) logic [Groups-1:0][RamW-1:0] main_waddr_q;
+  (* keep *) logic [Groups-1:0][63:0] main_wdata_q;
+  (* keep *) logic [Groups-1:0] main_re_q;
+  (* keep *) logic [Groups-1:0][RamW-1:0] main_raddr_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      main_we_q <= '0;
+      main_every_q <= '0;
+      main_re_q <= '0;
+      read_bank <= '0;
+    end else begin
+      for (int unsigned g = 0; g < Groups; g++) begin
+        main_we_q[g] <= template_write || clear;
+        main_every_q[g] <= clear;
+        main_re_q[g] <= next_read;
+      end
+      if (main_re_q[0]) begin
+        read_bank <= BankW'(main_raddr_q[0] >> ClearW);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned g = 0; g < Groups; g++) begin
+      main_waddr_q[g] <= write_address;
+      main_wdata_q[g] <= write_data;
+      main_raddr_q[g] <= next_read_address;
+    end
+  end
+
+  for (genvar b = 0; b < Banks; b++) begin : g_bank
+    localparam int unsigned G = b / GroupBanks;
+
+    logic bank_write;
+    logic bank_read;
+
+    assign bank_write = main_we_q[G] &&
+        (main_every_q[G] || (Banks == 1) || (32'(main_waddr_q[G] >> ClearW) == b));
+    assign bank_read = main_re_q[G] && ((Banks == 1) || (32'(main_raddr_q[G] >> ClearW) == b));
+
+    wt_ram_1r1w #(
+        .DEPTH(ClearDepth),
+        .WIDTH(64)
+    ) u_templates (
+        .clk(clk),
+        .rst_n(rst_n),
+        .we(bank_write),
+        .waddr(main_waddr_q[G][ClearW-1:0]),
+        .wdata(main_wdata_q[G]),
+        .re(bank_read),
+        .raddr(main_raddr_q[G][ClearW-1:0]),
+        .rdata(bank_data[b])
+    );
+  end
+
+  // a bank's data stays until its next read
+  assign main_data = bank_data[read_bank];
 
   wt_ram_1r1w #(
       .DEPTH(FirstDepth),
@@ -117,9 +221,9 @@ module wt_ord_beats
   ) u_first_words (
       .clk(clk),
       .rst_n(rst_n),
-      .we(first_write),
-      .waddr({twr_bank_q, twr_q.addr[TmplW+WordW-1:WordW]}),
-      .wdata(twr_q.data),
+      .we(first_write || clear),
+      .waddr(first_address),
+      .wdata(write_data),
       .re(first_read),
       .raddr(first_read_address),
       .rdata(first_data)
@@ -131,9 +235,9 @@ module wt_ord_beats
   ) u_word0_copy (
       .clk(clk),
       .rst_n(rst_n),
-      .we(first_write),
-      .waddr({twr_bank_q, twr_q.addr[TmplW+WordW-1:WordW]}),
-      .wdata(twr_q.data),
+      .we(first_write || clear),
+      .waddr(first_address),
+      .wdata(write_data),
       .re(word0_read),
       .raddr(word0_read_address),
       .rdata(word0_data)
@@ -147,7 +251,9 @@ module wt_ord_beats
   always_comb begin
     logic [63:0] read_data;
     logic [63:0] data;
-    if (meta.word != '0) begin
+    if (read_blank) begin
+      read_data = '0;
+    end else if (meta.word != '0) begin
       read_data = main_data;
     end else begin
       read_data = meta.first_word ? first_data : word0_data;
@@ -337,6 +443,14 @@ module wt_ord_beats
   a_head_shown :
   assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |-> head_shown == (out_count != '0))
   else $error("wt_ord_beats: port valid differs from the buffer level");
+
+  a_no_write_in_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) template_write |-> !clear)
+  else $error("wt_ord_beats: template write while the templates are cleared");
+
+  a_clear_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !clear |=> !clear)
+  else $error("wt_ord_beats: template clear outside reset");
 
   a_out_depth :
   assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |-> (32'(out_count) <= OutDepth))

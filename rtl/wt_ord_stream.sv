@@ -453,6 +453,8 @@ module wt_ord_stream
   wt_ord_patch_t [Records-1:0] patch;
   logic template_write;
   logic template_bank;
+  logic template_clear;
+  logic template_clear_next;
 
   always_comb begin
     for (int unsigned r = 0; r < Records; r++) begin
@@ -491,6 +493,8 @@ module wt_ord_stream
       .end_now(end_now),
       .template_write(template_write),
       .template_bank(template_bank),
+      .template_clear(template_clear),
+      .template_clear_next(template_clear_next),
       .credit(credit),
       .head_shown(head_shown),
       .head(head),
@@ -539,6 +543,9 @@ module wt_ord_stream
     if (!replay.valid && replay_create) begin
       busy.tmpl[records[current].entry.story.tver] = 1'b1;
     end
+    if (template_clear_next) begin
+      busy.tmpl = '1;
+    end
   end
 
   always_comb begin
@@ -550,6 +557,9 @@ module wt_ord_stream
     end
     if (replay.valid) begin
       busy_now.tmpl[replay.entry.story.tver] = 1'b1;
+    end
+    if (template_clear) begin
+      busy_now.tmpl = '1;
     end
   end
 
