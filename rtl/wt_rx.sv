@@ -39,6 +39,7 @@ module wt_rx
   localparam logic [15:0] HL_OFFSET_MIN = 16'(WT_MSG_HDR_BYTES);
   localparam logic [15:0] HL_LENGTH_MAX = 16'd256;
   localparam logic [15:0] UDP_HDR_BYTES = 16'd8;
+  localparam logic [15:0] UDP_LENGTH_MIN = 16'd40;
   localparam int unsigned UDP_WORD = 0;  // aligned transport words
   localparam int unsigned MSG_WORD0 = 1;
   localparam int unsigned MSG_WORD1 = 2;
@@ -146,12 +147,14 @@ module wt_rx
   end
 
   // ETHERNET AND IPV4 FIELDS
+  // Each checked field is taken from the beat that completes it, so a frame that ends in the
+  // next beat still counts its failure.
   logic               vlan;
   logic               type_known;
   logic               type_ok;
-  logic               ip0_known;
-  logic               ip1_known;
-  logic               ip2_known;
+  logic               ip0_known;  // version and IHL
+  logic               ip1_known;  // flags, fragment offset and protocol
+  logic               ip2_known;  // destination group
   logic        [ 3:0] ip_version;
   logic        [ 3:0] ihl;
   logic               fragment;
@@ -164,19 +167,29 @@ module wt_rx
   logic        [ 6:0] udp_last;  // byte position of its last byte
   logic        [ 6:0] message_start;
   logic        [63:0] ip_word;
-  beat_index_t        ip_base;
+  beat_index_t        ip_base;  // beat of the fragment field and the protocol
   logic        [15:0] outer_type;
   logic        [15:0] inner_type;
-  logic               ip0_good;  // IPv4 header that locates the UDP header
-  logic               vlan_now;
+  logic        [15:0] type_here;  // EtherType in the beat of the version and IHL byte
+  logic        [ 7:0] ip_head;  // version and IHL byte
+  logic        [ 7:0] protocol_here;
+  logic               ip0_beat;
+  logic               ip0_here;
   logic               ip2_here;
+  logic               ip_located;  // IHL known and at least 5
 
   assign outer_type = be16(p1_data, 4);
   assign inner_type = be16(p1_data, 0);
   assign ip_word = vlan ? shift_two : shift_six;
   assign ip_base = vlan ? beat_index_t'(3) : beat_index_t'(2);
-  assign ip0_good = ip0_known && (ip_version == IP_VERSION) && (ihl >= IHL_MIN) && !fragment;
+  assign type_here = vlan ? inner_type : outer_type;
+  assign ip_head = vlan ? byte_of(p1_data, 2) : byte_of(p1_data, 6);
+  assign protocol_here = vlan ? byte_of(p1_data, 3) : byte_of(p1_data, 7);
+  assign ip0_beat = frame_beat && (vlan ? (index == beat_index_t'(2))
+      : ((index == beat_index_t'(1)) && (outer_type != ETHERTYPE_VLAN)));
+  assign ip0_here = ip0_beat && !p1_last;
   assign ip2_here = capture && (index == ip_base + beat_index_t'(2));
+  assign ip_located = ip0_known && (ihl >= IHL_MIN);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -204,14 +217,14 @@ module wt_rx
         type_known <= 1'b1;
         type_ok <= (inner_type == ETHERTYPE_IPV4);
       end
-      if (index == ip_base) begin
-        ip0_known <= 1'b1;
-        ip_version <= ip_word[7:4];
-        fragment <= ip_word[53] || (ip_word[52:48] != '0) || (ip_word[63:56] != '0);
+      if (ip0_here) begin
+        ip0_known  <= 1'b1;
+        ip_version <= ip_head[7:4];
       end
-      if (index == ip_base + 1'b1) begin
+      if (index == ip_base) begin
         ip1_known <= 1'b1;
-        protocol_udp <= (byte_of(ip_word, 1) == PROTOCOL_UDP);
+        fragment <= ip_word[53] || (ip_word[52:48] != '0) || (ip_word[63:56] != '0);
+        protocol_udp <= (protocol_here == PROTOCOL_UDP);
       end
       if (ip2_here) begin
         ip2_known <= 1'b1;
@@ -225,7 +238,7 @@ module wt_rx
   // sums of them, so the checksum and headline paths that read them start at a register.
   assign vlan_next = (capture && (index == beat_index_t'(1))) ? (outer_type == ETHERTYPE_VLAN)
       : vlan && !frame_first;
-  assign ihl_next = (capture && (index == ip_base)) ? ip_word[3:0] : ihl;
+  assign ihl_next = ip0_here ? ip_head[3:0] : ihl;
   assign udp_start_next = (vlan_next ? L2_TAGGED : L2_PLAIN) + {1'b0, ihl_next, 2'b00};
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -244,19 +257,75 @@ module wt_rx
     end
   end
 
+  // IPV4 CHECKSUM
+  // The header's lane pairs of a beat are added up in its own cycle, so in the cycle of a beat
+  // the sum covers every earlier beat of the frame.
+  logic [3:0] header_pairs;
+  pos_t ip_start;
+  pos_t ip_end;
+  logic vlan_now;
+  logic [17:0] checksum_part;
+  logic [20:0] checksum_sum;
+  logic checksum_known;  // the whole header is in the sum
+  logic [16:0] checksum_fold;
+  logic [15:0] checksum_total;
+  logic checksum_ok;
+
+  assign vlan_now = (index == beat_index_t'(1)) ? (outer_type == ETHERTYPE_VLAN) : vlan;
+  assign ip_start = vlan_now ? pos_t'(L2_TAGGED) : pos_t'(L2_PLAIN);
+  assign ip_end   = pos_t'(udp_start);
+
+  always_comb begin
+    checksum_part = '0;
+    for (int pair = 0; pair < 4; pair++) begin
+      pos_t position;
+      position = {index, 3'(2 * pair)};
+      header_pairs[pair] = (position >= ip_start) && (!ip0_known || (position < ip_end));
+      if (header_pairs[pair]) begin
+        checksum_part = checksum_part + 18'(be16(p1_data, 2 * pair));
+      end
+    end
+  end
+
+  // The first beat of a frame holds no header bytes, so it only clears the sum. The header's
+  // last byte shares the beat of the UDP header's first byte, which never starts a beat.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      checksum_sum   <= '0;
+      checksum_known <= 1'b0;
+    end else if (frame_beat) begin
+      checksum_sum <= frame_first ? '0 : checksum_sum + 21'(checksum_part);
+      checksum_known <= !frame_first && (checksum_known
+          || (capture && ip_located && (index == beat_index_t'(udp_start[6:3]))));
+    end
+  end
+
+  assign checksum_fold = 17'(checksum_sum[15:0]) + 17'(checksum_sum[20:16]);
+  assign checksum_total = checksum_fold[15:0] + 16'(checksum_fold[16]);
+  assign checksum_ok = (checksum_total == 16'hffff);
+
   // UDP AND MESSAGE HEADER FIELDS
   // The UDP header starts at byte 2 or 6 of a beat, so one 2:1 shift aligns every transport word,
-  // and word k is complete in the beat after the one holding the UDP header's first byte.
+  // and word k is complete in the beat after the one holding the UDP header's first byte. The
+  // UDP length and the headline offset share their lanes, 6 and 7 of the beat before their word
+  // or 2 and 3 of its own, and are taken there.
   logic [63:0] transport_word;
+  beat_index_t udp_beat;  // beat of the UDP header's first byte
   beat_index_t transport_base;
+  beat_index_t length_beat;
+  beat_index_t offset_beat;
   beat_index_t hdr_index;
   logic [2:0] hdr_lane;
-  logic udp_here;
+  logic [15:0] pair_here;  // UDP length or headline offset in the port register
+  logic [15:0] message_pair;  // message bytes 0 and 1 in the UDP header's last beat
+  logic udp_here;  // beat with the UDP header's last byte
   logic msg2_here;
-  logic udp_known;
-  logic msg0_known;
+  logic length_known;
+  logic msg0_known;  // message version and feed
   logic msg1_known;
   logic msg2_known;
+  logic offset_known;
+  logic offset_short;
   logic [15:0] udp_length;
   logic [7:0] msg_version;
   logic [FEED_FIELD_W-1:0] msg_feed;
@@ -269,18 +338,25 @@ module wt_rx
   logic [15:0] hl_length;
 
   assign transport_word = udp_start[2] ? shift_six : shift_two;
-  assign transport_base = beat_index_t'(udp_start[6:3]) + 1'b1;
+  assign udp_beat = beat_index_t'(udp_start[6:3]);
+  assign transport_base = udp_beat + 1'b1;
+  assign length_beat = udp_beat + beat_index_t'(udp_start[2]);
+  assign offset_beat = length_beat + beat_index_t'(3);
   assign hdr_index = transport_base + beat_index_t'(HDR_WORD);
   assign hdr_lane = udp_start[2:0] - 3'd1;
-  assign udp_here = capture && ip0_good && (index == transport_base + beat_index_t'(UDP_WORD));
-  assign msg2_here = capture && ip0_good && (index == transport_base + beat_index_t'(MSG_WORD2));
+  assign pair_here = udp_start[2] ? be16(p1_data, 2) : be16(p1_data, 6);
+  assign message_pair = udp_start[2] ? p1_data[63:48] : p1_data[31:16];
+  assign udp_here = frame_beat && ip_located && (index == transport_base + beat_index_t'(UDP_WORD));
+  assign msg2_here = capture && ip_located && (index == transport_base + beat_index_t'(MSG_WORD2));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      udp_known <= 1'b0;
+      length_known <= 1'b0;
       msg0_known <= 1'b0;
       msg1_known <= 1'b0;
       msg2_known <= 1'b0;
+      offset_known <= 1'b0;
+      offset_short <= 1'b0;
       udp_length <= '0;
       msg_version <= '0;
       msg_feed <= '0;
@@ -292,19 +368,22 @@ module wt_rx
       hl_offset <= '0;
       hl_length <= '0;
     end else if (frame_first) begin
-      udp_known  <= 1'b0;
-      msg0_known <= 1'b0;
-      msg1_known <= 1'b0;
-      msg2_known <= 1'b0;
-    end else if (capture && ip0_good) begin
-      if (udp_here) begin
-        udp_known  <= 1'b1;
-        udp_length <= be16(transport_word, 4);
+      length_known <= 1'b0;
+      msg0_known   <= 1'b0;
+      msg1_known   <= 1'b0;
+      msg2_known   <= 1'b0;
+      offset_known <= 1'b0;
+    end else if (capture && ip_located) begin
+      if (index == length_beat) begin
+        length_known <= 1'b1;
+        udp_length   <= pair_here;
+      end
+      if (index == transport_base) begin
+        msg0_known <= 1'b1;
+        msg_version <= byte_of(64'(message_pair), WT_MH_VERSION);
+        msg_feed <= byte_of(64'(message_pair), WT_MH_FEED);
       end
       if (index == transport_base + beat_index_t'(MSG_WORD0)) begin
-        msg0_known <= 1'b1;
-        msg_version <= byte_of(transport_word, WT_MH_VERSION);
-        msg_feed <= byte_of(transport_word, WT_MH_FEED);
         category <= transport_word[8*WT_MH_CATEGORY+:WT_CAT_W];
         seq_high <= be32(transport_word, WT_MH_SEQ);
       end
@@ -312,6 +391,10 @@ module wt_rx
         msg1_known <= 1'b1;
         seq_low <= be32(transport_word, WT_MH_SEQ + 4 - 8);
         story_high <= be32(transport_word, WT_MH_STORY_ID - 8);
+      end
+      if (index == offset_beat) begin
+        offset_known <= 1'b1;
+        offset_short <= (pair_here < HL_OFFSET_MIN);
       end
       if (msg2_here) begin
         msg2_known <= 1'b1;
@@ -322,74 +405,12 @@ module wt_rx
     end
   end
 
-  // IPV4 CHECKSUM PARTIAL SUMS
-  // The lane pairs of a beat that hold the IPv4 header are marked in its cycle and added up in the
-  // next. The output register holds the beat's data in that cycle, so the words are read there.
-  logic [3:0] header_pairs;
-  pos_t ip_start;
-  pos_t ip_end;
-  logic pick_valid;
-  logic pick_first;
-  logic [3:0] pick_pairs;
-  logic [17:0] checksum_part;
-
-  assign vlan_now = (index == beat_index_t'(1)) ? (outer_type == ETHERTYPE_VLAN) : vlan;
-  assign ip_start = vlan_now ? pos_t'(L2_TAGGED) : pos_t'(L2_PLAIN);
-  assign ip_end   = pos_t'(udp_start);
-
-  always_comb begin
-    for (int pair = 0; pair < 4; pair++) begin
-      pos_t position;
-      position = {index, 3'(2 * pair)};
-      header_pairs[pair] = (position >= ip_start) && (!ip0_known || (position < ip_end));
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pick_valid <= 1'b0;
-      pick_first <= 1'b0;
-      pick_pairs <= '0;
-    end else begin
-      pick_valid <= frame_beat;
-      pick_first <= frame_first;
-      pick_pairs <= header_pairs;
-    end
-  end
-
-  always_comb begin
-    checksum_part = '0;
-    for (int pair = 0; pair < 4; pair++) begin
-      if (pick_pairs[pair]) begin
-        checksum_part = checksum_part + 18'(be16(beat.data, 2 * pair));
-      end
-    end
-  end
-
-  // The partial sum of a beat is registered before it is added up, so a beat reaches checksum_ok
-  // four cycles after it was in the port register. The last header word is in the fifth beat
-  // before the one that decides the header, so the check is ready at least a cycle early.
-  logic part_valid;
-  logic part_first;
-  logic [17:0] part_sum;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      part_valid <= 1'b0;
-      part_first <= 1'b0;
-      part_sum   <= '0;
-    end else begin
-      part_valid <= pick_valid;
-      part_first <= pick_first;
-      part_sum   <= checksum_part;
-    end
-  end
-
   // DERIVED CHECKS
-  // Each is registered from the fields with the beat in the port register taken in, so in the
-  // cycle of a beat it covers every earlier beat of the frame. The filter step therefore uses the
-  // filter of the cycle after the beat with the UDP header's last byte was accepted.
-  logic match_ready;
+  // The filter step reads the filter in the cycle its UDP header's last beat is in the port
+  // register. The port of a header at lane 2 is complete a beat earlier, so when that last beat
+  // ends the frame its match is used there and then, and otherwise it is registered.
+  logic match_take;
+  logic match_last;
   logic match_known;
   logic match_found;
   wt_feed_t match_feed;
@@ -399,8 +420,6 @@ module wt_rx
   logic [2:0] hl_first_lane;
   beat_index_t hl_last_beat;
   logic [2:0] hl_last_lane;
-  logic [20:0] checksum_sum;
-  logic checksum_ok;
   logic [FILTERS-1:0] hits;
   logic [FILTERS-1:0] first_hit;  // the lowest entry that matches wins
   logic found_next;
@@ -412,19 +431,16 @@ module wt_rx
   pos_t hl_first_pos;
   pos_t hl_last_pos;
   logic [16:0] hl_message_end;
-  logic [16:0] checksum_fold;
-  logic [15:0] checksum_total;
 
-  // The values in use are picked by the known flags, which are registers, rather than by the
-  // compares of the beat index. The group is complete no later than the UDP header, so the match
-  // is always taken with the UDP header word in the port register (a_match_at_udp) and reads the
-  // port number from that word alone. Until the message header is known the headline bounds come
+  // The group is complete no later than the UDP header, so it is in the port register when it
+  // is not yet taken (a_match_group). Until the message header is known the headline bounds come
   // from the port register, which holds its last word in the cycle before it is known.
   assign group_now = ip2_known ? group : be32(ip_word, 0);
   assign udp_port = be16(transport_word, 2);
   assign hl_offset_now = msg2_known ? hl_offset : be16(transport_word, WT_MH_HL_OFFSET - 16);
   assign hl_length_now = msg2_known ? hl_length : be16(transport_word, WT_MH_HL_LENGTH - 16);
-  assign match_ready = !frame_first && (udp_known || udp_here) && (ip2_known || ip2_here);
+  assign match_take = udp_here && !p1_last;
+  assign match_last = udp_here && p1_last && !udp_start[2] && p1_keep[hdr_lane];
 
   always_comb begin
     for (int entry = 0; entry < FILTERS; entry++) begin
@@ -446,8 +462,6 @@ module wt_rx
   assign hl_first_pos = pos_t'(message_start) + pos_t'(hl_offset_now);
   assign hl_last_pos = pos_t'(udp_last) + pos_t'(hl_offset_now) + pos_t'(hl_length_now);
   assign hl_message_end = 17'(hl_offset_now) + 17'(hl_length_now) + 17'(UDP_HDR_BYTES);
-  assign checksum_fold = 17'(checksum_sum[15:0]) + 17'(checksum_sum[20:16]);
-  assign checksum_total = checksum_fold[15:0] + 16'(checksum_fold[16]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -460,13 +474,12 @@ module wt_rx
       hl_first_lane <= '0;
       hl_last_beat <= '0;
       hl_last_lane <= '0;
-      checksum_sum <= '0;
-      checksum_ok <= 1'b0;
     end else begin
-      match_known <= match_ready;
-      // The match is taken once, in the cycle the UDP header word is in the port register, so a
-      // settings commit later in the frame cannot change it.
-      if (match_ready && !match_known) begin
+      // The match is taken once, so a settings commit later in the frame cannot change it.
+      if (frame_first) begin
+        match_known <= 1'b0;
+      end else if (match_take) begin
+        match_known <= 1'b1;
         match_found <= found_next;
         match_feed  <= feed_next;
       end
@@ -475,16 +488,17 @@ module wt_rx
           && (hl_length_now <= HL_LENGTH_MAX) && (hl_message_end <= 17'(udp_length));
       {hl_first_beat, hl_first_lane} <= hl_first_pos;
       {hl_last_beat, hl_last_lane} <= hl_last_pos;
-      if (part_valid) begin
-        checksum_sum <= (part_first ? '0 : checksum_sum) + 21'(part_sum);
-      end
-      checksum_ok <= (checksum_total == 16'hffff);
     end
   end
 
   // HEADER DECISION
-  // The fields of a frame are cleared at its first beat, which still sees those of the frame
-  // before, so both drop terms are held low there.
+  // A frame is decided at its header beat, or at its last beat if that comes first. A check
+  // counts when the fields it reads were complete in an earlier beat, and a filter failure
+  // outranks a header failure. The flags and the fragment offset count with the checksum, once
+  // the whole IPv4 header is in. A frame with IHL below 5 has no UDP header and is no runt once
+  // its IHL has arrived, so its IHL and its protocol also count in the last beat. The fields of a
+  // frame are cleared at its first beat, which still sees those of the frame before, so both
+  // failure terms are held low there.
   logic undecided;
   logic undecided_next;
   logic in_story;
@@ -492,35 +506,44 @@ module wt_rx
   logic index_known;
   logic at_hdr;
   logic end_early;
+  logic decide;
   logic runt_here;
-  logic filter_drop;
-  logic header_drop_early;
-  logic header_drop;
+  logic no_udp_here;
+  logic protocol_last;
+  logic filter_fail;
+  logic header_fail;
   logic pass;
   logic drop_filter;
   logic drop_header;
   logic drop_runt;
   wt_tod_t frame_tod;
 
-  assign index_known = type_known && type_ok && ip0_good;
+  assign index_known = type_known && type_ok && ip_located;
   assign undecided_next = frame_first || undecided;
   assign at_hdr = frame_beat && undecided_next && index_known && (index == hdr_index);
   assign end_early = frame_beat && undecided_next && p1_last && !at_hdr;
+  assign decide = at_hdr || end_early;
   assign runt_here = p1_last && !p1_keep[hdr_lane];
+  assign no_udp_here = ip0_beat && p1_last && p1_keep[vlan ? 2 : 6] && (type_here == ETHERTYPE_IPV4)
+      && (ip_head[3:0] < IHL_MIN);
+  assign protocol_last = frame_beat && p1_last && (index == ip_base) && p1_keep[vlan ? 3 : 7]
+      && (protocol_here != PROTOCOL_UDP);
 
-  assign filter_drop = !frame_first && ((type_known && !type_ok) || (ip1_known && !protocol_udp)
-      || (match_known && !match_found));
-  assign header_drop_early = !frame_first
-      && ((ip0_known && ((ip_version != IP_VERSION) || (ihl < IHL_MIN) || fragment))
+  assign filter_fail = !frame_first && ((type_known && !type_ok) || (ip1_known && !protocol_udp)
+      || (match_known && !match_found) || (match_last && !found_next)
+      || (ip0_known && (ihl < IHL_MIN) && protocol_last));
+  assign header_fail = !frame_first
+      && ((ip0_known && ((ip_version != IP_VERSION) || (ihl < IHL_MIN))) || no_udp_here
+      || (checksum_known && (!checksum_ok || fragment))
+      || (length_known && (udp_length < UDP_LENGTH_MIN))
       || (msg0_known && (msg_version != 8'(WT_MSG_VERSION)))
-      || (msg0_known && match_known && (msg_feed != FEED_FIELD_W'(match_feed))));
-  assign header_drop = header_drop_early || !checksum_ok || !hl_ok;
+      || (msg0_known && match_known && (msg_feed != FEED_FIELD_W'(match_feed)))
+      || (offset_known && offset_short) || (hl_known && !hl_ok));
 
-  assign pass = at_hdr && !filter_drop && !header_drop && !runt_here;
-  assign drop_filter = (at_hdr || end_early) && filter_drop;
-  assign drop_header = !filter_drop && ((at_hdr && header_drop) || (end_early && header_drop_early));
-  assign drop_runt = !filter_drop && ((at_hdr && !header_drop && runt_here)
-      || (end_early && !header_drop_early));
+  assign pass = at_hdr && !filter_fail && !header_fail && !runt_here;
+  assign drop_filter = decide && filter_fail;
+  assign drop_header = decide && !filter_fail && header_fail;
+  assign drop_runt = decide && !filter_fail && !header_fail && (end_early || runt_here);
   assign story = pass || (frame_beat && in_story && !frame_first);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -529,7 +552,7 @@ module wt_rx
       in_story  <= 1'b0;
       frame_tod <= '0;
     end else if (frame_beat) begin
-      undecided <= undecided_next && !at_hdr && !end_early;
+      undecided <= undecided_next && !decide;
       in_story  <= story && !p1_last;
       if (frame_first) begin
         frame_tod <= tod_sampled;
@@ -711,13 +734,22 @@ module wt_rx
   ))
   else $error("wt_rx: two decisions for one frame");
 
-  a_match_at_udp :
-  assert property (@(posedge clk) disable iff (!rst_n) match_ready && !match_known |-> udp_here)
-  else $error("wt_rx: filter match taken without the UDP header word");
+  a_match_group :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      udp_here |-> ip2_known || (index == ip_base + beat_index_t'(2)))
+  else $error("wt_rx: filter match taken without the destination group");
 
   a_checks_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) at_hdr |-> match_known && hl_known && msg1_known)
+  assert property (@(posedge clk) disable iff (!rst_n) at_hdr |->
+      match_known && hl_known && msg0_known && msg1_known && length_known && offset_known
+      && checksum_known && ip1_known)
   else $error("wt_rx: header decision before its checks");
+
+  a_decision_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n) decide |-> $onehot(
+      {pass, drop_filter, drop_header, drop_runt}
+  ))
+  else $error("wt_rx: frame decided with no outcome");
 
   a_no_story_before_hdr :
   assert property (@(posedge clk) disable iff (!rst_n) story |-> !undecided_next || pass)

@@ -128,6 +128,7 @@ module tb_wt_rx;
   bit discarding = 1'b0;
   int dr9_checked = 0;
   int held_by_ready = 0;  // beats presented in the first cycle after a reset
+  int directed_drops = 0;
 
   // Often-called functions and tasks stay out of line to keep the generated C++ small. They use
   // the testbench's own variables, which the simulator reports as impure for such a routine.
@@ -348,8 +349,9 @@ module tb_wt_rx;
   endfunction
 
   // REFERENCE PARSER
-  // Byte offsets straight from the frame. A field counts at an early end only when all its
-  // bytes lie in beats before the tlast beat.
+  // Byte offsets straight from the frame. At an early end a check counts only when the bytes it
+  // reads all lie in beats before the tlast beat, and a frame is filtered only with its whole
+  // UDP header. A frame with IHL below 5 has no UDP header and is no runt once its IHL byte is in.
   function automatic int be(input bytes_t b, input int position, input int bytes);
     /*verilator no_inline_task*/
     int value;
@@ -365,33 +367,23 @@ module tb_wt_rx;
     int length;
     int last_beat;
     bit vlan;
-    int type_field;
-    bit type_known;
+    int type_byte;
     int ip;
     int version;
     int ihl;
     bit fragment;
-    bit ip0_known;
-    bit ip0_good;
-    bit ip1_known;
-    bit ip2_known;
-    bit udp_known;
-    bit msg0_known;
-    int protocol;
-    int group;
     int udp;
-    int port;
-    int udp_length;
     int payload;
+    int udp_length;
+    logic [31:0] group;
+    logic [15:0] port;
     bit match;
     int match_feed;
     int sum;
-    bit checksum_ok;
-    int msg_version;
-    int feed_field;
     int hl_offset;
     int hl_length;
-    bit hl_ok;
+    bit located;
+    bit no_udp;
     bit filter_reason;
     bit header_reason;
     r.decision = D_RUNT;
@@ -401,63 +393,79 @@ module tb_wt_rx;
     length = b.size();
     last_beat = (length - 1) / 8;
     r.decision_beat = last_beat;
-    vlan = (be(b, 12, 2) == 16'h8100) && (1 < last_beat);
-    type_field = vlan ? be(b, 16, 2) : be(b, 12, 2);
-    type_known = vlan ? (2 < last_beat) : (1 < last_beat);
+    filter_reason = 0;
+    header_reason = 0;
+    no_udp = 0;
+    located = 0;
+    vlan = (13 / 8 < last_beat) && (be(b, 12, 2) == 16'h8100);
+    type_byte = vlan ? 17 : 13;
     ip = vlan ? 18 : 14;
     version = be(b, ip, 1) >> 4;
     ihl = be(b, ip, 1) & 15;
-    fragment = ((be(b, ip + 6, 1) & 8'h3f) != 0) || (be(b, ip + 7, 1) != 0);
-    ip0_known = ((ip + 7) / 8 < last_beat);
-    ip0_good = ip0_known && version == 4 && ihl >= 5 && !fragment;
-    ip1_known = ((ip + 15) / 8 < last_beat);
-    ip2_known = ((ip + 23) / 8 < last_beat);
-    protocol = be(b, ip + 9, 1);
-    group = be(b, ip + 16, 4);
     udp = ip + 4 * ihl;
     payload = udp + 8;
-    port = be(b, udp + 2, 2);
-    udp_length = be(b, udp + 4, 2);
-    udp_known = ip0_good && ((udp + 7) / 8 < last_beat);
-    msg0_known = ip0_good && ((udp + 15) / 8 < last_beat);
+    r.hdr_beat = (payload + 31) / 8;
+    group = 32'(be(b, ip + 16, 4));
+    port = 16'(be(b, udp + 2, 2));
     match = 1'b0;
     match_feed = 0;
     for (int e = WT_FILTERS - 1; e >= 0; e--) begin
-      if (model_filter[e].valid && model_filter[e].lines[line] && model_filter[e].group == 32'(group)
-          && model_filter[e].udp_port == 16'(port)) begin
+      if (model_filter[e].valid && model_filter[e].lines[line] && model_filter[e].group == group
+          && model_filter[e].udp_port == port) begin
         match = 1'b1;
         match_feed = int'(model_filter[e].feed);
       end
     end
-    sum = 0;
-    for (int i = 0; i < 4 * ihl; i += 2) sum += be(b, ip + i, 2);
-    while (sum > 16'hffff) sum = (sum & 16'hffff) + (sum >> 16);
-    checksum_ok = (sum == 16'hffff);
-    msg_version = be(b, payload, 1);
-    feed_field = be(b, payload + 1, 1);
-    hl_offset = be(b, payload + 20, 2);
-    hl_length = be(b, payload + 22, 2);
-    hl_ok = hl_offset >= 32 && hl_length >= 1 && hl_length <= 256 && hl_offset + hl_length + 8 <= udp_length;
-    r.hdr_beat = (payload + 31) / 8;
-    if (type_known && type_field == 16'h0800 && ip0_good && last_beat >= r.hdr_beat) begin
+    udp_length = be(b, udp + 4, 2);
+    hl_offset  = be(b, payload + 20, 2);
+    hl_length  = be(b, payload + 22, 2);
+    do begin
+      if (type_byte >= length) break;
+      if (be(b, type_byte - 1, 2) != 16'h0800) begin
+        if (type_byte / 8 < last_beat) filter_reason = 1;
+        break;
+      end
+      if (ip >= length) break;
+      if (ip / 8 < last_beat && (version != 4 || ihl < 5)) header_reason = 1;
+      if (ip + 9 < length && be(b, ip + 9, 1) != 17 && (ip + 9) / 8 < last_beat) filter_reason = 1;
+      if (ihl < 5) begin
+        no_udp = 1;
+        if (ip + 9 < length && be(b, ip + 9, 1) != 17) filter_reason = 1;
+        header_reason = 1;
+        break;
+      end
+      located = (ip / 8 < last_beat);
+      if (udp - 1 >= length) break;
+      sum = 0;
+      for (int i = 0; i < 4 * ihl; i += 2) sum += be(b, ip + i, 2);
+      while (sum > 16'hffff) sum = (sum & 16'hffff) + (sum >> 16);
+      fragment = ((be(b, ip + 6, 1) & 8'h3f) != 0) || (be(b, ip + 7, 1) != 0);
+      if ((sum != 16'hffff || fragment) && (udp - 1) / 8 < last_beat) header_reason = 1;
+      if (udp + 5 >= length) break;
+      if (udp_length < 40 && (udp + 5) / 8 < last_beat) header_reason = 1;
+      if (udp + 7 >= length) break;
+      if (!match && (udp + 3) / 8 < last_beat) filter_reason = 1;
+      if (payload >= length) break;
+      if (be(b, payload, 1) != WT_MSG_VERSION && payload / 8 < last_beat) header_reason = 1;
+      if (payload + 1 >= length) break;
+      if (match && be(b, payload + 1, 1) != match_feed && (payload + 1) / 8 < last_beat)
+        header_reason = 1;
+      if (payload + 21 >= length) break;
+      if (hl_offset < 32 && (payload + 21) / 8 < last_beat) header_reason = 1;
+      if (payload + 23 >= length) break;
+      if ((hl_length < 1 || hl_length > 256 || hl_offset + hl_length + 8 > udp_length)
+          && (payload + 23) / 8 < last_beat)
+        header_reason = 1;
+    end while (0);
+    if (filter_reason) r.decision = D_FILTER;
+    else if (header_reason) r.decision = D_HEADER;
+    else if (located && length >= payload + 32) r.decision = D_PASS;
+    // decided at the header beat when the frame reaches it located, else at its last beat
+    if (located && !no_udp && (type_byte / 8 < last_beat) && last_beat >= r.hdr_beat)
       r.decision_beat = r.hdr_beat;
-      filter_reason = (protocol != 17) || !match;
-      header_reason = !checksum_ok || msg_version != WT_MSG_VERSION || feed_field != match_feed || !hl_ok;
-      if (filter_reason) r.decision = D_FILTER;
-      else if (header_reason) r.decision = D_HEADER;
-      else if (length < payload + 32) r.decision = D_RUNT;
-      else r.decision = D_PASS;
-    end else begin
-      filter_reason = (type_known && type_field != 16'h0800) || (ip1_known && protocol != 17)
-          || (udp_known && ip2_known && !match);
-      header_reason = (ip0_known && !ip0_good) || (msg0_known && msg_version != WT_MSG_VERSION)
-          || (msg0_known && udp_known && ip2_known && feed_field != match_feed);
-      if (filter_reason) r.decision = D_FILTER;
-      else if (header_reason) r.decision = D_HEADER;
-    end
     r.hl_start = payload + hl_offset;
     r.hl_end = r.hl_start + hl_length;
-    r.fields.version = 8'(msg_version);
+    r.fields.version = 8'(be(b, payload, 1));
     r.fields.feed = wt_feed_t'(match_feed);
     r.fields.category = WT_CAT_W'(be(b, payload + 2, 1));
     r.fields.seq = {32'(be(b, payload + 4, 4)), 32'(be(b, payload + 8, 4))};
@@ -466,7 +474,6 @@ module tb_wt_rx;
     r.fields.hl_length = WT_HL_LEN_W'(hl_length);
     return r;
   endfunction
-
   // FILTER CLEARED IN MID-FRAME
   // With clear_after set, every entry turns invalid in that many cycles after a frame's first beat
   // is accepted.
@@ -585,6 +592,58 @@ module tb_wt_rx;
     rx_tlast  = 1'b0;
   endtask
 
+  // A dropped frame whose counter is given by the rules on both lines: the reference parser
+  // must agree, and the receiver's counts must show it.
+  function automatic int drop_counter(input decision_e decision, input int line);
+    case (decision)
+      D_FILTER: return int'(WT_CNT_DROP_FILTER0) + line;
+      D_HEADER: return int'(WT_CNT_DROP_HEADER0) + line;
+      default:  return int'(WT_CNT_DROP_RUNT0) + line;
+    endcase
+  endfunction
+
+  task automatic send_expected(input frame_cfg_t f, input decision_e line0, input decision_e line1,
+                               input string what);
+    /*verilator no_inline_task*/
+    bytes_t b;
+    result_t r[LINES];
+    int earlier[LINES][WT_COUNTERS];
+    b = build_frame(f);
+    for (int line = 0; line < LINES; line++) r[line] = model_parse(b, line);
+    if (r[0].decision != line0 || r[1].decision != line1)
+      fail($sformatf(
+           "%s: parser gives %s/%s, rules give %s/%s",
+           what,
+           r[0].decision.name(),
+           r[1].decision.name(),
+           line0.name(),
+           line1.name()
+           ));
+    earlier = counted;
+    send_frame(f, 0, -1);
+    idle(4);
+    for (int line = 0; line < LINES; line++) begin
+      decision_e want;
+      want = (line == 0) ? line0 : line1;
+      for (int d = int'(D_FILTER); d <= int'(D_RUNT); d++) begin
+        decision_e kind;
+        int c;
+        kind = decision_e'(d);
+        c = drop_counter(kind, line);
+        if (counted[line][c] - earlier[line][c] != ((kind == want) ? 1 : 0))
+          fail($sformatf(
+               "%s: line %0d counted %0d in %s, expected %s",
+               what,
+               line,
+               counted[line][c] - earlier[line][c],
+               kind.name(),
+               want.name()
+               ));
+      end
+    end
+    directed_drops++;
+  endtask
+
   // FRAME CONFIGURATIONS
   function automatic frame_cfg_t good_frame(input int entry);
     /*verilator no_inline_task*/
@@ -661,6 +720,9 @@ module tb_wt_rx;
       21: f.udp_length_adjust = $urandom_range(1, 40);
       default: ;
     endcase
+    // a check that fails in a frame that also ends early
+    if (kind < 15 && $urandom_range(0, 2) == 0)
+      f.truncate_to = $urandom_range(1, (f.vlan ? 18 : 14) + 4 * f.ihl + 8 + 40);
     return f;
   endfunction
 
@@ -783,6 +845,105 @@ module tb_wt_rx;
     f.fcs_bad = 1;
     f.checksum_bad = 1;
     send_frame(f, 0, -1);
+    // Drop counters of frames that fail several checks, and of frames that end early. A filter
+    // failure outranks a header failure, and an early end counts the checks whose fields were
+    // complete in a beat before the last one.
+    f = good_frame(0);
+    f.vlan = 0;
+    f.ihl = 5;
+    f.fcs_bad = 0;
+    begin
+      frame_cfg_t g;
+      g = f;
+      g.group = 32'hefff0001;
+      g.ip_version = 6;
+      send_expected(g, D_FILTER, D_FILTER, "unmatched group with IPv4 version 6");
+      g = f;
+      g.port = 16'd9;
+      g.mf = 1;
+      send_expected(g, D_FILTER, D_FILTER, "unmatched port with MF");
+      g = good_frame(11);
+      g.vlan = 0;
+      g.ihl = 5;
+      g.frag_offset = 100;
+      send_expected(g, D_FILTER, D_HEADER, "line without an entry with a fragment offset");
+      g = f;
+      g.checksum_bad = 1;
+      g.port = 16'd9;
+      send_expected(g, D_FILTER, D_FILTER, "bad checksum then unmatched port");
+      g = f;
+      g.protocol = 6;
+      g.msg_version = 2;
+      send_expected(g, D_FILTER, D_FILTER, "protocol then message version");
+      g = f;
+      g.checksum_bad = 1;
+      g.truncate_to = 60;
+      send_expected(g, D_HEADER, D_HEADER, "60-byte frame with a bad checksum");
+      g = f;
+      g.udp_length_adjust = 20 - 8 - payload_bytes(f);
+      g.truncate_to = 60;
+      send_expected(g, D_HEADER, D_HEADER, "60-byte frame with UDP length 20");
+      g = f;
+      g.port = 16'd9;
+      g.truncate_to = 45;
+      send_expected(g, D_FILTER, D_FILTER, "45-byte frame with an unmatched port");
+      g = f;
+      g.msg_version = 2;
+      g.truncate_to = 52;
+      send_expected(g, D_HEADER, D_HEADER, "52-byte frame with message version 2");
+      g = f;
+      g.hl_offset = 20;
+      g.truncate_to = 66;
+      send_expected(g, D_HEADER, D_HEADER, "66-byte frame with headline offset 20");
+      g = f;
+      g.hl_length = 0;
+      g.truncate_to = 66;
+      send_expected(g, D_RUNT, D_RUNT, "headline length in the last beat");
+      g = f;
+      g.port = 16'd9;
+      g.truncate_to = 41;
+      send_expected(g, D_RUNT, D_RUNT, "frame ending inside its UDP header");
+      g = f;
+      g.port = 16'd9;
+      g.msg_version = 2;
+      g.truncate_to = 40;
+      send_expected(g, D_RUNT, D_RUNT, "port in the last beat");
+      g = f;
+      g.ip_version = 6;
+      g.truncate_to = 17;
+      send_expected(g, D_HEADER, D_HEADER, "17-byte frame with IPv4 version 6");
+      g = f;
+      g.ihl = 3;
+      g.truncate_to = 15;
+      send_expected(g, D_HEADER, D_HEADER, "15-byte frame with IHL 3");
+      g = f;
+      g.ihl = 4;
+      g.protocol = 6;
+      g.truncate_to = 24;
+      send_expected(g, D_FILTER, D_FILTER, "24-byte frame with IHL 4 and protocol 6");
+      g = f;
+      g.ip_version = 5;
+      g.protocol = 6;
+      g.truncate_to = 24;
+      send_expected(g, D_HEADER, D_HEADER, "24-byte frame with version 5 and protocol 6");
+      g = f;
+      g.vlan = 1;
+      g.ip_version = 6;
+      g.truncate_to = 25;
+      send_expected(g, D_HEADER, D_HEADER, "tagged 25-byte frame with IPv4 version 6");
+      g = f;
+      g.vlan = 1;
+      g.group = 32'hefff0001;
+      g.truncate_to = 46;
+      send_expected(g, D_RUNT, D_RUNT, "tagged frame with its port in the last beat");
+      g = f;
+      g.vlan = 1;
+      g.udp_length_adjust = 20 - 8 - payload_bytes(f);
+      g.truncate_to = 50;
+      send_expected(g, D_HEADER, D_HEADER, "tagged frame with UDP length 20");
+    end
+    idle(5);
+
     // Runts at every length up to the header, then truncations inside the headline
     for (int cut = 1; cut < 14 + 20 + 8 + 32; cut++) begin
       f = good_frame(0);
@@ -885,6 +1046,7 @@ module tb_wt_rx;
     end
     $display("frames %0d, checked beats %0d, beats held by tready %0d", frames_sent, checked_beats,
              held_by_ready);
+    if (directed_drops != 20) fail($sformatf("%0d directed drop cases run", directed_drops));
     if (held_by_ready < 10 || dr9_checked != 12)
       fail("too few resets or accesses in the first cycle after reset");
     if (errors == 0) begin
