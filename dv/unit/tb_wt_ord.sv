@@ -299,6 +299,7 @@ module tb_wt_ord;
         m_map_tmpl[b][r] = 0;
         m_map_oneshot[b][r] = 1;
         m_desc[b][r] = '0;
+        for (int i = 0; i < 128; i++) m_tdata[b][r][i] = '0;
       end
     end
     m_second_count = 0;
@@ -871,6 +872,12 @@ module tb_wt_ord;
         m_open[l].list.delete();
         m_open[l].extra = 0;
       end
+    end
+    // A verdict in its story's start cycle acts on the story that starts.
+    for (int l = 0; l < 2; l++) begin
+      if (verdict[l].valid && story[l].valid && verdict[l].story == story[l].story)
+        m_open[l].valid = 0;
+      if (verdict[l].valid && verdict[l].fcs_bad) m_bad[verdict[l].story] = 1;
     end
     if (story[1].valid) m_newest = story[1].story;
     else if (story[0].valid) m_newest = story[0].story;
@@ -1737,6 +1744,44 @@ module tb_wt_ord;
     drain(200);
   endtask
 
+  // Line reset, then only the descriptor of template 7 and a rule on it: the order reads the
+  // cleared template, 16 beats of zeros.
+  task automatic test_template_clear();
+    /*verilator no_inline_task*/
+    wt_tmpl_desc_t desc;
+    int n;
+    int beats;
+    int nonzero;
+    bit done;
+    reset_dut(2);
+    ver = '0;
+    tick();
+    wait_idle_version(~ver.tmpl);
+    desc = '0;
+    desc.length = 8'd128;
+    write_record(WT_TBL_TDESC, 7, 64'(desc));
+    map_rule(0, 7, 1'b1);
+    tick();
+    flip_versions();
+    start_story(0, n);
+    tick();
+    put_fire(0, n, 256'h1, 0);
+    beats = 0;
+    nonzero = 0;
+    done = 0;
+    for (int i = 0; i < 200 && !done; i++) begin
+      tick();
+      if (ord_tvalid && ord_tready) begin
+        beats++;
+        if (ord_tdata != '0) nonzero++;
+        done = ord_tlast;
+      end
+    end
+    if (beats != 16 || nonzero != 0)
+      fail($sformatf("template after a line reset: %0d beats, %0d not zero", beats, nonzero));
+    drain(200);
+  endtask
+
   // RANDOM TRAFFIC
   typedef struct {
     bit active;
@@ -2193,6 +2238,144 @@ module tb_wt_ord;
     model_on = 1;
   endtask
 
+  // A verdict in its story's start cycle, as for a frame that ends in its header beat. A bad
+  // one retracts the orders of the story's later fire and re-arms its one-shot rule. Either
+  // frees the story's table versions WT_ORD_HOLD + 1 cycles after the verdict.
+  task automatic test_start_verdict();
+    /*verilator no_inline_task*/
+    int lengths[$];
+    int n;
+    int v;
+    longint id;
+    int sent;
+    int retracted;
+    bit wrong;
+    lengths = {8, 8, 8};
+    setup_tables(lengths, 2);  // rule 0 one-shot, rules 1 and 2 re-arming
+    close_open_stories();
+    rearm_port_cycle.delete();
+    // bad verdict in the start cycle
+    start_story(0, n);
+    id = story[0].story_id;
+    put_verdict(0, n, 1);
+    v = now;
+    tick();
+    repeat (5) tick();
+    put_fire(0, n, 256'h3, 0);
+    tick();
+    drain(300);
+    while (now <= v + int'(wt_ord_pkg::WT_ORD_HOLD) + 1) tick();
+    sent = 0;
+    retracted = 0;
+    foreach (dut_log[i]) begin
+      if (dut_log[i].story_id == id) begin
+        if (dut_log[i].kind inside {WT_EV_ORDER, WT_EV_ORDER_LATE}) sent++;
+        if (dut_log[i].kind == WT_EV_RETRACTED) retracted++;
+      end
+    end
+    if (sent != 0 || retracted != 2)
+      fail($sformatf("bad verdict in the start cycle: %0d orders sent, %0d retracted", sent,
+                     retracted));
+    if (!rearm_port_cycle.exists(0)) fail("bad verdict in the start cycle: rule 0 not re-armed");
+    expect_close(n, 0, "bad verdict in the start cycle");
+    if (busy.tmpl[ver.tmpl] || busy.rules[ver.rules])
+      fail("bad verdict in the start cycle: versions still in use after the orders");
+    // good verdict in the start cycle, no fire: in use through cycle v + WT_ORD_HOLD + 1
+    start_story(1, n);
+    put_verdict(1, n, 0);
+    v = now;
+    tick();
+    wrong = 0;
+    while (now <= v + int'(wt_ord_pkg::WT_ORD_HOLD) + 8) begin
+      bit expected;
+      expected = now <= v + int'(wt_ord_pkg::WT_ORD_HOLD) + 1;
+      if (!wrong && (busy.tmpl[ver.tmpl] != expected || busy.rules[ver.rules] != expected)) begin
+        fail($sformatf("good verdict in the start cycle: busy %0b/%0b at v + %0d", busy.tmpl[
+                       ver.tmpl], busy.rules[ver.rules], now - v));
+        wrong = 1;
+      end
+      tick();
+    end
+    // good verdict in the start cycle with two orders: free once they are sent
+    start_story(0, n);
+    id = story[0].story_id;
+    put_verdict(0, n, 0);
+    v = now;
+    tick();
+    repeat (5) tick();
+    put_fire(0, n, 256'h6, 0);
+    tick();
+    drain(300);
+    while (now <= v + int'(wt_ord_pkg::WT_ORD_HOLD) + 1) tick();
+    sent = 0;
+    foreach (dut_log[i]) begin
+      if (dut_log[i].story_id == id && dut_log[i].kind inside {WT_EV_ORDER, WT_EV_ORDER_LATE})
+        sent++;
+    end
+    if (sent != 2) fail($sformatf("good verdict in the start cycle: %0d orders sent", sent));
+    if (busy.tmpl[ver.tmpl] || busy.rules[ver.rules])
+      fail("good verdict in the start cycle: versions still in use after the orders");
+  endtask
+
+  // A story whose frame outlasts many newer stories keeps its own fields. Its fire after 90
+  // newer stories gives its order, and its fire after 200 a QUEUE_FULL record, both with the
+  // story's own ID, sequence and frame ToD.
+  task automatic test_old_story();
+    /*verilator no_inline_task*/
+    int lengths[$];
+    int x;
+    int n;
+    longint x_id;
+    longint x_seq;
+    longint x_tod;
+    int orders;
+    int drops;
+    lengths = {8, 8};
+    setup_tables(lengths, 0);
+    close_open_stories();
+    start_story(0, x);
+    x_id  = story[0].story_id;
+    x_seq = story[0].seq;
+    x_tod = story[0].tod_frame;
+    tick();
+    for (int k = 1; k <= 200; k++) begin
+      start_story(1, n);
+      tick();
+      // the order leaves before more stories start, so that it is not stale when picked
+      if (k == 90) begin
+        put_fire(0, x, 256'h1, 0);
+        tick();
+        repeat (100) tick();
+      end
+    end
+    put_fire(0, x, 256'h2, 0);
+    tick();
+    repeat (10) tick();
+    put_verdict(0, x, 0);
+    tick();
+    close_open_stories();
+    drain(300);
+    orders = 0;
+    drops  = 0;
+    foreach (dut_log[i]) begin
+      if (int'(dut_log[i].story) == x && dut_log[i].lane == 1'b0) begin
+        if (dut_log[i].story_id != x_id || dut_log[i].seq != x_seq ||
+            dut_log[i].tod_frame != x_tod) begin
+          fail($sformatf("old story: %s record of rule %0d with another story's fields",
+                         dut_log[i].kind.name(), dut_log[i].rule));
+        end
+        if (dut_log[i].kind inside {WT_EV_ORDER, WT_EV_ORDER_LATE} && dut_log[i].rule == 0)
+          orders++;
+        if (dut_log[i].kind == WT_EV_QUEUE_FULL && dut_log[i].rule == 1) drops++;
+      end
+    end
+    if (orders != 1)
+      fail($sformatf("old story: fire after 90 newer stories gave %0d orders", orders));
+    if (drops != 1)
+      fail($sformatf("old story: stale fire after 200 newer stories gave %0d QUEUE_FULL records",
+                     drops));
+  endtask
+
   // MAIN
   int seed = 1;
 
@@ -2286,6 +2469,9 @@ module tb_wt_ord;
       13: test_record_stamps();
       14: test_sustained();
       15: test_rearm_cycle();
+      16: test_start_verdict();
+      17: test_old_story();
+      18: test_template_clear();
       default: ;
     endcase
     drain(200);
@@ -2332,6 +2518,9 @@ module tb_wt_ord;
     run("record stamps", 13);
     run("sustained first orders", 14);
     run("re-arm cycle", 15);
+    run("verdict in the start cycle", 16);
+    run("old story", 17);
+    run("template clear", 18);
     clear_results();
     test_errors = 0;
     test_both_lanes();
