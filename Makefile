@@ -178,6 +178,7 @@ TOP_PASSING += uc5_throughput_h2c1 uc5_throughput_c2h2 uc5_unaligned uc5_ready_l
 TOP_PASSING += uc2_rx_ready uc2_counter_carry uc2_line_idle rst_values
 TOP_PASSING += uc5_h2c_restart uc5_h2c_restart_timeout uc5_h2c_restart_descriptor uc5_c2h_runclear uc5_c2h_runclear_ahead
 TOP_PASSING += uc5_c2h_stream uc5_c2h_stream_800 uc5_c2h_stream_800_nowb uc5_h2c_stream uc5_h2c_stream_quota
+TOP_PASSING += uc1_fcs_header_beat uc4_free_template uc4_free_rules uc1_story_age rst_template_clear uc1_drop_counters
 TOP_KNOWN_FAIL := $(filter-out $(TOP_PASSING),$(TOP_TESTS))
 
 # The top-level tests share one harness build and run side by side under make -j.

@@ -312,8 +312,10 @@ check, whatever their order. A frame that ends before the 32nd byte of its
 message header is a runt. It counts in ``DROP_RUNT`` unless a check failed
 on fields completed in a beat before its last beat, and then that failure
 is counted as above. A frame with IHL below 5 has no UDP header, so it
-counts in ``DROP_HEADER`` unless step 1 or 3 fails. A frame that ends
-before the last byte of its UDP header is not filtered.
+counts in ``DROP_HEADER`` unless step 1 or 3 fails, and it is no runt
+once its IHL byte has arrived. A frame that ends before the last byte of
+its UDP header is not filtered. The fields of step 4 are complete with the
+last byte of the IPv4 header.
 
 .. list-table::
    :header-rows: 1
@@ -1946,6 +1948,11 @@ changes a copy that a story or an order reads.
 After a line reset both image copies are cleared, which takes 1,024 line
 cycles. Meanwhile both count as in use, so writes to the image tables (and
 every record behind them) wait, and stories see an empty image.
+
+After a line reset both template copies are cleared as well, which takes
+1,024 line cycles. Meanwhile both count as in use, so template descriptor
+and data writes (and every record behind them) wait, and orders read the
+templates as zero.
 
 Loader
 ~~~~~~
