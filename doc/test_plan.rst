@@ -758,9 +758,11 @@ Results
 -------
 
 Every figure below was measured by the make target named in its row, on the present RTL unless the
-row says otherwise. The figures that decide the release, with the targets of the requirements, are
-in the results table of ``README.md`` and are not repeated here. Runs outside CI mostly shared the
-machine with other jobs, so their run times are long and vary.
+row says otherwise. Where a row gives figures of synthesis, equivalence, gate-level runs or layout
+for wt_ord, wt_rule_fire, wt_rx, wt_dma, wt_csr, wt_arb or wt_disp, or of the full-size design, they
+were measured on the RTL of release 1.0. The figures that decide the release, with the targets of
+the requirements, are in the results table of ``README.md`` and are not repeated here. Runs outside
+CI mostly shared the machine with other jobs, so their run times are long and vary.
 
 Tests and checks
 ~~~~~~~~~~~~~~~~
@@ -774,43 +776,48 @@ Tests and checks
      - make target
    * - CI run, ``.ci/run`` on a clean clone with an empty HOME, on an otherwise idle machine of
        eight cores and 23 GB
-     - passes in 17 min 20 s: lint, elab with the port-path check, coverage of every test with the
-       scan-core runs and 57 top-level tests all passing, cover points, formal proofs, bound
-       properties under the simulator and planted faults
+     - on the RTL of release 1.0, passes in 17 min 20 s: lint, elab with the port-path check,
+       coverage of every test with the scan-core runs and 57 top-level tests all passing, cover
+       points, formal proofs, bound properties under the simulator and planted faults
      - ``make ci``
    * - unit tests
-     - 23 unit tests (12 testbenches, the DMA unit's in several modes) pass on seed 1 with random
-       initial state and assertions on
+     - 27 unit tests (12 testbenches, the DMA unit's and the dispatcher's in several modes) pass on
+       seed 1 with random initial state and assertions on
      - ``make test``
+   * - top-level tests
+     - 63 top-level tests pass
+     - ``make top-tests``
    * - elaboration with the chip rules
      - no latch, loop, undriven or multiply driven net, no out-of-range read. About 6 s on the full
        file list, and the port-path check about 30 s on wt_top and a few seconds a unit
      - ``make elab``
    * - line and branch coverage over the unit, scan-core and top-level tests
-     - 6,165 of 6,205 lines and 1,987 of 2,023 branches, every unit at least 98.2 % and 95.6 % (the
-       order unit), with assertion code and 4 excluded constant functions left out
+     - on the RTL of release 1.0, 6,165 of 6,205 lines and 1,987 of 2,023 branches, every unit at
+       least 98.2 % and 95.6 % (the order unit), with assertion code and 4 excluded constant
+       functions left out
      - ``make coverage``
    * - formal proofs at small sizes
-     - all pass, 7 min 9 s one file after another. Unbounded: crossing FIFO order and gray pointers,
-       one-shot rule exclusivity, the dispatcher's event queue keeping every no-context record (any
-       context pick, headlines of a lane at least 9 idle cycles apart), and the DMA tag protocol at
-       4 tags (no tag retired twice, every tag retired once its timeout has run out, no index
-       reissued while held or quarantined, completion data only in a slot its channel holds, each
-       channel drained in issue order, 132 s on one core). Bounded: release timing, and sequence
-       wins on the split arbiter with bad FCS, revert and close (147 s on one core). The order
-       unit's search tree, which has no state, is proved equal to the plain searches for every rule
-       set, bank and map in 37 s
+     - all pass on the RTL of release 1.0, 7 min 9 s one file after another. Unbounded: crossing
+       FIFO order and gray pointers, one-shot rule exclusivity, the dispatcher's event queue keeping
+       every no-context record (any context pick, headlines of a lane at least 9 idle cycles apart),
+       and the DMA tag protocol at 4 tags (no tag retired twice, every tag retired once its timeout
+       has run out, no index reissued while held or quarantined, completion data only in a slot its
+       channel holds, each channel drained in issue order, 132 s on one core). Bounded: release
+       timing, and sequence wins on the split arbiter with bad FCS, revert and close (147 s on one
+       core). The order unit's search tree, which has no state, is proved equal to the plain
+       searches for every rule set, bank and map in 37 s
      - ``make formal``
    * - formal properties bound into the unit testbenches under the simulator
-     - tb_wt_csr, tb_wt_rule, tb_wt_dispeq, tb_wt_arb and tb_wt_dma_engine pass
+     - tb_wt_csr, tb_wt_rule, tb_wt_dispeq, tb_wt_arb and tb_wt_dma_engine pass on the RTL of
+       release 1.0
      - ``make formal-sim``
    * - planted faults, all marked as deliberate test bugs
-     - The rows are 27 of the first draw (M02, M07 and M09 left with their lines), 5 drawn from the
-       DMA engine (M31 and M34 left with their lines), 4 written by hand at the commit boundary, 6
-       drawn from the widened DMA channels, M48 and M50 drawn in place of M02 and M07, and M49
-       written by hand to withdraw a held H2C beat on halt. M38 to M41 are killed by top-uc4_apply,
-       M49 by top-uc5_fault_poison, M42 to M47 by unit_wt_dma, M48 by unit_wt_rx and M50 by
-       unit_wt_ord
+     - On the RTL of release 1.0. The rows are 27 of the first draw (M02, M07 and M09
+       left with their lines), 5 drawn from the DMA engine (M31 and M34 left with their lines),
+       4 written by hand at the commit boundary, 6 drawn from the widened DMA channels, M48 and M50
+       drawn in place of M02 and M07, and M49 written by hand to withdraw a held H2C beat on halt.
+       M38 to M41 are killed by top-uc4_apply, M49 by top-uc5_fault_poison, M42 to M47 by
+       unit_wt_dma, M48 by unit_wt_rx and M50 by unit_wt_ord
      - ``make mutants``
    * - M16 on the dispatcher and on a copy with the row applied
      - every no-context record is queued and at most four are held, for any context pick and
@@ -849,11 +856,58 @@ Scan core and units
        and takes 4 cycles)
      - ``make test`` (unit_wt_dispeq)
    * - RAM wrappers' macro branch on the macro models
-     - unit_wt_ram_macro (with a one-row two-clock RAM) and uc1_directed pass with the order unit's
-       registered template read, and uc1_directed gives the same 31 exact and 2 late first orders as
-       on the behavioural RAMs. scan-test-macro passed before the one-row change of the wrappers and
-       has not been run since
+     - on the RTL of release 1.0, unit_wt_ram_macro (with a one-row two-clock RAM) and uc1_directed
+       pass with the order unit's registered template read, and uc1_directed gives the same 31 exact
+       and 2 late first orders as on the behavioural RAMs. scan-test-macro passed before the one-row
+       change of the wrappers and has not been run since
      - ``make test`` (unit_wt_ram_macro), ``make scan-test-macro``, ``make top-macro-uc1_directed``
+   * - depth-2 table-write records at addresses past the table that would alias onto symbols 0 and
+       63 (128 and 129, 0xFFFE and 0xFFFF), then headlines that put those symbols ahead of every
+       other symbol
+     - passes. No row changes, and every depth-2 lookup equals the model (at least 1,000 symbols and
+       200 depth-2 hits are required)
+     - ``make test`` (unit_wt_dispeq_d2_range)
+   * - order unit, a bad and a good FCS verdict in their story's start cycle, with and without a
+       later fire
+     - passes. The bad verdict retracts both orders of the later fire, none is sent and the one-shot
+       rule is armed again. The story's template and rule versions read as in use exactly through
+       WT_ORD_HOLD + 1 cycles after a verdict without fire, and are free once the orders are sent
+     - ``make test`` (unit_wt_ord, test_start_verdict)
+   * - order unit, a story that fires after 90 and again after 200 newer stories on the other lane
+     - passes. The first fire gives one order and the second one ``QUEUE_FULL`` record, both with
+       the story's own ID, sequence and frame ToD
+     - ``make test`` (unit_wt_ord, test_old_story)
+   * - order unit, template 7 of 128 bytes given only its descriptor after a line reset
+     - passes. Its order is 16 beats, all zero
+     - ``make test`` (unit_wt_ord, test_template_clear)
+   * - rule unit, an on-match and an at-end rule of a story whose last releases come after 16, 95
+       and 255 newer stories started and ended on the other lane
+     - passes. Each rule fires once in every round
+     - ``make test`` (unit_wt_rule, test_newer_stories)
+   * - receiver, 20 directed frames on both lines that fail several checks or end early: filter
+       misses with header failures, runts whose failed fields are complete before or in their last
+       beat, frames that end inside their UDP header, IHL below 5 and tagged frames
+     - passes. Each frame is counted in the drop counter that the specification's rules give on each
+       line (a filter failure ahead of a header failure, and at an early end only the checks whose
+       fields lie in beats before the last), and the testbench's parser agrees
+     - ``make test`` (unit_wt_rx)
+   * - C2H0 with IRQ_EN, WB_EN and a count threshold of 1 into 192-byte buffers, IRQ set on every
+       other one, RUN cleared while records arrive and set again, eight rounds
+     - passes. Exactly one vector 4 message for each write-back of an IRQ descriptor, none for
+       events already signalled before a stop
+     - ``make test`` (unit_wt_dma_irq_stop)
+   * - max_read falling from 512 to 128 bytes while H2C1 and H2C2 stream 4 KB descriptors, and
+       max_payload falling from 512 to 128 bytes while C2H2 and C2H3 stream 4 KB packets
+     - both pass. Requests take the new size within two cycles of the first edge that samples the
+       change, apart from at most two reads formed before it and the 2,048 bytes a C2H channel holds
+       packed. More than 8 requests of 512 bytes before the change and more than 100 of 128 bytes
+       after it
+     - ``make test`` (unit_wt_dma_read_size, unit_wt_dma_write_size)
+   * - event records with EVENT_DMA set while C2H0 takes no beat: the power-up ``LINE_RESET``
+       record, and a ``GAP`` record after C2H0 stops between two records
+     - passes, 4,489 checks. The records stay in the FIFO until C2H0 takes a beat, and the window
+       reads the ``LINE_RESET`` record once EVENT_DMA is cleared
+     - ``make test`` (unit_wt_csr_event_wait)
 
 Top-level tests
 ~~~~~~~~~~~~~~~
@@ -877,6 +931,25 @@ or a replay on the order stream, or a low ``ord_tready``.
    * - use case 1 with every DMA path running, on the traffic of uc1_random
      - the same 711 exact and 109 late first orders as without DMA
      - ``make test`` (top-uc5_dma)
+   * - use case 1, 78-byte frames whose header ends in their last beat, with a bad FCS, so the
+       verdict reaches the order unit in the story's start cycle: on line 0, on line 1 and on both
+       in one cycle, each followed by the good copy on the other line as the gap fill, and one frame
+       that ends a beat after its header
+     - passes. Both orders of every bad copy are logged ``RETRACTED`` at the fire and never sent.
+       The 8-byte templates patch only the trigger time, so their orders are compared with the model
+       cycle by cycle
+     - ``make test`` (top-uc1_fcs_header_beat)
+   * - use case 1, 1,500-byte frames on line 0 whose headline starts at message offset 1,400 while
+       15 and 16 newer stories of another feed win on line 1, and a 9,000-byte frame with 95 newer
+       stories
+     - passes. Every story fires at N
+     - ``make test`` (top-uc1_story_age)
+   * - drop counters of frames that fail several checks: every filter miss (group, port and line)
+       with each header failure, runts of 38 to 60 bytes whose failed fields are complete before or
+       in their last beat, frames that end inside their UDP header, and IHL 4 with and without a bad
+       protocol, each alone on its line
+     - passes. Each line's drop counters equal the stated values and the model's
+     - ``make test`` (top-uc1_drop_counters)
    * - use case 2, both lines at line rate with copies, gaps, a gap fill, FCS errors and truncation
      - passes, 65 stated targets met, 64 first orders all exact
      - ``make test`` (top-uc2_lines)
@@ -907,6 +980,10 @@ or a replay on the order stream, or a low ``ord_tready``.
    * - resets in mid-traffic, a line reset 6 beats into an order and a host reset
      - all targets met, 92 first orders all exact
      - ``make test`` (top-rst_line_order, top-rst_host_traffic)
+   * - template 7 of 128 bytes written by its descriptor alone after power-up and after a line
+       reset, into each copy in turn, after both copies held data before the reset
+     - passes. Every order is 128 zero bytes
+     - ``make test`` (top-rst_template_clear)
    * - use case 3, rules, caps and kill pin
      - passes, 23 stated targets met
      - ``make test`` (top-uc3_rules)
@@ -932,6 +1009,12 @@ or a replay on the order stream, or a low ``ord_tready``.
        after it was counted none. Every order byte-exact to its story's template version. 39 first
        orders, 13 exact, 26 late (5 by collisions, 21 by a low ``ord_tready``), latency 80 to 96
      - ``make test`` (top-uc4_template)
+   * - use case 4, on a quiet line, a template descriptor (or rule word) written into the copy that
+       a finished story used, then into the copy of a story flipped to the shadow just after its
+       header, each followed by a commit
+     - both pass. The first commit lands within 300 line cycles of its issue, the second 127 to 300
+       line cycles after the story's verdict (70 to 300 for the rule bank)
+     - ``make test`` (top-uc4_free_template, top-uc4_free_rules)
    * - use case 4, map reload and settings commits during traffic (filter entry off, caps of 2 per
        story and 40 per second, new order ID base)
      - passes. 44 stated targets met, the client order ID restarts at the first commit only, 24
@@ -1116,9 +1199,9 @@ Synthesis
 ~~~~~~~~~
 
 ``make synth`` synthesizes the whole design at the ASAP7 slow corner (RVT, SS), with the buffer
-trees of data nets to 16 or more register and macro pins built in synthesis. The run of the present
-RTL took 525 s of wall clock on 8 threads (1,211 s of processor time) with a peak of 15.0 GB, and
-no other large job ran beside it. It gave 2,942,257 cells, 388,982 of them registers, and
+trees of data nets to 16 or more register and macro pins built in synthesis. The run of the RTL of
+release 1.0 took 525 s of wall clock on 8 threads (1,211 s of processor time) with a peak of 15.0
+GB, and no other large job ran beside it. It gave 2,942,257 cells, 388,982 of them registers, and
 979,208 um2.
 
 - On ideal clocks the line clock meets with 100.5 ps to spare. Its worst path runs from the order
@@ -1133,8 +1216,9 @@ no other large job ran beside it. It gave 2,942,257 cells, 388,982 of them regis
   latest host-clock path is in the C2H fill module, from ``in_rptr`` to the ``push_a`` output, with
   9.5 ps to spare.
 
-The design holds 1,790 RAM macros of 548,017 um2 (1,024 fakeram7_256x32, 682 fakeregfile_128x64, 76
-fakeregfile_32x46 and 8 fakeregfile_64x64).
+The design of release 1.0 holds 1,790 RAM macros of 548,017 um2 (1,024 fakeram7_256x32, 682
+fakeregfile_128x64, 76 fakeregfile_32x46 and 8 fakeregfile_64x64). The order unit's intake now adds
+one wt_ram_1r1w of 256 x 192 bits per lane for the story fields.
 
 Each earlier full-size run is listed below with the change that followed it. Every worst path
 except the unbuffered one was removed by structure.
@@ -1185,15 +1269,15 @@ except the unbuffered one was removed by structure.
        ``fill``), with the host clock met by 270.5 ps and 2,940,781 cells in 482 s and 15.4 GB
      - the event queue's tail and free space in registers (design review, row TC-12)
 
-Each unit is synthesized alone by ``make synth TOP=unit`` with ``syn/wt_unit.sdc`` (line clock
-2,560 ps), or with its own constraints where it has a host clock of 4,000 ps (wt_csr, wt_dma). The
-slacks are the worst setup slack of the line clock on ideal clocks and in the layout estimate of
-synthesis. Synthesis spends the spare time of a met clock on area, so the margin is shown by a run
-with a copy of the constraints whose line period is 2,300 ps (``SYNTH_UNIT_SDC`` and
-``SYNTH_RUN``). Every row at 2,560 ps was measured on the present RTL with 3 or 4 threads, and the
-2,300 ps runs of wt_arb, wt_disp and wt_csr on the RTL before their last change. Alone under these
-constraints wt_arb and wt_disp miss on ideal clocks, on paths that the full-size run and their
-layouts meet (known issues of the README).
+Each unit is synthesized alone by ``make synth TOP=unit`` with ``syn/wt_unit.sdc`` (line clock 2,560
+ps), or with its own constraints where it has a host clock of 4,000 ps (wt_csr, wt_dma). The slacks
+are the worst setup slack of the line clock on ideal clocks and in the layout estimate of synthesis.
+Synthesis spends the spare time of a met clock on area, so the margin is shown by a run with a copy
+of the constraints whose line period is 2,300 ps (``SYNTH_UNIT_SDC`` and ``SYNTH_RUN``). Every row
+at 2,560 ps was measured with 3 or 4 threads, on the RTL of release 1.0 for wt_rx, wt_arb, wt_disp,
+wt_rule_fire, wt_csr, wt_ord and wt_dma, and the 2,300 ps runs of wt_arb, wt_disp and wt_csr on the
+RTL before their last change. Alone under these constraints wt_arb and wt_disp miss on ideal clocks,
+on paths that the full-size run and their layouts meet (known issues of the README).
 
 .. list-table::
    :header-rows: 1
@@ -1277,17 +1361,19 @@ layouts meet (known issues of the README).
 
 The latest path of the rule group runs from the lane's bank select through the keyword reads to a
 candidate register, and that of the fire module from the stage-two registers to the ``busy`` output.
-In ``make synth TOP=wt_ord`` the order unit's template RAM is 64 fakeregfile_128x64 for the later
-template words, fed by four registered copies of the inputs (16 macros each), and two word-0 copies
-of 4 macros, and every macro input has at least 766 ps of slack on ideal clocks.
+In ``make synth TOP=wt_ord`` of release 1.0 the order unit's template RAM was 64 fakeregfile_128x64
+for the later template words, fed by four registered copies of the inputs (16 macros each), and two
+word-0 copies of 4 macros, and every macro input had at least 766 ps of slack on ideal clocks. The
+template RAM is now eight banks of 1,024 words on the same macros, so both copies can be cleared in
+1,024 line cycles after a line reset.
 
 Equivalence
 ~~~~~~~~~~~
 
 ``make eqcheck TOP=unit`` proves the netlist of each unit's synthesis at the slow corner against its
 RTL, with the RAM macros compared at their pins and every reset input named and held for two clock
-edges. Every row was checked on the present RTL, and the times are the checker's wall time on 2
-threads unless a row says otherwise. A plain ``make eqcheck`` on the RTL of release 1.0 then
+edges. Every row was checked on the RTL of release 1.0, and the times are the checker's wall time on
+2 threads unless a row says otherwise. A plain ``make eqcheck`` on the RTL of release 1.0 then
 passed every unit, its part runs and the testbench runs in 1,398 s of wall clock on 3 checker
 threads, syntheses included, beside two layouts. wt_scan passed in 332 s with a peak of 7.1 GB.
 
@@ -1339,10 +1425,10 @@ threads, syntheses included, beside two layouts. wt_scan passed in 332 s with a 
      - see below
      - pass, 418 s for the whole target
 
-The parts of wt_ord and wt_dma were checked on the present RTL with 3 checker threads, wt_ord's
-beside two layouts and wt_dma's beside the full-size synthesis. C2H2 and C2H3 are checked with the
-16-deep write queue that the unit gives them, and the C2H runs hold the channel's buffer filling
-module (``wt_dma_c2h_fill``) inside them.
+The parts of wt_ord and wt_dma were checked on the RTL of release 1.0 with 3 checker threads,
+wt_ord's beside two layouts and wt_dma's beside the full-size synthesis. C2H2 and C2H3 are checked
+with the 16-deep write queue that the unit gives them, and the C2H runs hold the channel's buffer
+filling module (``wt_dma_c2h_fill``) inside them.
 
 .. list-table::
    :header-rows: 1
@@ -1470,7 +1556,7 @@ Gate level
 
 ``make gate-sim`` runs each unit testbench on its unit's netlist in four states from X, with the
 ASAP7 RVT cell models and the RAM macro models. The flip-flop bits at x are those of a dump eight
-clock cycles after the first reset release. Every row ran on the netlist of the present RTL.
+clock cycles after the first reset release. Every row ran on the netlist of the RTL of release 1.0.
 
 .. list-table::
    :header-rows: 1
@@ -1517,10 +1603,10 @@ tap, fill and decap cells. On the layouts of the release RTL tb_wt_dma passes in
 36,206 bits at x as on its synthesized netlist, tb_wt_arb in 6 s, tb_wt_norm in 2 s and tb_wt_dispeq
 in 8 s with no flip-flop at x, and tb_wt_csr in 5 s with the same 10,217 bits at x as on its
 synthesized netlist. tb_wt_csr runs on a layout at the testbench's 3 count and 3 event sources. On
-the present layout of wt_ord tb_wt_ord passes in 34 s with no flip-flop at x. On earlier layouts
-tb_wt_time passed in 3 s and tb_wt_rx in 1 s on the line-0 and line-1 layouts, with no flip-flop at
-x. One XOR2x2 replaced by XNOR2x2 in copies of the routed wt_time and line-1 wt_rx netlists made
-tb_wt_time fail with 68,980 errors and tb_wt_rx with 30,291.
+the layout of wt_ord of release 1.0 tb_wt_ord passes in 34 s with no flip-flop at x. On earlier
+layouts tb_wt_time passed in 3 s and tb_wt_rx in 1 s on the line-0 and line-1 layouts, with no
+flip-flop at x. One XOR2x2 replaced by XNOR2x2 in copies of the routed wt_time and line-1 wt_rx
+netlists made tb_wt_time fail with 68,980 errors and tb_wt_rx with 30,291.
 
 ``make xstart`` replays uc1_directed, uc5_dma and uc5_unaligned into wt_top (RTL) from X with only
 the resets applied, and checks the outputs before every rising edge after reset release. All pass
@@ -1531,8 +1617,8 @@ control output unknown. The data fields of ``cc`` are unknown while ``cc.valid``
 ``make gate-xstart TEST=uc1_directed`` replays the same port record into the full-size netlist of
 ``make synth`` from X, in four states with the ASAP7 RVT cell models and the RAM macro models. It
 checks the same 35,120 edges with the same unknown ``cc`` data fields as the RTL replay. On the
-netlist of the present RTL it passed in 520 s, the replay itself 366 s, with a peak of 6.4 GB.
-Flip-flops left at x were not listed, because a dump of the whole netlist was not made.
+netlist of the RTL of release 1.0 it passed in 520 s, the replay itself 366 s, with a peak of 6.4
+GB. Flip-flops left at x were not listed, because a dump of the whole netlist was not made.
 
 ``make gate-top`` has not finished its build of the harness around the full-size netlist, because
 the simulator needs more memory than the shared machine leaves it while it compiles the design:
@@ -1568,7 +1654,7 @@ that, hold repair on wt_time padded every input against a tree latency of some 1
 84 endpoints failing. ``make pnr-report`` reads the flow's reports into the table of ``README.md``.
 It fails on a report, section or line it cannot read, and returns 2 when a unit misses setup or hold
 at a corner, keeps a DRC or antenna violation, leaves a supply pin off the power grid or has no
-finished layout. Every row comes from a layout of the present RTL of its unit under these
+finished layout. Every row comes from a layout of the RTL of release 1.0 of its unit under these
 constraints. wt_arb, wt_norm, wt_csr, wt_eq, wt_dma and wt_disp were laid out on the RTL of release
 1.0. wt_norm and wt_eq gave the same figures as their layouts before, and wt_dma the same figures
 when it was laid out again from the same RTL. wt_arb gave the same figures again after its event
@@ -1586,11 +1672,11 @@ circuit for all 16 groups), and its fire module, ``wt_rule_fire``.
 
 Cells count every logic cell after repair, without fill and tap cells, and utilization is their area
 with the macros over the core area. The wt_dma row has the 16-deep C2H2 and C2H3 write queues and
-the C2H halt behind queued writes. wt_rule_fire has 5,175 ports, so it is laid out at a utilization
-setting of 30 % with pins on M4 to M7, and ``syn/pnr_hold.tcl`` repairs its hold again after the
-clock tree with a larger buffer share, because its inputs go straight to 4,466 registers. The feed
-has 4,830 port bits, so its die is sized by its pins with a utilization setting of 12 %, with pins
-on M4 to M7.
+the C2H halt behind queued writes. wt_rule_fire of release 1.0, with 16 story slots a lane where it
+now has 2 x 256, has 5,175 ports, so it is laid out at a utilization setting of 30 % with pins on M4
+to M7, and ``syn/pnr_hold.tcl`` repairs its hold again after the clock tree with a larger buffer
+share, because its inputs go straight to 4,466 registers. The feed has 4,830 port bits, so its die
+is sized by its pins with a utilization setting of 12 %, with pins on M4 to M7.
 
 The M4 spacing faults that the register unit, the DMA unit and the scan slice kept beside their
 macros came from ``fakeregfile_128x64``. Its LEF leaves the first 100 nm of M4 at each pin edge
@@ -1612,14 +1698,14 @@ wt_scan_feed and wt_rule_fire 39 s, wt_rx 36 s and wt_time 31 s (0.4 to 0.5 GB).
 on 6 cores (8.3 GB) and wt_dma 475 s on 3 cores (4.9 GB) with the synthesis of its 12 parts. A
 layout of wt_scan_result takes some 12 GB of disk until its stage databases are removed.
 
-The port delays follow one latency per virtual clock, the slow tree's, which spans both corners.
-The flat netlist of wt_ord, whose clock tree reached its registers in some 330 ps at BC against a
-port latency of 577 ps, missed hold at the fast corner on 789 output ports in three layouts: at
-placement density 0.60 (-62.6 ps, total -30,751 ps), at 0.50 (-53.9 ps, total -20,222 ps), and at
-0.50 with a further repair on the routed layout, which undid every round and left -53.9 ps. Hold
-repair found the rows around those ends packed and undid its padding to keep setup. The joined
-netlist of the present RTL got a shallower tree (275 ps early to 477 ps late at the port clock),
-inserted 19,051 hold buffers at the clock tree stage and meets hold at BC by 13.3 ps.
+The port delays follow one latency per virtual clock, the slow tree's, which spans both corners. The
+flat netlist of wt_ord, whose clock tree reached its registers in some 330 ps at BC against a port
+latency of 577 ps, missed hold at the fast corner on 789 output ports in three layouts: at placement
+density 0.60 (-62.6 ps, total -30,751 ps), at 0.50 (-53.9 ps, total -20,222 ps), and at 0.50 with a
+further repair on the routed layout, which undid every round and left -53.9 ps. Hold repair found
+the rows around those ends packed and undid its padding to keep setup. The joined netlist of the RTL
+of release 1.0 got a shallower tree (275 ps early to 477 ps late at the port clock), inserted 19,051
+hold buffers at the clock tree stage and meets hold at BC by 13.3 ps.
 
 ``make pnr TOP=wt_top`` ran from the netlist of ``make synth`` (2,955,843 instances on a die of
 1,577 um square at 40 % utilization, placed without the timing and routability loops) with nothing
