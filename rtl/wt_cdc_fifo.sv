@@ -10,6 +10,7 @@ module wt_cdc_fifo #(
     // WRITE SIDE
     input  logic                wclk,
     input  logic                wrst_n,
+    input  logic                wclear,  // clear the write pointer, write half in reset
     input  logic                push,
     input  data_t               wdata,
     output logic  [LEVEL_W-1:0] wfree,   // zero while not ready
@@ -17,6 +18,7 @@ module wt_cdc_fifo #(
     // READ SIDE
     input  logic  rclk,
     input  logic  rrst_n,
+    input  logic  rclear,  // clear the read pointer, read half in reset
     output logic  rvalid,
     output data_t rdata,
     input  logic  pop
@@ -47,6 +49,7 @@ module wt_cdc_fifo #(
   logic [PTR_W-1:0] write_used;
   logic write_enable;
   logic write_up;
+  logic written;
 
   assign read_bin_wclk = from_gray(read_gray_wclk);
   assign write_used = write_bin - read_bin_wclk;
@@ -55,15 +58,27 @@ module wt_cdc_fifo #(
 
   always_ff @(posedge wclk or negedge wrst_n) begin
     if (!wrst_n) begin
-      write_up   <= 1'b0;
-      write_bin  <= '0;
-      write_gray <= '0;
+      write_up  <= 1'b0;
+      write_bin <= '0;
+      written   <= 1'b0;
     end else begin
       write_up <= 1'b1;
+      written  <= write_enable;
       if (write_enable) begin
-        write_bin  <= write_bin + 1'b1;
-        write_gray <= to_gray(write_bin + 1'b1);
+        write_bin <= write_bin + 1'b1;
       end
+    end
+  end
+
+  // The pointer that the read half samples has no reset, so a reset of the write half never
+  // moves it between read clock edges. It takes a word one cycle after the word was written,
+  // because a reset that meets a write can spoil that word, and the reset handshake clears it
+  // while the read half is held in reset.
+  always_ff @(posedge wclk) begin
+    if (wclear) begin
+      write_gray <= '0;
+    end else if (written) begin
+      write_gray <= to_gray(write_bin);
     end
   end
 
@@ -124,16 +139,24 @@ module wt_cdc_fifo #(
   always_ff @(posedge rclk or negedge rrst_n) begin
     if (!rrst_n) begin
       read_bin  <= '0;
-      read_gray <= '0;
       out_valid <= 1'b0;
       out_fresh <= 1'b0;
     end else begin
       out_fresh <= read_enable;
       out_valid <= read_enable || (out_valid && !pop);
       if (read_enable) begin
-        read_bin  <= read_bin + 1'b1;
-        read_gray <= to_gray(read_bin + 1'b1);
+        read_bin <= read_bin + 1'b1;
       end
+    end
+  end
+
+  // Like the write pointer, the read pointer holds through a reset of its half and is cleared
+  // by the handshake.
+  always_ff @(posedge rclk) begin
+    if (rclear) begin
+      read_gray <= '0;
+    end else if (read_enable) begin
+      read_gray <= to_gray(read_bin + 1'b1);
     end
   end
 
@@ -168,20 +191,38 @@ module wt_cdc_fifo #(
   assert property (@(posedge rclk) disable iff (!rrst_n) read_avail <= PTR_W'(DEPTH))
   else $error("wt_cdc_fifo: read side sees more than DEPTH entries");
 
+  // The pointers are cleared while their half is in reset, so a step is checked from the second
+  // cycle out of reset on.
   a_write_gray_step :
-  assert property (@(posedge wclk) disable iff (!wrst_n) $countones(
+  assert property (@(posedge wclk) disable iff (!wrst_n) write_up |-> $countones(
       write_gray ^ $past(write_gray)
   ) <= 1)
   else $error("wt_cdc_fifo: write pointer changed more than one bit");
 
   a_read_gray_step :
-  assert property (@(posedge rclk) disable iff (!rrst_n) $countones(
+  assert property (@(posedge rclk) disable iff (!rrst_n) $past(
+      rrst_n
+  ) |-> $countones(
       read_gray ^ $past(read_gray)
   ) <= 1)
   else $error("wt_cdc_fifo: read pointer changed more than one bit");
 
   a_write_gray_code :
-  assert property (@(posedge wclk) disable iff (!wrst_n) write_gray == to_gray(write_bin))
+  assert property (@(posedge wclk) disable iff (!wrst_n) write_gray == to_gray(
+      write_bin - PTR_W'(written)
+  ))
   else $error("wt_cdc_fifo: write pointer copies disagree");
+
+  a_read_gray_code :
+  assert property (@(posedge rclk) disable iff (!rrst_n) read_gray == to_gray(read_bin))
+  else $error("wt_cdc_fifo: read pointer copies disagree");
+
+  a_clear_write_held :
+  assert property (@(posedge wclk) wclear |-> !wrst_n)
+  else $error("wt_cdc_fifo: write pointer cleared with the write half running");
+
+  a_clear_read_held :
+  assert property (@(posedge rclk) rclear |-> !rrst_n)
+  else $error("wt_cdc_fifo: read pointer cleared with the read half running");
 
 endmodule

@@ -6,6 +6,7 @@ module wt_cdc_handshake #(
     // SOURCE SIDE
     input  logic  src_clk,
     input  logic  src_rst_n,
+    input  logic  src_clear,  // clear the request toggle, source half in reset
     input  logic  src_valid,
     output logic  src_ready,
     input  data_t src_data,
@@ -13,32 +14,48 @@ module wt_cdc_handshake #(
     // DESTINATION SIDE
     input  logic  dst_clk,
     input  logic  dst_rst_n,
+    input  logic  dst_clear,  // clear the acknowledge toggle, destination half in reset
     output logic  dst_valid,  // one-cycle pulse
     output data_t dst_data
 );
 
   // SOURCE
   logic  src_up;
+  logic  loaded;
   logic  request;
   logic  acknowledge_src;
   logic  acknowledge;
   data_t hold;
   logic  pending;
 
-  assign pending   = request != acknowledge_src;
+  assign pending   = loaded || (request != acknowledge_src);
   assign src_ready = src_up && !pending;
 
   always_ff @(posedge src_clk or negedge src_rst_n) begin
     if (!src_rst_n) begin
-      src_up  <= 1'b0;
-      request <= 1'b0;
-      hold    <= '0;
+      src_up <= 1'b0;
+      loaded <= 1'b0;
     end else begin
       src_up <= 1'b1;
-      if (src_valid && src_ready) begin
-        request <= !request;
-        hold    <= src_data;
-      end
+      loaded <= src_valid && src_ready;
+    end
+  end
+
+  // The word and the toggle that the destination samples have no reset, so a reset of the
+  // source half never changes them between destination clock edges. The toggle follows the
+  // word by a cycle, because a reset that meets the load can spoil the word, and the reset
+  // handshake clears the toggle while the destination half is held in reset.
+  always_ff @(posedge src_clk) begin
+    if (src_valid && src_ready) begin
+      hold <= src_data;
+    end
+  end
+
+  always_ff @(posedge src_clk) begin
+    if (src_clear) begin
+      request <= 1'b0;
+    end else if (loaded) begin
+      request <= !request;
     end
   end
 
@@ -68,17 +85,30 @@ module wt_cdc_handshake #(
   );
 
   // The word in hold has been stable since the toggle was launched, so it is sampled directly.
+  logic dst_up;
+  logic take;
+
+  assign take = dst_up && (request_dst != acknowledge);
+
   always_ff @(posedge dst_clk or negedge dst_rst_n) begin
     if (!dst_rst_n) begin
-      acknowledge <= 1'b0;
-      dst_valid   <= 1'b0;
-      dst_data    <= '0;
+      dst_up    <= 1'b0;
+      dst_valid <= 1'b0;
+      dst_data  <= '0;
     end else begin
-      dst_valid <= request_dst != acknowledge;
-      if (request_dst != acknowledge) begin
-        acknowledge <= request_dst;
-        dst_data    <= hold;
+      dst_up    <= 1'b1;
+      dst_valid <= take;
+      if (take) begin
+        dst_data <= hold;
       end
+    end
+  end
+
+  always_ff @(posedge dst_clk) begin
+    if (dst_clear) begin
+      acknowledge <= 1'b0;
+    end else if (take) begin
+      acknowledge <= request_dst;
     end
   end
 
@@ -94,6 +124,14 @@ module wt_cdc_handshake #(
   a_no_send_while_pending :
   assert property (@(posedge src_clk) disable iff (!src_rst_n) pending |-> !src_ready)
   else $error("wt_cdc_handshake: ready while a transfer was pending");
+
+  a_clear_src_held :
+  assert property (@(posedge src_clk) src_clear |-> !src_rst_n)
+  else $error("wt_cdc_handshake: request cleared with the source half running");
+
+  a_clear_dst_held :
+  assert property (@(posedge dst_clk) dst_clear |-> !dst_rst_n)
+  else $error("wt_cdc_handshake: acknowledge cleared with the destination half running");
 
   a_single_pulse :
   assert property (@(posedge dst_clk) disable iff (!dst_rst_n) dst_valid |=> !dst_valid)

@@ -82,55 +82,28 @@ module wt_csr
   } cmd_t;
 
   // RESET CROSSINGS
-  // Every crossing is held in reset on both sides while either domain is in reset.
-  logic both_rst_n;
-  logic cross_host_sync_n;
-  logic cross_line_sync_n;
-  // Assertions sample the crossing resets for their disable condition only.
-  /* verilator lint_off SYNCASYNCNET */
+  // Each domain's halves of the crossings are reset by that domain's reset or, through the
+  // handshake, on its own clock when the other domain goes down.
   logic cross_host_rst_n;
   logic cross_line_rst_n;
-  /* verilator lint_on SYNCASYNCNET */
+  logic host_clear;
+  logic line_clear;
   logic line_up;
   logic host_up;
 
-  assign both_rst_n = rst_host_n && rst_n;
-
-  wt_rst_sync #(
-      .STAGES(SYNC_STAGES)
-  ) u_cross_host_rst (
-      .clk(clk_host),
-      .rst_n(both_rst_n),
-      .rst_sync_n(cross_host_sync_n)
-  );
-
-  wt_rst_sync #(
-      .STAGES(SYNC_STAGES)
-  ) u_cross_line_rst (
+  wt_csr_reset #(
+      .SYNC_STAGES(SYNC_STAGES)
+  ) u_reset (
+      .clk_host(clk_host),
+      .rst_host_n(rst_host_n),
+      .host_rst_n(cross_host_rst_n),
+      .host_clear(host_clear),
+      .line_up(line_up),
       .clk(clk),
-      .rst_n(both_rst_n),
-      .rst_sync_n(cross_line_sync_n)
-  );
-
-  // The raw reset is ANDed in, so the crossing is in reset from the first instant even when a
-  // simulation starts from random state with a reset already low and no edge to act on.
-  assign cross_host_rst_n = cross_host_sync_n && both_rst_n;
-  assign cross_line_rst_n = cross_line_sync_n && both_rst_n;
-
-  wt_rst_sync #(
-      .STAGES(SYNC_STAGES)
-  ) u_line_up (
-      .clk(clk_host),
       .rst_n(rst_n),
-      .rst_sync_n(line_up)
-  );
-
-  wt_rst_sync #(
-      .STAGES(SYNC_STAGES)
-  ) u_host_up (
-      .clk(clk),
-      .rst_n(rst_host_n),
-      .rst_sync_n(host_up)
+      .line_rst_n(cross_line_rst_n),
+      .line_clear(line_clear),
+      .host_up(host_up)
   );
 
   // LINE LEVELS TO THE HOST
@@ -250,11 +223,13 @@ module wt_csr
   ) u_rec_fifo (
       .wclk(clk_host),
       .wrst_n(cross_host_rst_n),
+      .wclear(host_clear),
       .push(rec_push),
       .wdata(rec_wdata),
       .wfree(rec_free),
       .rclk(clk),
       .rrst_n(cross_line_rst_n),
+      .rclear(line_clear),
       .rvalid(rec_rvalid),
       .rdata(rec_rdata),
       .pop(rec_pop)
@@ -266,11 +241,13 @@ module wt_csr
   ) u_cmd (
       .src_clk  (clk_host),
       .src_rst_n(cross_host_rst_n),
+      .src_clear(host_clear),
       .src_valid(cmd_src_valid),
       .src_ready(cmd_src_ready),
       .src_data (cmd_src_data),
       .dst_clk  (clk),
       .dst_rst_n(cross_line_rst_n),
+      .dst_clear(line_clear),
       .dst_valid(cmd_dst_valid),
       .dst_data (cmd_dst_data)
   );
@@ -281,11 +258,13 @@ module wt_csr
   ) u_read (
       .src_clk  (clk_host),
       .src_rst_n(cross_host_rst_n),
+      .src_clear(host_clear),
       .src_valid(read_src_valid),
       .src_ready(read_src_ready),
       .src_data (read_src_offset),
       .dst_clk  (clk),
       .dst_rst_n(cross_line_rst_n),
+      .dst_clear(line_clear),
       .dst_valid(read_dst_valid),
       .dst_data (read_dst_offset)
   );
@@ -296,11 +275,13 @@ module wt_csr
   ) u_reply (
       .src_clk  (clk),
       .src_rst_n(cross_line_rst_n),
+      .src_clear(line_clear),
       .src_valid(reply_src_valid),
       .src_ready(reply_src_ready),
       .src_data (reply_src_data),
       .dst_clk  (clk_host),
       .dst_rst_n(cross_host_rst_n),
+      .dst_clear(host_clear),
       .dst_valid(reply_dst_valid),
       .dst_data (reply_dst_data)
   );
@@ -312,11 +293,13 @@ module wt_csr
   ) u_event_fifo (
       .wclk(clk),
       .wrst_n(cross_line_rst_n),
+      .wclear(line_clear),
       .push(event_push),
       .wdata(event_wdata),
       .wfree(event_free),
       .rclk(clk_host),
       .rrst_n(cross_host_rst_n),
+      .rclear(host_clear),
       .rvalid(event_rvalid),
       .rdata(event_rdata),
       .pop(event_take)
@@ -335,6 +318,7 @@ module wt_csr
       .clk(clk),
       .rst_n(rst_n),
       .cross_line_rst_n(cross_line_rst_n),
+      .line_clear(line_clear),
       .host_up(host_up),
       .enable(capture),
       .story(story),
@@ -344,6 +328,7 @@ module wt_csr
       .clk_host(clk_host),
       .rst_host_n(rst_host_n),
       .cross_host_rst_n(cross_host_rst_n),
+      .host_clear(host_clear),
       .c2h(c2h_capture),
       .c2h_ready(c2h_capture_ready)
   );
@@ -362,6 +347,7 @@ module wt_csr
       .clk(clk),
       .rst_n(rst_n),
       .cross_rst_n(cross_line_rst_n),
+      .cross_clear(line_clear),
       .host_up(host_up),
       .rec_valid(rec_rvalid),
       .rec_data(rec_rdata),
@@ -398,12 +384,12 @@ module wt_csr
   end
 
   a_host_cross_reset :
-  assert property (@(posedge clk_host) !rst_host_n || !rst_n |-> !cross_host_rst_n)
-  else $error("wt_csr: host side of the crossings out of reset with a domain in reset");
+  assert property (@(posedge clk_host) !rst_host_n |-> !cross_host_rst_n)
+  else $error("wt_csr: host side of the crossings out of reset in a host reset");
 
   a_line_cross_reset :
-  assert property (@(posedge clk) !rst_host_n || !rst_n |-> !cross_line_rst_n)
-  else $error("wt_csr: line side of the crossings out of reset with a domain in reset");
+  assert property (@(posedge clk) !rst_n |-> !cross_line_rst_n)
+  else $error("wt_csr: line side of the crossings out of reset in a line reset");
 
   a_no_capture_in_host_reset :
   assert property (@(posedge clk_host) !rst_host_n ##1 !rst_host_n |-> !c2h_capture.valid &&

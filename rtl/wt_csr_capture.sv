@@ -13,7 +13,8 @@ module wt_csr_capture
     // LINE CLOCK
     input  logic                      clk,
     input  logic                      rst_n,
-    input  logic                      cross_line_rst_n,  // low while either domain is in reset
+    input  logic                      cross_line_rst_n,  // low while the crossings are down
+    input  logic                      line_clear,        // clear the line crossing outputs
     input  logic                      host_up,
     input  logic                      enable,            // CONTROL.CAPTURE, host clock
     input  story_rec_t [WT_LANES-1:0] story,
@@ -25,6 +26,7 @@ module wt_csr_capture
     input  logic    clk_host,
     input  logic    rst_host_n,
     input  logic    cross_host_rst_n,
+    input  logic    host_clear,
     output stream_t c2h,
     input  logic    c2h_ready
 );
@@ -109,11 +111,13 @@ module wt_csr_capture
     ) u_data_fifo (
         .wclk(clk),
         .wrst_n(cross_line_rst_n),
+        .wclear(line_clear),
         .push(data_push),
         .wdata(data_word),
         .wfree(data_free),
         .rclk(clk_host),
         .rrst_n(cross_host_rst_n),
+        .rclear(host_clear),
         .rvalid(data_valid[l]),
         .rdata(data_out[l]),
         .pop(data_pop[l])
@@ -126,11 +130,13 @@ module wt_csr_capture
     ) u_header_fifo (
         .wclk(clk),
         .wrst_n(cross_line_rst_n),
+        .wclear(line_clear),
         .push(header_push),
         .wdata(header_in),
         .wfree(header_free),
         .rclk(clk_host),
         .rrst_n(cross_host_rst_n),
+        .rclear(host_clear),
         .rvalid(header_valid[l]),
         .rdata(header_out[l]),
         .pop(header_pop[l])

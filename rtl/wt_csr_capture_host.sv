@@ -7,7 +7,7 @@ module wt_csr_capture_host
 ) (
     input logic clk_host,
     input logic rst_host_n,
-    input logic cross_rst_n, // low while either domain is in reset
+    input logic cross_rst_n, // low while the crossings are down
 
     // CROSSINGS, ONE PER LANE
     input  logic    [WT_LANES-1:0]       header_valid,

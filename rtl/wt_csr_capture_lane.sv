@@ -14,7 +14,7 @@ module wt_csr_capture_lane
     /* verilator lint_off SYNCASYNCNET */
     input logic rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    input logic cross_rst_n,  // low while either domain is in reset
+    input logic cross_rst_n,  // low while the crossings are down
     input logic enable,       // CONTROL.CAPTURE, synchronized
     input logic host_up,
 

@@ -17,8 +17,8 @@ module wt_csr_host
 ) (
     input logic clk_host,
     input logic rst_host_n,
-    input logic cross_rst_n,  // low while either domain is in reset
-    input logic line_up,      // line domain out of reset, released on clk_host
+    input logic cross_rst_n,  // low while the crossings are down
+    input logic line_up,      // line domain out of reset, synchronized
 
     // COMPLETER
     input  req_beat_t cq,
@@ -310,6 +310,7 @@ module wt_csr_host
       .clk_host(clk_host),
       .rst_host_n(rst_host_n),
       .cross_rst_n(cross_rst_n),
+      .line_up(line_up),
       .bar_busy(a_valid && is_write),
       .bar_table(tw_issue),
       .bar_table_id(tw_table),
@@ -404,8 +405,13 @@ module wt_csr_host
     cmd_data.arm = arm_pending;
   end
 
-  always_ff @(posedge clk_host or negedge cross_rst_n) begin
-    if (!cross_rst_n) begin
+  // Commands wait while the crossings come up and are dropped while the line domain is in reset.
+  always_ff @(posedge clk_host or negedge rst_host_n) begin
+    if (!rst_host_n) begin
+      kill_set_pending <= 1'b0;
+      kill_clear_pending <= 1'b0;
+      arm_pending <= '0;
+    end else if (!line_up) begin
       kill_set_pending <= 1'b0;
       kill_clear_pending <= 1'b0;
       arm_pending <= '0;
@@ -422,7 +428,8 @@ module wt_csr_host
   end
 
   // LINE REGISTER READS
-  // While the line domain is in reset the read completes at once with the reset value zero.
+  // While the line domain is in reset the read completes at once with the reset value zero. A
+  // read that finds the crossings still coming up after a reset waits for them.
   logic cross_up;
   logic read_sent;
   logic line_done;
@@ -430,7 +437,7 @@ module wt_csr_host
 
   assign read_valid  = a_line_read && !read_sent && cross_up;
   assign read_offset = offset;
-  assign line_done   = read_sent ? (reply_valid || !cross_up) : !cross_up;
+  assign line_done   = read_sent ? (reply_valid || !cross_up) : (!cross_up && !line_up);
   assign line_value  = (read_sent && reply_valid) ? reply_data : '0;
 
   always_ff @(posedge clk_host or negedge cross_rst_n) begin

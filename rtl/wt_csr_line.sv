@@ -14,8 +14,9 @@ module wt_csr_line
 ) (
     input logic clk,
     input logic rst_n,
-    input logic cross_rst_n,  // low while either domain is in reset
-    input logic host_up,      // host domain out of reset, released on clk
+    input logic cross_rst_n,  // low while the crossings are down
+    input logic cross_clear,  // clear the crossing outputs, crossings down
+    input logic host_up,      // host domain out of reset, synchronized
 
     // LOADER RECORDS
     input  logic rec_valid,
@@ -164,9 +165,10 @@ module wt_csr_line
     end
   end
 
-  // Each applied commit flips this level for the host's pending flag
-  always_ff @(posedge clk or negedge cross_rst_n) begin
-    if (!cross_rst_n) begin
+  // Each applied commit flips this level for the host's pending flag. The host samples it, so
+  // it holds through a reset and is cleared by the reset handshake.
+  always_ff @(posedge clk) begin
+    if (cross_clear) begin
       applied_toggle <= 1'b0;
     end else if (commit_go) begin
       applied_toggle <= !applied_toggle;

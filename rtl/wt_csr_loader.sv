@@ -8,7 +8,8 @@ module wt_csr_loader
 ) (
     input logic clk_host,
     input logic rst_host_n,
-    input logic cross_rst_n, // low while either domain is in reset
+    input logic cross_rst_n, // low while the crossings are down
+    input logic line_up,     // line domain out of reset, synchronized
 
     // BAR0 RECORDS
     input logic              bar_busy,          // a BAR0 write executes in this cycle
@@ -201,8 +202,24 @@ module wt_csr_loader
   end
 
   // LOADER STATE
-  // DISCARD is set by a reset of either domain and cleared only by the host, so a load cut by a
-  // reset can never be committed.
+  // DISCARD is set by a host reset and held set while the line domain is in reset, and only the
+  // host clears it, so a load cut by a reset can never be committed.
+  always_ff @(posedge clk_host or negedge rst_host_n) begin
+    if (!rst_host_n) begin
+      held <= 1'b1;
+      discarded <= '0;
+    end else if (!line_up) begin
+      held <= 1'b1;
+      discarded <= '0;
+    end else if (resume) begin
+      held <= 1'b0;
+      discarded <= '0;
+    end else if (discard) begin
+      discarded <= discarded + 32'd1;
+    end
+  end
+
+  // The applied toggle and its copy here restart from zero with the crossings.
   logic applied_seen;
   logic applied;
 
@@ -210,23 +227,21 @@ module wt_csr_loader
 
   always_ff @(posedge clk_host or negedge cross_rst_n) begin
     if (!cross_rst_n) begin
-      held <= 1'b1;
-      discarded <= '0;
-      pending <= 1'b0;
       applied_seen <= 1'b0;
     end else begin
-      if (resume) begin
-        held <= 1'b0;
-        discarded <= '0;
-      end else if (discard) begin
-        discarded <= discarded + 32'd1;
-      end
       applied_seen <= applied_toggle;
-      if (commit_issue) begin
-        pending <= 1'b1;
-      end else if (applied) begin
-        pending <= 1'b0;
-      end
+    end
+  end
+
+  always_ff @(posedge clk_host or negedge rst_host_n) begin
+    if (!rst_host_n) begin
+      pending <= 1'b0;
+    end else if (!line_up) begin
+      pending <= 1'b0;
+    end else if (commit_issue) begin
+      pending <= 1'b1;
+    end else if (applied) begin
+      pending <= 1'b0;
     end
   end
 

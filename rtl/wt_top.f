@@ -52,6 +52,7 @@ rtl/wt_csr_line.sv
 rtl/wt_csr_capture_lane.sv
 rtl/wt_csr_capture_host.sv
 rtl/wt_csr_capture.sv
+rtl/wt_csr_reset.sv
 rtl/wt_csr.sv
 rtl/wt_dma_ring.sv
 rtl/wt_dma_fifo.sv

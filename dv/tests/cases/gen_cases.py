@@ -1475,8 +1475,8 @@ def case_uc4_map():
 
 # Line cycles from the cycle a commit is due in its segment to its apply cycle, over BAR0 in
 # simulation as the access log of uc4_apply shows, and from a frame's start to its header decision
-APPLY_DELAY = 22
-SETTINGS_DELAY = 31         # more for a settings commit, whose 18 settings records go first
+APPLY_DELAY = 28
+SETTINGS_DELAY = 29         # more for a settings commit, whose 18 settings records go first
 HEADER_DECIDED = 11
 FILTER_DECIDED = 6          # from a frame's start to its filter step, after the beat that ends the UDP header
 ARM_FIRST_FIRE = 44         # from the cycle a commit with ARM words is due to the first fire that sees them
