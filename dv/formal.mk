@@ -1,7 +1,7 @@
 # Formal proofs, one SymbiYosys file per unit in dv/formal. Every task of a file must pass:
 # sby exits non-zero on a failed, undecided or timed-out task, and so does the target.
 SBY ?= sby
-FORMAL_PROOFS := wt_cdc_fifo wt_rule wt_eq wt_arb wt_disp wt_ord_lowest
+FORMAL_PROOFS := wt_cdc_fifo wt_cdc_reset wt_rule wt_eq wt_arb wt_disp wt_ord_lowest
 FORMAL_BUILD = $(abspath $(BUILD))/formal
 
 .PHONY: formal formal-m16 formal-wt_dma_eng formal-sim $(addprefix formal-,$(FORMAL_PROOFS))

@@ -14,12 +14,11 @@ timeout 900
 smtbmc yices
 
 [script]
-read_slang --ignore-assertions -D WT_FORMAL_TAPS wt_rst_sync.sv wt_sync.sv wt_ram_2clk.sv wt_cdc_fifo.sv wt_cdc_fifo_props.sv --top wt_cdc_fifo_taps
+read_slang --ignore-assertions -D WT_FORMAL_TAPS wt_sync.sv wt_ram_2clk.sv wt_cdc_fifo.sv wt_cdc_fifo_props.sv --top wt_cdc_fifo_taps
 read_slang -D WT_FORMAL wt_cdc_fifo_props.sv --top wt_cdc_fifo_formal
 prep -top wt_cdc_fifo_formal
 
 [files]
-../../rtl/wt_rst_sync.sv
 ../../rtl/wt_sync.sv
 ../../rtl/wt_ram_2clk.sv
 ../../rtl/wt_cdc_fifo.sv
