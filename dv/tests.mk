@@ -46,8 +46,15 @@ TESTS += unit_wt_csr
 TOP_unit_wt_csr := tb_wt_csr
 SRC_unit_wt_csr := $(PKG) rtl/wt_sync.sv rtl/wt_rst_sync.sv rtl/wt_ram_1r1w.sv rtl/wt_ram_2clk.sv rtl/wt_cdc_fifo.sv \
   rtl/wt_cdc_handshake.sv rtl/wt_csr_loader.sv rtl/wt_csr_events.sv rtl/wt_csr_host.sv rtl/wt_csr_line.sv \
-  rtl/wt_csr_capture_lane.sv rtl/wt_csr_capture_host.sv rtl/wt_csr_capture.sv rtl/wt_csr.sv dv/unit/tb_wt_csr.sv
+  rtl/wt_csr_capture_lane.sv rtl/wt_csr_capture_host.sv rtl/wt_csr_capture.sv rtl/wt_csr_reset.sv rtl/wt_csr.sv dv/unit/tb_wt_csr.sv
 ARGS_unit_wt_csr := +seed=1
+
+# event records waiting in the FIFO while EVENT_DMA is set and C2H0 takes no beat
+TESTS += unit_wt_csr_event_wait
+TOP_unit_wt_csr_event_wait := tb_wt_csr
+SRC_unit_wt_csr_event_wait := $(SRC_unit_wt_csr)
+BIN_unit_wt_csr_event_wait := unit_wt_csr
+ARGS_unit_wt_csr_event_wait := +seed=1 +mode=event_wait
 
 TESTS += unit_wt_arb
 TOP_unit_wt_arb := tb_wt_arb

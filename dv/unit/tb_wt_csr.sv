@@ -276,6 +276,7 @@ module tb_wt_csr;
   int h2c_beats_sent = 0;
   int c2h_event_ready_pct = 100;
   int c2h_event_records = 0;
+  wt_event_t event_inject[$];  // records of a chosen kind from source 0
   longint err_pulses = 0;
   longint counted_received = 0;  // records of the kinds counted by MSI-X vector 8
   line_exp_t alt_q[$];  // H2C0 records, checked in their own order while both sources load
@@ -2007,6 +2008,120 @@ module tb_wt_csr;
       check(counted_received - counted > 0, "no records of counted kinds");
     endtask
 
+    // EVENT RECORDS WAITING FOR C2H0
+    // The host domain leaves reset first, so the power-up LINE_RESET record waits in the FIFO.
+    // It must stay there while EVENT_DMA is set and C2H0 takes no beat, and the window reads it
+    // once EVENT_DMA is cleared. C2H0 then takes records and stops between two, and a GAP record
+    // that follows must wait in the same way. The test ends the run.
+    static task automatic test_event_wait();
+      logic [63:0] data;
+      wt_event_t record;
+      bit got;
+      int records;
+      int received;
+      $display("[%0t] event records waiting for C2H0", $time);
+      c2h_event_ready_pct = 0;
+      repeat (6) @(negedge clk_host);
+      host_release();
+      host_idle();
+      repeat (8) @(negedge clk);
+      rst_n = 1'b1;
+      line_reset_records = 1;
+      for (int i = 0; i < 40; i++) begin
+        repeat (10) @(posedge clk_host);
+        bar_read(REG_EVENT_STATUS, 8, data);
+        if (data != '0) break;
+      end
+      check(data == 64'd1, $sformatf(
+            "EVENT_STATUS %0d after power-up, expected the LINE_RESET record", data));
+
+      // C2H0 never runs
+      bar_write(WT_REG_CONTROL, 8, 64'h1);
+      host_idle();
+      for (int i = 0; i < 10; i++) begin
+        repeat (10) @(posedge clk_host);
+        bar_read(REG_EVENT_STATUS, 8, data);
+        check(data == 64'd1, $sformatf(
+              "EVENT_STATUS %0d with EVENT_DMA set and C2H0 taking no beat", data));
+      end
+      bar_read(REG_EVENT_DATA, 8, data);
+      check(data == '0, "event window not zero while EVENT_DMA is set");
+      bar_write(WT_REG_CONTROL, 8, 64'h0);
+      host_idle();
+      bar_read(REG_EVENT_STATUS, 8, data);
+      check(data == 64'd1, $sformatf(
+            "EVENT_STATUS %0d after EVENT_DMA was cleared, expected 1", data));
+      read_event(got);
+      check(got && line_reset_seen == 1, "the LINE_RESET record was not read through the window");
+
+      // C2H0 takes records, then stops between two
+      start_event_epoch();
+      records = c2h_event_records;
+      bar_write(WT_REG_CONTROL, 8, 64'h1);
+      host_idle();
+      c2h_event_ready_pct = 100;
+      event_pct = 4;
+      event_on = 1'b1;
+      repeat (2000) @(posedge clk_host);
+      event_on = 1'b0;
+      for (int i = 0; i < 100; i++) begin
+        repeat (50) @(posedge clk_host);
+        bar_read(REG_EVENT_STATUS, 8, data);
+        if (data == '0 && !c2h_event.valid) break;
+      end
+      check(data == '0 && !c2h_event.valid, $sformatf(
+            "%0d records left with C2H0 taking every beat", data));
+      check(c2h_event_records - records > 20, $sformatf(
+            "%0d event records on C2H0", c2h_event_records - records));
+      c2h_event_ready_pct = 0;
+      repeat (20) @(posedge clk_host);
+      records = c2h_event_records;
+      received = events_received;
+
+      // a GAP record after the stop
+      record = make_event(0);
+      record.kind = WT_EV_GAP;
+      event_inject.push_back(record);
+      for (int i = 0; i < 40; i++) begin
+        repeat (10) @(posedge clk_host);
+        bar_read(REG_EVENT_STATUS, 8, data);
+        if (data != '0) break;
+      end
+      check(data == 64'd1, $sformatf(
+            "EVENT_STATUS %0d with a GAP record produced after C2H0 stopped", data));
+      for (int i = 0; i < 10; i++) begin
+        repeat (10) @(posedge clk_host);
+        bar_read(REG_EVENT_STATUS, 8, data);
+        check(data == 64'd1, $sformatf(
+              "EVENT_STATUS %0d with the GAP record waiting and C2H0 stopped", data));
+      end
+      bar_write(WT_REG_CONTROL, 8, 64'h0);
+      host_idle();
+      bar_read(REG_EVENT_STATUS, 8, data);
+      check(data == 64'd1, $sformatf(
+            "EVENT_STATUS %0d after EVENT_DMA was cleared, expected the GAP record", data));
+      read_event(got);
+      check(got && events_received == received + 1,
+            "the GAP record was not read through the window");
+
+      // C2H0 runs again, and no record may follow there
+      c2h_event_ready_pct = 100;
+      repeat (200) @(posedge clk_host);
+      check(c2h_event_records == records, $sformatf(
+            "%0d records sent on C2H0 after it stopped, with EVENT_DMA clear",
+            c2h_event_records - records));
+      bar_read(REG_EVENT_STATUS, 8, data);
+      check(data == '0, $sformatf("EVENT_STATUS %0d at the end", data));
+      host_idle();
+      if (errors == 0 && checks > 0) begin
+        $display("PASS tb_wt_csr (event records waiting for C2H0, %0d checks)", checks);
+        $finish;
+      end else begin
+        $display("FAIL tb_wt_csr: %0d errors, first: %s", errors, first_error);
+        $fatal(1, "tb_wt_csr failed");
+      end
+    endtask
+
     // A line reset while C2H1 sends a record, and the loader discarding H2C0 records after it
     static task automatic test_capture_reset();
       longint drops;
@@ -2713,6 +2828,10 @@ module tb_wt_csr;
       end
     end
 
+    if (rst_n && event_inject.size() != 0) begin
+      events[0] <= '{valid: 1'b1, event_rec: event_inject.pop_front()};
+    end
+
     // an event and a count presented in the first cycle after a line reset
     if (first_stimulus) begin
       events[0] <= '{valid: 1'b1, event_rec: Tb::make_event(0)};
@@ -2819,6 +2938,71 @@ module tb_wt_csr;
     end
   end
 
+  // CROSSING HALVES
+  // Every flop of a crossing half moves at an edge of its own clock or in its own domain's
+  // reset, never when the other domain's reset falls between two edges.
+  realtime host_edge_at = -1.0;
+  realtime line_edge_at = -1.0;
+  logic [63:0] host_half;
+  logic [63:0] line_half;
+
+  assign host_half = 64'({
+    u_dut.line_up,
+    u_dut.u_host.cross_up,
+    u_dut.u_rec_fifo.write_up,
+    u_dut.u_rec_fifo.write_bin,
+    u_dut.u_rec_fifo.write_gray,
+    u_dut.u_event_fifo.out_valid,
+    u_dut.u_event_fifo.read_bin,
+    u_dut.u_event_fifo.read_gray,
+    u_dut.u_cmd.src_up,
+    u_dut.u_cmd.request,
+    u_dut.u_read.request,
+    u_dut.u_reply.dst_valid,
+    u_dut.u_reply.acknowledge
+  });
+
+  assign line_half = 64'({
+    u_dut.host_up,
+    u_dut.u_line.applied_toggle,
+    u_dut.u_line.read_pending,
+    u_dut.u_line.reply_valid,
+    u_dut.u_rec_fifo.out_valid,
+    u_dut.u_rec_fifo.read_bin,
+    u_dut.u_rec_fifo.read_gray,
+    u_dut.u_event_fifo.write_up,
+    u_dut.u_event_fifo.write_bin,
+    u_dut.u_event_fifo.write_gray,
+    u_dut.u_cmd.dst_valid,
+    u_dut.u_cmd.acknowledge,
+    u_dut.u_read.dst_valid,
+    u_dut.u_read.acknowledge,
+    u_dut.u_reply.src_up,
+    u_dut.u_reply.request
+  });
+
+  always @(posedge clk_host) begin
+    host_edge_at = $realtime;
+  end
+
+  always @(posedge clk) begin
+    line_edge_at = $realtime;
+  end
+
+  always @(host_half) begin
+    if (rst_host_n && $realtime > 0 && $realtime != host_edge_at) begin
+      Tb::fail($sformatf("host half of the crossings changed between host clock edges, 0x%0h",
+                         host_half));
+    end
+  end
+
+  always @(line_half) begin
+    if (rst_n && $realtime > 0 && $realtime != line_edge_at) begin
+      Tb::fail($sformatf("line half of the crossings changed between line clock edges, 0x%0h",
+                         line_half));
+    end
+  end
+
   // WATCHDOG
   initial begin
     repeat (WATCHDOG_CYCLES) @(posedge clk_host);
@@ -2830,8 +3014,12 @@ module tb_wt_csr;
   initial begin
     int seed;
     int operations;
+    string mode;
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
+    end
+    if (!$value$plusargs("mode=%s", mode)) begin
+      mode = "full";
     end
     if (!$value$plusargs("ops=%d", operations)) begin
       operations = 3000;
@@ -2873,6 +3061,9 @@ module tb_wt_csr;
     m_line_settings = '0;
     arm_allowed = '0;
 
+    if (mode == "event_wait") begin
+      Tb::test_event_wait();
+    end
     repeat (8) @(negedge clk);
     rst_n = 1'b1;
     repeat (6) @(negedge clk_host);
