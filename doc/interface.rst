@@ -51,6 +51,19 @@ through a two-stage synchronizer, so a domain leaves reset at the second
 rising edge of its clock after its reset pin rises. No port accepts a
 transfer while the logic behind it is in reset.
 
+The halves of the clock crossings that belong to one domain are reset by
+that domain's reset and otherwise change only on that domain's clock. When
+either domain goes down, both sides hold their halves in reset. Each side
+then waits, 8 host cycles on the host side and 16 line cycles on the line
+side, clears the pointers and toggles that the other side samples, and
+signals that it is ready. A side releases its halves when it sees the other
+side ready. Until a side has cleared them, the pointers, toggles and words
+that the other side samples do not change, so the other side never sees
+them move between its clock edges. This holds while every host clock period
+holds one or two line clock edges, as the two clock rates give. The
+crossings are up again 10 host cycles after a host reset ends, and 17 line
+cycles and then 2 to 3 host cycles after a line reset ends.
+
 Top-level ports
 ~~~~~~~~~~~~~~~
 
@@ -2023,7 +2036,9 @@ counters) are read through the clock crossing. A read returns a value the
 line domain held at some cycle between the request's arrival and its
 completion. Such a read holds ``cq_ready`` low for about 10 host cycles.
 While the line domain is in reset they read their line reset values, and
-writes that act in the line domain (ARM, KILL) are discarded.
+writes that act in the line domain (ARM, KILL) are discarded. A read while
+the crossings come up after a reset, with the line domain out of reset,
+waits for them, and an ARM or KILL write then waits and is applied.
 
 Register map
 ~~~~~~~~~~~~
@@ -3465,9 +3480,12 @@ Line reset alone
 - Both halves of every crossing are flushed, so table records, a pending
   commit, event records and capture records in flight are lost. A capture
   record that C2H1 had started is finished with zero words and ``user`` on
-  its last beat. The host domain runs on. It
-  sets LOADER.DISCARD, clears COMMIT_PENDING, counts ``TRESET`` and logs a
-  ``LINE_RESET`` event when the line domain leaves reset.
+  its last beat.
+- The host domain runs on. It sets LOADER.DISCARD and clears
+  COMMIT_PENDING 2 to 3 host cycles after the line reset is asserted, and
+  keeps them so while the line domain is in reset. It counts ``TRESET`` and
+  logs a ``LINE_RESET`` event 2 line cycles and then 2 to 3 host cycles
+  after the line domain leaves reset.
 
 Host reset alone
 ~~~~~~~~~~~~~~~~
@@ -3480,8 +3498,15 @@ Host reset alone
   issued before the reset get no completions here (the controller drops
   them).
 - The line path keeps firing under its active settings, versions, armed
-  flags and kill state. Event and capture records produced meanwhile are
-  dropped and counted in the line domain. Shadow tables keep what reached
+  flags and kill state. The line domain sees the host reset 2 to 3 line
+  cycles after it is asserted. Until then it may still apply records and
+  ARM or KILL commands that crossed before the reset, each of them whole,
+  so a commit issued before the reset may be applied and counted in
+  COMMIT_COUNT although the host reset has cleared COMMIT_PENDING. Event
+  and capture records produced meanwhile are dropped and counted in the
+  line domain, from the third line cycle after the host reset is asserted.
+  A record handed to the crossing before then is lost with it and not
+  counted. Shadow tables keep what reached
   them, which may be part of a load, so the host reloads them before its
   next commit.
 - Event and capture records that C2H0 and C2H1 have taken from the event
