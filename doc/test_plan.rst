@@ -998,13 +998,13 @@ or a replay on the order stream, or a low ``ord_tready``.
        the commit on both lines at line rate, back again, a settings-only commit, a commit behind
        writes that wait for copies in use, replays across a commit
      - passes. 120 stated targets met (template version of all 112 stories read from their orders,
-       rules of 8 straddling stories), 5 commits applied 7 to 37 line cycles after their issue and
-       142 behind waiting writes, stream identical to the model
+       rules of 8 straddling stories), 5 commits applied 8 to 38 line cycles after their issue and
+       132 behind waiting writes, stream identical to the model
      - ``make test`` (top-uc4_image)
    * - use case 4, template 200 reloaded with new data and length while older stories' orders are
        queued, sent and replayed, then rewritten into the copy those orders still read, with ARM
        writes and a re-arm by retraction
-     - passes. 50 stated targets met, commits applied 7 and 135 line cycles after their issue. After
+     - passes. 50 stated targets met, commits applied 9 and 134 line cycles after their issue. After
        the first commit 25 old orders started (6 replays), after the second was issued 6 (1 replay),
        after it was counted none. Every order byte-exact to its story's template version. 39 first
        orders, 13 exact, 26 late (5 by collisions, 21 by a low ``ord_tready``), latency 80 to 96
@@ -1025,7 +1025,7 @@ or a replay on the order stream, or a low ``ord_tready``.
        one-shot rule it arms
      - passes. Headers before, at and after an apply cycle 4, 2 and 2 (4 on each line), releases of
        the armed rule in the fire cycle before, of and after the first one that sees the ARM write
-       1, 2 and 2, commits applied 7 line cycles after their issue, stream identical to the model
+       1, 2 and 2, commits applied 9 line cycles after their issue, stream identical to the model
      - ``make test`` (top-uc4_apply)
    * - use case 4, settings commits of a new ORDER_ID with a first order picked in the cycle before,
        of and after the apply cycle
@@ -1039,7 +1039,7 @@ or a replay on the order stream, or a low ``ord_tready``.
      - ``make test`` (top-uc4_apply_filter)
    * - use cases 4 and 5, the loads and commits of uc4_image and uc4_template over H2C0 with
        completions reordered, split and delayed
-     - both pass. 120 and 46 stated targets met, commits applied 1,199 to 2,248 and 1,227 to 1,820
+     - both pass. 120 and 46 stated targets met, commits applied 940 to 2,201 and 1,459 to 1,939
        line cycles after their issue
      - ``make test`` (top-uc5_image, top-uc5_template)
    * - use case 6, random traffic across a forward ToD step of 1.5 s, per-second cap

@@ -214,7 +214,7 @@ The Release section names the limits that do not hold release 1.0.
 - The H2C stream cases require a beat in every cycle only for the 16 KB (24 KB at QUOTA 32) that the
   specification gives, so a longer stream is measured only as throughput.
 - The uc4 apply cases aim their headers with fixed delays from a commit's due cycle to its apply
-  cycle (21 line cycles, 51 for settings), so a change of that delay fails their own expectations.
+  cycle (27 line cycles, 55 for settings), so a change of that delay fails their own expectations.
 - The planted-fault step sets the length of `make ci`, because it builds the testbenches again for
   each of its 45 rows. Sharing those builds between rows would shorten it.
 - Some branches are reached by no test, and `dv/coverage/README.rst` lists them by file and line.
