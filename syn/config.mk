@@ -23,11 +23,15 @@ export ADDITIONAL_GDS = $(WT_EXTRA_GDS)
 export GDS_ALLOW_EMPTY = fake.*
 
 # CORNERS
-# The macros have one Liberty view, which both corners read.
+# The macros have one Liberty view, which both corners read. The stages load the slow corner's
+# libraries, and pnr_modes.tcl then times each corner in a mode of its own.
 export CORNER = WC
-export CORNERS = WC BC
+export WT_CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(WT_EXTRA_WC_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(WT_EXTRA_BC_LIBS)
+WT_TIMED_STEPS = FLOORPLAN MACRO_PLACE TAPCELL PDN GLOBAL_PLACE_SKIP_IO IO_PLACEMENT GLOBAL_PLACE \
+  RESIZE DETAIL_PLACE CTS GLOBAL_ROUTE DETAIL_ROUTE FILLCELL DENSITY_FILL FINAL_REPORT
+$(foreach step,$(WT_TIMED_STEPS),$(eval export PRE_$(step)_TCL = $(WT_SYN_DIR)/pnr_modes.tcl))
 
 # FLOORPLAN AND PLACEMENT
 # Units full of macros get a lower utilization so that the standard cells between the macro
@@ -37,12 +41,8 @@ WT_UTILIZATION_wt_scan_slice = 30
 WT_UTILIZATION_wt_ord = 40
 WT_UTILIZATION_wt_top = 40
 WT_DENSITY = 0.60
-# The order unit's outputs leave registers, and at the fast corner their hold is checked against a
-# port clock with one latency for both corners, the slow tree's, while the fast tree reaches the
-# output registers some 200 ps sooner. Hold repair must pad those paths and needs room beside them,
-# so the unit is placed less densely. We kept the one port latency and let the layout meet hold,
-# because a latency per corner would change the port model of every unit. The flat netlist missed
-# by 53.9 ps here. The netlist joined from the proved parts builds a shallower tree and meets it.
+# The order unit's outputs leave registers whose hold repair needs room beside them, so the unit
+# is placed less densely.
 WT_DENSITY_wt_ord = 0.50
 
 WT_UTILIZATION_wt_csr = 40
@@ -94,11 +94,14 @@ endif
 # estimates of the repair and the extraction after route.
 export HOLD_SLACK_MARGIN = 10
 export TNS_END_PERCENT = 100
-# The rule fire module's inputs feed 4,466 registers directly, which need more hold buffers than
-# the default share of 20 % of the cells that hold repair may add.
-WT_HOLD_BUFFERS_wt_rule_fire = 60
-export WT_HOLD_BUFFER_PERCENT = $(WT_HOLD_BUFFERS_$(DESIGN_NAME))
-export POST_CTS_TCL = $(if $(WT_HOLD_BUFFER_PERCENT),$(WT_SYN_DIR)/pnr_hold.tcl)
+# Hold repair at the clock tree stage adds at most 20 % of the cells as buffers. Under the hold
+# uncertainty most paths from input ports need padding, and more where they reach a macro, which
+# asks 50 ps of hold, so on small units that share runs out (the time unit reached its cap of 282
+# buffers with 146 ends still short). Hold is therefore repaired again after the clock tree with
+# up to 60 % of the cells.
+WT_HOLD_BUFFERS = 60
+export WT_HOLD_BUFFER_PERCENT = $(or $(WT_HOLD_BUFFERS_$(DESIGN_NAME)),$(WT_HOLD_BUFFERS))
+export POST_CTS_TCL = $(WT_SYN_DIR)/pnr_hold.tcl
 
 # REPORTS
 # The per-corner timing table of the report script is written after the final report.

@@ -3,7 +3,7 @@
 set summary [open $::env(REPORTS_DIR)/6_corners.rpt w]
 
 # TIMING BY CORNER
-foreach corner $::env(CORNERS) {
+foreach corner $::env(WT_CORNERS) {
   foreach {check delay} {setup max hold min} {
     set worst [lindex [find_timing_paths -path_delay $delay -scenes $corner -sort_by_slack] 0]
     if {$worst eq ""} {
@@ -18,6 +18,37 @@ foreach corner $::env(CORNERS) {
     puts $summary [format "timing %s %s worst %.1f total %.1f failing %d" $corner $check \
       [get_property $worst slack] $total [llength $failing]]
   }
+}
+
+# CLOCK CROSSINGS
+# The paths between the line and the host clock, which the constraints bound by a maximum delay,
+# by direction. A unit on one clock has none. Each corner is timed in a mode of its own, whose
+# clocks are its own objects.
+set modes [lmap mode [get_modes] {get_name $mode}]
+if {[llength [get_clocks -quiet clk_line]] > 0 && [llength [get_clocks -quiet clk_host]] > 0} {
+  foreach corner $::env(WT_CORNERS) {
+    if {[lsearch -exact $modes $corner] >= 0} {
+      set_mode $corner
+    }
+    set line_clocks [get_clocks {clk_line clk_line_ports}]
+    set host_clocks [get_clocks {clk_host clk_host_ports}]
+    foreach {from to from_name to_name} [list $line_clocks $host_clocks line host \
+      $host_clocks $line_clocks host line] {
+      set paths [find_timing_paths -path_delay max -scenes $corner -from $from -to $to \
+        -sort_by_slack -group_path_count 1000000 -endpoint_path_count 1]
+      if {[llength $paths] > 0} {
+        puts $summary [format "crossing %s %s %s worst %.1f paths %d" $corner $from_name $to_name \
+          [get_property [lindex $paths 0] slack] [llength $paths]]
+      } else {
+        puts $summary "crossing $corner $from_name $to_name paths 0"
+      }
+    }
+  }
+  if {[lsearch -exact $modes [lindex $::env(WT_CORNERS) 0]] >= 0} {
+    set_mode [lindex $::env(WT_CORNERS) 0]
+  }
+} else {
+  puts $summary "crossing none"
 }
 
 # SIZE
@@ -58,7 +89,7 @@ foreach net {VDD VSS} {
 close $summary
 
 # worst path of each corner, for the unit's timing notes
-foreach corner $::env(CORNERS) {
+foreach corner $::env(WT_CORNERS) {
   report_checks -path_delay max -scenes $corner -sort_by_slack -format full_clock_expanded \
     > $::env(REPORTS_DIR)/6_worst_setup_$corner.rpt
   report_checks -path_delay min -scenes $corner -sort_by_slack -format full_clock_expanded \

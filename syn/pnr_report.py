@@ -12,6 +12,9 @@ COUNT = re.compile(r"count cells ([0-9]+) macros ([0-9]+) physical ([0-9]+)$")
 ANTENNA = re.compile(r"\[INFO ANT-000[12]\] Found ([0-9]+) (net|pin) violations\.$")
 SLACK = re.compile(rf"\s*{NUMBER}\s+slack \((MET|VIOLATED)\)$")
 POWER = re.compile(r"power (\w+) (connected|cut off)$")
+CROSSING = re.compile(
+    rf"crossing (\w+) (line host|host line) (?:worst {NUMBER} )?paths ([0-9]+)$")
+DIRECTIONS = (("line", "host"), ("host", "line"))
 DRC_COUNT = re.compile(r"\[INFO DRT-0199\] +Number of violations = ([0-9]+)\.$")
 
 
@@ -34,6 +37,8 @@ def read_corners(path):
     area = None
     count = None
     power = {}
+    crossings = {}
+    one_clock = False
     for line in read_lines(path):
         if match := TIMING.match(line):
             corner, check = match.group(1), match.group(2)
@@ -45,6 +50,17 @@ def read_corners(path):
             count = tuple(int(value) for value in match.groups())
         elif match := POWER.match(line):
             power[match.group(1)] = match.group(2) == "connected"
+        elif match := CROSSING.match(line):
+            corner, direction, worst, paths = match.groups()
+            if (worst is None) != (paths == "0"):
+                raise ReportError(f"{path}: cannot parse '{line}'")
+            # A crossing that the constraints cut or leave open has no bounded path.
+            if worst is None:
+                raise ReportError(f"{path}: no bounded {direction.replace(' ', ' to ')} "
+                                  f"crossing path at corner {corner}")
+            crossings[(corner, *direction.split())] = (float(worst), int(paths))
+        elif line == "crossing none":
+            one_clock = True
         else:
             raise ReportError(f"{path}: cannot parse '{line}'")
     for corner in CORNERS:
@@ -55,7 +71,16 @@ def read_corners(path):
         raise ReportError(f"{path}: no area or count section")
     if set(power) != {"VDD", "VSS"}:
         raise ReportError(f"{path}: no power grid check of VDD and VSS")
-    return timing, area, count, all(power.values())
+    # A unit on two clocks has both directions at every corner, a unit on one clock none.
+    if not one_clock and not crossings:
+        raise ReportError(f"{path}: no clock crossing section")
+    if one_clock and crossings:
+        raise ReportError(f"{path}: crossing paths of a unit on one clock")
+    for corner in CORNERS:
+        for source, target in DIRECTIONS if crossings else ():
+            if (corner, source, target) not in crossings:
+                raise ReportError(f"{path}: no {source} to {target} crossing at corner {corner}")
+    return timing, area, count, all(power.values()), crossings
 
 
 def read_route_log(path):
@@ -137,7 +162,7 @@ def read_unit(root, unit):
     stage = unfinished_stage(logs)
     if stage:
         raise Unfinished(stage)
-    timing, area, count, powered = read_corners(reports / "6_corners.rpt")
+    timing, area, count, powered, crossings = read_corners(reports / "6_corners.rpt")
     drc, antennas = read_route_log(logs / "5_2_route.log")
     listed = read_drc(reports / "5_route_drc.rpt")
     if (listed == 0) != (drc == 0):
@@ -145,8 +170,9 @@ def read_unit(root, unit):
     read_lines(reports / "drt_antennas.log")
     worst = read_worst_path(reports / "6_worst_setup_WC.rpt")
     met = drc == 0 and antennas == 0 and powered and all(
-        slack >= 0 for slack, _, _ in timing.values())
-    return timing, area, count, drc, antennas, powered, worst, met
+        slack >= 0 for slack, _, _ in timing.values()) and all(
+        slack >= 0 for slack, _ in crossings.values())
+    return timing, area, count, drc, antennas, powered, worst, crossings, met
 
 
 def main():
@@ -161,11 +187,13 @@ def main():
                "targets"]
     rows = []
     paths = []
+    crossing_rows = []
     failed = False
     missed = False
     for unit in sys.argv[2:]:
         try:
-            timing, area, count, drc, antennas, powered, worst, met = read_unit(root, unit)
+            timing, area, count, drc, antennas, powered, worst, crossings, met = read_unit(
+                root, unit)
         except ReportError as error:
             print(f"FAIL pnr-report {unit}: {error}", file=sys.stderr)
             failed = True
@@ -184,6 +212,13 @@ def main():
                 "met" if met else "missed"]
         rows.append(row)
         paths.append([unit, f"{timing['WC', 'setup'][0]:+.1f}", worst[0], worst[1]])
+        if crossings:
+            row = [unit]
+            for corner in CORNERS:
+                for source, target in DIRECTIONS:
+                    slack, count_paths = crossings[corner, source, target]
+                    row.append(f"{slack:+.1f} ({count_paths:,})")
+            crossing_rows.append(row)
         missed |= not met
     print("| " + " | ".join(header) + " |")
     print("|" + "---|" * len(header))
@@ -194,6 +229,14 @@ def main():
     print("|---|---|---|---|")
     for row in paths:
         print("| " + " | ".join(row) + " |")
+    if crossing_rows:
+        header = ["unit"] + [f"{corner} {source} to {target} slack (ps, endpoints)"
+                             for corner in CORNERS for source, target in DIRECTIONS]
+        print()
+        print("| " + " | ".join(header) + " |")
+        print("|" + "---|" * len(header))
+        for row in crossing_rows:
+            print("| " + " | ".join(row) + " |")
     # a report that cannot be read fails before a missed target
     if failed:
         sys.exit(1)
