@@ -1647,19 +1647,21 @@ Layout
 
 Each unit is synthesized with the constraints of ``syn/wt_pnr.sdc`` and placed and routed on ASAP7
 by the stock OpenROAD flow with ``syn/config.mk``, through detailed route, extraction and the GDS
-merge (``make pnr TOP=unit``). A line port leaves 30 % of the 2,560 ps period to the neighbour on an
-input and 70 % on an output, a host port 40 % of the 4,000 ps period on either side, and every
-minimum delay is 0. The port delays are given on virtual clocks that follow the clock tree. Without
-that, hold repair on wt_time padded every input against a tree latency of some 170 ps and still left
-84 endpoints failing. ``make pnr-report`` reads the flow's reports into the table of ``README.md``.
-It fails on a report, section or line it cannot read, and returns 2 when a unit misses setup or hold
-at a corner, keeps a DRC or antenna violation, leaves a supply pin off the power grid or has no
-finished layout. Every row comes from a layout of the RTL of release 1.0 of its unit under these
-constraints. wt_arb, wt_norm, wt_csr, wt_eq, wt_dma and wt_disp were laid out on the RTL of release
-1.0. wt_norm and wt_eq gave the same figures as their layouts before, and wt_dma the same figures
-when it was laid out again from the same RTL. wt_arb gave the same figures again after its event
-queue's count was widened for larger source counts, which leaves the logic at its sizes unchanged. The other eight rows were laid out before the
-package's ID value changed, which only the register unit reads.
+merge (``make pnr TOP=unit``). A port leaves 30 % of its period (2,560 ps on the
+line clock, 4,000 ps on the host clock) to the neighbour on an input and 70 % on an output, and
+every minimum delay is 0. The clocks have a setup uncertainty of 50 ps (line) and 60 ps (host) and
+a hold uncertainty of 20 ps, the outputs a load of 5 fF (0.5 fF for hold) and the inputs a slew of
+50 ps (10 ps for hold). Paths between the two clocks of wt_csr are bounded by 2,560 ps without
+clock latency and have no hold check. Each corner is timed in a mode of its own, and the port delays
+are given on virtual clocks that follow the clock tree of that corner. Without that, hold repair on
+wt_time padded every input against a tree latency of some 170 ps and still left 84 endpoints
+failing, and under one mode for both corners the scan slice missed WC setup by 3.4 ps and BC hold
+by 96.3 ps on its outputs. ``make pnr-report`` reads the flow's reports into the table of
+``README.md``. It fails on a report, section or line it cannot read, and on a unit on two clocks
+without a bounded path in each direction between them at each corner, and returns 2 when a unit
+misses setup or hold at a corner, keeps a DRC or antenna violation, leaves a supply pin off the
+power grid or has no finished layout. The rows of the README's table with figures come from
+layouts of the present RTL under these constraints.
 
 The scan array is laid out as its repeated slice, ``wt_scan_slice`` (one table copy and the two
 engines that read it), at full size as copy 0, its feed, ``wt_scan_feed`` (window write alignment,
@@ -1674,8 +1676,9 @@ Cells count every logic cell after repair, without fill and tap cells, and utili
 with the macros over the core area. The wt_dma row has the 16-deep C2H2 and C2H3 write queues and
 the C2H halt behind queued writes. wt_rule_fire of release 1.0, with 16 story slots a lane where it
 now has 2 x 256, has 5,175 ports, so it is laid out at a utilization setting of 30 % with pins on M4
-to M7, and ``syn/pnr_hold.tcl`` repairs its hold again after the clock tree with a larger buffer
-share, because its inputs go straight to 4,466 registers. The feed has 4,830 port bits, so its die
+to M7, and its inputs go straight to 4,466 registers. ``syn/pnr_hold.tcl`` repairs hold again after the
+clock tree with up to 60 % of the cells as buffers in every unit, because every port path needs
+padding under the hold uncertainty. The feed has 4,830 port bits, so its die
 is sized by its pins with a utilization setting of 12 %, with pins on M4 to M7.
 
 The M4 spacing faults that the register unit, the DMA unit and the scan slice kept beside their
