@@ -91,8 +91,11 @@ endif
 
 # TIMING REPAIR
 # Hold is repaired at both corners with a margin of 10 ps, against the spread between the
-# estimates of the repair and the extraction after route.
-export HOLD_SLACK_MARGIN = 10
+# estimates of the repair and the extraction after route. Two inputs of the register unit into its
+# line event queue missed hold at BC by 0.3 ps after extraction with that margin, so the unit is
+# repaired with 15 ps.
+WT_HOLD_MARGIN_wt_csr = 15
+export HOLD_SLACK_MARGIN = $(or $(WT_HOLD_MARGIN_$(DESIGN_NAME)),10)
 export TNS_END_PERCENT = 100
 # Hold repair at the clock tree stage adds at most 20 % of the cells as buffers. Under the hold
 # uncertainty most paths from input ports need padding, and more where they reach a macro, which
