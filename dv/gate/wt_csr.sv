@@ -1,4 +1,5 @@
 // Gate-level stand-in for wt_csr around the netlist synthesized with the testbench's parameters.
+`define WT_CSR_NETLIST
 module wt_csr
   import wt_pkg::*;
 #(

@@ -2940,7 +2940,9 @@ module tb_wt_csr;
 
   // CROSSING HALVES
   // Every flop of a crossing half moves at an edge of its own clock or in its own domain's
-  // reset, never when the other domain's reset falls between two edges.
+  // reset, never when the other domain's reset falls between two edges. The flops are read by
+  // their RTL names, so the check is left out on a netlist.
+`ifndef WT_CSR_NETLIST
   realtime host_edge_at = -1.0;
   realtime line_edge_at = -1.0;
   logic [63:0] host_half;
@@ -3002,6 +3004,7 @@ module tb_wt_csr;
                          line_half));
     end
   end
+`endif
 
   // WATCHDOG
   initial begin
