@@ -86,71 +86,90 @@ test plan's Results section gives every test, unit and run in detail.
 | figure | target | measured | make target |
 |---|---|---|---|
 | use case 1, first orders at N | every first order leaves exactly N = 80 line cycles after the beat carrying its keyword's last byte | missed: 3,222 first orders over the ten uc1 tests, 2,377 exact, 845 late (685 by a collision with another first order or a replay on the one order stream, 160 by a low `ord_tready`) | `make test` (top-uc1_*) |
-| use case 2, survive the lines | no headline dropped or late | met in uc2_lines, both lines at line rate with copies, gaps and FCS errors, no sequence fired twice | `make test` (top-uc2_lines) |
+| use case 2, survive the lines | no headline dropped or late | met in uc2_lines, both lines at line rate with copies, gaps and FCS errors, no sequence fired twice, and in uc1_story_age and uc1_fcs_header_beat, a headline released after 16 and 95 newer stories and bad FCS verdicts in their story's start cycle | `make test` (top-uc2_lines, top-uc1_story_age, top-uc1_fcs_header_beat) |
 | use case 3, kill | last order beat within a fixed number of cycles of the kill (kill cycle + 4) | 4 cycles after the kill cycle | `make test` (top-uc3_rules) |
 | use case 4, reconfigure | every story under one image, no order mixing two template versions | met in the seven uc4 tests and the two over H2C0 | `make test` (top-uc4_*, top-uc5_image, top-uc5_template) |
 | use case 5, host path faults | a timed-out channel is aborted without corrupting any other channel | met in every fault, restart and keep-error test | `make test` (top-uc5_fault_*, top-uc5_h2c_restart*) |
 | DMA throughput, 1 us read latency | 85 % of 8 GB/s (6.80 GB/s) each direction | H2C 7.94 GB/s, C2H 7.27 GB/s, every channel at once | `make test` (top-uc5_throughput) |
 | use case 6, timestamps | stamps exact to the line cycle | met, every stamp exact | `make test` (top-uc6_exact, top-uc6_stamps) |
-| line and branch coverage | 90 % | 99.4 % of lines, 98.2 % of branches | `make coverage` |
+| line and branch coverage | 90 % | 99.4 % of lines, 98.4 % of branches | `make coverage` |
 | planted faults | every fault killed or proved equivalent, at most two waived with a reason | met: of 45 rows 42 killed, M16 proved equivalent, M14 and M20 waived | `make mutants`, `make formal-m16` |
-| formal proofs | proved at small sizes, a bounded proof with its depth | all pass, two of them bounded at 9 cycles | `make formal` |
+| formal proofs | proved at small sizes, a bounded proof with its depth | all pass, the crossing reset handshake among them, two of them bounded at 9 cycles | `make formal` |
 | test plan cover points | every point hit or excluded with a reason | 99 points, 97 hit, 2 excluded | `make top-cover` |
-| full-size synthesis, clk_line | 2,560 ps met at the slow corner | met: +100.5 ps on ideal clocks (`u_ord.u_queue.u_intake.held_vec[561]` to `u_ord.u_stream.records[32]`), +6.3 ps in the layout estimate (dispatcher lane, `grant` to `u_plan.win_write[181]`) | `make synth` |
-| full-size synthesis, clk_host | 4,000 ps met at the slow corner | met: +147.0 ps on ideal clocks (`u_dma.u_engine.u_cpl.s2_valid_q` to `u_dma.u_engine.u_tags.free_any_q`), +9.5 ps in the layout estimate (C2H fill module, `in_rptr` to `push_a`) | `make synth` |
-| layout of every unit and part | setup and hold met at WC and BC, no DRC or antenna violation | met by all 14 rows of the layout table, each laid out on the present RTL of its unit | `make pnr TOP=unit`, `make pnr-report` |
-| equivalence, netlist against RTL | every unit equivalent | met: a plain `make eqcheck` passes every unit on the present RTL in 23 min 18 s on 3 checker threads, wt_ord, wt_dma and wt_rule by their parts | `make eqcheck` |
-| equivalence, routed netlist against RTL | every unit equivalent | met by every layout of the table, wt_ord and wt_dma through the netlist joined from their proved parts | `make eqcheck-routed TOP=unit` |
-| gate-level unit tests | every unit testbench passes on its netlist | met on the present RTL, no control register at x | `make gate-sim` |
-| full-size netlist, one top-level test from X | passes one top-level test and leaves reset with every control output known | uc1_directed's port record replayed into the netlist of `make synth` of the present RTL: 35,120 edges checked after reset release, no output different from the RTL run, no control output unknown; the harness itself is not built around the netlist (known issues) | `make gate-xstart` |
-| CI run time | about half an hour | met: `.ci/run` on a clean clone with an empty HOME passes in 17 min 20 s on an idle machine of eight cores, the steps side by side: lint 45 s, elab 13 s, coverage with the cover points 793 s, formal 263 s, formal-sim 7 s, mutants 1,039 s | `make ci` |
+| full-size synthesis, clk_line | 2,560 ps met at the slow corner | on the RTL of release 1.0 under its constraints, met: +100.5 ps on ideal clocks (`u_ord.u_queue.u_intake.held_vec[561]` to `u_ord.u_stream.records[32]`), +6.3 ps in the layout estimate (dispatcher lane, `grant` to `u_plan.win_write[181]`) | `make synth` |
+| full-size synthesis, clk_host | 4,000 ps met at the slow corner | on the RTL of release 1.0 under its constraints, met: +147.0 ps on ideal clocks (`u_dma.u_engine.u_cpl.s2_valid_q` to `u_dma.u_engine.u_tags.free_any_q`), +9.5 ps in the layout estimate (C2H fill module, `in_rptr` to `push_a`) | `make synth` |
+| layout of every unit and part | setup and hold met at WC and BC, no DRC or antenna violation | met by the 12 rows of the layout table laid out on the present RTL under the sign-off constraints (clock uncertainty, port loads and slews, host budgets of one period, bounded crossings); wt_ord and wt_dma not laid out again (known issues) | `make pnr TOP=unit`, `make pnr-report` |
+| equivalence, netlist against RTL | every unit equivalent | on the RTL of release 1.0 a plain `make eqcheck` passed every unit in 23 min 18 s on 3 checker threads, wt_ord, wt_dma and wt_rule by their parts | `make eqcheck` |
+| equivalence, routed netlist against RTL | every unit equivalent | met by every layout of the table with figures, and by the testbench layouts of wt_rx (line 1) and wt_csr | `make eqcheck-routed TOP=unit` |
+| gate-level unit tests | every unit testbench passes on its netlist | met on the RTL of release 1.0, no control register at x, not run again (known issues) | `make gate-sim` |
+| full-size netlist, one top-level test from X | passes one top-level test and leaves reset with every control output known | on the RTL of release 1.0, uc1_directed's port record replayed into the netlist of `make synth`: 35,120 edges checked after reset release, no output different from the RTL run, no control output unknown; the harness itself is not built around the netlist (known issues) | `make gate-xstart` |
+| CI run time | about half an hour | missed as measured: `.ci/run` on a clean clone with an empty HOME passes in 56 min 7 s on a machine of eight cores that ran two layouts beside it, the steps side by side: lint 196 s, elab 65 s, coverage with the cover points 2,818 s, formal 1,610 s, formal-sim 41 s, mutants 3,363 s. On an idle machine the release 1.0 tree took 17 min 20 s | `make ci` |
 
 ## Layout
 
 Each unit is synthesized under `syn/wt_pnr.sdc` and laid out by the stock OpenROAD flow with
 `syn/config.mk` and its hooks, and timing is read on the extracted layout at the slow corner (WC:
-SS, 0.63 V, 100 C) and the fast corner (BC: FF, 0.77 V, 25 C). wt_ord and wt_dma are laid out from
-the netlist joined from their proved parts, so that `make eqcheck-routed` can carry the proof by
-parts to the routed netlist. The scan array is laid out as its slice, feed and result buffers and
-the rule unit as its group and fire module. Every row was laid out under these constraints on the
-present RTL of its unit, and `make eqcheck-routed` proves every routed netlist equal to its unit's
-RTL. wt_arb, wt_norm, wt_csr, wt_eq, wt_dma and wt_disp were laid out on the RTL of release 1.0.
-The other eight rows were laid out before the package's ID value changed, which only the register
-unit reads. The test plan's Results section gives the port budgets and run details. Table of `make pnr-report`:
+SS, 0.63 V, 100 C) and the fast corner (BC: FF, 0.77 V, 25 C). The constraints give each clock a
+setup uncertainty of the peak-to-peak period jitter of its PLL and 30 ps for the variation that the
+corner libraries and the extraction leave out, 50 ps on clk_line (20 ps of jitter) and 60 ps on
+clk_host (30 ps), and a hold uncertainty of 20 ps. An output port drives 5 fF, the port buffer of
+the neighbour (BUFx2) and some 25 um of wire, and 0.5 fF for hold. An input port has a slew of
+50 ps, that of such a buffer driving 5 fF at the slow corner, and 10 ps for hold. A port leaves
+30 % of its clock period to the neighbour on an input and 70 % on an output, on the host clock as
+on the line clock, so two units that meet at a port share one period. In wt_csr every path from
+one clock domain to the other is bounded by 2,560 ps, the shorter of the two periods, without
+clock latency, and has no hold check. Such a path ends at the first flop of a synchronizer or at a
+register that takes a word held since its toggle or pointer was launched, at least two far-clock
+periods later, and the bits of a Gray pointer then reach their synchronizer within one source
+period of each other. Each corner is timed in a timing mode of its own, so the port clocks follow
+the clock tree of the corner being timed. Hold is repaired again after the clock tree with up to
+60 % of the cells as buffers, because every port path needs padding. The full-size synthesis
+constraints carry the same uncertainties, loads, slews and crossing bounds, with 40 % of each
+period outside the design on either side of a port.
+
+wt_ord and wt_dma are laid out from the netlist joined from their proved parts, so that
+`make eqcheck-routed` can carry the proof by parts to the routed netlist. The scan array is laid
+out as its slice, feed and result buffers and the rule unit as its group and fire module. The
+rows below marked met were laid out under these constraints on the present RTL, and
+`make eqcheck-routed` proves each of their routed netlists equal to its unit's RTL. A row with no
+figures was not laid out again under these constraints (known issues). The test plan's Results
+section gives run details. Table of `make pnr-report`:
 
 | unit | WC setup WNS / TNS (ps) | WC hold WNS / TNS (ps) | BC setup WNS / TNS (ps) | BC hold WNS / TNS (ps) | core (um2) | utilization | cells | macros | DRC | antenna | power grid | targets |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
-| wt_time | +257.7 / 0.0 | +39.7 / 0.0 | +488.6 / 0.0 | +12.1 / 0.0 | 1,242 | 56.9 % | 1,459 | 2 | 0 | 0 | connected | met |
-| wt_rx | +548.5 / 0.0 | +39.7 / 0.0 | +688.4 / 0.0 | +10.7 / 0.0 | 1,376 | 62.6 % | 6,503 | 0 | 0 | 0 | connected | met |
-| wt_arb | +364.4 / 0.0 | +36.0 / 0.0 | +619.1 / 0.0 | +12.7 / 0.0 | 16,552 | 57.4 % | 71,291 | 0 | 0 | 0 | connected | met |
-| wt_norm | +360.4 / 0.0 | +30.9 / 0.0 | +618.9 / 0.0 | +18.1 / 0.0 | 23,313 | 53.9 % | 82,097 | 0 | 0 | 0 | connected | met |
-| wt_csr | +258.8 / 0.0 | +46.6 / 0.0 | +578.6 / 0.0 | +11.9 / 0.0 | 40,853 | 47.9 % | 110,634 | 20 | 0 | 0 | connected | met |
-| wt_eq | +165.9 / 0.0 | +30.3 / 0.0 | +541.5 / 0.0 | +23.9 / 0.0 | 31,698 | 57.8 % | 146,495 | 0 | 0 | 0 | connected | met |
-| wt_dma | +982.1 / 0.0 | +47.0 / 0.0 | +1508.7 / 0.0 | +18.1 / 0.0 | 164,309 | 43.8 % | 306,332 | 160 | 0 | 0 | connected | met |
-| wt_disp | +129.5 / 0.0 | +51.4 / 0.0 | +521.0 / 0.0 | +22.3 / 0.0 | 50,160 | 60.3 % | 229,452 | 0 | 0 | 0 | connected | met |
-| wt_ord | +24.2 / 0.0 | +34.7 / 0.0 | +493.4 / 0.0 | +13.3 / 0.0 | 213,516 | 43.8 % | 516,100 | 72 | 0 | 0 | connected | met |
-| wt_scan_slice | +36.8 / 0.0 | +40.7 / 0.0 | +390.7 / 0.0 | +20.6 / 0.0 | 116,509 | 32.1 % | 53,472 | 96 | 0 | 0 | connected | met |
-| wt_scan_result | +26.8 / 0.0 | +36.6 / 0.0 | +491.5 / 0.0 | +12.7 / 0.0 | 113,051 | 58.0 % | 490,025 | 0 | 0 | 0 | connected | met |
-| wt_scan_feed | +125.7 / 0.0 | +18.1 / 0.0 | +311.4 / 0.0 | +10.1 / 0.0 | 4,714 | 16.0 % | 8,298 | 0 | 0 | 0 | connected | met |
-| wt_rule_group | +401.8 / 0.0 | +37.9 / 0.0 | +631.0 / 0.0 | +9.4 / 0.0 | 18,481 | 54.9 % | 77,444 | 0 | 0 | 0 | connected | met |
-| wt_rule_fire | +328.5 / 0.0 | +27.8 / 0.0 | +586.3 / 0.0 | +16.1 / 0.0 | 5,299 | 56.0 % | 26,944 | 0 | 0 | 0 | connected | met |
+| wt_time | +293.1 / 0.0 | +57.5 / 0.0 | +449.9 / 0.0 | +14.1 / 0.0 | 1,242 | 57.8 % | 1,591 | 2 | 0 | 0 | connected | met |
+| wt_rx | +542.9 / 0.0 | +35.9 / 0.0 | +637.5 / 0.0 | +10.2 / 0.0 | 1,360 | 61.8 % | 6,418 | 0 | 0 | 0 | connected | met |
+| wt_arb | +400.0 / 0.0 | +43.4 / 0.0 | +567.1 / 0.0 | +9.8 / 0.0 | 17,682 | 55.0 % | 71,050 | 0 | 0 | 0 | connected | met |
+| wt_norm | +508.9 / 0.0 | +44.0 / 0.0 | +620.1 / 0.0 | +9.3 / 0.0 | 23,321 | 53.7 % | 81,516 | 0 | 0 | 0 | connected | met |
+| wt_csr | +199.6 / 0.0 | +32.5 / 0.0 | +623.2 / 0.0 | +6.1 / 0.0 | 40,930 | 45.0 % | 93,880 | 20 | 0 | 0 | connected | met |
+| wt_eq | +219.6 / 0.0 | +43.7 / 0.0 | +569.1 / 0.0 | +10.1 / 0.0 | 31,698 | 54.1 % | 130,871 | 0 | 0 | 0 | connected | met |
+| wt_dma |  |  |  |  |  |  |  |  |  |  |  | missed (not laid out) |
+| wt_disp | +117.5 / 0.0 | +29.1 / 0.0 | +505.7 / 0.0 | +5.3 / 0.0 | 50,536 | 58.1 % | 222,506 | 0 | 0 | 0 | connected | met |
+| wt_ord |  |  |  |  |  |  |  |  |  |  |  | missed (not finished, stopped in 4_1_cts) |
+| wt_scan_slice | +107.1 / 0.0 | +47.0 / 0.0 | +314.7 / 0.0 | +10.0 / 0.0 | 116,527 | 32.0 % | 50,725 | 96 | 0 | 0 | connected | met |
+| wt_scan_result | +323.8 / 0.0 | +69.8 / 0.0 | +533.5 / 0.0 | +21.7 / 0.0 | 113,088 | 55.6 % | 458,380 | 0 | 0 | 0 | connected | met |
+| wt_scan_feed | +60.0 / 0.0 | +54.4 / 0.0 | +248.3 / 0.0 | +15.1 / 0.0 | 4,725 | 16.2 % | 8,290 | 0 | 0 | 0 | connected | met |
+| wt_rule_group | +488.6 / 0.0 | +67.7 / 0.0 | +612.5 / 0.0 | +20.4 / 0.0 | 18,628 | 55.0 % | 80,068 | 0 | 0 | 0 | connected | met |
+| wt_rule_fire | +153.3 / 0.0 | +41.2 / 0.0 | +445.8 / 0.0 | +9.0 / 0.0 | 13,554 | 37.5 % | 37,022 | 0 | 0 | 0 | connected | met |
 
 | unit | WC setup slack (ps) | worst path from | to |
 |---|---|---|---|
-| wt_time | +257.7 | g_port[0].bypass$_DFF_PN0_ | hist_tod[11] (output port clocked by clk_line_ports) |
-| wt_rx | +548.5 | count[4]$_DFF_PN0_ | count[4] (output port clocked by clk_line_ports) |
-| wt_arb | +364.4 | story[354]$_DFF_PN0_ | story[354] (output port clocked by clk_line_ports) |
-| wt_norm | +360.4 | sym[171]$_DFF_PN0_ | sym[171] (output port clocked by clk_line_ports) |
-| wt_csr | +258.8 | u_line.arm[142]$_DFF_PN0_ | arm[142] (output port clocked by clk_line_ports) |
-| wt_eq | +165.9 | release_beat[1051]$_DFF_PN0_ | release_beat[1051] (output port clocked by clk_line_ports) |
-| wt_dma | +982.1 | rq_ready (input port clocked by clk_host_ports) | u_engine.g_wt_dma_engine.u_box/u_req.data_left_q[9]$_DFF_PN0_ |
-| wt_disp | +129.5 | story_image[1]$_DFFE_PN0P_ | busy[7] (output port clocked by clk_line_ports) |
-| wt_ord | +24.2 | event_out[277]$_DFF_PN0_ | event_out[277] (output port clocked by clk_line_ports) |
-| wt_scan_slice | +36.8 | u_copy.g_list_image[0].g_list_engine[1].u_ram.g_macro.g_read_row.read_row[1]$_DFFE_PN0P_ | result_outs[39] (output port clocked by clk_line_ports) |
-| wt_scan_result | +26.8 | res_data[2182]$_DFFE_PN0P_ | res_data[2182] (output port clocked by clk_line_ports) |
-| wt_scan_feed | +125.7 | win_write[646] (input port clocked by clk_line_ports) | spread[2051] (output port clocked by clk_line_ports) |
-| wt_rule_group | +401.8 | oneshot[18]$_DFF_PN0_ | oneshot[18] (output port clocked by clk_line_ports) |
-| wt_rule_fire | +328.5 | twr_q[64]$_DFF_PN0_ | write_valid[15] (output port clocked by clk_line_ports) |
+| wt_time | +293.1 | g_port[1].bypass$_DFF_PN0_ | hist_tod[108] (output port clocked by clk_line_ports) |
+| wt_rx | +542.9 | beat[155]$_DFFE_PN0P_ | beat[155] (output port clocked by clk_line_ports) |
+| wt_arb | +400.0 | rx_beat[253] (input port clocked by clk_line_ports) | u_seq.u_window.base_lo[10]$_DFFE_PN0P_ |
+| wt_norm | +508.9 | sym[19]$_DFF_PN0_ | sym[19] (output port clocked by clk_line_ports) |
+| wt_csr | +199.6 | u_rec_fifo.u_read_ptr_sync.chain[13]$_DFF_PN0_ | cq_ready (output port clocked by clk_host_ports) |
+| wt_eq | +219.6 | res_data[1760] (input port clocked by clk_line_ports) | g_lane[1].seen[233]$_DFFE_PN0P_ |
+| wt_disp | +117.5 | sym[180] (input port clocked by clk_line_ports) | g_lane[0].u_lane.u_plan.win_write[353]$_DFF_PN0_ |
+| wt_scan_slice | +107.1 | u_copy.list_clean[0]$_DFF_PN0_ | result_outs[44] (output port clocked by clk_line_ports) |
+| wt_scan_result | +323.8 | res_data[1866]$_DFFE_PN0P_ | res_data[1866] (output port clocked by clk_line_ports) |
+| wt_scan_feed | +60.0 | win_write[810] (input port clocked by clk_line_ports) | spread[2888] (output port clocked by clk_line_ports) |
+| wt_rule_group | +488.6 | beat_released[421] (input port clocked by clk_line_ports) | candidate[26]$_DFF_PN0_ |
+| wt_rule_fire | +153.3 | slots[2711]$_DFFE_PN0P_ | busy[3] (output port clocked by clk_line_ports) |
+
+| unit | WC line to host slack (ps, endpoints) | WC host to line slack (ps, endpoints) | BC line to host slack (ps, endpoints) | BC host to line slack (ps, endpoints) |
+|---|---|---|---|---|
+| wt_csr | +2273.2 (938) | +605.3 (308) | +2425.6 (938) | +998.0 (308) |
 
 ## Known issues
 
@@ -175,18 +194,27 @@ The Release section names the limits that do not hold release 1.0.
   sequence window's base add and on the dispatcher plan's full-adder chain from `sym`, which the
   last changes did not touch and which met by 40.9 and 26.1 ps in the runs before. Their estimates
   meet by 5 and 3 ps and their layouts by 364.4 and 129.5 ps (`make synth TOP=unit`).
-- The port delays follow one latency per virtual clock, the slow tree's, at both corners. Units with
-  deep clock trees need hold padding at the fast corner on output paths that lack setup slack for
-  it at the slow corner. The flat netlist of wt_ord missed fast-corner hold by 53.9 ps on 789 output
-  ports in three layouts (densities 0.60 and 0.50, and a further repair after route). The joined
-  netlist, with a shallower tree (477 ps late against 577 ps), meets it by 13.3 ps. A timing mode
-  for each corner, which the router suggests (`tools/README.rst`), would model this exactly, and
-  needs every unit laid out again.
+- The full-size synthesis, `make gate-sim`, `make gate-xstart` and a plain `make eqcheck` of every
+  unit were not run again on the present RTL and constraints. The figures of the Results table for
+  them are those of release 1.0. On the present RTL `make eqcheck` passed for wt_arb (77 s), wt_csr
+  (36 s) and the DMA parts wt_dma_c2h0, wt_dma_c2h2 and wt_dma_h2c1, and `make eqcheck-routed`
+  passed on every layout of the table. The present constraints add 50 ps of setup uncertainty
+  to the line clock, more than the 6.3 ps that the release 1.0 layout estimate of the full-size
+  synthesis left, so that estimate is expected to miss until the full-size run is made again and
+  its paths are mended.
 - wt_ord, wt_dma and wt_rule are proved by their parts, as whole-unit checks gave no answer in
   budget, and `make synth`'s flat netlists of them are not proved. That each part takes the unit's
   clock and reset and that the boxes close no loop was read in the RTL and is checked by no tool.
 - wt_csr is checked with the control rule off because it has two clocks, so clock glitches and the
-  crossings are not checked. Units whose RTL holds x are proved with that x free.
+  crossings are not checked by equivalence. Units whose RTL holds x are proved with that x free.
+- The reset handshake of the crossings waits a fixed number of cycles on each side, which is safe
+  while every host clock period holds one or two line clock edges. Its proof
+  (`make formal`, formal-wt_cdc_reset) assumes that ratio and samples cleanly, so it models no
+  metastability.
+- After a line reset the loader's copy of the versions in use reads free for its first two line
+  cycles, before the template and image clears report busy. No record can reach a table then,
+  because the loader discards every record until the host writes RESUME, so only that discard
+  holds the writes in those cycles.
 - The whole design has not been laid out to the end (`make pnr TOP=wt_top`). In this machine's 23 GB
   one run ran out of memory and one was stopped in global placement, before the clock tree.
 - The rule unit and the scan array are laid out only by their parts. The rule groups share a
@@ -196,9 +224,18 @@ The Release section names the limits that do not hold release 1.0.
 - The full-size netlist has run no top-level test, because `make gate-top` needs more memory than
   this machine has to build it. `make gate-xstart` replays uc1_directed into it instead.
 - tb_wt_dma_chan replaces the DMA engine by a model and the scan array's testbench is C++, so
-  neither runs on a netlist. `make gate-routed` ran on the present layouts of wt_arb, wt_norm,
-  wt_csr, wt_disp and wt_eq, wt_dma and wt_ord, on earlier layouts of wt_time and wt_rx, and not on
-  the rule unit.
+  neither runs on a netlist. `make gate-routed` passed on the present layouts of wt_time, wt_rx,
+  wt_arb, wt_norm, wt_csr (10,586 flip-flop bits at x, its FIFO storage and data under a low
+  valid, not analysed bit by bit), and wt_disp with wt_eq, and was not run on the rule unit, wt_dma
+  and wt_ord. The crossing-halves check of tb_wt_csr reads flops by their RTL names, so it runs
+  only on the RTL.
+- wt_ord and wt_dma were not laid out under the present constraints, as the table's rows without
+  figures show. Their layouts of release 1.0, under the earlier constraints, met with +24.2 ps
+  (wt_ord) and +982.1 ps (wt_dma) of WC setup slack. Under the present unit constraints the
+  synthesis estimate of wt_ord leaves 0.5 ps on the line clock.
+- The CI run time was measured only on a machine that ran two layouts beside it (56 min 7 s), so
+  the half-hour aim is not shown on the present tree. The crossing reset proof adds some 6 minutes
+  of one core to the formal step.
 - `make xstart` compares ports at rising edges only. Flip-flops are checked for x per unit at one
   moment, not on wt_scan or the whole design, and the data fields of `cc` are not reset.
 - The release-timing and sequence-win proofs are bounded at 9 cycles, because the unbounded attempts
@@ -224,26 +261,38 @@ The Release section names the limits that do not hold release 1.0.
 
 ## Release
 
-This is release 1.0, and the ID register reads 1.0 (`0x5754_3254_0100_0000`, major version 1 in
-bits 31:24 and minor version 0 in bits 23:16).
+This is release 1.0 with repairs, and the ID register reads 1.0 (`0x5754_3254_0100_0000`, major
+version 1 in bits 31:24 and minor version 0 in bits 23:16).
 
 Release 1.0 contains every unit of the Features list at the sizes of the requirements, the
-specification, the register header, and the tests, proofs and planted faults of `make ci`. Its
-runs outside CI meet their targets. Full-size synthesis meets both clocks on ideal clocks and in
-the layout estimate, every unit or part is laid out under one set of constraints and meets setup
-and hold at WC and BC with no DRC or antenna violation, every unit is proved from its RTL to its
-netlist and to its routed netlist, and the full-size netlist replays uc1_directed from X with every
-control output known.
+specification, the register header, and the tests, proofs and planted faults of `make ci`. The
+repairs since then:
+
+- A verdict that reaches the order unit in its story's start cycle is kept, so a bad FCS retracts
+  the story's orders and its table copies are freed 127 cycles on.
+- The story tables of the rule fire stage and the order intake are indexed by lane and whole story
+  number, so a headline released after 16 or more newer stories still fires, and the arbiter keeps
+  the verdicts of each lane apart.
+- A line reset clears both template copies, as it clears the images.
+- The drop counters follow the rules for frames that fail several checks and for runts.
+- C2H0 takes an event record from the FIFO only when it is ready, and a stopping C2H channel with
+  WB_EN signals each event once.
+- Assertions on the depth-2 range and on the DMA request sizes check the rules as specified.
+- Each half of the clock crossings is reset only by its own domain and on its own clock, through a
+  reset handshake.
+- The layout constraints carry clock uncertainties, port loads and slews, host port budgets that
+  add up to one period, bounded crossing paths and a timing mode for each corner.
 
 These limits do not hold it:
 
-- The whole design has not been laid out to the end in this machine's memory.
+- The whole design has not been laid out to the end in this machine's memory, and the units of the
+  Layout section without figures were not laid out again under the present constraints.
 - The release-timing and sequence-win proofs are bounded at 9 cycles.
 - First orders due less than one order length apart cannot all leave at N on one order stream, a
   conflict in the requirements (design review, row DR-5). Of 3,222 first orders in the uc1 tests 685
   were late by a collision, so use case 1's target is missed on that count.
 
-The other known issues above stay open in 1.0. None of them is a known data corruption or hang.
+The other known issues above stay open. None of them is a known data corruption or hang.
 
 ## Tools
 
