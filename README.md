@@ -98,9 +98,9 @@ test plan's Results section gives every test, unit and run in detail.
 | test plan cover points | every point hit or excluded with a reason | 99 points, 97 hit, 2 excluded | `make top-cover` |
 | full-size synthesis, clk_line | 2,560 ps met at the slow corner | on the RTL of release 1.0 under its constraints, met: +100.5 ps on ideal clocks (`u_ord.u_queue.u_intake.held_vec[561]` to `u_ord.u_stream.records[32]`), +6.3 ps in the layout estimate (dispatcher lane, `grant` to `u_plan.win_write[181]`) | `make synth` |
 | full-size synthesis, clk_host | 4,000 ps met at the slow corner | on the RTL of release 1.0 under its constraints, met: +147.0 ps on ideal clocks (`u_dma.u_engine.u_cpl.s2_valid_q` to `u_dma.u_engine.u_tags.free_any_q`), +9.5 ps in the layout estimate (C2H fill module, `in_rptr` to `push_a`) | `make synth` |
-| layout of every unit and part | setup and hold met at WC and BC, no DRC or antenna violation | met by the 12 rows of the layout table laid out on the present RTL under the sign-off constraints (clock uncertainty, port loads and slews, host budgets of one period, bounded crossings); wt_ord and wt_dma not laid out again (known issues) | `make pnr TOP=unit`, `make pnr-report` |
+| layout of every unit and part | setup and hold met at WC and BC, no DRC or antenna violation | met by 13 of the 14 rows of the layout table, laid out on the present RTL under the sign-off constraints (clock uncertainty, port loads and slews, host budgets of one period, bounded crossings); missed by wt_ord, BC hold -2.3 ps on one path (known issues) | `make pnr TOP=unit`, `make pnr-report` |
 | equivalence, netlist against RTL | every unit equivalent | on the RTL of release 1.0 a plain `make eqcheck` passed every unit in 23 min 18 s on 3 checker threads, wt_ord, wt_dma and wt_rule by their parts | `make eqcheck` |
-| equivalence, routed netlist against RTL | every unit equivalent | met by every layout of the table with figures, and by the testbench layouts of wt_rx (line 1) and wt_csr | `make eqcheck-routed TOP=unit` |
+| equivalence, routed netlist against RTL | every unit equivalent | met by every layout of the table except wt_dma and wt_ord, whose proofs by parts were not finished (known issues), and by the testbench layouts of wt_rx (line 1) and wt_csr | `make eqcheck-routed TOP=unit` |
 | gate-level unit tests | every unit testbench passes on its netlist | met on the RTL of release 1.0, no control register at x, not run again (known issues) | `make gate-sim` |
 | full-size netlist, one top-level test from X | passes one top-level test and leaves reset with every control output known | on the RTL of release 1.0, uc1_directed's port record replayed into the netlist of `make synth`: 35,120 edges checked after reset release, no output different from the RTL run, no control output unknown; the harness itself is not built around the netlist (known issues) | `make gate-xstart` |
 | CI run time | about half an hour | missed as measured: `.ci/run` on a clean clone with an empty HOME passes in 56 min 7 s on a machine of eight cores that ran two layouts beside it, the steps side by side: lint 196 s, elab 65 s, coverage with the cover points 2,818 s, formal 1,610 s, formal-sim 41 s, mutants 3,363 s. On an idle machine the release 1.0 tree took 17 min 20 s | `make ci` |
@@ -130,10 +130,10 @@ period outside the design on either side of a port.
 wt_ord and wt_dma are laid out from the netlist joined from their proved parts, so that
 `make eqcheck-routed` can carry the proof by parts to the routed netlist. The scan array is laid
 out as its slice, feed and result buffers and the rule unit as its group and fire module. The
-rows below marked met were laid out under these constraints on the present RTL, and
-`make eqcheck-routed` proves each of their routed netlists equal to its unit's RTL. A row with no
-figures was not laid out again under these constraints (known issues). The test plan's Results
-section gives run details. Table of `make pnr-report`:
+rows below were laid out under these constraints on the present RTL, and `make eqcheck-routed`
+proves each of their routed netlists equal to its unit's RTL, except those of wt_dma and wt_ord
+(known issues). The wt_ord row misses hold at BC by 2.3 ps. The test plan's Results section gives
+run details. Table of `make pnr-report`:
 
 | unit | WC setup WNS / TNS (ps) | WC hold WNS / TNS (ps) | BC setup WNS / TNS (ps) | BC hold WNS / TNS (ps) | core (um2) | utilization | cells | macros | DRC | antenna | power grid | targets |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
@@ -143,9 +143,9 @@ section gives run details. Table of `make pnr-report`:
 | wt_norm | +508.9 / 0.0 | +44.0 / 0.0 | +620.1 / 0.0 | +9.3 / 0.0 | 23,321 | 53.7 % | 81,516 | 0 | 0 | 0 | connected | met |
 | wt_csr | +199.6 / 0.0 | +32.5 / 0.0 | +623.2 / 0.0 | +6.1 / 0.0 | 40,930 | 45.0 % | 93,880 | 20 | 0 | 0 | connected | met |
 | wt_eq | +219.6 / 0.0 | +43.7 / 0.0 | +569.1 / 0.0 | +10.1 / 0.0 | 31,698 | 54.1 % | 130,871 | 0 | 0 | 0 | connected | met |
-| wt_dma |  |  |  |  |  |  |  |  |  |  |  | missed (not laid out) |
+| wt_dma | +424.7 / 0.0 | +36.6 / 0.0 | +789.5 / 0.0 | +6.9 / 0.0 | 164,528 | 42.3 % | 282,368 | 160 | 0 | 0 | connected | met |
 | wt_disp | +117.5 / 0.0 | +29.1 / 0.0 | +505.7 / 0.0 | +5.3 / 0.0 | 50,536 | 58.1 % | 222,506 | 0 | 0 | 0 | connected | met |
-| wt_ord |  |  |  |  |  |  |  |  |  |  |  | missed (not finished, stopped in 4_1_cts) |
+| wt_ord | +249.3 / 0.0 | +44.3 / 0.0 | +467.3 / 0.0 | -2.3 / -2.3 | 219,749 | 43.5 % | 504,489 | 84 | 0 | 0 | connected | missed |
 | wt_scan_slice | +107.1 / 0.0 | +47.0 / 0.0 | +314.7 / 0.0 | +10.0 / 0.0 | 116,527 | 32.0 % | 50,725 | 96 | 0 | 0 | connected | met |
 | wt_scan_result | +323.8 / 0.0 | +69.8 / 0.0 | +533.5 / 0.0 | +21.7 / 0.0 | 113,088 | 55.6 % | 458,380 | 0 | 0 | 0 | connected | met |
 | wt_scan_feed | +60.0 / 0.0 | +54.4 / 0.0 | +248.3 / 0.0 | +15.1 / 0.0 | 4,725 | 16.2 % | 8,290 | 0 | 0 | 0 | connected | met |
@@ -160,6 +160,8 @@ section gives run details. Table of `make pnr-report`:
 | wt_norm | +508.9 | sym[19]$_DFF_PN0_ | sym[19] (output port clocked by clk_line_ports) |
 | wt_csr | +199.6 | u_rec_fifo.u_read_ptr_sync.chain[13]$_DFF_PN0_ | cq_ready (output port clocked by clk_host_ports) |
 | wt_eq | +219.6 | res_data[1760] (input port clocked by clk_line_ports) | g_lane[1].seen[233]$_DFFE_PN0P_ |
+| wt_dma | +424.7 | g_c2h[3].g_fifo.u_c2h.g_wt_dma_c2h3.u_box/u_fill.g_port.u_port_fifo.window_count[1]$_DFF_PN0_ | c2h_ready[3] (output port clocked by clk_host_ports) |
+| wt_ord | +249.3 | u_stream.g_wt_ord_stream.u_box/u_beats.head[6]$_DFF_PN0_ | ord_tlast (output port clocked by clk_line_ports) |
 | wt_disp | +117.5 | sym[180] (input port clocked by clk_line_ports) | g_lane[0].u_lane.u_plan.win_write[353]$_DFF_PN0_ |
 | wt_scan_slice | +107.1 | u_copy.list_clean[0]$_DFF_PN0_ | result_outs[44] (output port clocked by clk_line_ports) |
 | wt_scan_result | +323.8 | res_data[1866]$_DFFE_PN0P_ | res_data[1866] (output port clocked by clk_line_ports) |
@@ -198,7 +200,7 @@ The Release section names the limits that do not hold release 1.0.
   unit were not run again on the present RTL and constraints. The figures of the Results table for
   them are those of release 1.0. On the present RTL `make eqcheck` passed for wt_arb (77 s), wt_csr
   (36 s) and the DMA parts wt_dma_c2h0, wt_dma_c2h2 and wt_dma_h2c1, and `make eqcheck-routed`
-  passed on every layout of the table. The present constraints add 50 ps of setup uncertainty
+  passed on every layout of the table but wt_dma and wt_ord. The present constraints add 50 ps of setup uncertainty
   to the line clock, more than the 6.3 ps that the release 1.0 layout estimate of the full-size
   synthesis left, so that estimate is expected to miss until the full-size run is made again and
   its paths are mended.
@@ -229,10 +231,11 @@ The Release section names the limits that do not hold release 1.0.
   valid, not analysed bit by bit), and wt_disp with wt_eq, and was not run on the rule unit, wt_dma
   and wt_ord. The crossing-halves check of tb_wt_csr reads flops by their RTL names, so it runs
   only on the RTL.
-- wt_ord and wt_dma were not laid out under the present constraints, as the table's rows without
-  figures show. Their layouts of release 1.0, under the earlier constraints, met with +24.2 ps
-  (wt_ord) and +982.1 ps (wt_dma) of WC setup slack. Under the present unit constraints the
-  synthesis estimate of wt_ord leaves 0.5 ps on the line clock.
+- The layout of wt_ord under the present constraints, its first, misses hold at BC by 2.3 ps (TNS
+  -2.3 ps), and meets setup at WC by 249.3 ps. It was not laid out again, and its routed netlist
+  was not proved (`make eqcheck-routed TOP=wt_ord`). wt_dma was laid out and meets, but
+  `make eqcheck-routed TOP=wt_dma`, which proves it by its twelve parts, did not finish, so its
+  routed netlist is not proved either.
 - The CI run time was measured only on a machine that ran two layouts beside it (56 min 7 s), so
   the half-hour aim is not shown on the present tree. The crossing reset proof adds some 6 minutes
   of one core to the formal step.
@@ -285,8 +288,9 @@ repairs since then:
 
 These limits do not hold it:
 
-- The whole design has not been laid out to the end in this machine's memory, and the units of the
-  Layout section without figures were not laid out again under the present constraints.
+- The whole design has not been laid out to the end in this machine's memory.
+- The layout of wt_ord misses BC hold by 2.3 ps, and the routed netlists of wt_ord and wt_dma are
+  not proved.
 - The release-timing and sequence-win proofs are bounded at 9 cycles.
 - First orders due less than one order length apart cannot all leave at N on one order stream, a
   conflict in the requirements (design review, row DR-5). Of 3,222 first orders in the uc1 tests 685
