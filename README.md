@@ -100,7 +100,7 @@ test plan's Results section gives every test, unit and run in detail.
 | full-size synthesis, clk_host | 4,000 ps met at the slow corner | on the RTL of release 1.0 under its constraints, met: +147.0 ps on ideal clocks (`u_dma.u_engine.u_cpl.s2_valid_q` to `u_dma.u_engine.u_tags.free_any_q`), +9.5 ps in the layout estimate (C2H fill module, `in_rptr` to `push_a`) | `make synth` |
 | layout of every unit and part | setup and hold met at WC and BC, no DRC or antenna violation | met by 13 of the 14 rows of the layout table, laid out on the present RTL under the sign-off constraints (clock uncertainty, port loads and slews, host budgets of one period, bounded crossings); missed by wt_ord, BC hold -2.3 ps on one path (known issues) | `make pnr TOP=unit`, `make pnr-report` |
 | equivalence, netlist against RTL | every unit equivalent | on the RTL of release 1.0 a plain `make eqcheck` passed every unit in 23 min 18 s on 3 checker threads, wt_ord, wt_dma and wt_rule by their parts | `make eqcheck` |
-| equivalence, routed netlist against RTL | every unit equivalent | met by every layout of the table except wt_dma and wt_ord, whose proofs by parts were not finished (known issues), and by the testbench layouts of wt_rx (line 1) and wt_csr | `make eqcheck-routed TOP=unit` |
+| equivalence, routed netlist against RTL | every unit equivalent | met by every layout of the table except wt_ord, whose proof by parts was not made (known issues), wt_dma through the netlist joined from its proved parts, and by the testbench layouts of wt_rx (line 1) and wt_csr | `make eqcheck-routed TOP=unit` |
 | gate-level unit tests | every unit testbench passes on its netlist | met on the RTL of release 1.0, no control register at x, not run again (known issues) | `make gate-sim` |
 | full-size netlist, one top-level test from X | passes one top-level test and leaves reset with every control output known | on the RTL of release 1.0, uc1_directed's port record replayed into the netlist of `make synth`: 35,120 edges checked after reset release, no output different from the RTL run, no control output unknown; the harness itself is not built around the netlist (known issues) | `make gate-xstart` |
 | CI run time | about half an hour | missed as measured: `.ci/run` on a clean clone with an empty HOME passes in 56 min 7 s on a machine of eight cores that ran two layouts beside it, the steps side by side: lint 196 s, elab 65 s, coverage with the cover points 2,818 s, formal 1,610 s, formal-sim 41 s, mutants 3,363 s. On an idle machine the release 1.0 tree took 17 min 20 s | `make ci` |
@@ -131,8 +131,8 @@ wt_ord and wt_dma are laid out from the netlist joined from their proved parts, 
 `make eqcheck-routed` can carry the proof by parts to the routed netlist. The scan array is laid
 out as its slice, feed and result buffers and the rule unit as its group and fire module. The
 rows below were laid out under these constraints on the present RTL, and `make eqcheck-routed`
-proves each of their routed netlists equal to its unit's RTL, except those of wt_dma and wt_ord
-(known issues). The wt_ord row misses hold at BC by 2.3 ps. The test plan's Results section gives
+proves each of their routed netlists equal to its unit's RTL, except that of wt_ord (known
+issues). The wt_ord row misses hold at BC by 2.3 ps. The test plan's Results section gives
 run details. Table of `make pnr-report`:
 
 | unit | WC setup WNS / TNS (ps) | WC hold WNS / TNS (ps) | BC setup WNS / TNS (ps) | BC hold WNS / TNS (ps) | core (um2) | utilization | cells | macros | DRC | antenna | power grid | targets |
@@ -200,7 +200,7 @@ The Release section names the limits that do not hold release 1.0.
   unit were not run again on the present RTL and constraints. The figures of the Results table for
   them are those of release 1.0. On the present RTL `make eqcheck` passed for wt_arb (77 s), wt_csr
   (36 s) and the DMA parts wt_dma_c2h0, wt_dma_c2h2 and wt_dma_h2c1, and `make eqcheck-routed`
-  passed on every layout of the table but wt_dma and wt_ord. The present constraints add 50 ps of setup uncertainty
+  passed on every layout of the table but wt_ord. The present constraints add 50 ps of setup uncertainty
   to the line clock, more than the 6.3 ps that the release 1.0 layout estimate of the full-size
   synthesis left, so that estimate is expected to miss until the full-size run is made again and
   its paths are mended.
@@ -233,9 +233,7 @@ The Release section names the limits that do not hold release 1.0.
   only on the RTL.
 - The layout of wt_ord under the present constraints, its first, misses hold at BC by 2.3 ps (TNS
   -2.3 ps), and meets setup at WC by 249.3 ps. It was not laid out again, and its routed netlist
-  was not proved (`make eqcheck-routed TOP=wt_ord`). wt_dma was laid out and meets, but
-  `make eqcheck-routed TOP=wt_dma`, which proves it by its twelve parts, did not finish, so its
-  routed netlist is not proved either.
+  was not proved (`make eqcheck-routed TOP=wt_ord`).
 - The CI run time was measured only on a machine that ran two layouts beside it (56 min 7 s), so
   the half-hour aim is not shown on the present tree. The crossing reset proof adds some 6 minutes
   of one core to the formal step.
@@ -289,8 +287,7 @@ repairs since then:
 These limits do not hold it:
 
 - The whole design has not been laid out to the end in this machine's memory.
-- The layout of wt_ord misses BC hold by 2.3 ps, and the routed netlists of wt_ord and wt_dma are
-  not proved.
+- The layout of wt_ord misses BC hold by 2.3 ps, and its routed netlist is not proved.
 - The release-timing and sequence-win proofs are bounded at 9 cycles.
 - First orders due less than one order length apart cannot all leave at N on one order stream, a
   conflict in the requirements (design review, row DR-5). Of 3,222 first orders in the uc1 tests 685
