@@ -93,8 +93,11 @@ endif
 # Hold is repaired at both corners with a margin of 10 ps, against the spread between the
 # estimates of the repair and the extraction after route. Two inputs of the register unit into its
 # line event queue missed hold at BC by 0.3 ps after extraction with that margin, so the unit is
-# repaired with 15 ps.
+# repaired with 15 ps. An input of the order unit that goes straight to a RAM macro's read address
+# missed hold at BC by 2.3 ps after extraction with 10 ps, a spread of 12.3 ps, so that unit is
+# repaired with 25 ps.
 WT_HOLD_MARGIN_wt_csr = 15
+WT_HOLD_MARGIN_wt_ord = 25
 export HOLD_SLACK_MARGIN = $(or $(WT_HOLD_MARGIN_$(DESIGN_NAME)),10)
 export TNS_END_PERCENT = 100
 # Hold repair at the clock tree stage adds at most 20 % of the cells as buffers. Under the hold
