@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Applies each listed mutant of mutants.tsv to a copy of the tree and runs the test named in its row.
 # Usage: run.sh ID...   A mutant is killed when its test fails; a build error is not a kill.
+# The build and run logs of each are left as ID.build.log and ID.run.log.
 # The test is a unit test, scan (the scan-core tests) or top-NAME (one top-level test).
 set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
@@ -35,16 +36,16 @@ for id in "$@"; do
     build_target=(BUILD=build "build/test/$test/V$(awk -v k="TOP_$test" '$1 == k { print $3 }' "$root/dv/tests.mk")")
     run_target=(BUILD=build KNOWN_FAIL= "build/test/$test.pass")
   fi
-  if ! make -s -C "$copy" "${build_target[@]}" > "$copy/build.log" 2>&1; then
+  if ! make -s -C "$copy" "${build_target[@]}" > "$build/$id.build.log" 2>&1; then
     echo "$id build error"
     status=1
-    continue
-  fi
-  if make -s -C "$copy" "${run_target[@]}" > "$copy/run.log" 2>&1; then
+  elif make -s -C "$copy" "${run_target[@]}" > "$build/$id.run.log" 2>&1; then
     echo "$id survived ($test)"
     status=1
   else
     echo "$id killed ($test)"
   fi
+  # only the logs are kept, since each copy holds a whole build
+  rm -rf "$copy"
 done
 exit $status
