@@ -1372,10 +1372,10 @@ Equivalence
 
 ``make eqcheck TOP=unit`` proves the netlist of each unit's synthesis at the slow corner against its
 RTL, with the RAM macros compared at their pins and every reset input named and held for two clock
-edges. Every row was checked on the RTL of release 1.0, and the times are the checker's wall time on
-2 threads unless a row says otherwise. A plain ``make eqcheck`` on the RTL of release 1.0 then
-passed every unit, its part runs and the testbench runs in 1,398 s of wall clock on 3 checker
-threads, syntheses included, beside two layouts. wt_scan passed in 332 s with a peak of 7.1 GB.
+edges. Every row was checked on the present RTL by one plain ``make eqcheck``, which passed every
+unit, its part runs and the testbench runs in 2,555 s of wall clock on 3 checker threads, syntheses
+included, beside a layout and other checks. The times are the checker's wall time and the memory
+its peak.
 
 .. list-table::
    :header-rows: 1
@@ -1385,50 +1385,48 @@ threads, syntheses included, beside two layouts. wt_scan passed in 332 s with a 
      - cells / registers
      - result
    * - wt_rx
-     - 4,486 / 896
-     - pass, 2 s. The line-1 run passed in 5 s in an earlier run
+     - 4,435 / 872
+     - pass, 4 s, 0.3 GB. The line-1 run (4,441 / 872) passed in 4 s
    * - wt_time
      - 412 / 84
-     - pass, under 1 s
+     - pass, 1 s, 0.2 GB
    * - wt_arb
-     - 56,524 / 8,601
-     - pass, 32 s, 2.1 GB
+     - 60,035 / 9,768
+     - pass, 50 s, 2.2 GB
    * - wt_norm
-     - 71,679 / 16,708
-     - pass, 20 s, 1.9 GB
+     - 71,833 / 16,708
+     - pass, 38 s, 2.1 GB
    * - wt_disp
-     - 171,443 / 22,147
-     - pass, 118 s, 4.2 GB
+     - 173,838 / 22,147
+     - pass, 165 s, 4.1 GB
    * - wt_eq
-     - 116,079 / 14,136
-     - pass, 75 s, 3.3 GB
+     - 115,968 / 14,136
+     - pass, 114 s, 3.1 GB
    * - wt_csr
-     - 70,171 / 20,566
-     - pass, 23 s, 2.3 GB, with both resets named and the control rule off. The testbench's run
-       (66,944 cells) passed in 18 s
+     - 69,318 / 20,594
+     - pass, 37 s, 2.1 GB, with both resets named and the control rule off. The testbench's run
+       (65,243 / 19,793) passed in 36 s
    * - wt_scan_feed
-     - 6,196 / 65
-     - pass, 3 s
+     - 6,214 / 65
+     - pass, 6 s, 0.6 GB
    * - wt_rule, by its parts
-     - group 66,587 / 3,936, fire module 9,632 / 2,792
-     - pass in 37 s for the whole target: the rule group 25 s (2.6 GB), one run for the 16
-       identical groups, the fire module 2 s, and the unit's wiring with both as boxes 1 s
+     - group 68,504 / 3,936, fire module 24,665 / 6,681
+     - pass: the rule group 34 s (2.6 GB), one run for the 16 identical groups, the fire
+       module 8 s (0.7 GB), and the unit's wiring with both as boxes 2 s
    * - wt_scan
-     - 706,452 / 121,720
-     - pass, 854 s, the whole unit with 1,536 macros compared at their pins, at the memory budget
-       of 8 GB that the Makefile gives it (peak 7.0 GB). No answer at the default 6 GB (192 s,
-       5.7 GB)
+     - 703,302 / 121,720
+     - pass, 670 s, the whole unit with 1,536 macros compared at their pins, at the memory budget
+       of 8 GB that the Makefile gives it (peak 7.0 GB). No answer at the default 6 GB in an
+       earlier run (192 s, 5.7 GB)
    * - wt_dma, by its parts
      - see below
-     - pass, 344 s for the whole target
+     - pass, 421 s of checker time for the parts
    * - wt_ord, by its parts
      - see below
-     - pass, 418 s for the whole target
+     - pass, 418 s of checker time for the parts
 
-The parts of wt_ord and wt_dma were checked on the RTL of release 1.0 with 3 checker threads,
-wt_ord's beside two layouts and wt_dma's beside the full-size synthesis. C2H2 and C2H3 are checked
-with the 16-deep write queue that the unit gives them, and the C2H runs hold the channel's buffer
-filling module (``wt_dma_c2h_fill``) inside them.
+The C2H2 and C2H3 runs of wt_dma have the 16-deep write queue that the unit gives them, and the C2H
+runs hold the channel's buffer filling module (``wt_dma_c2h_fill``) inside them.
 
 .. list-table::
    :header-rows: 1
@@ -1443,82 +1441,82 @@ filling module (``wt_dma_c2h_fill``) inside them.
      - 121
      - 54
      - pass, 1 s
-     - 242 MB
+     - 260 MB
    * - wt_dma_regs
-     - 6,323
+     - 6,404
      - 1,570
      - pass, 3 s
-     - 309 MB
+     - 313 MB
    * - wt_dma_msix
-     - 5,966
+     - 6,031
      - 1,259
-     - pass, 2 s
-     - 306 MB
+     - pass, 3 s
+     - 321 MB
    * - wt_dma_engine
-     - 27,076
+     - 27,179
      - 4,770
-     - pass, 240 s
-     - 1,751 MB
+     - pass, 299 s
+     - 1,728 MB
    * - wt_dma_h2c0
-     - 20,701
+     - 20,728
      - 4,520
-     - pass, 4 s
-     - 869 MB
+     - pass, 11 s
+     - 866 MB
    * - wt_dma_h2c1
-     - 22,855
+     - 22,923
      - 4,902
-     - pass, 6 s
-     - 936 MB
+     - pass, 13 s
+     - 938 MB
    * - wt_dma_h2c2
-     - 22,876
+     - 22,861
      - 4,902
-     - pass, 6 s
-     - 966 MB
+     - pass, 12 s
+     - 905 MB
    * - wt_dma_h2c3
-     - 23,323
+     - 22,872
      - 4,902
-     - pass, 6 s
-     - 944 MB
+     - pass, 12 s
+     - 949 MB
    * - wt_dma_c2h0
-     - 21,012
+     - 21,000
      - 4,220
-     - pass, 6 s
-     - 928 MB
+     - pass, 12 s
+     - 934 MB
    * - wt_dma_c2h1
-     - 20,998
+     - 21,044
      - 4,220
-     - pass, 8 s
-     - 914 MB
+     - pass, 16 s
+     - 902 MB
    * - wt_dma_c2h2
-     - 31,860
+     - 31,816
      - 6,792
-     - pass, 9 s
-     - 1,291 MB
+     - pass, 19 s
+     - 1,285 MB
    * - wt_dma_c2h3
-     - 31,802
+     - 31,771
      - 6,792
-     - pass, 10 s
-     - 1,260 MB
+     - pass, 20 s
+     - 1,268 MB
    * - wt_ord_boxed
-     - 76,143
+     - 75,481
      - 12,925
-     - pass, 80 s
-     - 1,885 MB
+     - pass, 56 s
+     - 1,873 MB
    * - wt_ord_queue
-     - 165,897
-     - 26,465
-     - pass, 67 s
-     - 3,410 MB
+     - 161,203
+     - 25,947
+     - pass, 85 s
+     - 3,275 MB
    * - wt_ord_stream
-     - 139,023
-     - 22,245
-     - pass, 142 s
-     - 3,800 MB
+     - 138,863
+     - 22,283
+     - pass, 229 s
+     - 3,727 MB
    * - wt_ord_unret
-     - 35,099
+     - 35,631
      - 10,192
-     - pass, 37 s
-     - 1,376 MB
+     - pass, 48 s
+     - 1,264 MB
 
 The whole units were checked before they were checked by their parts:
 
@@ -1534,20 +1532,18 @@ The whole units were checked before they were checked by their parts:
   budget of 9 GB spent after 2,237 s (6 GB after 243 s).
 
 ``make eqcheck-routed TOP=unit`` proves the routed netlist of each finished layout equal to its RTL,
-and every routed netlist passes. The layouts of the release RTL passed in 120 s (wt_disp), 60 s
-(wt_eq), 48 s (wt_arb), 20 s (wt_norm), and 19 s and 18 s (wt_csr and its testbench's layout,
-control rule off, two clocks). The layouts made before the package's ID value changed passed in
-104 s (wt_scan_result), 6 s (wt_scan_slice), 17 s (wt_rule_group), 3 s (wt_scan_feed), and 1 s
-each (wt_time, wt_rx and wt_rule_fire).
+and every routed netlist of the present layouts passes: wt_scan_result in 204 s, wt_disp 201 s,
+wt_eq 149 s, wt_arb 63 s, wt_rule_group 49 s, wt_csr 34 s and its testbench's layout 36 s (control
+rule off, two clocks), wt_norm 33 s, wt_scan_slice 20 s, wt_rule_fire 13 s, wt_scan_feed 7 s, wt_rx
+and its line-1 layout 4 s each, and wt_time under 1 s.
 
 wt_ord and wt_dma are laid out from the netlist joined from their part runs, and for them the target
 passes only if the parts pass and are current, the netlist joined again equals the one laid out, and
-the routed netlist is proved equal to it register by register. The routed wt_ord passed in 31 s and
-again in 34 s after the part runs were synthesized and checked anew, and the routed wt_dma of the
-release RTL in 8 s and, laid out again from it, in 10 s. Before the layouts, flat copies of the
-joined netlists written by the router passed this check in 20 s (wt_ord, 71,827 registers paired,
-297,941 compare points) and 9 s (wt_dma, 48,902 registers, 144,925 compare points), and a copy with
-one AND2x2 replaced by an OR2x2 failed on each. A check of the flat netlist of the layout's own
+the routed netlist is proved equal to it register by register. On the present layouts the routed
+wt_ord passed in 44 s and the routed wt_dma in 14 s. Flat copies of the joined netlists of release
+1.0 written by the router passed this check in 20 s (wt_ord, 71,827 registers paired, 297,941
+compare points) and 9 s (wt_dma, 48,902 registers, 144,925 compare points), and a copy with one
+AND2x2 replaced by an OR2x2 failed on each. A check of the flat netlist of the layout's own
 synthesis against the joined netlist cannot pair registers one to one, since it has 1,910 registers
 fewer, and was stopped without a verdict after 583 s.
 
@@ -1556,7 +1552,8 @@ Gate level
 
 ``make gate-sim`` runs each unit testbench on its unit's netlist in four states from X, with the
 ASAP7 RVT cell models and the RAM macro models. The flip-flop bits at x are those of a dump eight
-clock cycles after the first reset release. Every row ran on the netlist of the RTL of release 1.0.
+clock cycles after the first reset release. Every row ran on the netlist of the present RTL, with
+the whole target taking 569 s beside other runs, unit syntheses included.
 
 .. list-table::
    :header-rows: 1
@@ -1566,53 +1563,64 @@ clock cycles after the first reset release. Every row ran on the netlist of the 
      - result
      - flip-flop bits at x
    * - tb_wt_rx, lines 0 and 1
-     - pass, 2 s
+     - pass, 1 s
      - none
    * - tb_wt_arb
-     - pass, 6 s on 56,524 cells
+     - pass, 8 s
      - none
    * - tb_wt_rule
-     - pass, 39 s (764 s before the split into rule groups)
+     - pass, 22 s
      - none
    * - tb_wt_ord
-     - pass, 29 s on 395,584 cells
-     - none
+     - pass, 30 s
+     - 3,840 bits in 9 registers, each bit a copy of the 192-bit story fields read from a row of
+       the intake's story RAM that no story has written yet, in staged events, held and queued
+       entries, the expanders' work vectors, the stream records and the replay register. The valid
+       flags of the staged events, the held entries and the queue slots are low.
    * - tb_wt_dma
-     - pass, 57 s on 228,722 cells
+     - pass, 73 s
      - 36,206 bits in 60 registers, all queue, FIFO or ring entries (C2H write queues, ring stores,
        port FIFO windows, the H2C output skid and descriptor information queue, the C2H fill input
        skid) or data fields under a low valid (H2C stage data, the drain's output data, the
        narrowing buffer, the C2H write requests' address and length, which follow the empty write
        queue until the first job), none a control register
    * - tb_wt_norm
-     - pass, 8 s on 71,679 cells
+     - pass, 5 s
      - none
    * - tb_wt_dispeq on the wt_disp and wt_eq netlists
-     - pass, 10 s on 171,443 and 116,079 cells
+     - pass, 12 s
      - none
    * - tb_wt_time
-     - pass, 1 s on 412 cells
+     - pass, 1 s
      - none
    * - tb_wt_csr
-     - pass, 7 s on the testbench's run of 66,974 cells
-     - 10,217 bits in 13 registers, all FIFO, queue or RAM model entries, RAM read registers, FIFO
-       output holds, event holds, or data bits of the capture stream whose valid is reset and known
+     - pass, 10 s on the testbench's run
+     - 10,586 bits in 30 registers. 10,553 are FIFO, queue or RAM model entries, RAM read
+       registers, FIFO output holds, event, command and reply holds, or data bits of the capture
+       stream whose valid is reset and known. The other 33 are the crossing outputs that have no
+       reset (the Gray pointers of five FIFOs and the request and acknowledge toggles of three
+       handshakes). At the dump both sides of the reset handshake are still down with their
+       halves in reset, and the line side clears those outputs 16 line cycles after its reset
+       release.
 
 ``make gate-routed`` runs the same testbenches on the routed netlists of the layouts, with their
-tap, fill and decap cells. On the layouts of the release RTL tb_wt_dma passes in 57 s with the same
-36,206 bits at x as on its synthesized netlist, tb_wt_arb in 6 s, tb_wt_norm in 2 s and tb_wt_dispeq
-in 8 s with no flip-flop at x, and tb_wt_csr in 5 s with the same 10,217 bits at x as on its
-synthesized netlist. tb_wt_csr runs on a layout at the testbench's 3 count and 3 event sources. On
-the layout of wt_ord of release 1.0 tb_wt_ord passes in 34 s with no flip-flop at x. On earlier
-layouts tb_wt_time passed in 3 s and tb_wt_rx in 1 s on the line-0 and line-1 layouts, with no
-flip-flop at x. One XOR2x2 replaced by XNOR2x2 in copies of the routed wt_time and line-1 wt_rx
-netlists made tb_wt_time fail with 68,980 errors and tb_wt_rx with 30,291.
+tap, fill and decap cells. On the present layouts tb_wt_time, tb_wt_rx (line 0 and line 1),
+tb_wt_arb, tb_wt_norm, tb_wt_dispeq and tb_wt_csr pass with the flip-flop bits at x of their
+synthesized netlists, tb_wt_dma passes in 104 s with the same 36,206 bits at x, and tb_wt_ord
+passes in 66 s with 4,224 bits at x, the story field copies above in the registers of the netlist
+joined from the part runs, two staged events more than in the flat netlist. tb_wt_csr runs on a
+layout at the testbench's 3 count and 3 event sources. The rule unit and the scan array are laid
+out only by their parts, so no routed netlist of the whole rule unit exists for tb_wt_rule, and the
+scan array's testbench is C++. One XOR2x2 replaced by XNOR2x2 in copies of the routed wt_time and
+line-1 wt_rx netlists of an earlier layout made tb_wt_time fail with 68,980 errors and tb_wt_rx
+with 30,291.
 
 ``make xstart`` replays uc1_directed, uc5_dma and uc5_unaligned into wt_top (RTL) from X with only
-the resets applied, and checks the outputs before every rising edge after reset release. All pass
-with 35,120, 83,237 and 93,876 edges checked, no output different from the two-state run and no
-control output unknown. The data fields of ``cc`` are unknown while ``cc.valid`` is low at 13,364,
-57 and 57 edges. The bench fails on a record line that it cannot read.
+the resets applied, and checks the outputs before every rising edge after reset release. On the
+present RTL all pass with 35,295, 84,131 and 94,309 edges checked, no output different from the
+two-state run and no control output unknown, in 320 s for the three with their builds. The data
+fields of ``cc`` are unknown while ``cc.valid`` is low at 13,364, 85 and 85 edges. The bench
+fails on a record line that it cannot read.
 
 ``make gate-xstart TEST=uc1_directed`` replays the same port record into the full-size netlist of
 ``make synth`` from X, in four states with the ASAP7 RVT cell models and the RAM macro models. It
@@ -1697,18 +1705,25 @@ The wall time of ``make pnr``, synthesis included, and the largest peak memory o
 cores with up to two other layouts or checks beside it on a machine of 8 cores: wt_scan_result 1,177
 s (7.9 GB), wt_disp 700 s (4.1 GB), wt_eq 214 s (2.4 GB), wt_csr 156 s (1.8 GB), wt_arb 177 s (1.2
 GB), wt_norm 131 s (1.5 GB), wt_rule_group 161 s (2.3 GB), wt_scan_slice 134 s (1.9 GB),
-wt_scan_feed and wt_rule_fire 39 s, wt_rx 36 s and wt_time 31 s (0.4 to 0.5 GB). wt_ord took 910 s
-on 6 cores (8.3 GB) and wt_dma 475 s on 3 cores (4.9 GB) with the synthesis of its 12 parts. A
+wt_scan_feed and wt_rule_fire 39 s, wt_rx 36 s and wt_time 31 s (0.4 to 0.5 GB). wt_dma took 475 s
+on 3 cores (4.9 GB) with the synthesis of its 12 parts. The present layout of wt_ord took 3,850 s
+of flow time from its joined netlist on 3 cores, at the lowest priority beside the CI run and the
+equivalence and gate-level runs, with a peak of 11.2 GB in detailed route. A
 layout of wt_scan_result takes some 12 GB of disk until its stage databases are removed.
 
-The port delays follow one latency per virtual clock, the slow tree's, which spans both corners. The
-flat netlist of wt_ord, whose clock tree reached its registers in some 330 ps at BC against a port
+Hold is repaired with a margin of 10 ps over the hold uncertainty, 15 ps on wt_csr and 25 ps on
+wt_ord. Repaired with 10 ps, wt_ord missed hold at BC by 2.3 ps after extraction on one path, from
+the input ``fire[557]`` through four buffers straight to the read address of a story RAM macro of
+the intake, whose clock arrives some 56 ps after the port clock at BC. With 25 ps it meets hold at
+BC by 9.0 ps, on the same kind of path, and setup at WC by 255.1 ps, with 510,254 cells.
+
+The constraints of release 1.0 gave the port delays one latency per virtual clock, the slow tree's,
+across both corners. Under them the flat netlist of wt_ord, whose clock tree reached its registers in some 330 ps at BC against a port
 latency of 577 ps, missed hold at the fast corner on 789 output ports in three layouts: at placement
 density 0.60 (-62.6 ps, total -30,751 ps), at 0.50 (-53.9 ps, total -20,222 ps), and at 0.50 with a
 further repair on the routed layout, which undid every round and left -53.9 ps. Hold repair found
-the rows around those ends packed and undid its padding to keep setup. The joined netlist of the RTL
-of release 1.0 got a shallower tree (275 ps early to 477 ps late at the port clock), inserted 19,051
-hold buffers at the clock tree stage and meets hold at BC by 13.3 ps.
+the rows around those ends packed and undid its padding to keep setup. The joined netlist got a
+shallower tree (275 ps early to 477 ps late at the port clock) and met hold at BC by 13.3 ps.
 
 ``make pnr TOP=wt_top`` ran from the netlist of ``make synth`` (2,955,843 instances on a die of
 1,577 um square at 40 % utilization, placed without the timing and routability loops) with nothing

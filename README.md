@@ -98,12 +98,12 @@ test plan's Results section gives every test, unit and run in detail.
 | test plan cover points | every point hit or excluded with a reason | 99 points, 97 hit, 2 excluded | `make top-cover` |
 | full-size synthesis, clk_line | 2,560 ps met at the slow corner | on the RTL of release 1.0 under its constraints, met: +100.5 ps on ideal clocks (`u_ord.u_queue.u_intake.held_vec[561]` to `u_ord.u_stream.records[32]`), +6.3 ps in the layout estimate (dispatcher lane, `grant` to `u_plan.win_write[181]`) | `make synth` |
 | full-size synthesis, clk_host | 4,000 ps met at the slow corner | on the RTL of release 1.0 under its constraints, met: +147.0 ps on ideal clocks (`u_dma.u_engine.u_cpl.s2_valid_q` to `u_dma.u_engine.u_tags.free_any_q`), +9.5 ps in the layout estimate (C2H fill module, `in_rptr` to `push_a`) | `make synth` |
-| layout of every unit and part | setup and hold met at WC and BC, no DRC or antenna violation | met by 13 of the 14 rows of the layout table, laid out on the present RTL under the sign-off constraints (clock uncertainty, port loads and slews, host budgets of one period, bounded crossings); missed by wt_ord, BC hold -2.3 ps on one path (known issues) | `make pnr TOP=unit`, `make pnr-report` |
-| equivalence, netlist against RTL | every unit equivalent | on the RTL of release 1.0 a plain `make eqcheck` passed every unit in 23 min 18 s on 3 checker threads, wt_ord, wt_dma and wt_rule by their parts | `make eqcheck` |
-| equivalence, routed netlist against RTL | every unit equivalent | met by every layout of the table except wt_ord, whose proof by parts was not made (known issues), wt_dma through the netlist joined from its proved parts, and by the testbench layouts of wt_rx (line 1) and wt_csr | `make eqcheck-routed TOP=unit` |
-| gate-level unit tests | every unit testbench passes on its netlist | met on the RTL of release 1.0, no control register at x, not run again (known issues) | `make gate-sim` |
+| layout of every unit and part | setup and hold met at WC and BC, no DRC or antenna violation | met by the 14 rows of the layout table, laid out on the present RTL under the sign-off constraints (clock uncertainty, port loads and slews, host budgets of one period, bounded crossings) | `make pnr TOP=unit`, `make pnr-report` |
+| equivalence, netlist against RTL | every unit equivalent | met: `make eqcheck` passed every unit and both testbench runs in 42 min 35 s on 3 checker threads beside other runs, wt_ord, wt_dma and wt_rule by their parts | `make eqcheck` |
+| equivalence, routed netlist against RTL | every unit equivalent | met by every layout of the table, wt_ord and wt_dma through the netlists joined from their proved parts, and by the testbench layouts of wt_rx (line 1) and wt_csr | `make eqcheck-routed TOP=unit` |
+| gate-level unit tests | every unit testbench passes on its netlist | met: every unit testbench passes on its synthesized netlist, and on its routed netlist where the unit is laid out whole, with no control register at x once its reset has been released (test plan, Gate level) | `make gate-sim` |
 | full-size netlist, one top-level test from X | passes one top-level test and leaves reset with every control output known | on the RTL of release 1.0, uc1_directed's port record replayed into the netlist of `make synth`: 35,120 edges checked after reset release, no output different from the RTL run, no control output unknown; the harness itself is not built around the netlist (known issues) | `make gate-xstart` |
-| CI run time | about half an hour | missed as measured: `.ci/run` on a clean clone with an empty HOME passes in 56 min 7 s on a machine of eight cores that ran two layouts beside it, the steps side by side: lint 196 s, elab 65 s, coverage with the cover points 2,818 s, formal 1,610 s, formal-sim 41 s, mutants 3,363 s. On an idle machine the release 1.0 tree took 17 min 20 s | `make ci` |
+| CI run time | about half an hour | missed by some 3 minutes: `.ci/run` on a clean clone with an empty HOME passes in 33 min 5 s on a machine of eight cores with one layout beside it at the lowest priority, the steps side by side: lint 81 s, elab 34 s, coverage with the cover points 1,591 s, formal 427 s, formal-sim 22 s, mutants 1,983 s | `make ci` |
 
 ## Layout
 
@@ -131,9 +131,8 @@ wt_ord and wt_dma are laid out from the netlist joined from their proved parts, 
 `make eqcheck-routed` can carry the proof by parts to the routed netlist. The scan array is laid
 out as its slice, feed and result buffers and the rule unit as its group and fire module. The
 rows below were laid out under these constraints on the present RTL, and `make eqcheck-routed`
-proves each of their routed netlists equal to its unit's RTL, except that of wt_ord (known
-issues). The wt_ord row misses hold at BC by 2.3 ps. The test plan's Results section gives
-run details. Table of `make pnr-report`:
+proves each of their routed netlists equal to its unit's RTL. The test plan's Results section
+gives run details. Table of `make pnr-report`:
 
 | unit | WC setup WNS / TNS (ps) | WC hold WNS / TNS (ps) | BC setup WNS / TNS (ps) | BC hold WNS / TNS (ps) | core (um2) | utilization | cells | macros | DRC | antenna | power grid | targets |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
@@ -145,7 +144,7 @@ run details. Table of `make pnr-report`:
 | wt_eq | +219.6 / 0.0 | +43.7 / 0.0 | +569.1 / 0.0 | +10.1 / 0.0 | 31,698 | 54.1 % | 130,871 | 0 | 0 | 0 | connected | met |
 | wt_dma | +424.7 / 0.0 | +36.6 / 0.0 | +789.5 / 0.0 | +6.9 / 0.0 | 164,528 | 42.3 % | 282,368 | 160 | 0 | 0 | connected | met |
 | wt_disp | +117.5 / 0.0 | +29.1 / 0.0 | +505.7 / 0.0 | +5.3 / 0.0 | 50,536 | 58.1 % | 222,506 | 0 | 0 | 0 | connected | met |
-| wt_ord | +249.3 / 0.0 | +44.3 / 0.0 | +467.3 / 0.0 | -2.3 / -2.3 | 219,749 | 43.5 % | 504,489 | 84 | 0 | 0 | connected | missed |
+| wt_ord | +255.1 / 0.0 | +52.2 / 0.0 | +472.5 / 0.0 | +9.0 / 0.0 | 219,749 | 43.8 % | 510,254 | 84 | 0 | 0 | connected | met |
 | wt_scan_slice | +107.1 / 0.0 | +47.0 / 0.0 | +314.7 / 0.0 | +10.0 / 0.0 | 116,527 | 32.0 % | 50,725 | 96 | 0 | 0 | connected | met |
 | wt_scan_result | +323.8 / 0.0 | +69.8 / 0.0 | +533.5 / 0.0 | +21.7 / 0.0 | 113,088 | 55.6 % | 458,380 | 0 | 0 | 0 | connected | met |
 | wt_scan_feed | +60.0 / 0.0 | +54.4 / 0.0 | +248.3 / 0.0 | +15.1 / 0.0 | 4,725 | 16.2 % | 8,290 | 0 | 0 | 0 | connected | met |
@@ -161,7 +160,7 @@ run details. Table of `make pnr-report`:
 | wt_csr | +199.6 | u_rec_fifo.u_read_ptr_sync.chain[13]$_DFF_PN0_ | cq_ready (output port clocked by clk_host_ports) |
 | wt_eq | +219.6 | res_data[1760] (input port clocked by clk_line_ports) | g_lane[1].seen[233]$_DFFE_PN0P_ |
 | wt_dma | +424.7 | g_c2h[3].g_fifo.u_c2h.g_wt_dma_c2h3.u_box/u_fill.g_port.u_port_fifo.window_count[1]$_DFF_PN0_ | c2h_ready[3] (output port clocked by clk_host_ports) |
-| wt_ord | +249.3 | u_stream.g_wt_ord_stream.u_box/u_beats.head[6]$_DFF_PN0_ | ord_tlast (output port clocked by clk_line_ports) |
+| wt_ord | +255.1 | verdict[2] (input port clocked by clk_line_ports) | u_stream.g_wt_ord_stream.u_box/u_start.second_count[15]$_DFF_PN0_ |
 | wt_disp | +117.5 | sym[180] (input port clocked by clk_line_ports) | g_lane[0].u_lane.u_plan.win_write[353]$_DFF_PN0_ |
 | wt_scan_slice | +107.1 | u_copy.list_clean[0]$_DFF_PN0_ | result_outs[44] (output port clocked by clk_line_ports) |
 | wt_scan_result | +323.8 | res_data[1866]$_DFFE_PN0P_ | res_data[1866] (output port clocked by clk_line_ports) |
@@ -196,14 +195,11 @@ The Release section names the limits that do not hold release 1.0.
   sequence window's base add and on the dispatcher plan's full-adder chain from `sym`, which the
   last changes did not touch and which met by 40.9 and 26.1 ps in the runs before. Their estimates
   meet by 5 and 3 ps and their layouts by 364.4 and 129.5 ps (`make synth TOP=unit`).
-- The full-size synthesis, `make gate-sim`, `make gate-xstart` and a plain `make eqcheck` of every
-  unit were not run again on the present RTL and constraints. The figures of the Results table for
-  them are those of release 1.0. On the present RTL `make eqcheck` passed for wt_arb (77 s), wt_csr
-  (36 s) and the DMA parts wt_dma_c2h0, wt_dma_c2h2 and wt_dma_h2c1, and `make eqcheck-routed`
-  passed on every layout of the table but wt_ord. The present constraints add 50 ps of setup uncertainty
-  to the line clock, more than the 6.3 ps that the release 1.0 layout estimate of the full-size
-  synthesis left, so that estimate is expected to miss until the full-size run is made again and
-  its paths are mended.
+- The full-size synthesis and `make gate-xstart` were not run again on the present RTL and
+  constraints, so their figures in the Results table are those of release 1.0. The present
+  constraints add 50 ps of setup uncertainty to the line clock, more than the 6.3 ps that the
+  release 1.0 layout estimate of the full-size synthesis left, so that estimate is expected to miss
+  until the full-size run is made again and its paths are mended.
 - wt_ord, wt_dma and wt_rule are proved by their parts, as whole-unit checks gave no answer in
   budget, and `make synth`'s flat netlists of them are not proved. That each part takes the unit's
   clock and reset and that the boxes close no loop was read in the RTL and is checked by no tool.
@@ -226,17 +222,9 @@ The Release section names the limits that do not hold release 1.0.
 - The full-size netlist has run no top-level test, because `make gate-top` needs more memory than
   this machine has to build it. `make gate-xstart` replays uc1_directed into it instead.
 - tb_wt_dma_chan replaces the DMA engine by a model and the scan array's testbench is C++, so
-  neither runs on a netlist. `make gate-routed` passed on the present layouts of wt_time, wt_rx,
-  wt_arb, wt_norm, wt_csr (10,586 flip-flop bits at x, its FIFO storage and data under a low
-  valid, not analysed bit by bit), and wt_disp with wt_eq, and was not run on the rule unit, wt_dma
-  and wt_ord. The crossing-halves check of tb_wt_csr reads flops by their RTL names, so it runs
+  neither runs on a netlist. The rule unit is laid out only by its parts, so tb_wt_rule runs on
+  its synthesized netlist alone. The crossing-halves check of tb_wt_csr reads flops by their RTL names, so it runs
   only on the RTL.
-- The layout of wt_ord under the present constraints, its first, misses hold at BC by 2.3 ps (TNS
-  -2.3 ps), and meets setup at WC by 249.3 ps. It was not laid out again, and its routed netlist
-  was not proved (`make eqcheck-routed TOP=wt_ord`).
-- The CI run time was measured only on a machine that ran two layouts beside it (56 min 7 s), so
-  the half-hour aim is not shown on the present tree. The crossing reset proof adds some 6 minutes
-  of one core to the formal step.
 - `make xstart` compares ports at rising edges only. Flip-flops are checked for x per unit at one
   moment, not on wt_scan or the whole design, and the data fields of `cc` are not reset.
 - The release-timing and sequence-win proofs are bounded at 9 cycles, because the unbounded attempts
@@ -252,9 +240,10 @@ The Release section names the limits that do not hold release 1.0.
 - The H2C stream cases require a beat in every cycle only for the 16 KB (24 KB at QUOTA 32) that the
   specification gives, so a longer stream is measured only as throughput.
 - The uc4 apply cases aim their headers with fixed delays from a commit's due cycle to its apply
-  cycle (27 line cycles, 55 for settings), so a change of that delay fails their own expectations.
-- The planted-fault step sets the length of `make ci`, because it builds the testbenches again for
-  each of its 45 rows. Sharing those builds between rows would shorten it.
+  cycle (28 line cycles, 57 for settings), so a change of that delay fails their own expectations.
+- `.ci/run` takes 33 min 5 s against the aim of half an hour. The planted-fault step (1,983 s)
+  sets its length beside coverage (1,591 s), because it builds the testbenches again for each of
+  its 45 rows. Sharing those builds between rows would shorten it.
 - Some branches are reached by no test, and `dv/coverage/README.rst` lists them by file and line.
 - M14 and M20 are waived, because M14 only changes which free buffer a window gets after a reset
   and simulators read M20's widened range as an invalid symbol. M16 is proved equivalent
@@ -287,7 +276,6 @@ repairs since then:
 These limits do not hold it:
 
 - The whole design has not been laid out to the end in this machine's memory.
-- The layout of wt_ord misses BC hold by 2.3 ps, and its routed netlist is not proved.
 - The release-timing and sequence-win proofs are bounded at 9 cycles.
 - First orders due less than one order length apart cannot all leave at N on one order stream, a
   conflict in the requirements (design review, row DR-5). Of 3,222 first orders in the uc1 tests 685
