@@ -101,7 +101,7 @@ test plan's Results section gives every test, unit and run in detail.
 | layout of every unit and part | setup and hold met at WC and BC, no DRC or antenna violation | met by the 14 rows of the layout table, laid out on the present RTL under the sign-off constraints (clock uncertainty, port loads and slews, host budgets of one period, bounded crossings) | `make pnr TOP=unit`, `make pnr-report` |
 | equivalence, netlist against RTL | every unit equivalent | met: `make eqcheck` passed every unit and both testbench runs in 42 min 35 s on 3 checker threads beside other runs, wt_ord, wt_dma and wt_rule by their parts | `make eqcheck` |
 | equivalence, routed netlist against RTL | every unit equivalent | met by every layout of the table, wt_ord and wt_dma through the netlists joined from their proved parts, and by the testbench layouts of wt_rx (line 1) and wt_csr | `make eqcheck-routed TOP=unit` |
-| gate-level unit tests | every unit testbench passes on its netlist | met: every unit testbench passes on its synthesized netlist, and on its routed netlist where the unit is laid out whole, with no control register at x once its reset has been released (test plan, Gate level) | `make gate-sim` |
+| gate-level unit tests | every unit testbench passes on its netlist | met: every unit testbench passes on its synthesized netlist, and on its routed netlist where the unit is laid out whole, with no control register at x eight cycles after reset release but the crossing outputs of wt_csr, which the reset handshake clears later while it still holds their halves in reset (test plan, Gate level) | `make gate-sim` |
 | full-size netlist, one top-level test from X | passes one top-level test and leaves reset with every control output known | on the RTL of release 1.0, uc1_directed's port record replayed into the netlist of `make synth`: 35,120 edges checked after reset release, no output different from the RTL run, no control output unknown; the harness itself is not built around the netlist (known issues) | `make gate-xstart` |
 | CI run time | about half an hour | missed by some 3 minutes: `.ci/run` on a clean clone with an empty HOME passes in 33 min 5 s on a machine of eight cores with one layout beside it at the lowest priority, the steps side by side: lint 81 s, elab 34 s, coverage with the cover points 1,591 s, formal 427 s, formal-sim 22 s, mutants 1,983 s | `make ci` |
 
