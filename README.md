@@ -122,7 +122,8 @@ clock latency, and has no hold check. Such a path ends at the first flop of a sy
 register that takes a word held since its toggle or pointer was launched, at least two far-clock
 periods later, and the bits of a Gray pointer then reach their synchronizer within one source
 period of each other. Each corner is timed in a timing mode of its own, so the port clocks follow
-the clock tree of the corner being timed. Hold is repaired again after the clock tree with up to
+the clock tree of the corner being timed. Hold is repaired with a margin of 10 ps (15 ps on wt_csr
+and 25 ps on wt_ord, as the test plan gives), and again after the clock tree with up to
 60 % of the cells as buffers, because every port path needs padding. The full-size synthesis
 constraints carry the same uncertainties, loads, slews and crossing bounds, with 40 % of each
 period outside the design on either side of a port.
