@@ -1199,26 +1199,29 @@ Synthesis
 ~~~~~~~~~
 
 ``make synth`` synthesizes the whole design at the ASAP7 slow corner (RVT, SS), with the buffer
-trees of data nets to 16 or more register and macro pins built in synthesis. The run of the RTL of
-release 1.0 took 525 s of wall clock on 8 threads (1,211 s of processor time) with a peak of 15.0
-GB, and no other large job ran beside it. It gave 2,942,257 cells, 388,982 of them registers, and
-979,208 um2.
+trees of data nets to 16 or more register and macro pins built in synthesis, under the constraints
+of ``syn/wt_top.sdc`` with the clock uncertainties, port loads and slews of the layouts. The run of
+the present RTL took 1,431 s of wall clock on 8 threads (3,398 s of processor time) with a peak of
+21.2 GB, beside the gate-level runs for its first minutes. It gave 2,952,847 cells, 392,405 of them
+registers, and 982,839 um2, with 1,802 RAM macros of 551,319 um2 (1,024 fakeram7_256x32, 694
+fakeregfile_128x64, 76 fakeregfile_32x46 and 8 fakeregfile_64x64).
 
-- On ideal clocks the line clock meets with 100.5 ps to spare. Its worst path runs from the order
-  unit's intake vector ``u_ord.u_queue.u_intake.held_vec[561]`` to its stream records
-  ``u_ord.u_stream.records[32]``.
-- The host clock meets with 147.0 ps to spare. Its worst path runs from the completion pipeline's
-  ``u_dma.u_engine.u_cpl.s2_valid_q`` to the registered free-tag flag
-  ``u_dma.u_engine.u_tags.free_any_q``.
-- No endpoint of either clock is within 100 ps of its period.
-- The layout estimate meets the design with 6.3 ps to spare. Its latest path is in the dispatcher
-  lane, from the lane's ``grant`` input to the window write register ``u_plan.win_write[181]``. Its
-  latest host-clock path is in the C2H fill module, from ``in_rptr`` to the ``push_a`` output, with
-  9.5 ps to spare.
+- On ideal clocks the line clock misses by 280.7 ps, with a total of -14,769 ps over 172
+  endpoints. 165 of them are window write registers of dispatcher lane 1
+  (``u_disp.g_lane[1].u_lane.u_plan.win_write``), all behind the headline position register
+  ``next_pos[8]``, an x1 flip-flop that drives 28 loads at a slew of 453 ps through an inverter
+  that drives 29 more. Lane 0, the same RTL, meets by 90.7 ps. The other endpoints are five bits
+  of the arbiter's window base (worst -2.4 ps) and the checksum sums of both receivers (worst
+  -6.6 ps).
+- The host clock meets with 293.4 ps to spare. Its worst path runs from the completion data
+  ``u_dma.u_engine.u_cpl.s2_data_q[5]`` to the C2H1 capture FIFO window
+  ``u_dma.g_c2h[1].g_capture.u_c2h.u_fifo.window[486]``.
+- The layout estimate, which sizes the cells and buffers those nets, meets the line clock with
+  16.2 ps to spare, on a path from the normalizer's ``sym`` to the window write register
+  ``win_write[412]`` of the same lane.
 
-The design of release 1.0 holds 1,790 RAM macros of 548,017 um2 (1,024 fakeram7_256x32, 682
-fakeregfile_128x64, 76 fakeregfile_32x46 and 8 fakeregfile_64x64). The order unit's intake now adds
-one wt_ram_1r1w of 256 x 192 bits per lane for the story fields.
+The layouts of wt_disp, wt_arb and wt_rx under the same constraints meet WC setup by 117.5, 400.0
+and 542.9 ps.
 
 Each earlier full-size run is listed below with the change that followed it. Every worst path
 except the unbuffered one was removed by structure.
@@ -1268,6 +1271,11 @@ except the unbuffered one was removed by structure.
    * - -41.3 ps on the line clock in the arbiter's event queue (``u_arb.u_events.queue`` from
        ``fill``), with the host clock met by 270.5 ps and 2,940,781 cells in 482 s and 15.4 GB
      - the event queue's tail and free space in registers (design review, row TC-12)
+   * - both clocks met on the RTL of release 1.0 under constraints without clock uncertainty, the line
+       clock by 100.5 ps (``u_ord.u_queue.u_intake.held_vec[561]`` to ``u_ord.u_stream.records[32]``)
+       and the host clock by 147.0 ps, and +6.3 ps in the layout estimate, with 2,942,257 cells in
+       525 s and 15.0 GB
+     - the repairs of release 1.0 and the sign-off constraints, which the present run has
 
 Each unit is synthesized alone by ``make synth TOP=unit`` with ``syn/wt_unit.sdc`` (line clock 2,560
 ps), or with its own constraints where it has a host clock of 4,000 ps (wt_csr, wt_dma). The slacks
@@ -1623,10 +1631,10 @@ fields of ``cc`` are unknown while ``cc.valid`` is low at 13,364, 85 and 85 edge
 fails on a record line that it cannot read.
 
 ``make gate-xstart TEST=uc1_directed`` replays the same port record into the full-size netlist of
-``make synth`` from X, in four states with the ASAP7 RVT cell models and the RAM macro models. It
-checks the same 35,120 edges with the same unknown ``cc`` data fields as the RTL replay. On the
-netlist of the RTL of release 1.0 it passed in 520 s, the replay itself 366 s, with a peak of 6.4
-GB. Flip-flops left at x were not listed, because a dump of the whole netlist was not made.
+``make synth`` from X, in four states with the ASAP7 RVT cell models and the RAM macro models. On
+the netlist of the present RTL it checks the same 35,295 edges with the same 13,364 unknown ``cc``
+data fields as the RTL replay, and passes in 713 s (894 s with the record and its build).
+Flip-flops left at x were not listed, because a dump of the whole netlist was not made.
 
 ``make gate-top`` has not finished its build of the harness around the full-size netlist, because
 the simulator needs more memory than the shared machine leaves it while it compiles the design:

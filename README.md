@@ -96,13 +96,13 @@ test plan's Results section gives every test, unit and run in detail.
 | planted faults | every fault killed or proved equivalent, at most two waived with a reason | met: of 45 rows 42 killed, M16 proved equivalent, M14 and M20 waived | `make mutants`, `make formal-m16` |
 | formal proofs | proved at small sizes, a bounded proof with its depth | all pass, the crossing reset handshake among them, two of them bounded at 9 cycles | `make formal` |
 | test plan cover points | every point hit or excluded with a reason | 99 points, 97 hit, 2 excluded | `make top-cover` |
-| full-size synthesis, clk_line | 2,560 ps met at the slow corner | on the RTL of release 1.0 under its constraints, met: +100.5 ps on ideal clocks (`u_ord.u_queue.u_intake.held_vec[561]` to `u_ord.u_stream.records[32]`), +6.3 ps in the layout estimate (dispatcher lane, `grant` to `u_plan.win_write[181]`) | `make synth` |
-| full-size synthesis, clk_host | 4,000 ps met at the slow corner | on the RTL of release 1.0 under its constraints, met: +147.0 ps on ideal clocks (`u_dma.u_engine.u_cpl.s2_valid_q` to `u_dma.u_engine.u_tags.free_any_q`), +9.5 ps in the layout estimate (C2H fill module, `in_rptr` to `push_a`) | `make synth` |
+| full-size synthesis, clk_line | 2,560 ps met at the slow corner | missed on ideal clocks by 280.7 ps (TNS -14,769 ps, 172 endpoints, 165 of them in dispatcher lane 1 behind the unbuffered `next_pos[8]`, whose twin in lane 0 meets by 90.7 ps); met by 16.2 ps in the layout estimate (known issues) | `make synth` |
+| full-size synthesis, clk_host | 4,000 ps met at the slow corner | met: +293.4 ps on ideal clocks (`u_dma.u_engine.u_cpl.s2_data_q[5]` to the C2H1 capture FIFO window) | `make synth` |
 | layout of every unit and part | setup and hold met at WC and BC, no DRC or antenna violation | met by the 14 rows of the layout table, laid out on the present RTL under the sign-off constraints (clock uncertainty, port loads and slews, host budgets of one period, bounded crossings) | `make pnr TOP=unit`, `make pnr-report` |
 | equivalence, netlist against RTL | every unit equivalent | met: `make eqcheck` passed every unit and both testbench runs in 42 min 35 s on 3 checker threads beside other runs, wt_ord, wt_dma and wt_rule by their parts | `make eqcheck` |
 | equivalence, routed netlist against RTL | every unit equivalent | met by every layout of the table, wt_ord and wt_dma through the netlists joined from their proved parts, and by the testbench layouts of wt_rx (line 1) and wt_csr | `make eqcheck-routed TOP=unit` |
 | gate-level unit tests | every unit testbench passes on its netlist | met: every unit testbench passes on its synthesized netlist, and on its routed netlist where the unit is laid out whole, with no control register at x eight cycles after reset release but the crossing outputs of wt_csr, which the reset handshake clears later while it still holds their halves in reset (test plan, Gate level) | `make gate-sim` |
-| full-size netlist, one top-level test from X | passes one top-level test and leaves reset with every control output known | on the RTL of release 1.0, uc1_directed's port record replayed into the netlist of `make synth`: 35,120 edges checked after reset release, no output different from the RTL run, no control output unknown; the harness itself is not built around the netlist (known issues) | `make gate-xstart` |
+| full-size netlist, one top-level test from X | passes one top-level test and leaves reset with every control output known | met: uc1_directed's port record replayed into the netlist of `make synth` from X, 35,295 edges checked after reset release, no output different from the RTL run, no control output unknown; the harness itself is not built around the netlist (known issues) | `make gate-xstart` |
 | CI run time | about half an hour | missed by some 3 minutes: `.ci/run` on a clean clone with an empty HOME passes in 33 min 5 s on a machine of eight cores with one layout beside it at the lowest priority, the steps side by side: lint 81 s, elab 34 s, coverage with the cover points 1,591 s, formal 427 s, formal-sim 22 s, mutants 1,983 s | `make ci` |
 
 ## Layout
@@ -187,20 +187,17 @@ The Release section names the limits that do not hold release 1.0.
   into 512-byte buffers against 6.80 GB/s, and 7.28 GB/s into 1 KB buffers, the same figures on
   the present RTL as before the C2H write requests were built from the channel's own registers
   (`make test`, unit_wt_dma_perf_c2h2_small*).
-- Full-size synthesis of nearly the same RTL moves the line clock's slack on ideal clocks by more
-  than 100 ps from run to run. The RTL before the ID of release 1.0 met it by 82.5 ps, the next
-  two runs missed it by 45.6 and 41.3 ps at paths that the RTL then removed, and the present run
-  meets it by 100.5 ps (`make synth`, test plan, Synthesis). The layout estimate leaves 6.3 ps, so
-  a later change may bring a path of high fan-out near the period again. Alone under the unit
-  constraints, wt_arb and wt_disp now miss 2,560 ps on ideal clocks by 40.9 and 28.9 ps, on the
-  sequence window's base add and on the dispatcher plan's full-adder chain from `sym`, which the
-  last changes did not touch and which met by 40.9 and 26.1 ps in the runs before. Their estimates
-  meet by 5 and 3 ps and their layouts by 364.4 and 129.5 ps (`make synth TOP=unit`).
-- The full-size synthesis and `make gate-xstart` were not run again on the present RTL and
-  constraints, so their figures in the Results table are those of release 1.0. The present
-  constraints add 50 ps of setup uncertainty to the line clock, more than the 6.3 ps that the
-  release 1.0 layout estimate of the full-size synthesis left, so that estimate is expected to miss
-  until the full-size run is made again and its paths are mended.
+- The full-size synthesis misses the line clock on ideal clocks by 280.7 ps (`make synth`, test
+  plan, Synthesis). 165 of its 172 failing endpoints are window write registers of dispatcher lane
+  1, behind the headline position register `next_pos[8]`, an x1 flip-flop left to drive 28 loads
+  at a slew of 453 ps. Lane 0, the same RTL, meets by 90.7 ps, and the layout estimate, which sizes
+  and buffers, meets the design by 16.2 ps, so the miss lies in the unsized netlist. The others are
+  the arbiter's window base (-2.4 ps) and the receivers' checksum sums (-6.6 ps). Ideal-clock
+  slacks of nearly the same RTL have moved by more than 100 ps from run to run, and under the unit
+  constraints wt_arb and the scan array miss by 39.1 and 40.4 ps on ideal clocks while wt_disp
+  meets by 123.6 ps. Every unit's layout meets, wt_disp by 117.5 ps at WC. Working the lane's
+  plan out a cycle ahead, from the next value of the position, would remove the path by structure.
+  That was not done in these repairs.
 - wt_ord, wt_dma and wt_rule are proved by their parts, as whole-unit checks gave no answer in
   budget, and `make synth`'s flat netlists of them are not proved. That each part takes the unit's
   clock and reset and that the boxes close no loop was read in the RTL and is checked by no tool.
@@ -277,6 +274,8 @@ repairs since then:
 These limits do not hold it:
 
 - The whole design has not been laid out to the end in this machine's memory.
+- The full-size synthesis misses the line clock on ideal clocks by 280.7 ps in one dispatcher
+  lane, while its layout estimate and every unit's layout meet.
 - The release-timing and sequence-win proofs are bounded at 9 cycles.
 - First orders due less than one order length apart cannot all leave at N on one order stream, a
   conflict in the requirements (design review, row DR-5). Of 3,222 first orders in the uc1 tests 685
