@@ -758,9 +758,7 @@ Results
 -------
 
 Every figure below was measured by the make target named in its row, on the present RTL unless the
-row says otherwise. Where a row gives figures of synthesis, equivalence, gate-level runs or layout
-for wt_ord, wt_rule_fire, wt_rx, wt_dma, wt_csr, wt_arb or wt_disp, or of the full-size design, they
-were measured on the RTL of release 1.0. The figures that decide the release, with the targets of
+row says otherwise. The figures that decide the release, with the targets of
 the requirements, are in the results table of ``README.md`` and are not repeated here. Runs outside
 CI mostly shared the machine with other jobs, so their run times are long and vary.
 
@@ -774,11 +772,12 @@ Tests and checks
    * - case
      - result
      - make target
-   * - CI run, ``.ci/run`` on a clean clone with an empty HOME, on an otherwise idle machine of
-       eight cores and 23 GB
-     - on the RTL of release 1.0, passes in 17 min 20 s: lint, elab with the port-path check,
-       coverage of every test with the scan-core runs and 57 top-level tests all passing, cover
-       points, formal proofs, bound properties under the simulator and planted faults
+   * - CI run, ``.ci/run`` on a clean clone with an empty HOME, on a machine of eight cores and 23
+       GB with one layout beside it at the lowest priority
+     - passes in 33 min 5 s: lint (81 s), elab with the port-path check (34 s), coverage of every
+       test with the scan-core runs and 63 top-level tests all passing, and the cover points (1,591
+       s), formal proofs (427 s), bound properties under the simulator (22 s) and planted faults
+       (1,983 s), the last four side by side
      - ``make ci``
    * - unit tests
      - 27 unit tests (12 testbenches, the DMA unit's and the dispatcher's in several modes) pass on
@@ -792,13 +791,12 @@ Tests and checks
        file list, and the port-path check about 30 s on wt_top and a few seconds a unit
      - ``make elab``
    * - line and branch coverage over the unit, scan-core and top-level tests
-     - on the RTL of release 1.0, 6,165 of 6,205 lines and 1,987 of 2,023 branches, every unit at
-       least 98.2 % and 95.6 % (the order unit), with assertion code and 4 excluded constant
-       functions left out
+     - 6,343 of 6,383 lines and 2,095 of 2,130 branches, every unit at least 98.3 % and 95.8 %
+       (the order unit), with assertion code and 4 excluded constant functions left out
      - ``make coverage``
    * - formal proofs at small sizes
-     - all pass on the RTL of release 1.0, 7 min 9 s one file after another. Unbounded: crossing
-       FIFO order and gray pointers, one-shot rule exclusivity, the dispatcher's event queue keeping
+     - all pass, 427 s for the step in CI with the proofs side by side. Unbounded: crossing
+       FIFO order and gray pointers, the crossing reset handshake, one-shot rule exclusivity, the dispatcher's event queue keeping
        every no-context record (any context pick, headlines of a lane at least 9 idle cycles apart),
        and the DMA tag protocol at 4 tags (no tag retired twice, every tag retired once its timeout
        has run out, no index reissued while held or quarantined, completion data only in a slot its
@@ -808,11 +806,10 @@ Tests and checks
        searches for every rule set, bank and map in 37 s
      - ``make formal``
    * - formal properties bound into the unit testbenches under the simulator
-     - tb_wt_csr, tb_wt_rule, tb_wt_dispeq, tb_wt_arb and tb_wt_dma_engine pass on the RTL of
-       release 1.0
+     - tb_wt_csr, tb_wt_rule, tb_wt_dispeq, tb_wt_arb and tb_wt_dma_engine pass
      - ``make formal-sim``
    * - planted faults, all marked as deliberate test bugs
-     - On the RTL of release 1.0. The rows are 27 of the first draw (M02, M07 and M09
+     - 42 of 45 rows killed, M16 proved equivalent, M14 and M20 waived. The rows are 27 of the first draw (M02, M07 and M09
        left with their lines), 5 drawn from the DMA engine (M31 and M34 left with their lines),
        4 written by hand at the commit boundary, 6 drawn from the widened DMA channels, M48 and M50
        drawn in place of M02 and M07, and M49 written by hand to withdraw a held H2C beat on halt.
