@@ -773,11 +773,11 @@ Tests and checks
      - result
      - make target
    * - CI run, ``.ci/run`` on a clean clone with an empty HOME, on a machine of eight cores and 23
-       GB with one layout beside it at the lowest priority
-     - passes in 33 min 5 s: lint (81 s), elab with the port-path check (34 s), coverage of every
-       test with the scan-core runs and 63 top-level tests all passing, and the cover points (1,591
-       s), formal proofs (427 s), bound properties under the simulator (22 s) and planted faults
-       (1,983 s), the last four side by side
+       GB with no other large job
+     - passes in 33 min 31 s: lint (78 s), elab with the port-path check (27 s), coverage of every
+       test with the scan-core runs and 63 top-level tests all passing, and the cover points (1,528
+       s), formal proofs (656 s), bound properties under the simulator (14 s) and planted faults
+       (2,009 s), the last four side by side. The build folder takes 2.9 GB
      - ``make ci``
    * - unit tests
      - 27 unit tests (12 testbenches, the DMA unit's and the dispatcher's in several modes) pass on
@@ -795,7 +795,7 @@ Tests and checks
        (the order unit), with assertion code and 4 excluded constant functions left out
      - ``make coverage``
    * - formal proofs at small sizes
-     - all pass, 427 s for the step in CI with the proofs side by side. Unbounded: crossing
+     - all pass, 656 s for the step in CI with the proofs side by side. Unbounded: crossing
        FIFO order and gray pointers, the crossing reset handshake, one-shot rule exclusivity, the dispatcher's event queue keeping
        every no-context record (any context pick, headlines of a lane at least 9 idle cycles apart),
        and the DMA tag protocol at 4 tags (no tag retired twice, every tag retired once its timeout

@@ -103,7 +103,7 @@ test plan's Results section gives every test, unit and run in detail.
 | equivalence, routed netlist against RTL | every unit equivalent | met by every layout of the table, wt_ord and wt_dma through the netlists joined from their proved parts, and by the testbench layouts of wt_rx (line 1) and wt_csr | `make eqcheck-routed TOP=unit` |
 | gate-level unit tests | every unit testbench passes on its netlist | met: every unit testbench passes on its synthesized netlist, and on its routed netlist where the unit is laid out whole, with no control register at x eight cycles after reset release but the crossing outputs of wt_csr, which the reset handshake clears later while it still holds their halves in reset (test plan, Gate level) | `make gate-sim` |
 | full-size netlist, one top-level test from X | passes one top-level test and leaves reset with every control output known | met: uc1_directed's port record replayed into the netlist of `make synth` from X, 35,295 edges checked after reset release, no output different from the RTL run, no control output unknown; the harness itself is not built around the netlist (known issues) | `make gate-xstart` |
-| CI run time | about half an hour | missed by some 3 minutes: `.ci/run` on a clean clone with an empty HOME passes in 33 min 5 s on a machine of eight cores with one layout beside it at the lowest priority, the steps side by side: lint 81 s, elab 34 s, coverage with the cover points 1,591 s, formal 427 s, formal-sim 22 s, mutants 1,983 s | `make ci` |
+| CI run time | about half an hour | missed by some 3 minutes: `.ci/run` on a clean clone with an empty HOME passes in 33 min 31 s on a machine of eight cores with no other large job, the steps side by side: lint 78 s, elab 27 s, coverage with the cover points 1,528 s, formal 656 s, formal-sim 14 s, mutants 2,009 s, and its build folder takes 2.9 GB | `make ci` |
 
 ## Layout
 
@@ -239,8 +239,8 @@ The Release section names the limits that do not hold release 1.0.
   specification gives, so a longer stream is measured only as throughput.
 - The uc4 apply cases aim their headers with fixed delays from a commit's due cycle to its apply
   cycle (28 line cycles, 57 for settings), so a change of that delay fails their own expectations.
-- `.ci/run` takes 33 min 5 s against the aim of half an hour. The planted-fault step (1,983 s)
-  sets its length beside coverage (1,591 s), because it builds the testbenches again for each of
+- `.ci/run` takes 33 min 31 s against the aim of half an hour. The planted-fault step (2,009 s)
+  sets its length beside coverage (1,528 s), because it builds the testbenches again for each of
   its 45 rows. Sharing those builds between rows would shorten it.
 - Some branches are reached by no test, and `dv/coverage/README.rst` lists them by file and line.
 - M14 and M20 are waived, because M14 only changes which free buffer a window gets after a reset
