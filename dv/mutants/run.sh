@@ -4,6 +4,9 @@
 # The build and run logs of each are left as ID.build.log and ID.run.log.
 # The test is a unit test, scan (the scan-core tests) or top-NAME (one top-level test).
 set -uo pipefail
+# The copies build without coverage and with their own job counts, so the variables of a calling
+# make (TEST_COVERAGE=1 under make ci) are not passed on.
+unset MAKEFLAGS MFLAGS MAKEOVERRIDES MAKELEVEL TEST_COVERAGE TOP_JOBS
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$root/dv/mutants/mutants.tsv
 build=${BUILD:-$root/build}/mutants
