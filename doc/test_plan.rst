@@ -35,7 +35,7 @@ points with their counts and the tests that hit them, and fails when a point
 of this plan is hit by no passing test. Points listed under "Points not
 reached" are reported as excluded, with their reason, and do not fail it.
 Logs of failing tests are not counted. The target needs the logs of every
-top-level test in the build folder, so it runs after ``make top-tests`` and
+top-level test in the build folder, so it runs after ``make top-test`` and
 fails when a log is missing.
 
 Use case 1, fire at fixed latency
@@ -758,8 +758,8 @@ Results
 -------
 
 Every figure below was measured by the make target named in its row, on the present RTL unless the
-row says otherwise. The figures that decide the release, with the targets of
-the requirements, are in the results table of ``README.md`` and are not repeated here. Runs outside
+row says otherwise. The README's results table sets the figures that decide the
+release against the targets of the requirements. Runs outside
 CI mostly shared the machine with other jobs, so their run times are long and vary.
 
 Tests and checks
@@ -785,7 +785,7 @@ Tests and checks
      - ``make test``
    * - top-level tests
      - 63 top-level tests pass
-     - ``make top-tests``
+     - ``make top-test``
    * - elaboration with the chip rules
      - no latch, loop, undriven or multiply driven net, no out-of-range read. About 6 s on the full
        file list, and the port-path check about 30 s on wt_top and a few seconds a unit
@@ -1217,7 +1217,7 @@ fakeregfile_128x64, 76 fakeregfile_32x46 and 8 fakeregfile_64x64).
   16.2 ps to spare, on a path from the normalizer's ``sym`` to the window write register
   ``win_write[412]`` of the same lane.
 
-The layouts of wt_disp, wt_arb and wt_rx under the same constraints meet WC setup by 117.5, 400.0
+The layouts of wt_disp, wt_arb and wt_rx under the layout constraints meet WC setup by 117.5, 400.0
 and 542.9 ps.
 
 Each earlier full-size run is listed below with the change that followed it. Every worst path
@@ -1275,102 +1275,89 @@ except the unbuffered one was removed by structure.
      - the repairs of release 1.0 and the sign-off constraints, which the present run has
 
 Each unit is synthesized alone by ``make synth TOP=unit`` with ``syn/wt_unit.sdc`` (line clock 2,560
-ps), or with its own constraints where it has a host clock of 4,000 ps (wt_csr, wt_dma). The slacks
-are the worst setup slack of the line clock on ideal clocks and in the layout estimate of synthesis.
-Synthesis spends the spare time of a met clock on area, so the margin is shown by a run with a copy
-of the constraints whose line period is 2,300 ps (``SYNTH_UNIT_SDC`` and ``SYNTH_RUN``). Every row
-at 2,560 ps was measured with 3 or 4 threads, on the RTL of release 1.0 for wt_rx, wt_arb, wt_disp,
-wt_rule_fire, wt_csr, wt_ord and wt_dma, and the 2,300 ps runs of wt_arb, wt_disp and wt_csr on the
-RTL before their last change. Alone under these constraints wt_arb and wt_disp miss on ideal clocks,
-on paths that the full-size run and their layouts meet (known issues of the README).
+ps), or with its own constraints where it has a host clock of 4,000 ps (wt_csr, wt_dma). The rows
+come from the unit syntheses of ``make eqcheck`` and ``make gate-sim`` on the present RTL, which use
+the same constraints. The slacks are the worst setup slack on ideal clocks of the register paths and
+of the port paths, and the worst slack of the layout estimate. Synthesis spends the spare time of a
+met clock on area, so a small estimate slack does not show a path near the period. The runs with a
+line period of 2,300 ps (``SYNTH_UNIT_SDC`` and ``SYNTH_RUN``), which show the margin, were not
+repeated on the present RTL. Alone under these constraints wt_arb and the scan array miss on ideal
+clocks, by 39.1 and 40.4 ps, on paths that their layouts meet.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 20 20 12 32
+   :widths: 16 26 12 12 34
 
    * - unit
-     - 2,560 ps, ideal / estimate
-     - 2,300 ps, ideal / estimate
+     - ideal, registers / ports
+     - estimate
      - cells
-     - worst path at 2,560 ps
+     - worst register path
    * - wt_time
-     - +1,549.8 / +126 ps
-     - +1,367.8 / +49 ps
+     - +1,483.6 / +23.0 ps
+     - +59 ps
      - 412
-     - port ``tod[46]`` to ``second_tick``, port clock +115.0 ps
+     - port ``tod[46]`` to ``second_tick``
    * - wt_rx
-     - +650.2 / +594 ps
-     - +444.5 / +356 ps
-     - 4,486
-     - ``udp_start[2]`` to ``hl_last_beat[13]``
+     - +141.5 / +579.7 ps
+     - +186 ps
+     - 4,435
+     - ``udp_start[2]`` to ``checksum_sum[20]``
    * - wt_arb
-     - -40.9 / +5 ps
-     - +75.1 / +10 ps, on the RTL before the event queue change
-     - 56,524
-     - ``u_seq.u_window.base_lo[14]`` to ``base_lo[22]``, the sequence window's base add, which
-       the event queue change did not touch and which gave +40.9 ps in the run before it
+     - -39.1 / +181.0 ps
+     - +2 ps
+     - 60,035
+     - ``u_seq.u_window.base_lo[13]`` to ``base_lo[18]``, the sequence window's base add
    * - wt_norm
-     - +542.8 / +251 ps
-     - +409.9 / +118 ps
-     - 71,679
-     - port ``lane_beat[98]`` to ``r1_entry[58]``
+     - +457.1 / +473.0 ps
+     - +162 ps
+     - 71,833
+     - port ``twr[77]`` to ``map[1][1][207][0]``
    * - wt_disp
-     - -28.9 / +3 ps
-     - -32.9 / +22 ps, on the RTL before the depth-2 change
-     - 171,443
-     - port ``sym[395]`` to ``u_plan.win_write[61]`` through a full-adder chain, which the
-       depth-2 change did not touch and which gave +26.1 ps in the run before it. At 2,300 ps 29
-       ``win_write`` endpoints missed on the same chain
+     - +123.6 / +391.1 ps
+     - +14 ps
+     - 173,838
+     - ``u_plan.w0_next[0]`` of lane 0 to ``u_plan.win_write[203]``
    * - wt_eq
-     - +108.7 / +69 ps
-     - +81.4 / +82 ps
-     - 116,079
-     - port ``res_data[582]`` to ``seen[224]``
+     - +58.2 / +516.7 ps
+     - +29 ps
+     - 115,968
+     - port ``res_data[1170]`` to ``seen[108]``
    * - wt_rule_group
-     - +536.6 / +44 ps
-     - +410.1 / +28 ps
-     - 66,587
-     - port ``beat_bank[1]`` to ``candidate[16]``
+     - +406.3 / +585.7 ps
+     - +53 ps
+     - 68,504
+     - port ``beat_bank[0]`` to ``candidate[8]``
    * - wt_rule_fire
-     - +1,184.4 / +32 ps
-     - +996.4 / +8 ps
-     - 9,632
-     - port ``story[436]`` to ``slots[192]``
-   * - wt_scan_slice
-     - +291.4 / +41 ps
-     - +258.7 / +3 ps
-     - 23,156
-     - the engine phase to a table macro's ``ce_in``
-   * - wt_scan_result
-     - +867.1 / +5 ps
-     - +645.1 / +55 ps
-     - 377,042
-     - port ``res_read[18]`` to ``res_data[306]``
+     - +953.5 / +156.8 ps
+     - +52 ps
+     - 24,665
+     - port ``enable`` to ``fire[563]``
+   * - wt_scan
+     - -40.4 / +556.1 ps
+     - +11 ps
+     - 703,302
+     - port ``win_write[480]`` to an engine's window register of copy 1
    * - wt_csr
-     - +561.7 / +222 ps, host clock +1,048.0 ps
-     - +116.8 / +33 ps, host clock +1,260.4 ps, on the RTL before the ID of release 1.0
-     - 70,171
-     - ``u_line.last_grant[0]`` to ``u_line.increment[28][4]``
+     - +414.8 / +525.0 ps, host clock +983.1 / +91.0 ps
+     - +21 ps
+     - 69,318
+     - ``u_line.applied[31]``
    * - wt_ord
-     - +126.9 / +9 ps
-     - -17.9 / +14 ps
-     - 395,584
-     - port ``verdict[11]`` to ``busy[0]``; no search path within 100 ps of the clock; at
-       2,300 ps ``u_queue.further_head_q[69]`` misses by 17.9 ps
+     - +90.7 / +400.7 ps
+     - +3 ps
+     - 393,174
+     - port ``verdict[2]`` to ``u_stream.u_start.second_count[14]``
    * - wt_dma
-     - +190.5 / +103 ps on the host clock
-     - not run
-     - 228,722
-     - ``u_engine.u_cpl.s2_data_q[5]`` (a tag bit) through the requester's pick to the C2H2 data
-       FIFO's ``window[1012]``
+     - host clock +102.3 / +414.6 ps
+     - +84 ps
+     - 229,187
+     - ``u_fill.in_rptr`` of C2H3 to its ``beat_addr[63]``
 
 The latest path of the rule group runs from the lane's bank select through the keyword reads to a
-candidate register, and that of the fire module from the stage-two registers to the ``busy`` output.
-In ``make synth TOP=wt_ord`` of release 1.0 the order unit's template RAM was 64 fakeregfile_128x64
-for the later template words, fed by four registered copies of the inputs (16 macros each), and two
-word-0 copies of 4 macros, and every macro input had at least 766 ps of slack on ideal clocks. The
-template RAM is now eight banks of 1,024 words on the same macros, so both copies can be cleared in
-1,024 line cycles after a line reset.
+candidate register, and that of the fire module from its enable input to a fire register. The order
+unit's template RAM is eight banks of 1,024 words on fakeregfile_128x64 macros, so both copies can
+be cleared in 1,024 line cycles after a line reset.
 
 Equivalence
 ~~~~~~~~~~~

@@ -88,7 +88,7 @@ test plan's Results section gives every test, unit and run in detail.
 | use case 1, first orders at N | every first order leaves exactly N = 80 line cycles after the beat carrying its keyword's last byte | missed: 3,222 first orders over the ten uc1 tests, 2,377 exact, 845 late (685 by a collision with another first order or a replay on the one order stream, 160 by a low `ord_tready`) | `make test` (top-uc1_*) |
 | use case 2, survive the lines | no headline dropped or late | met in uc2_lines, both lines at line rate with copies, gaps and FCS errors, no sequence fired twice, and in uc1_story_age and uc1_fcs_header_beat, a headline released after 16 and 95 newer stories and bad FCS verdicts in their story's start cycle | `make test` (top-uc2_lines, top-uc1_story_age, top-uc1_fcs_header_beat) |
 | use case 3, kill | last order beat within a fixed number of cycles of the kill (kill cycle + 4) | 4 cycles after the kill cycle | `make test` (top-uc3_rules) |
-| use case 4, reconfigure | every story under one image, no order mixing two template versions | met in the seven uc4 tests and the two over H2C0 | `make test` (top-uc4_*, top-uc5_image, top-uc5_template) |
+| use case 4, reconfigure | every story under one image, no order mixing two template versions | met in the nine uc4 tests and the two over H2C0 | `make test` (top-uc4_*, top-uc5_image, top-uc5_template) |
 | use case 5, host path faults | a timed-out channel is aborted without corrupting any other channel | met in every fault, restart and keep-error test | `make test` (top-uc5_fault_*, top-uc5_h2c_restart*) |
 | DMA throughput, 1 us read latency | 85 % of 8 GB/s (6.80 GB/s) each direction | H2C 7.94 GB/s, C2H 7.27 GB/s, every channel at once | `make test` (top-uc5_throughput) |
 | use case 6, timestamps | stamps exact to the line cycle | met, every stamp exact | `make test` (top-uc6_exact, top-uc6_stamps) |
@@ -102,7 +102,7 @@ test plan's Results section gives every test, unit and run in detail.
 | equivalence, netlist against RTL | every unit equivalent | met: `make eqcheck` passed every unit and both testbench runs in 42 min 35 s on 3 checker threads beside other runs, wt_ord, wt_dma and wt_rule by their parts | `make eqcheck` |
 | equivalence, routed netlist against RTL | every unit equivalent | met by every layout of the table, wt_ord and wt_dma through the netlists joined from their proved parts, and by the testbench layouts of wt_rx (line 1) and wt_csr | `make eqcheck-routed TOP=unit` |
 | gate-level unit tests | every unit testbench passes on its netlist | met: every unit testbench passes on its synthesized netlist, and on its routed netlist where the unit is laid out whole, with no control register at x eight cycles after reset release but the crossing outputs of wt_csr, which the reset handshake clears later while it still holds their halves in reset (test plan, Gate level) | `make gate-sim` |
-| full-size netlist, one top-level test from X | passes one top-level test and leaves reset with every control output known | met: uc1_directed's port record replayed into the netlist of `make synth` from X, 35,295 edges checked after reset release, no output different from the RTL run, no control output unknown; the harness itself is not built around the netlist (known issues) | `make gate-xstart` |
+| full-size netlist, one top-level test from X | passes one top-level test and leaves reset with every control output known | partly met: uc1_directed's port record replayed into the netlist of `make synth` from X, 35,295 edges checked after reset release, no output different from the RTL run, no control output unknown; the harness itself is not built around the netlist (known issues) | `make gate-xstart` |
 | CI run time | about half an hour | missed by some 3 minutes: `.ci/run` on a clean clone with an empty HOME passes in 33 min 31 s on a machine of eight cores with no other large job, the steps side by side: lint 78 s, elab 27 s, coverage with the cover points 1,528 s, formal 656 s, formal-sim 14 s, mutants 2,009 s, and its build folder takes 2.9 GB | `make ci` |
 
 ## Layout
@@ -184,9 +184,8 @@ The Release section names the limits that do not hold release 1.0.
 - C2H2 and C2H3 fetch descriptors up to four at a time into a 16-deep queue (8 deep on C2H0 and
   C2H1), which runs dry on long streams into buffers under 800 bytes at 1 us read latency, so the
   port drops ready. Alone over 256 KB, C2H2 takes 3.59 GB/s into 256-byte buffers and 6.59 GB/s
-  into 512-byte buffers against 6.80 GB/s, and 7.28 GB/s into 1 KB buffers, the same figures on
-  the present RTL as before the C2H write requests were built from the channel's own registers
-  (`make test`, unit_wt_dma_perf_c2h2_small*).
+  into 512-byte buffers against 6.80 GB/s, and 7.28 GB/s into 1 KB buffers (`make test`,
+  unit_wt_dma_perf_c2h2_small*).
 - The full-size synthesis misses the line clock on ideal clocks by 280.7 ps (`make synth`, test
   plan, Synthesis). 165 of its 172 failing endpoints are window write registers of dispatcher lane
   1, behind the headline position register `next_pos[8]`, an x1 flip-flop left to drive 28 loads
@@ -195,11 +194,11 @@ The Release section names the limits that do not hold release 1.0.
   the arbiter's window base (-2.4 ps) and the receivers' checksum sums (-6.6 ps). Ideal-clock
   slacks of nearly the same RTL have moved by more than 100 ps from run to run, and under the unit
   constraints wt_arb and the scan array miss by 39.1 and 40.4 ps on ideal clocks while wt_disp
-  meets by 123.6 ps. Every unit's layout meets, wt_disp by 117.5 ps at WC. Working the lane's
-  plan out a cycle ahead, from the next value of the position, would remove the path by structure.
-  That was not done in these repairs.
-- wt_ord, wt_dma and wt_rule are proved by their parts, as whole-unit checks gave no answer in
-  budget, and `make synth`'s flat netlists of them are not proved. That each part takes the unit's
+  meets by 123.6 ps (`make synth TOP=unit`, test plan, Synthesis). Every unit's layout meets,
+  wt_disp by 117.5 ps at WC. Working the lane's plan out a cycle ahead, from the next value of the
+  position, would remove the path by structure.
+- wt_ord, wt_dma and wt_rule are proved by their parts, as whole-unit checks of the present units
+  gave no answer in budget, and `make synth`'s flat netlists of them are not proved. That each part takes the unit's
   clock and reset and that the boxes close no loop was read in the RTL and is checked by no tool.
 - wt_csr is checked with the control rule off because it has two clocks, so clock glitches and the
   crossings are not checked by equivalence. Units whose RTL holds x are proved with that x free.
@@ -215,7 +214,7 @@ The Release section names the limits that do not hold release 1.0.
   one run ran out of memory and one was stopped in global placement, before the clock tree.
 - The rule unit and the scan array are laid out only by their parts. The rule groups share a
   bank-select broadcast, which a joined layout may need copied per group.
-- The port delays follow the clock tree through a setting of the router (`tools/README.rst`). Under
+- The port delays follow the clock tree through a setting of the router (Tool settings). Under
   another OpenROAD the virtual clocks keep no latency and hold repair pads every input.
 - The full-size netlist has run no top-level test, because `make gate-top` needs more memory than
   this machine has to build it. `make gate-xstart` replays uc1_directed into it instead.
@@ -226,7 +225,7 @@ The Release section names the limits that do not hold release 1.0.
 - `make xstart` compares ports at rising edges only. Flip-flops are checked for x per unit at one
   moment, not on wt_scan or the whole design, and the data fields of `cc` are not reset.
 - The release-timing and sequence-win proofs are bounded at 9 cycles, because the unbounded attempts
-  stayed undecided (`dv/formal/README.rst`).
+  stayed undecided (Formal proofs notes).
 - The DMA tag proof omits that a timeout is never deferred forever by completions, and a late part
   whose tag generation has come round, which is the residual limit of the tag scheme.
 - LATE_HIT and NO_CONTEXT are reached by no test and excluded in the test plan, because the latency
@@ -242,7 +241,7 @@ The Release section names the limits that do not hold release 1.0.
 - `.ci/run` takes 33 min 31 s against the aim of half an hour. The planted-fault step (2,009 s)
   sets its length beside coverage (1,528 s), because it builds the testbenches again for each of
   its 45 rows. Sharing those builds between rows would shorten it.
-- Some branches are reached by no test, and `dv/coverage/README.rst` lists them by file and line.
+- Some branches are reached by no test, and the Coverage notes list them by file and line.
 - M14 and M20 are waived, because M14 only changes which free buffer a window gets after a reset
   and simulators read M20's widened range as an invalid symbol. M16 is proved equivalent
   (`make formal-m16`).
@@ -285,4 +284,4 @@ The other known issues above stay open. None of them is a known data corruption 
 
 ## Tools
 
-`tools/README.rst` gives the versions of the installed tools of the flow and which runs each step.
+The Tool settings notes in `tools/` give the versions of the installed tools of the flow and which runs each step.
