@@ -774,13 +774,13 @@ Tests and checks
      - make target
    * - CI run, ``.ci/run`` on a clean clone with an empty HOME, on a machine of eight cores and 23
        GB with no other large job
-     - passes in 33 min 31 s: lint (78 s), elab with the port-path check (27 s), coverage of every
-       test with the scan-core runs and 63 top-level tests all passing, and the cover points (1,528
-       s), formal proofs (656 s), bound properties under the simulator (14 s) and planted faults
-       (2,009 s), the last four side by side. The build folder takes 2.9 GB
+     - passes in 29 min 1 s: lint (156 s), elab with the port-path check (59 s), coverage of every
+       test with the scan-core runs and 63 top-level tests all passing, and the cover points (1,738
+       s), formal proofs (1,191 s), bound properties under the simulator (29 s) and planted faults
+       (1,673 s), the last four side by side. The build folder takes 2.9 GB
      - ``make ci``
    * - unit tests
-     - 27 unit tests (12 testbenches, the DMA unit's and the dispatcher's in several modes) pass on
+     - 28 unit tests (12 testbenches, the DMA unit's and the dispatcher's in several modes) pass on
        seed 1 with random initial state and assertions on
      - ``make test``
    * - top-level tests
@@ -795,7 +795,7 @@ Tests and checks
        (the order unit), with assertion code and 4 excluded constant functions left out
      - ``make coverage``
    * - formal proofs at small sizes
-     - all pass, 656 s for the step in CI with the proofs side by side. Unbounded: crossing
+     - all pass, 1,191 s for the step in CI beside the coverage and planted-fault steps. Unbounded: crossing
        FIFO order and gray pointers, the crossing reset handshake, one-shot rule exclusivity, the dispatcher's event queue keeping
        every no-context record (any context pick, headlines of a lane at least 9 idle cycles apart),
        and the DMA tag protocol at 4 tags (no tag retired twice, every tag retired once its timeout

@@ -85,7 +85,7 @@ test plan's Results section gives every test, unit and run in detail.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| use case 1, first orders at N | every first order leaves exactly N = 80 line cycles after the beat carrying its keyword's last byte | missed: 3,222 first orders over the ten uc1 tests, 2,377 exact, 845 late (685 by a collision with another first order or a replay on the one order stream, 160 by a low `ord_tready`) | `make test` (top-uc1_*) |
+| use case 1, first orders at N | every first order leaves exactly N = 80 line cycles after the beat carrying its keyword's last byte | missed: 3,249 first orders over the 13 uc1 tests, 2,412 exact, 837 late (690 by a collision with another first order or a replay on the one order stream, 147 by a low `ord_tready`) | `make test` (top-uc1_*) |
 | use case 2, survive the lines | no headline dropped or late | met in uc2_lines, both lines at line rate with copies, gaps and FCS errors, no sequence fired twice, and in uc1_story_age and uc1_fcs_header_beat, a headline released after 16 and 95 newer stories and bad FCS verdicts in their story's start cycle | `make test` (top-uc2_lines, top-uc1_story_age, top-uc1_fcs_header_beat) |
 | use case 3, kill | last order beat within a fixed number of cycles of the kill (kill cycle + 4) | 4 cycles after the kill cycle | `make test` (top-uc3_rules) |
 | use case 4, reconfigure | every story under one image, no order mixing two template versions | met in the nine uc4 tests and the two over H2C0 | `make test` (top-uc4_*, top-uc5_image, top-uc5_template) |
@@ -103,7 +103,7 @@ test plan's Results section gives every test, unit and run in detail.
 | equivalence, routed netlist against RTL | every unit equivalent | met by every layout of the table, wt_ord and wt_dma through the netlists joined from their proved parts, and by the testbench layouts of wt_rx (line 1) and wt_csr | `make eqcheck-routed TOP=unit` |
 | gate-level unit tests | every unit testbench passes on its netlist | met: every unit testbench passes on its synthesized netlist, and on its routed netlist where the unit is laid out whole, with no control register at x eight cycles after reset release but the crossing outputs of wt_csr, which the reset handshake clears later while it still holds their halves in reset (test plan, Gate level) | `make gate-sim` |
 | full-size netlist, one top-level test from X | passes one top-level test and leaves reset with every control output known | partly met: uc1_directed's port record replayed into the netlist of `make synth` from X, 35,295 edges checked after reset release, no output different from the RTL run, no control output unknown; the harness itself is not built around the netlist (known issues) | `make gate-xstart` |
-| CI run time | about half an hour | missed by some 3 minutes: `.ci/run` on a clean clone with an empty HOME passes in 33 min 31 s on a machine of eight cores with no other large job, the steps side by side: lint 78 s, elab 27 s, coverage with the cover points 1,528 s, formal 656 s, formal-sim 14 s, mutants 2,009 s, and its build folder takes 2.9 GB | `make ci` |
+| CI run time | about half an hour | met: `.ci/run` on a clean clone with an empty HOME passes in 29 min 1 s on a machine of eight cores with no other large job, the steps side by side: lint 156 s, elab 59 s, coverage with the cover points 1,738 s, formal 1,191 s, formal-sim 29 s, mutants 1,673 s, and its build folder takes 2.9 GB | `make ci` |
 
 ## Layout
 
@@ -179,8 +179,8 @@ The Release section names the limits that do not hold release 1.0.
 
 - First orders due less than one order length (16 beats) apart cannot all leave at N on one 64-bit
   order stream, a conflict in the requirements recorded in the design review, row DR-5. The later
-  order leaves at once, flagged late. Of 3,222 first orders in the uc1 tests 845 were late, 685 by
-  such a collision and 160 by a low `ord_tready` (`make test`), so use case 1's target is missed.
+  order leaves at once, flagged late. Of 3,249 first orders in the uc1 tests 837 were late, 690 by
+  such a collision and 147 by a low `ord_tready` (`make test`), so use case 1's target is missed.
 - C2H2 and C2H3 fetch descriptors up to four at a time into a 16-deep queue (8 deep on C2H0 and
   C2H1), which runs dry on long streams into buffers under 800 bytes at 1 us read latency, so the
   port drops ready. Alone over 256 KB, C2H2 takes 3.59 GB/s into 256-byte buffers and 6.59 GB/s
@@ -238,9 +238,6 @@ The Release section names the limits that do not hold release 1.0.
   specification gives, so a longer stream is measured only as throughput.
 - The uc4 apply cases aim their headers with fixed delays from a commit's due cycle to its apply
   cycle (28 line cycles, 57 for settings), so a change of that delay fails their own expectations.
-- `.ci/run` takes 33 min 31 s against the aim of half an hour. The planted-fault step (2,009 s)
-  sets its length beside coverage (1,528 s), because it builds the testbenches again for each of
-  its 45 rows. Sharing those builds between rows would shorten it.
 - Some branches are reached by no test, and the Coverage notes list them by file and line.
 - M14 and M20 are waived, because M14 only changes which free buffer a window gets after a reset
   and simulators read M20's widened range as an invalid symbol. M16 is proved equivalent
@@ -277,7 +274,7 @@ These limits do not hold it:
   lane, while its layout estimate and every unit's layout meet.
 - The release-timing and sequence-win proofs are bounded at 9 cycles.
 - First orders due less than one order length apart cannot all leave at N on one order stream, a
-  conflict in the requirements (design review, row DR-5). Of 3,222 first orders in the uc1 tests 685
+  conflict in the requirements (design review, row DR-5). Of 3,249 first orders in the uc1 tests 690
   were late by a collision, so use case 1's target is missed on that count.
 
 The other known issues above stay open. None of them is a known data corruption or hang.
