@@ -853,10 +853,10 @@ Scan core and units
        and takes 4 cycles)
      - ``make test`` (unit_wt_dispeq)
    * - RAM wrappers' macro branch on the macro models
-     - on the RTL of release 1.0, unit_wt_ram_macro (with a one-row two-clock RAM) and uc1_directed
-       pass with the order unit's registered template read, and uc1_directed gives the same 31 exact
-       and 2 late first orders as on the behavioural RAMs. scan-test-macro passed before the one-row
-       change of the wrappers and has not been run since
+     - unit_wt_ram_macro (with a one-row two-clock RAM) and uc1_directed pass, and uc1_directed
+       gives the same 31 exact and 2 late first orders as on the behavioural RAMs (176 s with its
+       build). The scan-core tests pass at both sizes on the macro models, with the same windows,
+       positions and hits as on the behavioural RAMs (67 s)
      - ``make test`` (unit_wt_ram_macro), ``make scan-test-macro``, ``make top-macro-uc1_directed``
    * - depth-2 table-write records at addresses past the table that would alias onto symbols 0 and
        63 (128 and 129, 0xFFFE and 0xFFFF), then headlines that put those symbols ahead of every
