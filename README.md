@@ -198,8 +198,8 @@ The Release section names the limits that do not hold release 1.0.
   wt_disp by 117.5 ps at WC. Working the lane's plan out a cycle ahead, from the next value of the
   position, would remove the path by structure.
 - wt_ord, wt_dma and wt_rule are proved by their parts, as whole-unit checks of the present units
-  gave no answer in budget, and `make synth`'s flat netlists of them are not proved. That each part takes the unit's
-  clock and reset and that the boxes close no loop was read in the RTL and is checked by no tool.
+  gave no answer in budget, and `make synth`'s flat netlists of them are not proved. That each part
+  takes the unit's clock and reset and that the boxes close no loop was read in the RTL and is checked by no tool.
 - wt_csr is checked with the control rule off because it has two clocks, so clock glitches and the
   crossings are not checked by equivalence. Units whose RTL holds x are proved with that x free.
 - The reset handshake of the crossings waits a fixed number of cycles on each side, which is safe
@@ -220,8 +220,8 @@ The Release section names the limits that do not hold release 1.0.
   this machine has to build it. `make gate-xstart` replays uc1_directed into it instead.
 - tb_wt_dma_chan replaces the DMA engine by a model and the scan array's testbench is C++, so
   neither runs on a netlist. The rule unit is laid out only by its parts, so tb_wt_rule runs on
-  its synthesized netlist alone. The crossing-halves check of tb_wt_csr reads flops by their RTL names, so it runs
-  only on the RTL.
+  its synthesized netlist alone. The crossing-halves check of tb_wt_csr reads flops by their RTL
+  names, so it runs only on the RTL.
 - `make xstart` compares ports at rising edges only. Flip-flops are checked for x per unit at one
   moment, not on wt_scan or the whole design, and the data fields of `cc` are not reset.
 - The release-timing and sequence-win proofs are bounded at 9 cycles, because the unbounded attempts
