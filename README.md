@@ -199,7 +199,8 @@ The Release section names the limits that do not hold release 1.0.
   position, would remove the path by structure.
 - wt_ord, wt_dma and wt_rule are proved by their parts, as whole-unit checks of the present units
   gave no answer in budget, and `make synth`'s flat netlists of them are not proved. That each part
-  takes the unit's clock and reset and that the boxes close no loop was read in the RTL and is checked by no tool.
+  takes the unit's clock and reset and that the boxes close no loop was read in the RTL and is
+  checked by no tool.
 - wt_csr is checked with the control rule off because it has two clocks, so clock glitches and the
   crossings are not checked by equivalence. Units whose RTL holds x are proved with that x free.
 - The reset handshake of the crossings waits a fixed number of cycles on each side, which is safe
@@ -281,4 +282,5 @@ The other known issues above stay open. None of them is a known data corruption 
 
 ## Tools
 
-The Tool settings notes in `tools/` give the versions of the installed tools of the flow and which runs each step.
+The Tool settings notes in `tools/` give the versions of the installed tools of the flow and which
+runs each step.
