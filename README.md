@@ -246,29 +246,13 @@ The Release section names the limits that do not hold release 1.0.
 
 ## Release
 
-This is release 1.0 with repairs, and the ID register reads 1.0 (`0x5754_3254_0100_0000`, major
-version 1 in bits 31:24 and minor version 0 in bits 23:16).
+This is release 1.0, and the ID register reads 1.0 (`0x5754_3254_0100_0000`, major version 1 in
+bits 31:24 and minor version 0 in bits 23:16).
 
 Release 1.0 contains every unit of the Features list at the sizes of the requirements, the
-specification, the register header, and the tests, proofs and planted faults of `make ci`. The
-repairs since then:
+specification, the register header, and the tests, proofs and planted faults of `make ci`.
 
-- A verdict that reaches the order unit in its story's start cycle is kept, so a bad FCS retracts
-  the story's orders and its table copies are freed 127 cycles on.
-- The story tables of the rule fire stage and the order intake are indexed by lane and whole story
-  number, so a headline released after 16 or more newer stories still fires, and the arbiter keeps
-  the verdicts of each lane apart.
-- A line reset clears both template copies, as it clears the images.
-- The drop counters follow the rules for frames that fail several checks and for runts.
-- C2H0 takes an event record from the FIFO only when it is ready, and a stopping C2H channel with
-  WB_EN signals each event once.
-- Assertions on the depth-2 range and on the DMA request sizes check the rules as specified.
-- Each half of the clock crossings is reset only by its own domain and on its own clock, through a
-  reset handshake.
-- The layout constraints carry clock uncertainties, port loads and slews, host port budgets that
-  add up to one period, bounded crossing paths and a timing mode for each corner.
-
-These limits do not hold it:
+It is released with these limits:
 
 - The whole design has not been laid out to the end in this machine's memory.
 - The full-size synthesis misses the line clock on ideal clocks by 280.7 ps in one dispatcher
